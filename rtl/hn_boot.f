@@ -1,0 +1,1 @@
+-F hn_core.f
