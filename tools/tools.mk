@@ -1,0 +1,13 @@
+# Commands of the project's tools, kept apart so the Makefile stays tool-neutral.
+
+# Simulator: FILELIST, TOP and SEED come from the caller
+SIM_RUN = poppy sim
+SIM_SEED_OPT = --seed
+SIM_TOP_OPT = --top
+SIM_RANDOM_INIT = --two-state=random:$(SIM_INIT_SEED) --two-state-module hn_top
+
+# Structural check of the elaborated design
+ELAB_LINT = gatesyn lint --rules chip --no-latches
+
+# Synthesis
+SYNTH = gatesyn
