@@ -1,0 +1,38 @@
+#!/usr/bin/env bash
+# Runs every test of a list and prints the tally as its last line.
+# A list line is: name file-list top seed [known] ; "known" marks a listed known issue,
+# whose failure is reported but does not fail the run.
+set -u
+list=$1
+: "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
+mkdir -p "$BUILD"
+root=$(cd "$(dirname "$list")/.." && pwd)
+passed=0
+failed=0
+known_failed=0
+while read -r name flist top seed known; do
+  [[ -z "${name:-}" || "$name" == \#* ]] && continue
+  log="$BUILD/$name.log"
+  start=$SECONDS
+  if (cd "$BUILD" && timeout 900 $SIM -f "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed") >"$log" 2>&1 \
+    && grep -q '^PASS' "$log"; then
+    result=pass
+  else
+    result=fail
+  fi
+  secs=$((SECONDS - start))
+  if [[ $result == pass ]]; then
+    passed=$((passed + 1))
+    echo "PASS  $name (${secs}s)"
+  elif [[ "${known:-}" == known ]]; then
+    known_failed=$((known_failed + 1))
+    echo "KNOWN $name (${secs}s) fails, listed as a known issue, log $log"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $name (${secs}s), log $log"
+    tail -n 20 "$log" | sed 's/^/    /'
+  fi
+done <"$list"
+echo "known issues failing: $known_failed"
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
