@@ -49,7 +49,7 @@ package hn_pkg;
   localparam int unsigned GenW = 4;
   localparam int unsigned VecW = $clog2(NumVectors);
   localparam int unsigned ReqIdW = 8;
-  localparam int unsigned NvmSetW = 5;
+  localparam int unsigned NvmSetW = 6;  // set 32 needs six bits, 0 is none
 
   localparam int unsigned QSizeW = 16;  // zero-based queue size, as in the command
   localparam int unsigned QIdxW = 16;  // slot index in a queue
@@ -126,6 +126,7 @@ package hn_pkg;
   localparam logic [SAxiAddrW-1:0] RegCmbsz = 'h3C;
   localparam logic [SAxiAddrW-1:0] RegCmbmsc = 'h50;
   localparam logic [SAxiAddrW-1:0] RegCmbsts = 'h58;
+  localparam logic [SAxiAddrW-1:0] RegCrto = 'h68;
   localparam logic [SAxiAddrW-1:0] DoorbellBase = 'h1000;
   localparam logic [SAxiAddrW-1:0] MsixTableBase = 'h8000;
   localparam logic [SAxiAddrW-1:0] MsixPbaBase = 'hC000;
@@ -145,7 +146,7 @@ package hn_pkg;
   // Register layouts
   typedef struct packed {
     logic [2:0]  reserved_63;
-    logic        crms_nrs;
+    logic        crms_crims;
     logic        crms_crwms;
     logic        nsss;
     logic        cmbs;
@@ -327,6 +328,7 @@ package hn_pkg;
   localparam logic [7:0] ScInvalidCmbUse = 8'h12;
   localparam logic [7:0] ScPrpOffsetInvalid = 8'h13;
   localparam logic [7:0] ScSglOffsetInvalid = 8'h16;
+  localparam logic [7:0] ScSglGranularity = 8'h1E;
 
   // Command specific status
   localparam logic [7:0] ScCqInvalid = 8'h00;
@@ -335,6 +337,7 @@ package hn_pkg;
   localparam logic [7:0] ScAbortLimit = 8'h03;
   localparam logic [7:0] ScInvalidVector = 8'h08;
   localparam logic [7:0] ScInvalidQDeletion = 8'h0C;
+  localparam logic [7:0] ScFeatureNotSaveable = 8'h0D;
 
   function automatic hn_status_t hn_status(input logic [2:0] sct, input logic [7:0] sc);
     hn_status_t s;

@@ -1,0 +1,1804 @@
+Hula-NVMe interface specification
+=================================
+
+Hula-NVMe (``hn_top``) is an NVMe 2.2 host-interface controller. It sits
+between the transaction layer of a PCIe Gen5 x4 endpoint and the flash
+translation layer (FTL) of the SSD. The host reaches it through BAR0 on an
+AXI4 subordinate port, and the controller reaches host memory through a
+256-bit AXI4 manager port. Commands leave towards the FTL on ``be_cmd``, the
+FTL asks for data movement and completes commands on ``be_rsp``, and admin
+commands that the hardware does not run are handed to firmware over APB.
+
+Everything runs on ``clk_i`` (533 MHz on ASAP7). ``rst_ni`` is active low and
+asynchronous, and its release is synchronized inside over two clock edges.
+
+This document is the reference for the transaction-level model and the tests.
+Where it and the RTL disagree, this document decides which one is fixed.
+Register offsets, opcodes and status values follow the NVM Express Base
+Specification 2.2 and are held in ``hn_pkg``. Names in ``code`` are the
+package and port names.
+
+Builds
+------
+
+One source gives two builds. The enterprise build is selected with the
+``HN_ENTERPRISE`` define. ``HN_NUM_IOQ``, ``HN_NUM_TAGS`` and ``HN_DSTRD``
+shrink the tables for the layout run and the proofs. The numbers below are
+the shipped sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Setting
+     - Boot-class
+     - Enterprise
+   * - I/O queue pairs (``NumIoQueues``)
+     - 32
+     - 512 (64 in the layout run)
+   * - Queues with the admin pair (``NumQueues``)
+     - 33
+     - 513
+   * - Tags, commands in flight (``NumTags``)
+     - 512
+     - 2,048
+   * - Tags held for the admin SQ (``NumAdminTags``)
+     - 16 (tags 0 to 15)
+     - 16 (tags 0 to 15)
+   * - MSI-X vectors (``NumVectors``)
+     - 33
+     - 513 (65 in the layout run)
+   * - CAP.CQR
+     - 1
+     - 0, I/O queues may be PRP lists
+   * - Data pointers
+     - PRP
+     - PRP and SGL (dword granularity)
+   * - Arbitration (CAP.AMS)
+     - round robin (00b)
+     - round robin, weighted round robin with urgent class (01b)
+   * - SQ associations
+     - no, NVMSETID ignored
+     - yes, up to 32 NVM Sets
+   * - Controller memory buffer
+     - none (CAP.CMBS 0)
+     - 32 KiB, SQs and CQs, CMBLOC.CQPDS 0
+   * - CAP.MQES
+     - FFFFh (65,536 entries)
+     - FFFFh (65,536 entries)
+   * - Memory page size (CC.MPS)
+     - 4 KiB to 64 KiB (0 to 4)
+     - 4 KiB to 64 KiB (0 to 4)
+   * - SQ entry (CC.IOSQES)
+     - 64 or 128 bytes (6 or 7)
+     - 64 or 128 bytes (6 or 7)
+   * - CQ entry (CC.IOCQES)
+     - 16 or 32 bytes (4 or 5)
+     - 16 or 32 bytes (4 or 5)
+   * - Data buffer
+     - 64 KiB
+     - 64 KiB
+   * - Maximum transfer per command
+     - 256 KiB
+     - 256 KiB
+   * - Abort commands in hardware at once (``MaxAbortCmds``)
+     - 4 (Identify ACL 3)
+     - 4 (Identify ACL 3)
+
+Bytes 64 to 127 of a 128-byte SQ entry are fetched and dropped. Bytes 16 to 31
+of a 32-byte CQ entry are written as zero. Firmware owns Identify Controller
+and must report the values above (MDTS 6, which is 256 KiB at the 4 KiB minimum page,
+ACL 3, SQES and CQES, SGLS in the enterprise build only) and set ONCS bit 4
+(Save and Select fields supported).
+
+Top-level ports
+---------------
+
+Every ``*_valid``/``*_ready`` pair is a valid/ready handshake. A transfer
+happens on a rising clock edge where both are high. A source never withdraws
+or changes an offer before it is taken. Outputs without a ready
+(``be_buf_rsp_valid_o``) must be taken in the cycle they are offered.
+
+While ``rst_ni`` is low, and for the two clock edges of the synchronizer after
+it rises, every ready and valid output of the block is low, ``fw_apb_pready_o``
+and ``fw_irq_o`` are low, and no transfer is accepted on any port.
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Description
+   * - ``clk_i``
+     - in
+     - the only clock
+   * - ``rst_ni``
+     - in
+     - asynchronous reset, active low, released through two flops
+
+BAR0 subordinate
+~~~~~~~~~~~~~~~~
+
+AXI4 with 64-bit data, 18-bit address (BAR0 is 256 KiB) and 4-bit IDs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Description
+   * - ``s_axi_aw{id,addr,len,size,burst}_i``, ``s_axi_awvalid_i``, ``s_axi_awready_o``
+     - in/out
+     - write address channel
+   * - ``s_axi_w{data,strb,last}_i``, ``s_axi_wvalid_i``, ``s_axi_wready_o``
+     - in/out
+     - write data, 8 byte strobes
+   * - ``s_axi_b{id,resp}_o``, ``s_axi_bvalid_o``, ``s_axi_bready_i``
+     - out/in
+     - one write response per burst, ``bid`` equal to ``awid``
+   * - ``s_axi_ar{id,addr,len,size,burst}_i``, ``s_axi_arvalid_i``, ``s_axi_arready_o``
+     - in/out
+     - read address channel
+   * - ``s_axi_r{id,data,resp,last}_o``, ``s_axi_rvalid_o``, ``s_axi_rready_i``
+     - out/in
+     - read data, ``rid`` equal to ``arid``
+
+Rules of the subordinate:
+
+- Only INCR bursts (``burst`` 01b) are served. A FIXED or WRAP burst gets
+  SLVERR on every R beat (data zero) or on its B, and writes nothing.
+- ``size`` 0 to 3 is accepted. Beat addresses follow the AXI INCR rule. Every
+  R beat carries the whole aligned 8-byte doubleword that holds the beat
+  address. No BAR0 location has a read side effect, so this is safe.
+- A write changes exactly the bytes whose strobe is set. Strobes are not
+  masked by ``size``. Each beat is decoded on its own address, so one burst
+  may touch registers, doorbells and tables in turn.
+- Write bursts are applied in AW order and beat order, and both dwords of a
+  64-bit beat are applied lower address first. Reads are answered in AR order.
+  Reads and writes are applied one at a time, in the order in which their
+  address handshakes complete. A read whose AR handshake completes after the
+  AW handshake of a write returns the value that write left.
+- Response codes are OKAY (00b), SLVERR (10b) and DECERR (11b). An R beat
+  carries its own code. A B carries DECERR if any beat hit an unmapped
+  address, else SLVERR if any beat got SLVERR, else OKAY.
+- The subordinate may hold ``awready``, ``wready`` and ``arready`` low for any
+  time (doorbell queue full, table access in progress).
+
+Host memory manager
+~~~~~~~~~~~~~~~~~~~
+
+AXI4 with 256-bit data, 64-bit address and 8-bit IDs. Host memory may return
+read data out of order and interleaved across IDs and may apply back-pressure
+on every channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port
+     - Dir
+     - Description
+   * - ``m_axi_aw{id,addr,len,size,burst}_o``, ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out/in
+     - write address
+   * - ``m_axi_w{data,strb,last}_o``, ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out/in
+     - write data, 32 byte strobes
+   * - ``m_axi_b{id,resp}_i``, ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in/out
+     - write response
+   * - ``m_axi_ar{id,addr,len,size,burst}_o``, ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out/in
+     - read address
+   * - ``m_axi_r{id,data,resp,last}_i``, ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in/out
+     - read data
+
+Every burst has ``size`` 5 (32-byte beats) and ``burst`` INCR. A burst is at
+most 16 beats (512 bytes) and never crosses a 4 KiB boundary. The address is
+the first byte to move and may be unaligned. Beat 0 uses the lanes from
+``addr[4:0]`` upward, and the burst has as many beats as the byte range spans.
+Write strobes are set for exactly the bytes to be written. W beats follow AW
+order with no interleaving. An ID is never reused while a transaction on it is
+outstanding, so every response may be returned in any order. A SLVERR or
+DECERR response is handled as described under errors.
+
+.. list-table:: Manager ID ranges
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Client
+     - IDs
+     - Traffic
+   * - DMA read (``IdDmaRdBase``)
+     - 00h to 3Fh
+     - data from the host, up to 64 reads in flight
+   * - DMA write (``IdDmaWrBase``)
+     - 40h to 7Fh
+     - data to the host
+   * - Fetch (``IdFetchBase``)
+     - 80h to 9Fh
+     - SQ entries
+   * - PRP and SGL (``IdPrpBase``)
+     - A0h to AFh
+     - data PRP lists and SGL segments
+   * - Queue management (``IdQmBase``)
+     - B0h to BFh
+     - queue PRP list walk at Create
+   * - Completion (``IdCplBase``)
+     - C0h to DFh
+     - CQ entries
+   * - Queue page walk (``IdPgBase``)
+     - E0h to FFh
+     - next page pointers of PRP-list queues
+
+Accesses to queues placed in the CMB are served inside the block and never
+appear on the manager port.
+
+MSI-X and configuration inputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Description
+   * - ``msix_valid_o``, ``msix_ready_i``
+     - out/in
+     - one MSI-X message per transfer
+   * - ``msix_addr_o[63:0]``, ``msix_data_o[31:0]``
+     - out
+     - message address and data from the vector's table entry
+   * - ``cfg_msix_enable_i``
+     - in
+     - MSI-X Enable from configuration space, a level in the ``clk_i`` domain
+   * - ``cfg_msix_mask_i``
+     - in
+     - MSI-X Function Mask from configuration space, a level in the ``clk_i`` domain
+
+FTL channels
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 20 40
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``be_cmd_valid_o``, ``be_cmd_ready_i``, ``be_cmd_o``
+     - out
+     - ``hn_be_cmd_t``
+     - I/O command to the FTL
+   * - ``be_rsp_valid_i``, ``be_rsp_ready_o``, ``be_rsp_i``
+     - in
+     - ``hn_be_rsp_t``
+     - DATA, COMPLETE or ACK from the FTL
+   * - ``be_done_valid_o``, ``be_done_ready_i``, ``be_done_o``
+     - out
+     - ``hn_be_done_t``
+     - end of one FTL DATA request
+   * - ``be_ctl_valid_o``, ``be_ctl_ready_i``, ``be_ctl_o``
+     - out
+     - ``hn_be_ctl_t``
+     - abort, flush and shutdown messages
+   * - ``be_buf_req_valid_i``, ``be_buf_req_ready_o``, ``be_buf_req_i``
+     - in
+     - ``hn_buf_req_t``
+     - FTL access to the data buffer
+   * - ``be_buf_rsp_valid_o``, ``be_buf_rsp_o``
+     - out
+     - ``hn_buf_rsp_t``
+     - read data, in request order, no ready
+
+``hn_be_cmd_t`` (one I/O command):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Width
+     - Content
+   * - ``sqe``
+     - 512
+     - bytes 0 to 63 of the SQ entry, command dword *i* in ``sqe[32*i +: 32]``
+   * - ``tag``
+     - ``TagW``
+     - tag of the command, at least ``NumAdminTags``
+   * - ``gen``
+     - 4
+     - generation of the tag
+   * - ``sqid``
+     - ``QidW``
+     - SQ the command was fetched from
+   * - ``nvmset``
+     - ``NvmSetW``
+     - NVM Set of that SQ from Create I/O SQ, 0 for none and in the boot build
+
+``hn_be_rsp_t`` (the ``kind`` field selects the fields that count, and the
+others are ignored):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 12 15 58
+
+   * - Field
+     - Width
+     - Kind
+     - Content
+   * - ``kind``
+     - 2
+     - all
+     - ``RspData`` 0, ``RspComplete`` 1, ``RspAck`` 2, and 3 is a protocol violation
+   * - ``tag``, ``gen``
+     - ``TagW``, 4
+     - DATA, COMPLETE
+     - the command
+   * - ``reqid``
+     - 8
+     - DATA
+     - FTL's own request number, echoed in ``be_done``
+   * - ``total``
+     - 19
+     - DATA
+     - bytes the whole command moves, the same in every DATA of one command, at most 256 KiB
+   * - ``offset``
+     - 19
+     - DATA
+     - first byte of this request inside the command's data
+   * - ``length``
+     - 19
+     - DATA
+     - bytes in this request, not zero, ``offset + length <= total``
+   * - ``buf_addr``
+     - 16
+     - DATA
+     - buffer byte address, dword aligned, ``buf_addr + length <= 65536``
+   * - ``status``
+     - 15
+     - COMPLETE
+     - ``hn_status_t``, copied into the CQ entry
+   * - ``dw0``, ``dw1``
+     - 32, 32
+     - COMPLETE
+     - command specific DW0 and DW1 of the CQ entry
+   * - ``ack_kind``
+     - 3
+     - ACK
+     - the ``be_ctl`` kind acknowledged
+   * - ``ack_sqid``
+     - ``QidW``
+     - ACK
+     - SQ of an acknowledged flush SQ
+
+``offset``, ``length`` and ``total`` are multiples of 4. The direction comes
+from opcode bits 1:0 of the command (01b host to controller, 10b controller to
+host). A command may take any number of DATA requests, in any order and at the
+same time, followed by exactly one COMPLETE. The COMPLETE is held until the
+``be_done`` of every DATA request of the tag has been taken (for firmware,
+until its entry is in the DATA done queue), so a tag is never handed out again
+while one of its ``be_done`` messages is still waiting.
+
+``hn_be_done_t`` (exactly one per DATA request accepted on ``be_rsp``, in any
+order):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Width
+     - Content
+   * - ``tag``, ``gen``, ``reqid``
+     - ``TagW``, 4, 8
+     - copied from the DATA request
+   * - ``status``
+     - 2
+     - ``DoneOk`` 0: data moved. ``DoneXferErr`` 1: AXI error or pointer error, the command will complete with the error status. ``DoneAborted`` 2: stale generation, controller reset or the handshake after ``rst_ni``, and any data moved must not be used. ``DoneReject`` 3: protocol violation with the current generation.
+
+``hn_be_ctl_t``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - ``kind``
+     - Fields used
+     - Meaning and answer
+   * - ``CtlAbort`` 0
+     - ``tag``, ``gen``
+     - Abort command for that tag. No ACK. The FTL completes the command (any status, usually Command Abort Requested) or ignores the message if it no longer holds that tag and generation.
+   * - ``CtlFlushSq`` 1
+     - ``sqid``
+     - Delete I/O SQ. The FTL sends COMPLETE for every command of that SQ it accepted on ``be_cmd`` before this message, then an ACK with ``ack_sqid``.
+   * - ``CtlFlushAll`` 2
+     - none
+     - controller reset. The FTL drops every command it accepted before this message and answers with an ACK. After the ACK it sends nothing for those commands.
+   * - ``CtlShutdown`` 3
+     - none
+     - normal shutdown, ACK when the FTL's state is safe
+   * - ``CtlShutdownAbrupt`` 4
+     - none
+     - abrupt shutdown, ACK when the FTL's state is safe
+
+The ACK travels on ``be_rsp`` behind every earlier response of the FTL, so
+the block knows that nothing older is still on its way.
+
+``hn_buf_req_t`` addresses the 64 KiB buffer by 32-byte line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 15 70
+
+   * - Field
+     - Width
+     - Content
+   * - ``we``
+     - 1
+     - 1 write, 0 read
+   * - ``line``
+     - 11
+     - line number, byte address divided by 32
+   * - ``wdata``
+     - 256
+     - write data, byte *b* of the line in ``wdata[8*b +: 8]``
+   * - ``den``
+     - 8
+     - dword write enables, ignored on reads
+
+Requests are served in order. A read returns one ``be_buf_rsp_o.rdata`` at
+least one cycle after it is accepted, in request order. A write accepted on
+``be_buf`` before a DATA request is accepted on ``be_rsp`` is seen by that
+request, and the data of a host-to-controller DATA request is in the buffer
+when its ``DoneOk`` is sent.
+
+Tag generations
+~~~~~~~~~~~~~~~
+
+Every tag has a 4-bit generation. It is 0 for every tag after ``rst_ni``,
+advances by one (modulo 16) when the tag is freed at the write response of its
+CQ entry, and advances by one for every tag when a controller reset clears
+the tables. Every message that names a tag carries the generation. A DATA or
+COMPLETE whose generation differs from the current one is stale. It is dropped
+(a DATA gets ``DoneAborted``) and an ``EvtStaleGen`` event is queued. Tag
+numbers handed out are free for the design to choose. Admin SQ commands take
+tags 0 to ``NumAdminTags``-1 and I/O commands take the others.
+
+Firmware APB
+~~~~~~~~~~~~
+
+APB4 subordinate with 32-bit data and a 12-bit address, and a level interrupt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 65
+
+   * - Port
+     - Dir
+     - Description
+   * - ``fw_apb_psel_i``, ``fw_apb_penable_i``, ``fw_apb_pwrite_i``
+     - in
+     - APB control
+   * - ``fw_apb_paddr_i[11:0]``, ``fw_apb_pwdata_i[31:0]``, ``fw_apb_pstrb_i[3:0]``
+     - in
+     - address, write data, byte strobes
+   * - ``fw_apb_prdata_o[31:0]``, ``fw_apb_pready_o``, ``fw_apb_pslverr_o``
+     - out
+     - read data, ready (wait states allowed), error
+   * - ``fw_irq_o``
+     - out
+     - high while any bit of ``ApbIrqStatus`` and ``ApbIrqEnable`` is set in both
+
+APB rules:
+
+- Settings registers take the strobed bytes. Registers with an action (pops,
+  ``ApbRspKind``, ``ApbRstAck``) act on any write, whatever the strobes.
+- Reads of an action register return 0. Writes to a read-only register are
+  ignored without error.
+- An address not in the map reads 0 and ignores writes, both with
+  ``pslverr`` 1.
+- APB accesses are handled in order, so a response written before
+  ``ApbRstAck`` reaches the controller before the acknowledgement.
+
+.. list-table:: APB map
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields and effect
+   * - 000h
+     - ``ApbId``
+     - RO
+     - [31:16] 484Eh, [0] 1 in the enterprise build
+   * - 004h
+     - ``ApbIrqStatus``
+     - RW1C
+     - [0] mailbox, [1] DATA done, [2] event, [3] reset event. A bit is set every time an item enters its queue (or a reset event is raised) and cleared by writing 1. A set in the same cycle as a clear wins. Reset 8h.
+   * - 008h
+     - ``ApbIrqEnable``
+     - RW
+     - [3:0] enables of the four status bits. Reset 0.
+   * - 010h
+     - ``ApbMbxStatus``
+     - RO
+     - [3:0] admin commands waiting in the mailbox, 0 to 8
+   * - 014h
+     - ``ApbMbxPop``
+     - WO
+     - any write removes the head command. Ignored when empty.
+   * - 018h
+     - ``ApbMbxTag``
+     - RO
+     - head command: [15:0] tag, [19:16] generation, [31:20] SQID (always 0). Zero when empty.
+   * - 040h to 07Ch
+     - ``ApbMbxSqe``
+     - RO
+     - command dwords 0 to 15 of the head command, dword *i* at 040h + 4 *i*. Zero when empty.
+   * - 080h
+     - ``ApbRspKind``
+     - WO
+     - [1:0] kind, 0 DATA or 1 COMPLETE. The write sends the request built from 084h to 0A4h. ``pready`` is held low until the request is taken. Kind 2 or 3 is ignored with ``pslverr`` 1.
+   * - 084h
+     - ``ApbRspTag``
+     - RW
+     - [15:0] tag, [19:16] generation
+   * - 088h
+     - ``ApbRspDw0``
+     - RW
+     - COMPLETE DW0
+   * - 08Ch
+     - ``ApbRspDw1``
+     - RW
+     - COMPLETE DW1
+   * - 090h
+     - ``ApbRspStatus``
+     - RW
+     - COMPLETE status as ``hn_status_t``: [7:0] SC, [10:8] SCT, [12:11] CRD, [13] More, [14] DNR
+   * - 094h
+     - ``ApbRspTotal``
+     - RW
+     - [18:0] DATA total bytes
+   * - 098h
+     - ``ApbRspOffset``
+     - RW
+     - [18:0] DATA offset
+   * - 09Ch
+     - ``ApbRspLength``
+     - RW
+     - [18:0] DATA length
+   * - 0A0h
+     - ``ApbRspBuf``
+     - RW
+     - [15:0] DATA buffer byte address
+   * - 0A4h
+     - ``ApbRspReqId``
+     - RW
+     - [7:0] DATA request number
+   * - 0C0h
+     - ``ApbDoneStatus``
+     - RO
+     - head of the firmware DATA done queue: [7:0] request number, [9:8] ``hn_done_e``, [15:12] generation, [26:16] tag, [31] valid (queue not empty). Zero when empty.
+   * - 0C4h
+     - ``ApbDonePop``
+     - WO
+     - any write removes the head entry. Ignored when empty.
+   * - 100h
+     - ``ApbArb``
+     - RW
+     - as Set Features 01h DW11: [2:0] AB, [15:8] LPW, [23:16] MPW, [31:24] HPW. Reset: AB 3, weights 0.
+   * - 104h
+     - ``ApbCoalesce``
+     - RW
+     - as Set Features 08h DW11: [7:0] THR (zero-based), [15:8] TIME (100 us units). Reset 0.
+   * - 108h
+     - ``ApbTimerPrescale``
+     - RW
+     - [15:0] clocks per 100 us. Reset 53,300 (D034h). 0 turns the aggregation timer off.
+   * - 10Ch
+     - ``ApbNvmSets``
+     - RW
+     - [5:0] NVM Sets defined, 0 to 32. A value above 32 is ignored with ``pslverr`` 1. Reads 0 and ignores writes in the boot build. Reset 0.
+   * - 110h
+     - ``ApbVecCd``
+     - RW
+     - as Set Features 09h: [15:0] vector, [16] coalescing disable. The write sets CD of that vector, and reads return the last value written. A vector at or above ``NumVectors`` is ignored with ``pslverr`` 1. Reset: CD 0 for every vector.
+   * - 200h
+     - ``ApbEvtStatus``
+     - RO
+     - [4:0] events waiting, 0 to 16, [31] overflow: an event was dropped because the queue was full
+   * - 204h
+     - ``ApbEvtCode``
+     - RO
+     - [7:0] code of the head event (``hn_evt_code_e``). Zero when empty.
+   * - 208h
+     - ``ApbEvtArg``
+     - RO
+     - argument of the head event. Zero when empty.
+   * - 20Ch
+     - ``ApbEvtPop``
+     - WO
+     - any write removes the head event (ignored when empty). Bit 31 of the write also clears the overflow flag.
+   * - 300h
+     - ``ApbRstStatus``
+     - RO
+     - [0] a reset event waits for acknowledgement. Reset 1.
+   * - 304h
+     - ``ApbRstAck``
+     - WO
+     - any write acknowledges the waiting reset event. Ignored when none waits.
+
+Settings in ``ApbArb``, ``ApbCoalesce``, ``ApbTimerPrescale``, ``ApbNvmSets``
+and ``ApbVecCd`` are kept across controller resets and return to their reset
+values only with ``rst_ni``. Firmware writes them when it runs Set Features
+01h, 08h and 09h and when it defines NVM Sets.
+
+.. list-table:: Event codes and arguments
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Code
+     - Value
+     - Argument
+   * - ``EvtBadDoorbell``
+     - 01h
+     - [15:0] value written, [27:16] queue number, [29:28] cause (0 missing queue, 1 value not below the queue size, 2 CQ head beyond the posted tail), [31] 1 for a CQ head doorbell
+   * - ``EvtStaleGen``
+     - 02h
+     - [15:0] tag, [19:16] generation in the request, [20] 1 for COMPLETE, 0 for DATA, [22] from firmware
+   * - ``EvtProtocol``
+     - 03h
+     - as ``EvtStaleGen``, and [27:24] cause: 1 tag not in flight, 2 DATA after COMPLETE, 3 second COMPLETE, 4 bad range (zero length, not a multiple of 4, beyond ``total``, beyond the buffer), 5 ``total`` above 256 KiB or different from an earlier DATA, 6 DATA on a command without data, 7 bad ``kind``
+   * - ``EvtFatalAxi``
+     - 04h
+     - [1:0] 0 SQ fetch, 1 CQ entry write, 2 queue page walk, [9:8] AXI response
+   * - ``EvtBadEnable``
+     - 05h
+     - bits set for each failed check at CC.EN 0 to 1: [0] MPS, [1] CSS, [2] AMS, [3] ASQS 0, [4] ACQS 0
+   * - ``EvtCmbError``
+     - 06h
+     - [14:0] CMB offset of an internal queue access that fell outside the CMB
+
+The queue holds 16 events. Sources are never held back by it. An event that
+finds the queue full is dropped and sets the overflow flag.
+
+BAR0
+----
+
+.. list-table:: BAR0 map
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Range
+     - Content
+   * - 00000h to 00FFFh
+     - controller registers, reserved offsets read 0 and ignore writes (OKAY)
+   * - 01000h to 07FFFh
+     - doorbells, other addresses in the range read 0 and ignore writes (OKAY)
+   * - 08000h to 08000h + 16 x ``NumVectors`` - 1
+     - MSI-X table (boot to 0820Fh, enterprise to 0A00Fh)
+   * - 0C000h onward, one qword per 64 vectors
+     - MSI-X PBA (boot 0C000h to 0C007h, enterprise 0C000h to 0C047h)
+   * - 10000h to 17FFFh
+     - CMB in the enterprise build. In the boot build every access gets SLVERR.
+   * - everything else
+     - unmapped, DECERR, reads return 0 and writes have no effect
+
+Controller registers
+~~~~~~~~~~~~~~~~~~~~
+
+64-bit registers may be accessed as one doubleword or as two dwords, and each
+half takes effect on its own write. Fields not listed are reserved, read 0 and
+ignore writes. Reset values are those after ``rst_ni``.
+
+CAP (00h, 64 bits, RO)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 12 18 18 37
+
+   * - Field
+     - Bits
+     - Boot
+     - Enterprise
+     - Note
+   * - MQES
+     - 15:0
+     - FFFFh
+     - FFFFh
+     - zero-based
+   * - CQR
+     - 16
+     - 1
+     - 0
+     -
+   * - AMS
+     - 18:17
+     - 00b
+     - 01b
+     - bit 17 weighted round robin with urgent class
+   * - TO
+     - 31:24
+     - 1Eh
+     - 1Eh
+     - 15 s
+   * - DSTRD
+     - 35:32
+     - ``Dstrd`` (0)
+     - ``Dstrd`` (0)
+     - stride 4 << DSTRD bytes
+   * - NSSRS
+     - 36
+     - 0
+     - 0
+     -
+   * - CSS
+     - 44:37
+     - 01h
+     - 01h
+     - NVM command set only
+   * - BPS, CPS
+     - 45, 47:46
+     - 0
+     - 0
+     -
+   * - MPSMIN
+     - 51:48
+     - 0
+     - 0
+     - 4 KiB
+   * - MPSMAX
+     - 55:52
+     - 4
+     - 4
+     - 64 KiB
+   * - PMRS
+     - 56
+     - 0
+     - 0
+     -
+   * - CMBS
+     - 57
+     - 0
+     - 1
+     -
+   * - NSSS
+     - 58
+     - 0
+     - 0
+     -
+   * - CRWMS
+     - 59
+     - 1
+     - 1
+     - controller ready with media
+   * - CRIMS
+     - 60
+     - 0
+     - 0
+     -
+
+Other registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 20 10 48
+
+   * - Register
+     - Offset
+     - Field (bits)
+     - Reset
+     - Access and write effect
+   * - VS
+     - 08h
+     - MJR 31:16, MNR 15:8, TER 7:0
+     - 00020200h
+     - RO, version 2.2.0
+   * - INTMS
+     - 0Ch
+     - all
+     - 0
+     - reads 0, writes ignored (MSI-X only)
+   * - INTMC
+     - 10h
+     - all
+     - 0
+     - reads 0, writes ignored (MSI-X only)
+   * - CC
+     - 14h
+     - EN 0
+     - 0
+     - RW. 0 to 1 starts enable, 1 to 0 starts a controller reset (see resets).
+   * -
+     -
+     - CSS 6:4
+     - 0
+     - RW. Must be 000b at enable. Kept while a write leaves EN at 1.
+   * -
+     -
+     - MPS 10:7
+     - 0
+     - RW. 0 to 4 at enable. Kept while a write leaves EN at 1.
+   * -
+     -
+     - AMS 13:11
+     - 0
+     - RW. 000b, or 001b in the enterprise build, at enable. Kept while a write leaves EN at 1.
+   * -
+     -
+     - SHN 15:14
+     - 0
+     - RW. A change from 00b to 01b (normal) or 10b (abrupt) starts a shutdown.
+   * -
+     -
+     - IOSQES 19:16
+     - 0
+     - RW at any time. Read by every Create I/O SQ when it runs.
+   * -
+     -
+     - IOCQES 23:20
+     - 0
+     - RW at any time. Read by every Create I/O CQ when it runs.
+   * -
+     -
+     - CRIME 24
+     - 0
+     - RO 0 (CAP.CRIMS is 0)
+   * - CSTS
+     - 1Ch
+     - RDY 0, CFS 1, SHST 3:2, NSSRO 4, PP 5, ST 6
+     - 0
+     - RO. NSSRO, PP and ST are always 0.
+   * - NSSR
+     - 20h
+     - all
+     - 0
+     - reads 0, writes ignored (CAP.NSSRS 0)
+   * - AQA
+     - 24h
+     - ASQS 11:0, ACQS 27:16
+     - 0
+     - RW, zero-based sizes, used at the next enable
+   * - ASQ
+     - 28h
+     - ASQB 63:12
+     - 0
+     - RW, bits 11:0 read 0, used at the next enable
+   * - ACQ
+     - 30h
+     - ACQB 63:12
+     - 0
+     - RW, bits 11:0 read 0, used at the next enable
+   * - CMBLOC
+     - 38h
+     - BIR 2:0, CQMMS 3, CQPDS 4, CDPMLS 5, CDPCILS 6, CDMMMS 7, CQDA 8, OFST 31:12
+     - see below
+     - RO. Boot: 0. Enterprise: OFST 10h (64 KiB in 4 KiB units), every other field 0, so 00010000h. Reads 0 while CMBMSC.CRE is 0.
+   * - CMBSZ
+     - 3Ch
+     - SQS 0, CQS 1, LISTS 2, RDS 3, WDS 4, SZU 11:8, SZ 31:12
+     - see below
+     - RO. Boot: 0. Enterprise: SQS 1, CQS 1, SZU 0 (4 KiB), SZ 8, so 00008003h. Reads 0 while CMBMSC.CRE is 0.
+   * - CMBMSC
+     - 50h
+     - CRE 0, CMSE 1, CBA 63:12
+     - 0
+     - RW in the enterprise build, reads 0 and ignores writes in the boot build
+   * - CMBSTS
+     - 58h
+     - CBAI 0
+     - 0
+     - RO. 1 while CMSE is 1 and CBA + 32 KiB is above 2^64. The CMB then holds no queue.
+   * - CRTO
+     - 68h
+     - CRWMT 15:0, CRIMT 31:16
+     - 0000001Eh
+     - RO, CRWMT equal to CAP.TO
+
+Enable (CC.EN 0 to 1) checks CSS, MPS and AMS against the table above and
+AQA.ASQS and AQA.ACQS against 0. If a check fails, CSTS.CFS is set, CSTS.RDY
+stays 0 and ``EvtBadEnable`` is queued. Otherwise the admin SQ and CQ are
+created (contiguous, at ASQ and ACQ, sizes ASQS + 1 and ACQS + 1, vector 0,
+interrupts enabled) and CSTS.RDY is set. IOSQES and IOCQES are not checked at
+enable.
+
+The CMB is at BAR0 offset 10000h and, while CMBMSC.CRE and CMBMSC.CMSE are 1
+and CMBSTS.CBAI is 0, at host addresses CBA to CBA + 7FFFh. A queue whose PRP1 falls in that
+host range is a CMB queue. Data pointers and PRP lists are never compared
+with the CMB range (CMBSZ.LISTS, RDS and WDS are 0) and always go to host
+memory. The BAR0 window of the CMB is always open in the enterprise build,
+whatever CMBMSC holds.
+
+Doorbells
+~~~~~~~~~
+
+The tail doorbell of SQ *y* is at 1000h + (2 *y*) x (4 << DSTRD) and the head
+doorbell of CQ *y* at 1000h + (2 *y* + 1) x (4 << DSTRD), for *y* from 0 to
+``NumIoQueues``. Bits 15:0 hold the value and bits 31:16 are ignored. A
+doorbell write takes effect only if the strobes of bytes 0 and 1 of its dword
+are both set. Doorbells read 0. DSTRD must keep every doorbell below 8000h,
+which allows DSTRD up to 2 in the enterprise build and up to 6 in the boot
+build.
+
+A doorbell write is forwarded only while CC.EN is 1 and CSTS.RDY is 1. At any
+other time it is ignored without an event, and a doorbell that follows a CC
+write clearing EN (in the same burst or later) is ignored. Doorbells keep
+being taken during a shutdown.
+
+A forwarded doorbell is checked in queue order. A failing write is dropped,
+changes nothing and queues ``EvtBadDoorbell`` with the cause:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Check (*N* is the queue size, QSIZE + 1)
+     - Failing case
+   * - queue exists
+     - the SQ or CQ *y* is not created (cause 0). A queue being deleted still exists.
+   * - value below the size
+     - SQ tail or CQ head value >= *N* (cause 1)
+   * - CQ head not beyond the posted tail
+     - with head *H*, posted tail *T* and new value *V*, fails when (*V* - *H*) mod *N* > (*T* - *H*) mod *N* (cause 2)
+
+The posted tail is the slot after the last entry whose slot was taken by a
+post, whether or not its write has completed. *V* equal to *H* is legal and
+changes nothing. An SQ tail that passes entries already fetched cannot be
+told from a wrapped queue and is taken as written.
+
+Doorbell addresses for *y* above ``NumIoQueues`` (inside 1000h to 7FFFh) are
+ignored without an event.
+
+MSI-X table and PBA
+~~~~~~~~~~~~~~~~~~~
+
+Each vector has 16 bytes at 8000h + 16 x vector.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 12 48
+
+   * - Offset
+     - Field
+     - Reset
+     - Access
+   * - 0h
+     - Message Address [31:0]
+     - 0
+     - RW, bits 1:0 read 0
+   * - 4h
+     - Message Upper Address
+     - 0
+     - RW
+   * - 8h
+     - Message Data
+     - 0
+     - RW
+   * - Ch
+     - Vector Control, bit 0 Mask
+     - 1
+     - RW bit 0, bits 31:1 read 0
+
+The PBA holds one bit per vector, vector *v* at bit *v* mod 64 of the qword at
+0C000h + 8 x (*v* / 64). It is read-only, writes are ignored (OKAY), and bits
+at or above ``NumVectors`` read 0. The table keeps its values across
+controller resets and returns to reset values only with ``rst_ni``. The PBA
+is cleared by both resets.
+
+Admin commands run in hardware
+------------------------------
+
+Admin commands are routed when they leave the SQ. These go to the queue
+management engine:
+
+- Delete I/O SQ (00h), Create I/O SQ (01h), Delete I/O CQ (04h),
+  Create I/O CQ (05h), Abort (08h)
+- Set Features (09h) and Get Features (0Ah) with FID (CDW10 bits 7:0) 07h
+
+Every other admin opcode, including Set and Get Features with any other FID
+and unknown opcodes, goes to the firmware mailbox. The Create checks below
+cover every rule of the reference note on I/O queue creation, with the
+statuses that the NVM Express Base Specification 2.2 gives in its Create I/O
+Completion Queue, Create I/O Submission Queue and Set Features sections. Before routing, an admin
+command with PSDT (CDW0 bits 15:14) not 00b completes with Invalid Field in
+Command, whatever its opcode.
+
+The engine runs one command at a time in arrival order from an 8-entry queue.
+Its completions carry DW1 0. DW0 is 0 except where stated. Every status that
+is not Success has DNR set, More 0 and CRD 0. A queue count below means the
+allocation from Number of Queues (zero-based NSQA or NCQA plus one). The
+checks of each command run in the order of its table, and the first that
+fails gives the status. Status types are generic (SCT 0h) and command
+specific (SCT 1h).
+
+Create I/O Completion Queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fields: PRP1 (CDW6 and CDW7), QID (CDW10 15:0), QSIZE (CDW10 31:16,
+zero-based), PC (CDW11 bit 0), IEN (CDW11 bit 1), IV (CDW11 31:16). The page
+size *P* is 4 KiB << CC.MPS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - #
+     - Check fails when
+     - Status
+   * - 1
+     - CC.IOCQES is not 4 or 5 (0 after reset, before the host sets it)
+     - Invalid Queue Size (1h/02h)
+   * - 2
+     - QID is 0
+     - Invalid Queue Identifier (1h/01h)
+   * - 3
+     - QID is above the CQ count
+     - Invalid Queue Identifier (1h/01h)
+   * - 4
+     - a CQ with that QID exists
+     - Invalid Queue Identifier (1h/01h)
+   * - 5
+     - QSIZE is 0 or above CAP.MQES
+     - Invalid Queue Size (1h/02h)
+   * - 6
+     - PC is 0 and CAP.CQR is 1
+     - Invalid Field in Command (0h/02h)
+   * - 7
+     - the queue is in the CMB and PC is 0 (CMBLOC.CQPDS is 0)
+     - Invalid Use of Controller Memory Buffer (0h/12h)
+   * - 8
+     - the queue is in the CMB, PC is 1 and PRP1 + (QSIZE + 1) x entry size is beyond CBA + 32 KiB
+     - Invalid Use of Controller Memory Buffer (0h/12h)
+   * - 9
+     - PRP1 mod *P* is not 0
+     - PRP Offset Invalid (0h/13h)
+   * - 10
+     - IV >= ``NumVectors`` (checked whatever IEN is)
+     - Invalid Interrupt Vector (1h/08h)
+   * - 11
+     - PC is 0: a list entry has a nonzero offset (mod *P*)
+     - PRP Offset Invalid (0h/13h)
+   * - 12
+     - PC is 0: a list entry falls in the CMB host range
+     - Invalid Use of Controller Memory Buffer (0h/12h)
+   * - 13
+     - PC is 0: the list read gets an AXI error
+     - Data Transfer Error (0h/04h)
+
+With CAP.MQES at FFFFh the second half of check 5 can never fail, but it is
+kept. The queue takes ceil((QSIZE + 1) x entry size / *P*) pages. For PC 0,
+checks 11 to 13 walk the whole list once, in order, reading entries as a data
+PRP list is read (the last entry of a list page points to the next list page
+when more entries remain). The first failing entry decides the status. The
+host must not change the list until the queue is deleted or the controller is
+reset, because the controller reads it again as the queue advances. On
+Success the queue exists with head 0, tail 0 and phase 1.
+
+Create I/O Submission Queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fields: PRP1, QID and QSIZE as above, PC (CDW11 bit 0), QPRIO (CDW11 2:1),
+CQID (CDW11 31:16), NVMSETID (CDW12 15:0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - #
+     - Check fails when
+     - Status
+   * - 1
+     - CC.IOSQES is not 6 or 7 (0 after reset)
+     - Invalid Queue Size (1h/02h)
+   * - 2
+     - QID is 0
+     - Invalid Queue Identifier (1h/01h)
+   * - 3
+     - QID is above the SQ count
+     - Invalid Queue Identifier (1h/01h)
+   * - 4
+     - an SQ with that QID exists (being deleted included)
+     - Invalid Queue Identifier (1h/01h)
+   * - 5
+     - QSIZE is 0 or above CAP.MQES
+     - Invalid Queue Size (1h/02h)
+   * - 6
+     - PC is 0 and CAP.CQR is 1
+     - Invalid Field in Command (0h/02h)
+   * - 7
+     - the queue is in the CMB and PC is 0
+     - Invalid Use of Controller Memory Buffer (0h/12h)
+   * - 8
+     - the queue is in the CMB, PC is 1 and it ends beyond the CMB
+     - Invalid Use of Controller Memory Buffer (0h/12h)
+   * - 9
+     - PRP1 mod *P* is not 0
+     - PRP Offset Invalid (0h/13h)
+   * - 10
+     - CQID is 0
+     - Invalid Queue Identifier (1h/01h)
+   * - 11
+     - CQID is above the CQ count
+     - Invalid Queue Identifier (1h/01h)
+   * - 12
+     - the CQ CQID does not exist (never created, or deleted)
+     - Completion Queue Invalid (1h/00h)
+   * - 13
+     - enterprise build: NVMSETID is not 0 and is above ``ApbNvmSets``
+     - Invalid Field in Command (0h/02h)
+   * - 14 to 16
+     - PC is 0: list entry offset, list entry in the CMB, list read error, as for the CQ
+     - as for the CQ
+
+QPRIO has no invalid value (00b urgent, 01b high, 10b medium, 11b low). It is
+stored and used only while CC.AMS is 001b. In the boot build NVMSETID is
+ignored and ``be_cmd_o.nvmset`` is 0. NVMSETID 0 means no NVM Set. On
+Success the SQ exists, bound to CQID, with head 0 and tail 0, and the CQ
+counts one more bound SQ.
+
+Delete I/O Submission Queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Field: QID (CDW10 15:0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - #
+     - Check fails when
+     - Status
+   * - 1
+     - QID is 0
+     - Invalid Queue Identifier (1h/01h)
+   * - 2
+     - QID is above the SQ count, or the SQ does not exist or is already being deleted
+     - Invalid Queue Identifier (1h/01h)
+
+Then the SQ is marked deleting and is never picked again. Entries between its
+head and tail that were not fetched are dropped. A command of this SQ that was
+fetched but not yet sent to its destination completes with Command Aborted due
+to SQ Deletion (0h/08h). ``CtlFlushSq`` goes to the FTL. The command completes
+with Success once the FTL's ACK for that SQ has arrived and every command
+fetched from the SQ has had its CQ entry written (write response returned).
+The SQ is then removed and its CQ counts one bound SQ less. The admin engine
+waits for this before it starts its next command.
+
+Delete I/O Completion Queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Field: QID (CDW10 15:0).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - #
+     - Check fails when
+     - Status
+   * - 1
+     - QID is 0
+     - Invalid Queue Identifier (1h/01h)
+   * - 2
+     - QID is above the CQ count, or the CQ does not exist
+     - Invalid Queue Identifier (1h/01h)
+   * - 3
+     - an SQ (being deleted included) is bound to the CQ
+     - Invalid Queue Deletion (1h/0Ch)
+
+On Success the CQ is removed at once. No entry can be waiting for it, because
+every SQ bound to it is gone.
+
+Number of Queues (Feature 07h)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Set Features: SV (CDW10 bit 31), NSQR (CDW11 15:0) and NCQR (CDW11 31:16),
+both zero-based. NSID is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - #
+     - Check fails when
+     - Status
+   * - 1
+     - SV is 1
+     - Feature Identifier Not Saveable (1h/0Dh)
+   * - 2
+     - an I/O SQ or CQ was created (with Success) since the last reset, even if deleted since
+     - Command Sequence Error (0h/0Ch)
+   * - 3
+     - NSQR is FFFFh or NCQR is FFFFh
+     - Invalid Field in Command (0h/02h)
+
+On Success the allocation becomes NSQA = min(NSQR, ``NumIoQueues`` - 1) and
+NCQA = min(NCQR, ``NumIoQueues`` - 1), and DW0 returns NSQA in bits 15:0 and
+NCQA in bits 31:16. Set may be repeated until the first queue is created. A
+failing Set leaves the allocation unchanged.
+
+Get Features with FID 07h reads SEL (CDW10 10:8):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - SEL
+     - Result
+   * - 000b current
+     - Success, DW0 = NCQA << 16 | NSQA
+   * - 001b default, 010b saved
+     - Success, DW0 = (``NumIoQueues`` - 1) << 16 | (``NumIoQueues`` - 1)
+   * - 011b supported capabilities
+     - Success, DW0 = 4h (changeable, not saveable, not namespace specific)
+   * - 1xxb
+     - Invalid Field in Command (0h/02h)
+
+After ``rst_ni`` and after every controller reset the allocation is the build
+maximum (NSQA = NCQA = ``NumIoQueues`` - 1, so 31 or 511) until a Set
+succeeds, and the "queue created" condition of check 2 is cleared.
+
+Abort
+~~~~~
+
+Fields: SQID (CDW10 15:0), CID (CDW10 31:16).
+
+An Abort that reaches the engine while ``MaxAbortCmds`` (4) earlier Aborts
+wait in its queue or run completes at once with Abort Command Limit Exceeded
+(1h/03h) and DW0 0. Any other Abort completes with Success and DW0 bit 0
+(IANP) set to 1, bits 31:1 zero. The controller never reports an immediate
+abort, because the target's CQ entry is not ordered ahead of the Abort's.
+
+The target is looked up by SQID and CID among the commands fetched and not yet
+completed. The effect on the target is best effort:
+
+- SQID 0, no match, or a command that did not fit in the abort index: nothing
+  happens.
+- A match that the FTL has accepted on ``be_cmd`` and not yet completed gets
+  ``CtlAbort`` with its tag and generation on ``be_ctl`` before the Abort's CQ
+  entry is posted. The FTL decides the target's status.
+- A match that has been fetched but not yet accepted by the FTL either
+  completes with Command Abort Requested (0h/07h) without reaching the FTL, or
+  reaches the FTL with no ``CtlAbort`` and completes normally. Which of the two
+  happens depends on timing, so a test must accept both.
+
+Command flow
+------------
+
+Arbitration and fetch
+~~~~~~~~~~~~~~~~~~~~~
+
+An SQ takes part in arbitration while it exists, is not being deleted, has
+entries between its fetch pointer and its tail, and (for a PRP-list SQ) knows
+the address of the page it fetches from. A tail doorbell is never lost. Every
+entry that a tail doorbell makes visible is fetched once, unless the SQ is
+deleted, a controller reset runs or a shutdown stops fetching first.
+
+Each pick fetches a batch from one SQ with the fetch client, one AR for each
+512 bytes of the batch. The batch is at most 8 entries and never more than any
+of these:
+
+- the entries available, and the entries up to the end of the queue (the
+  fetch pointer then wraps to 0)
+- the entries up to the end of the queue page (PRP-list queue) or of the
+  4 KiB block (contiguous queue)
+- 2^AB from ``ApbArb`` (AB 111b sets no limit)
+- in weighted round robin, the class weight still unspent in this round
+- free tags of the right stream (admin tags for the admin SQ, I/O tags
+  otherwise)
+- free slots of the bound CQ, for an I/O SQ (see CQ slot reservation)
+
+The AR address is the address of the first entry and its length covers the
+batch (entry size 64 or 128 bytes from CC.IOSQES at Create, 64 bytes for the
+admin SQ). Commands of one SQ leave for their destinations in SQ order, so
+``be_cmd`` carries the commands of one SQ in SQ order. The order between SQs
+is free.
+
+Round robin (CC.AMS 000b) serves the admin SQ and every I/O SQ alike, one
+batch per eligible SQ in turn in rising QID order. Weighted round robin with
+urgent class (CC.AMS 001b, enterprise build only) serves the admin SQ first,
+then urgent SQs (QPRIO 00b), both with strict priority. The high, medium and
+low classes (QPRIO 01b, 10b and 11b) then share the remaining fetches in the
+ratio HPW + 1 : MPW + 1 : LPW + 1, counted in fetched commands, and each
+class serves its SQs by round robin. A class that takes more than its weight
+in one round (possible because picks are pipelined) is charged the excess in
+the next round, so over many rounds every class gets its share.
+
+Dispatch
+~~~~~~~~
+
+A fetched command is checked in this order as it leaves the SQ. A command
+that fails is completed at once on the bound CQ with DW0 and DW1 0, and is
+never seen by the FTL, the admin engine or firmware.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 55 40
+
+   * - #
+     - Check fails when
+     - Status
+   * - 1
+     - the SQ is being deleted
+     - Command Aborted due to SQ Deletion (0h/08h)
+   * - 2
+     - PSDT is 11b
+     - Invalid Field in Command (0h/02h)
+   * - 3
+     - admin command with PSDT not 00b
+     - Invalid Field in Command (0h/02h)
+   * - 4
+     - boot build, I/O command with PSDT 01b or 10b
+     - Invalid Field in Command (0h/02h)
+
+A command that passes goes to ``be_cmd`` (every I/O command, whatever its
+opcode), to the admin engine (the opcodes listed under admin commands) or to
+the firmware mailbox (every other admin command). The FTL answers unknown I/O
+opcodes itself.
+
+Data movement
+-------------
+
+The FTL (or firmware) names the bytes to move with DATA requests. The block
+translates offset and length through the command's PRPs or SGL into host
+addresses, moves the bytes between host memory and the buffer in bursts that
+never cross 4 KiB, and sends ``be_done``. Pointers are read and checked only
+when a DATA request needs them, so a command without DATA requests is never
+checked. The memory page size *P* is 4 KiB << CC.MPS at the time of the
+request.
+
+A pointer error or an AXI error fails the DATA request with ``DoneXferErr``.
+Bytes before the failing point may already have moved. The first error of a
+tag is recorded, every later DATA request of that tag gets ``DoneXferErr``
+without a host access, and the COMPLETE of the tag is replaced by the recorded
+status with DW0 and DW1 0.
+
+PRP rules
+~~~~~~~~~
+
+With PRP1 and PRP2 from the command (``dptr1``, ``dptr2``), the first page
+holds *P* - (PRP1 mod *P*) bytes of the command's ``total``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Rule
+   * - every command
+     - PRP1 bits 1:0 must be 0, else PRP Offset Invalid (0h/13h)
+   * - ``total`` fits in the first page
+     - PRP2 is not used
+   * - ``total`` fits in the first page and one more
+     - PRP2 is the second page and must have offset 0, else PRP Offset Invalid
+   * - otherwise
+     - PRP2 points to a PRP list and must be qword aligned (bits 2:0 zero), else PRP Offset Invalid
+   * - list entry
+     - every entry must have offset 0 (mod *P*), else PRP Offset Invalid
+   * - list chaining
+     - when more than one page is still to be described, the last entry of a list page (at offset *P* - 8) points to the next list page
+   * - AXI error on a list read
+     - Data Transfer Error (0h/04h)
+
+Only the list entries a request needs are read, with the page size of the
+current CC.MPS. After a controller reset with a new CC.MPS, lists are read and
+chained with the new page size.
+
+SGL rules
+~~~~~~~~~
+
+SGLs exist in the enterprise build for I/O commands with PSDT 01b or 10b.
+SGL1 is the 16-byte descriptor in ``dptr1`` and ``dptr2``. Byte 15 of a
+descriptor holds the type in bits 7:4 and the subtype in bits 3:0.
+Metadata pointers are not used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Rule
+   * - Data Block (0h)
+     - address and length must be multiples of 4, else SGL Data Block Granularity Invalid (0h/1Eh)
+   * - Bit Bucket (1h)
+     - controller-to-host only, the bytes are counted and not written. On a host-to-controller command, SGL Descriptor Type Invalid (0h/11h).
+   * - Segment (2h)
+     - points to the next segment. Allowed only as SGL1 or as the last descriptor of a segment, else Invalid Number of SGL Descriptors (0h/0Eh)
+   * - Last Segment (3h)
+     - as Segment, and the segment it points to must hold no Segment or Last Segment descriptor, else Invalid Number of SGL Descriptors (0h/0Eh)
+   * - segment address
+     - not a multiple of 16 gives Invalid SGL Segment Descriptor (0h/0Dh)
+   * - segment length
+     - zero or not a multiple of 16 gives Invalid SGL Segment Descriptor (0h/0Dh)
+   * - any other type, or subtype not 0h
+     - SGL Descriptor Type Invalid (0h/11h)
+   * - SGL ends before the bytes a request needs
+     - Data SGL Length Invalid (0h/0Fh)
+   * - empty segments
+     - after 8 (``SglMaxEmptySegments``) Segment or Last Segment descriptors in a row with no Data Block or Bit Bucket of nonzero length between them, following the next one fails with Invalid SGL Segment Descriptor (0h/0Dh)
+   * - AXI error on a segment read
+     - Data Transfer Error (0h/04h)
+
+Bytes the SGL describes beyond ``total`` are ignored. The walk position is
+kept, so DATA requests in rising offset order continue where the last one
+stopped. A request at a lower offset walks again from SGL1, so a segment may
+be read more than once.
+
+Buffer
+~~~~~~
+
+The buffer is shared by the block and the FTL and has no ownership rules of
+its own. Two DATA requests, or a DATA request and ``be_buf``, that write
+different dwords of one line both take effect, because every write carries
+dword enables. When they touch the same bytes the order is free, and the FTL
+must not issue such requests where the result matters.
+
+Completions
+-----------
+
+When a COMPLETE has been accepted and every DATA request of the tag has
+ended, the completion engine takes a slot of the bound CQ and writes the
+entry with one AW of one beat whose strobes cover exactly the 16 or 32 entry
+bytes. Commands that the admin engine runs complete on CQ 0 the same way.
+
+.. list-table:: CQ entry
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Dword
+     - Bits
+     - Content
+   * - 0
+     - 31:0
+     - DW0 from the COMPLETE or the admin engine, 0 for dispatch failures
+   * - 1
+     - 31:0
+     - DW1
+   * - 2
+     - 15:0
+     - SQHD, the SQ head when the entry is built
+   * - 2
+     - 31:16
+     - SQID
+   * - 3
+     - 15:0
+     - CID of the command
+   * - 3
+     - 16
+     - phase tag
+   * - 3
+     - 31:17
+     - status: SC 24:17, SCT 27:25, CRD 29:28, More 30, DNR 31
+   * - 4 to 7
+     - all
+     - zero, 32-byte entries only
+
+A CQ is created with phase 1. The entry written to a slot carries the current
+phase, and the phase inverts when the tail wraps from *N* - 1 to 0. SQHD is
+the slot after the last entry of that SQ that has been handed to its
+destination, so it is always past the command's own slot. Along one CQ the
+SQHD values of one SQ never move backwards in posting order.
+
+Entries may be posted in any order relative to the commands' order in their
+SQs (the FTL completes out of order).
+
+Ordering towards the host
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A CQ entry's AW is issued only after the write responses of every data
+  write of that command have returned.
+- An MSI-X message is offered only after the write response of the last CQ
+  entry it covers.
+- The tag is freed, its generation advances and the SQ's count of outstanding
+  commands drops when the entry's write response returns.
+
+CQ slot reservation
+~~~~~~~~~~~~~~~~~~~
+
+A CQ of *N* entries holds at most *N* - 1 entries that the host has not
+consumed. An I/O command is fetched only after a slot of its bound CQ has been
+reserved for it, so the completion never waits for room. At every fetch AR,
+for every I/O CQ, the entries posted and not consumed plus the commands fetched
+(or being fetched) for it and not yet posted is at most *N* - 1. A full CQ
+therefore holds back only the SQs bound to it, and a command never holds a
+tag while it waits for CQ room.
+
+The admin SQ reserves no slot, because Asynchronous Event Requests held by
+firmware would otherwise fill a small admin CQ and stop every later admin
+command. The admin SQ has its own tags, so its completions may wait for room in
+the admin CQ without holding back any I/O queue. Such an entry waits in the
+admin CQ's wait list and is posted after a head doorbell makes room.
+
+The only other entries that wait are those for a PRP-list CQ whose next page
+address has not arrived. They wait in order in the CQ's wait list, later
+entries for that CQ queue behind them, and they are posted when the address
+arrives.
+
+Interrupts
+----------
+
+A CQ entry of a CQ with IEN 1 counts on the CQ's vector when its write
+response returns. For each vector:
+
+- Vector 0, and a vector with coalescing disabled in ``ApbVecCd``, make a
+  message due at every entry.
+- Every other vector makes a message due when THR + 1 entries have been
+  counted, or when the aggregation time ends. The time starts at the first
+  counted entry with TIME loaded into the vector's timer. The timer steps down
+  every ``ApbTimerPrescale`` clocks (one 100 us tick) and the message is due
+  when it reaches 0, so the delay is between TIME - 1 and TIME ticks. TIME 0
+  makes every entry due at once. A prescale of 0 stops the timer, and then
+  only the count makes messages due.
+- When a message becomes due the count and timer restart from zero. Entries
+  that arrive while a message is due but not yet offered are covered by it.
+  An entry whose write response returns while the message is being offered
+  counts towards the next message.
+- A due message is offered on ``msix`` when ``cfg_msix_enable_i`` is 1,
+  ``cfg_msix_mask_i`` is 0 and the vector's Mask bit is 0. Otherwise its PBA
+  bit is set and it is offered when all three allow it. The PBA bit clears
+  when the message transfers.
+- The message carries the address and data of the table entry at the time
+  it is first offered. An offer is never withdrawn, so a mask set while a
+  message is offered does not stop that message.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Outcome
+   * - invalid doorbell write
+     - write dropped, ``EvtBadDoorbell``
+   * - doorbell while CC.EN or CSTS.RDY is 0
+     - ignored, no event
+   * - BAR0 unmapped address
+     - DECERR, no effect
+   * - BAR0 FIXED or WRAP burst, boot-build CMB window
+     - SLVERR, no effect
+   * - AXI error on data, on a data PRP list or on an SGL segment
+     - ``DoneXferErr``, the command completes with Data Transfer Error (0h/04h) unless an earlier error of the tag was recorded
+   * - PRP or SGL pointer error
+     - ``DoneXferErr``, the command completes with the pointer status
+   * - AXI error on the queue list read at Create
+     - that Create completes with Data Transfer Error (0h/04h)
+   * - AXI error on an SQ fetch, a queue page walk or a CQ entry write
+     - CSTS.CFS, ``EvtFatalAxi``, fatal state
+   * - internal CMB queue access outside the CMB
+     - ``EvtCmbError``, then as an AXI error of that access
+   * - FTL or firmware request with a stale generation
+     - dropped (DATA gets ``DoneAborted``), ``EvtStaleGen``
+   * - FTL or firmware request with the current generation that breaks the protocol (causes under ``EvtProtocol``), including a request for a tag held by the other source or by the admin engine
+     - dropped (DATA gets ``DoneReject``), ``EvtProtocol``, CSTS.CFS, fatal state
+   * - CC.EN 0 to 1 with unsupported CC values or ASQS or ACQS of 0
+     - CSTS.CFS, ``EvtBadEnable``, CSTS.RDY stays 0
+
+In the fatal state no SQ is fetched, no CQ entry is written and no MSI-X
+message is offered, until the host clears CC.EN. DATA requests are still
+served and COMPLETEs accepted, so the FTL can drain. The controller reset
+that follows clears CSTS.CFS.
+
+Resets and mode changes
+-----------------------
+
+Power-on reset (``rst_ni``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``rst_ni`` is low no port accepts or offers a transfer, and every
+register, table valid bit, tag generation (0), APB setting and MSI-X table
+entry returns to its reset value. Transactions on either AXI port that were
+outstanding when ``rst_ni`` fell are lost, so the host side must be reset at
+the same time.
+
+The internal reset ends on the second clock edge after ``rst_ni`` rises. A
+transfer offered in the first cycle after ``rst_ni`` rises waits until then.
+From then on:
+
+- BAR0 answers with reset values. CSTS is 0. A doorbell is ignored. A write
+  of CC.EN = 1 is taken, but CSTS.RDY is set only after the two handshakes
+  below have finished.
+- ``CtlFlushAll`` is offered on ``be_ctl`` and a reset event waits on APB.
+  ``ApbRstStatus`` bit 0 and ``ApbIrqStatus`` bit 3 have reset value 1, so
+  firmware sees the event in the first APB read.
+- Until the ACK of that flush-all has arrived and firmware has written
+  ``ApbRstAck``, every FTL and firmware DATA request is taken and answered
+  with ``DoneAborted``, and every COMPLETE is taken and dropped, without
+  events. The ACK itself is taken.
+- ``be_cmd`` offers nothing until CSTS.RDY is 1.
+
+Controller reset (CC.EN 1 to 0)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write that clears CC.EN, with or without the fatal state, starts the
+controller reset. The steps are visible in this order:
+
+1. Fetching, posting and MSI-X stop. No fetch AR, CQ entry AW or MSI-X offer
+   starts later than 16 cycles after the B of the clearing write. Offers
+   already made on any port stay until taken. Doorbells are ignored from the
+   clearing write on.
+2. DATA requests, or the parts of them not yet issued to AXI, and those that
+   arrive now, end with ``DoneAborted``. AXI transactions already issued finish
+   (W beats of an issued AW are still sent), and their data is dropped. No AR
+   or AW starts after ``CtlFlushAll`` is offered.
+3. Commands not yet offered on ``be_cmd`` are dropped with no CQ entry. An
+   offer already on ``be_cmd`` stays until the FTL takes it. Then
+   ``CtlFlushAll`` is offered on ``be_ctl``, covering every command the FTL has
+   accepted. Firmware gets a reset event (``ApbRstStatus`` bit 0 and
+   ``ApbIrqStatus`` bit 3). From the clearing write until step 5, COMPLETEs
+   are dropped and DATA requests end with ``DoneAborted``, without events.
+4. After the ACK and ``ApbRstAck``, every per-queue, per-tag and per-vector
+   table returns to its reset state: queues, tags, the mailbox, aggregation
+   counts and timers, and the PBA. Every tag generation advances by one. The
+   Number of Queues allocation returns to the build maximum.
+5. CSTS.RDY, CSTS.CFS and CSTS.SHST clear together.
+
+CC, AQA, ASQ, ACQ, CMBMSC, the MSI-X table, the APB settings, the event queue
+and the firmware DATA done queue keep their contents. BAR0 registers can be
+read and written throughout. A CC.EN = 1 written before step 5 is kept and
+the enable runs after step 5. After step 5 a doorbell is ignored, and a stale
+FTL or firmware request is dropped with ``EvtStaleGen``.
+
+Ports during and after a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Port
+     - ``rst_ni`` low
+     - controller reset running
+     - first cycle after it ends
+   * - ``s_axi``
+     - no ready, no response
+     - registers, tables and CMB work, doorbells ignored
+     - reset values (``rst_ni``) or kept values, CSTS.RDY 0, doorbells ignored
+   * - ``m_axi``
+     - no valid, no ready
+     - issued transactions finish, nothing new after flush-all
+     - no traffic until the enable and a doorbell
+   * - ``msix``
+     - no valid
+     - an offered message stays, nothing new
+     - nothing until the enable and a CQ entry
+   * - ``be_cmd``
+     - no valid
+     - an offered command stays, nothing new
+     - nothing until CSTS.RDY is 1 and a command is fetched
+   * - ``be_rsp``
+     - no ready
+     - taken, DATA ends ``DoneAborted``, COMPLETE dropped, ACK taken
+     - after ``rst_ni``, as while running until both handshakes end. After a controller reset, checked normally (stale generations dropped)
+   * - ``be_done``
+     - no valid
+     - works
+     - works
+   * - ``be_ctl``
+     - no valid
+     - flush-all offered after the ``be_cmd`` offer is taken
+     - flush-all offered (after ``rst_ni``), otherwise idle
+   * - ``be_buf``
+     - no ready, no response
+     - works, contents kept
+     - works, contents kept (undefined after ``rst_ni``)
+   * - APB
+     - no ``pready``
+     - works, reset event raised
+     - works, reset event raised after ``rst_ni``
+
+Enable (CC.EN 0 to 1)
+~~~~~~~~~~~~~~~~~~~~~
+
+The enable checks and the admin queue creation are described with CC. The
+first doorbell accepted is one whose write is applied after CSTS.RDY reads 1.
+
+Shutdown
+~~~~~~~~
+
+A write that changes CC.SHN from 00b while CSTS.RDY is 1 starts a shutdown
+and sets CSTS.SHST to 01b. Later SHN writes are ignored until the next
+controller reset, and a SHN write while CSTS.RDY is 0 sets SHST to 10b at
+once. CSTS.ST is always 0.
+
+- Normal (01b): fetching stops, commands already fetched are still
+  dispatched, and every command dispatched to the FTL or the admin engine
+  completes as usual. Mailbox commands (Asynchronous Event Requests among
+  them) and entries waiting for a PRP-list CQ page are not waited for. Then
+  ``CtlShutdown`` is offered, and its ACK sets SHST to 10b.
+- Abrupt (10b): fetching stops and ``CtlShutdownAbrupt`` is offered at once.
+  Its ACK sets SHST to 10b.
+
+Completions, MSI-X messages, doorbells and DATA requests keep working during
+and after a shutdown. Fetching resumes only after a controller reset and a
+new enable.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests
+     - Outcome
+   * - tail doorbell and a batch claim on one SQ
+     - They are ordered in the SQ's pipeline. A claim after the doorbell sees the new tail. A claim before it may find the SQ empty, and the doorbell makes the SQ eligible again. Either way every entry is fetched once, and the batch boundaries are free.
+   * - head doorbell and a post on one CQ
+     - They are ordered in the CQ's pipeline. The doorbell is checked against the tail posted before it, so a head that names an entry posted after it fails with cause 2. Room for a post and wake-ups of waiting entries follow the same order, so no wake-up is lost.
+   * - Abort and completion of its target
+     - If the COMPLETE reaches the tracker first, the Abort finds nothing. Otherwise ``CtlAbort`` may reach the FTL after it completed the command. The FTL ignores an abort for a tag and generation it no longer holds. The target gets exactly one CQ entry either way.
+   * - Delete I/O SQ and fetch of that SQ
+     - Claims ordered after the deleting mark get nothing. Commands claimed before it and not yet dispatched complete with Command Aborted due to SQ Deletion. The Delete's CQ entry is written after the entries of every command fetched from the SQ.
+   * - MSI-X table write and a message on that vector
+     - A message first offered after the write's B carries the new value. A message offered before the B may carry either value. A Mask set by a write whose B has returned holds every message not yet offered.
+   * - two DATA requests on one buffer line
+     - different dwords both take effect, the same bytes are in a free order
+   * - CMB write, then a doorbell
+     - BAR0 writes are applied in order, so an SQ entry written to the CMB before a tail doorbell (in the same or an earlier burst) is the entry that is fetched
+   * - doorbell and Create or Delete of its queue
+     - a doorbell applied before the Create's completion, or after the Delete's, finds no queue (cause 0)
+   * - CC.EN cleared and a doorbell in the same burst
+     - the doorbell is ignored
+   * - two admin commands on one queue or feature
+     - the admin engine runs them one at a time in SQ order
+
+Resource and reset rules
+------------------------
+
+- A flush-all covers every command the FTL accepted on ``be_cmd`` before it.
+  Commands not yet offered are dropped inside the block, and an offer in
+  progress is completed before the flush-all is sent.
+- After every ``rst_ni`` release the block sends flush-all to the FTL and a
+  reset event to firmware, and drops their requests until both have
+  answered. CSTS.RDY cannot be set before that. Generations start at 0,
+  which is safe only because of this handshake.
+- Normal shutdown waits only for commands dispatched to the FTL and to the
+  admin engine. Mailbox commands and entries waiting for a PRP-list CQ page
+  are dropped at the next controller reset.
+- A CQ slot is reserved for every I/O command when it is claimed, and the
+  admin SQ has its own 16 tags, so a full CQ holds back only its own SQs and I/O
+  load never starves admin commands of tags.
+- An SGL walk follows at most 8 Segment or Last Segment descriptors in a row
+  that add no data bytes, and the next one fails the DATA request with
+  Invalid SGL Segment Descriptor. The walk state is then released.
+
+Targets
+-------
+
+These are the requirements' figures. They are measured by ``make test`` once
+the top-level tests exist and have not been measured yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Figure
+     - Measured as
+     - Target
+   * - idle doorbell latency
+     - from the accepted W beat of an SQ tail doorbell to ``m_axi_arvalid_o`` of the first fetch, controller idle
+     - at most 20 cycles
+   * - idle completion latency
+     - from the accepted COMPLETE on ``be_rsp`` (no DATA open) to ``m_axi_awvalid_o`` of its CQ entry, controller idle
+     - at most 24 cycles
+   * - 4 KiB random reads
+     - 64 queues at depth 64, backend answering at once, 533 cycles of host read latency, 20,000 commands
+     - at most 170 cycles per completed command on average
+   * - 128 KiB sequential writes
+     - data described by PRP lists, R beats taken per cycle on the host read port
+     - at least 90%
+   * - weighted round robin
+     - share of fetched commands of each weighted class under saturation
+     - within 3% of the configured share
