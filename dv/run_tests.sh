@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs every test of a list and prints the tally as its last line.
-# A list line is: name file-list top seed [known] ; "known" marks a listed known issue,
-# whose failure is reported but does not fail the run.
+# A list line is: name file-list top seed status [plusargs...]. Status "known" marks a listed
+# known issue, whose failure is reported but does not fail the run, and "-" any other test.
 set -u
 list=$1
 : "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
@@ -10,11 +10,11 @@ root=$(cd "$(dirname "$list")/.." && pwd)
 passed=0
 failed=0
 known_failed=0
-while read -r name flist top seed known; do
+while read -r name flist top seed known plusargs; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   log="$BUILD/$name.log"
   start=$SECONDS
-  if (cd "$BUILD" && timeout 900 $SIM -f "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed") >"$log" 2>&1 \
+  if (cd "$BUILD" && timeout 900 $SIM -f "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-}) >"$log" 2>&1 \
     && grep -q '^PASS' "$log"; then
     result=pass
   else

@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Applies each mutant of table.tsv to a copy of the tree and runs its test.
+# Arguments: the units whose rows run. A mutant is killed only when its test fails;
+# a mutant that does not build, a time-out and a survivor each fail this run.
+set -u
+cd "$(dirname "$0")/../.."
+: "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
+table=dv/mutants/table.tsv
+root=$(pwd)
+killed=0
+bad=0
+mkdir -p "$BUILD"
+while IFS=$'\t' read -r id unit file line class old new test; do
+  [[ $id == id ]] && continue
+  [[ " $* " == *" $unit "* ]] || continue
+  copy="$BUILD/$id"
+  rm -rf "$copy" && mkdir -p "$copy"
+  cp -r rtl dv "$copy"/
+  current=$(sed -n "${line}p" "$file" | sed 's/^ *//')
+  if [[ $current != "$old" ]]; then
+    echo "GONE     $id $file:$line no longer holds the drawn text"
+    bad=$((bad + 1))
+    continue
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split('\n')
+indent = lines[line - 1][:len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, 'w').write('\n'.join(lines))
+PY
+  if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -DHN_ENTERPRISE -I"$copy/rtl/common" \
+    "$copy/rtl/hn_pkg.sv" "$copy"/rtl/common/*.sv -F "$copy/rtl/$unit/$unit.f" --top-module "hn_$unit" \
+    >"$copy/build.log" 2>&1; then
+    echo "NOBUILD  $id $file:$line"
+    bad=$((bad + 1))
+    continue
+  fi
+  spec=$(awk -v t="$test" '$1 == t' dv/tests.list | head -n 1)
+  if [[ -z $spec ]]; then
+    echo "NOTEST   $id $test is not in dv/tests.list"
+    bad=$((bad + 1))
+    continue
+  fi
+  read -r _ flist top seed _ plusargs <<<"$spec"
+  (cd "$copy" && timeout 600 $SIM -f "$copy/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-}) \
+    >"$copy/test.log" 2>&1
+  rc=$?
+  if [[ $rc -eq 124 ]]; then
+    echo "TIMEOUT  $id $file:$line ($test)"
+    bad=$((bad + 1))
+  elif [[ $rc -ne 0 ]] || ! grep -q '^PASS' "$copy/test.log"; then
+    echo "KILLED   $id $file:$line by $test"
+    killed=$((killed + 1))
+  else
+    echo "SURVIVED $id $file:$line ($test)"
+    bad=$((bad + 1))
+  fi
+done <"$table"
+echo "$killed passed, $bad failed"
+[[ $bad -eq 0 ]]
