@@ -1,0 +1,519 @@
+// Read engine: host reads, beat realignment to the buffer and the fill staging pool.
+module hn_dma_rd
+  import hn_pkg::*;
+  import hn_dma_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                         burst_valid_i,
+    output logic                         burst_ready_o,
+    input  hn_dma_burst_t                burst_i,
+    input  logic          [ReqSlots-1:0] slot_aborted_i,
+
+    output logic   ar_valid_o,
+    input  logic   ar_ready_i,
+    output hn_ax_t ar_o,
+    input  logic   r_valid_i,
+    output logic   r_ready_o,
+    input  hn_r_t  r_i,
+
+    output logic                       fill_valid_o,
+    input  logic                       fill_ready_i,
+    output hn_buf_req_t                fill_o,
+    input  logic                       drain_hint_valid_i,
+    input  logic        [BufBankW-1:0] drain_hint_bank_i,
+
+    // Count events for the request slots
+    output logic             staged_valid_o,
+    output logic [SlotW-1:0] staged_slot_o,
+    output logic             end_valid_o,
+    output logic [SlotW-1:0] end_slot_o,
+    output logic             end_err_o,
+    output logic             filled_valid_o,
+    output logic [SlotW-1:0] filled_slot_o,
+
+    output logic idle_o
+);
+  `include "hn_assert.svh"
+
+  localparam int unsigned NumIds = DmaRdIds;
+  localparam int unsigned IdW = $clog2(NumIds);
+  localparam int unsigned PoolDepth = 16;
+  localparam int unsigned PoolW = $clog2(PoolDepth);
+  localparam int unsigned PoolCntW = $clog2(PoolDepth + 1);
+  localparam int unsigned PoolLimit = PoolDepth - 3;  // room for a beat, its residue and one in flight
+
+  typedef struct packed {
+    logic [SlotW-1:0]    slot;
+    logic [BufLineW-1:0] base_line;
+    logic [LaneW-1:0]    shift;
+    logic [LaneW-1:0]    first_lane;
+    logic [LaneW-1:0]    last_lane;
+  } ctx_t;
+
+  typedef struct packed {
+    logic [LineDws-1:0]  mask;
+    logic [LineBits-1:0] data;
+  } carry_t;
+
+  // ---------------------------------------------------------------------------
+  // READ IDS
+  // ---------------------------------------------------------------------------
+  // IDs 0 to 63 are handed out fresh after reset, then recycled through the free list.
+  logic [IdW:0] id_fresh_q;
+  logic id_free_valid;
+  logic [IdW-1:0] id_free_head;
+  logic id_free_pop;
+  logic id_avail;
+  logic [IdW-1:0] id_next;
+  logic id_release;
+  logic [IdW-1:0] id_release_id;
+  logic id_free_ready;
+  logic [$clog2(NumIds + 1)-1:0] id_free_level;
+  logic [IdW:0] inflight_q;
+
+  assign id_avail = !id_fresh_q[IdW] || id_free_valid;
+  assign id_next  = !id_fresh_q[IdW] ? id_fresh_q[IdW-1:0] : id_free_head;
+
+  hn_fifo #(
+      .Width(IdW),
+      .Depth(NumIds)
+  ) u_id_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(id_release),
+      .push_ready_o(id_free_ready),
+      .push_data_i (id_release_id),
+      .pop_valid_o (id_free_valid),
+      .pop_ready_i (id_free_pop),
+      .pop_data_o  (id_free_head),
+      .level_o     (id_free_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // AR ISSUE
+  // ---------------------------------------------------------------------------
+  logic ar_valid_q;
+  hn_ax_t ar_q;
+  logic issue;
+  hn_dma_place_t place;
+  ctx_t ctx_wdata;
+  logic [NumIds-1:0] residue_q;  // the last beat spills into one more buffer line
+  logic [NumIds-1:0][BeatW-1:0] beat_q;
+  logic [NumIds-1:0] id_err_q;  // an earlier beat of the burst had an error
+
+  assign place = hn_dma_place(burst_i.host_addr[8:2], burst_i.bytes[BurstLenW-1:2], burst_i.buf_dw);
+  assign burst_ready_o = rst_ni && id_avail && (!ar_valid_q || ar_ready_i);
+  assign issue = burst_valid_i && burst_ready_o;
+  assign id_free_pop = issue && id_fresh_q[IdW];
+
+  assign ctx_wdata = '{
+          slot: burst_i.slot,
+          base_line: place.base_line,
+          shift: place.shift,
+          first_lane: place.first_lane,
+          last_lane: place.last_lane
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+      id_fresh_q <= '0;
+    end else begin
+      if (issue) begin
+        ar_valid_q <= 1'b1;
+        ar_q.id <= IdDmaRdBase + MAxiIdW'(id_next);
+        ar_q.addr <= burst_i.host_addr;
+        ar_q.len <= AxiLenW'(place.beats_m1);
+        ar_q.cmb <= 1'b0;
+        if (!id_fresh_q[IdW]) id_fresh_q <= id_fresh_q + 1'b1;
+      end else if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+
+  // ---------------------------------------------------------------------------
+  // BEAT LANDING, STAGE A
+  // ---------------------------------------------------------------------------
+  logic a_go;
+  logic [IdW-1:0] a_id;
+  logic b_valid_q;
+  logic [IdW-1:0] b_id_q;
+  logic [LineBits-1:0] b_data_q;
+  logic b_err_q;
+  logic b_last_q;
+  logic b_first_q;
+  logic [BeatW-1:0] b_beat_q;
+  logic b_spill;
+  logic flush_valid_q;
+  logic [PoolCntW-1:0] pool_used_q;
+
+  assign a_id = r_i.id[IdW-1:0];
+  assign b_spill = b_valid_q && b_last_q && residue_q[b_id_q];
+  assign r_ready_o = rst_ni && (pool_used_q <= PoolCntW'(PoolLimit)) && !b_spill;
+  assign a_go = r_valid_i && r_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      residue_q <= '0;
+      beat_q <= '0;
+      id_err_q <= '0;
+      b_valid_q <= 1'b0;
+      b_id_q <= '0;
+      b_err_q <= 1'b0;
+      b_last_q <= 1'b0;
+      b_first_q <= 1'b0;
+      b_beat_q <= '0;
+    end else begin
+      if (b_valid_q && b_err_q) id_err_q[b_id_q] <= 1'b1;
+      if (issue) begin
+        beat_q[id_next] <= '0;
+        id_err_q[id_next] <= 1'b0;
+        residue_q[id_next] <= (place.shift != '0) &&
+            (({1'b0, place.last_lane} + {1'b0, place.shift}) >= (LaneW + 1)'(LineDws));
+      end
+      if (a_go) beat_q[a_id] <= beat_q[a_id] + 1'b1;
+      b_valid_q <= a_go;
+      if (a_go) begin
+        b_id_q <= a_id;
+        b_err_q <= (r_i.resp != AxiOkay);
+        b_last_q <= r_i.last;
+        b_first_q <= (beat_q[a_id] == '0);
+        b_beat_q <= beat_q[a_id];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_go) b_data_q <= r_i.data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT AND CARRY
+  // ---------------------------------------------------------------------------
+  ctx_t ctx;
+  carry_t carry_ram;
+  carry_t carry_wdata;
+  logic fwd_valid_q;
+  logic [IdW-1:0] fwd_id_q;
+  carry_t fwd_q;
+  carry_t carry_in;
+
+  hn_ram_1r1w #(
+      .Words(NumIds),
+      .Width($bits(ctx_t))
+  ) u_ctx (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (issue),
+      .waddr_i(id_next),
+      .wdata_i(ctx_wdata),
+      .wmask_i(1'b1),
+      .re_i   (a_go),
+      .raddr_i(a_id),
+      .rdata_o(ctx)
+  );
+
+  hn_ram_1r1w #(
+      .Words(NumIds),
+      .Width($bits(carry_t))
+  ) u_carry (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (b_valid_q),
+      .waddr_i(b_id_q),
+      .wdata_i(carry_wdata),
+      .wmask_i(1'b1),
+      .re_i   (a_go),
+      .raddr_i(a_id),
+      .rdata_o(carry_ram)
+  );
+
+  // Back-to-back beats of one ID read the carry before the earlier beat wrote it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_valid_q <= 1'b0;
+      fwd_id_q <= '0;
+    end else begin
+      fwd_valid_q <= b_valid_q;
+      if (b_valid_q) fwd_id_q <= b_id_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_valid_q) fwd_q <= carry_wdata;
+  end
+
+  assign carry_in = (fwd_valid_q && (fwd_id_q == b_id_q)) ? fwd_q : carry_ram;
+
+  // ---------------------------------------------------------------------------
+  // REALIGN, STAGE B
+  // ---------------------------------------------------------------------------
+  logic [LineDws-1:0] host_mask;
+  logic [LineBits-1:0] rot_data;
+  logic [LineDws-1:0] rot_mask;
+  logic [LineBits-1:0] line_data;
+  logic [LineDws-1:0] line_den;
+  logic [LineDws-1:0] spill_den;
+  logic [BufLineW-1:0] line_addr;
+  logic b_drop;
+  logic b_err;
+
+  assign host_mask = hn_dma_lanes(b_first_q, b_last_q, ctx.first_lane, ctx.last_lane);
+
+  // Host lane l lands in buffer lane l + shift. Lanes that wrap past 7 belong to the
+  // next buffer line and wait in the carry for the next beat of the same ID.
+  always_comb begin
+    for (int lane = 0; lane < LineDws; lane++) begin
+      logic [LaneW-1:0] src;
+      src = LaneW'(lane) - ctx.shift;
+      rot_data[lane*DwBits+:DwBits] = b_data_q[src*DwBits+:DwBits];
+      rot_mask[lane] = host_mask[src];
+    end
+    for (int lane = 0; lane < LineDws; lane++) begin
+      if (LaneW'(lane) >= ctx.shift) begin
+        line_data[lane*DwBits+:DwBits] = rot_data[lane*DwBits+:DwBits];
+        line_den[lane] = rot_mask[lane];
+        spill_den[lane] = 1'b0;
+      end else begin
+        line_data[lane*DwBits+:DwBits] = carry_in.data[lane*DwBits+:DwBits];
+        line_den[lane] = carry_in.mask[lane] && !b_first_q;
+        spill_den[lane] = rot_mask[lane];
+      end
+    end
+  end
+
+  assign carry_wdata = '{mask: spill_den, data: rot_data};
+  assign line_addr = ctx.base_line + BufLineW'(b_beat_q);
+  assign b_err = b_err_q || id_err_q[b_id_q];
+  assign b_drop = b_err || slot_aborted_i[ctx.slot];
+
+  // Residue of the last beat, written to the pool the cycle after
+  logic [BufLineW-1:0] flush_line_q;
+  logic [LineDws-1:0] flush_den_q;
+  logic [LineBits-1:0] flush_data_q;
+  logic [SlotW-1:0] flush_slot_q;
+  logic flush_drop_q;
+  logic flush_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_valid_q <= 1'b0;
+      flush_line_q  <= '0;
+      flush_den_q   <= '0;
+      flush_slot_q  <= '0;
+      flush_drop_q  <= 1'b0;
+      flush_err_q   <= 1'b0;
+    end else begin
+      flush_valid_q <= b_spill;
+      if (b_spill) begin
+        flush_line_q <= line_addr + 1'b1;
+        flush_den_q  <= spill_den;
+        flush_slot_q <= ctx.slot;
+        flush_drop_q <= b_drop;
+        flush_err_q  <= b_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_spill) flush_data_q <= rot_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGING POOL
+  // ---------------------------------------------------------------------------
+  logic [PoolDepth-1:0] pool_valid_q;
+  logic [PoolDepth-1:0][BufLineW-1:0] pool_line_q;
+  logic [PoolDepth-1:0][LineDws-1:0] pool_den_q;
+  logic [PoolDepth-1:0][SlotW-1:0] pool_slot_q;
+  logic pool_we;
+  logic [PoolW-1:0] pool_widx;
+  logic [BufLineW-1:0] pool_wline;
+  logic [LineDws-1:0] pool_wden;
+  logic [LineBits-1:0] pool_wdata;
+  logic [SlotW-1:0] pool_wslot;
+  logic pool_has_free;
+
+  logic [PoolDepth-1:0] pick_pref;
+  logic pick_pref_any;
+  logic [PoolW-1:0] pick_pref_idx;
+  logic pick_any;
+  logic [PoolW-1:0] pick_any_idx;
+  logic [PoolW-1:0] pick_idx;
+  logic [PoolW-1:0] pick_last_q;
+  logic pick;
+
+  logic offer_valid_q;
+  logic [BufLineW-1:0] offer_line_q;
+  logic [LineDws-1:0] offer_den_q;
+  logic [SlotW-1:0] offer_slot_q;
+  logic [LineBits-1:0] offer_data;
+  logic fill_go;
+
+  always_comb begin
+    pool_we = 1'b0;
+    pool_wline = line_addr;
+    pool_wden = line_den;
+    pool_wdata = line_data;
+    pool_wslot = ctx.slot;
+    if (flush_valid_q) begin
+      pool_we = !flush_drop_q;
+      pool_wline = flush_line_q;
+      pool_wden = flush_den_q;
+      pool_wdata = flush_data_q;
+      pool_wslot = flush_slot_q;
+    end else if (b_valid_q) begin
+      pool_we = !b_drop && (line_den != '0);
+    end
+  end
+
+  always_comb begin
+    pool_widx = '0;
+    pool_has_free = 1'b0;
+    for (int entry = PoolDepth - 1; entry >= 0; entry--) begin
+      if (!pool_valid_q[entry]) begin
+        pool_widx = PoolW'(entry);
+        pool_has_free = 1'b1;
+      end
+    end
+  end
+
+  // Any staged line may go next. One whose bank the drain is not asking for is preferred.
+  always_comb begin
+    for (int entry = 0; entry < PoolDepth; entry++) begin
+      pick_pref[entry] = pool_valid_q[entry] &&
+          !(drain_hint_valid_i && (pool_line_q[entry][BufBankW-1:0] == drain_hint_bank_i));
+    end
+  end
+
+  hn_rr_pick #(
+      .N(PoolDepth)
+  ) u_pick_pref (
+      .req_i  (pick_pref),
+      .last_i (pick_last_q),
+      .valid_o(pick_pref_any),
+      .idx_o  (pick_pref_idx)
+  );
+
+  hn_rr_pick #(
+      .N(PoolDepth)
+  ) u_pick_any (
+      .req_i  (pool_valid_q),
+      .last_i (pick_last_q),
+      .valid_o(pick_any),
+      .idx_o  (pick_any_idx)
+  );
+
+  assign pick_idx = pick_pref_any ? pick_pref_idx : pick_any_idx;
+  assign fill_go = offer_valid_q && fill_ready_i;
+  assign pick = pick_any && (!offer_valid_q || fill_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_valid_q <= '0;
+      pool_line_q <= '0;
+      pool_den_q <= '0;
+      pool_slot_q <= '0;
+      pool_used_q <= '0;
+      pick_last_q <= '0;
+      offer_valid_q <= 1'b0;
+      offer_line_q <= '0;
+      offer_den_q <= '0;
+      offer_slot_q <= '0;
+    end else begin
+      if (pool_we) begin
+        pool_valid_q[pool_widx] <= 1'b1;
+        pool_line_q[pool_widx]  <= pool_wline;
+        pool_den_q[pool_widx]   <= pool_wden;
+        pool_slot_q[pool_widx]  <= pool_wslot;
+      end
+      if (pick) begin
+        pool_valid_q[pick_idx] <= 1'b0;
+        pick_last_q <= pick_idx;
+        offer_line_q <= pool_line_q[pick_idx];
+        offer_den_q <= pool_den_q[pick_idx];
+        offer_slot_q <= pool_slot_q[pick_idx];
+      end
+      if (pick) offer_valid_q <= 1'b1;
+      else if (fill_go) offer_valid_q <= 1'b0;
+      pool_used_q <= pool_used_q + PoolCntW'(pool_we) - PoolCntW'(pick);
+    end
+  end
+
+  hn_ram_1r1w #(
+      .Words(PoolDepth),
+      .Width(LineBits)
+  ) u_pool (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (pool_we),
+      .waddr_i(pool_widx),
+      .wdata_i(pool_wdata),
+      .wmask_i(1'b1),
+      .re_i   (pick),
+      .raddr_i(pick_idx),
+      .rdata_o(offer_data)
+  );
+
+  assign fill_valid_o = offer_valid_q;
+  assign fill_o = '{we: 1'b1, line: offer_line_q, wdata: offer_data, den: offer_den_q};
+
+  // ---------------------------------------------------------------------------
+  // EVENTS AND IDS
+  // ---------------------------------------------------------------------------
+  logic b_end;
+
+  assign b_end = b_valid_q && b_last_q && !residue_q[b_id_q];
+  assign staged_valid_o = pool_we;
+  assign staged_slot_o = pool_wslot;
+  assign end_valid_o = b_end || flush_valid_q;
+  assign end_slot_o = flush_valid_q ? flush_slot_q : ctx.slot;
+  assign end_err_o = flush_valid_q ? flush_err_q : b_err;
+  assign filled_valid_o = fill_go;
+  assign filled_slot_o = offer_slot_q;
+
+  // An ID is free once its last beat has left stage B, because the residue no longer
+  // needs the context.
+  assign id_release = b_valid_q && b_last_q;
+  assign id_release_id = b_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) inflight_q <= '0;
+    else inflight_q <= inflight_q + (IdW + 1)'(issue) - (IdW + 1)'(id_release);
+  end
+
+  assign idle_o = (inflight_q == '0) && !ar_valid_q && !b_valid_q && !flush_valid_q &&
+      (pool_valid_q == '0) && !offer_valid_q;
+
+  logic unused_level;
+  assign unused_level = ^{id_free_level, r_i.id[MAxiIdW-1:IdW], burst_i.noop, burst_i.req_last,
+                         burst_i.to_host};
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT_STABLE(ar_stable_a, ar_valid_o, ar_ready_i, ar_o)
+  `HN_ASSERT_STABLE(fill_stable_a, fill_valid_o, fill_ready_i, fill_o)
+  `HN_ASSERT(r_id_in_range_a, r_valid_i |-> ((r_i.id - IdDmaRdBase) < MAxiIdW'(NumIds)))
+  `HN_ASSERT(id_free_no_overflow_a, id_release |-> id_free_ready)
+  `HN_ASSERT(inflight_bound_a, inflight_q <= (IdW + 1)'(NumIds))
+  `HN_ASSERT(pool_room_a, pool_we |-> pool_has_free)
+  `HN_ASSERT(pool_count_a, pool_used_q <= PoolCntW'(PoolDepth))
+  `HN_ASSERT(spill_matches_residue_a,
+             b_valid_q && b_last_q && !b_drop |-> (residue_q[b_id_q] == (spill_den != '0)))
+  `HN_ASSERT(no_beat_during_flush_a, flush_valid_q |-> !b_valid_q)
+  `HN_ASSERT(beat_in_burst_a, b_valid_q |-> (b_last_q || (b_beat_q != '1)))
+  `HN_ASSERT(fill_lanes_a, fill_valid_o |-> (fill_o.den != '0))
+  `HN_COVER(interleaved_ids_c, b_valid_q && fwd_valid_q && (fwd_id_q != b_id_q) && !b_first_q)
+  `HN_COVER(spill_c, b_spill)
+  `HN_COVER(pool_full_c, pool_used_q > PoolCntW'(PoolLimit))
+
+endmodule
