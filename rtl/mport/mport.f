@@ -1,0 +1,2 @@
+hn_mport_slice.sv
+hn_mport.sv
