@@ -1,4 +1,6 @@
 // Build parameters, NVMe constants and inter-unit messages of the controller.
+// The package lists the specification's constants, and no build uses all of them.
+/* verilator lint_off UNUSEDPARAM */
 package hn_pkg;
 
   // ---------------------------------------------------------------------------
@@ -818,3 +820,4 @@ package hn_pkg;
   } hn_vec_cfg_t;
 
 endpackage
+/* verilator lint_on UNUSEDPARAM */

@@ -792,6 +792,10 @@ module hn_top
     assign cmb_w_ready = 1'b0;
     assign cmb_b_valid = 1'b0;
     assign cmb_b = '0;
+
+    logic unused_cmb;
+    assign unused_cmb = ^{cmb_ar_valid, cmb_ar, cmb_r_ready, cmb_aw_valid, cmb_aw, cmb_w_valid, cmb_w,
+                          cmb_b_ready};
   end
 
   // ---------------------------------------------------------------------------

@@ -44,7 +44,7 @@ PY
     continue
   fi
   read -r _ flist top seed _ plusargs <<<"$spec"
-  (cd "$copy" && timeout 600 $SIM -f "$copy/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-}) \
+  (cd "$copy" && timeout 600 $SIM -F "$copy/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-}) \
     >"$copy/test.log" 2>&1
   rc=$?
   if [[ $rc -eq 124 ]]; then
