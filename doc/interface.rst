@@ -914,7 +914,10 @@ enable.
 
 The CMB is at BAR0 offset 10000h and, while CMBMSC.CRE and CMBMSC.CMSE are 1
 and CMBSTS.CBAI is 0, at host addresses CBA to CBA + 7FFFh. A queue whose PRP1 falls in that
-host range is a CMB queue. Data pointers and PRP lists are never compared
+host range is a CMB queue. Every access to a CMB queue is decoded against the
+CBA in force at that moment, so a host that moves the CMB while CMB queues
+exist makes those accesses fall outside it, and they end as a fatal error.
+Data pointers and PRP lists are never compared
 with the CMB range (CMBSZ.LISTS, RDS and WDS are 0) and always go to host
 memory. The BAR0 window of the CMB is always open in the enterprise build,
 whatever CMBMSC holds.
