@@ -1,0 +1,2 @@
++define+HN_ENTERPRISE
+-F tb.f

@@ -1,0 +1,4 @@
+hn_qm_pkg.sv
+hn_qm_check.sv
+hn_qm_walk.sv
+hn_qm.sv
