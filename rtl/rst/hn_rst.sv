@@ -1,0 +1,385 @@
+// Reset and error controller: enable, controller reset, shutdown and fatal state.
+module hn_rst
+  import hn_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // controller registers
+    input  hn_cc_t          cc_i,
+    input  logic            cc_write_i,
+    input  hn_aqa_t         aqa_i,
+    input  logic     [63:0] asq_i,
+    input  logic     [63:0] acq_i,
+    output hn_csts_t        csts_o,
+    output hn_ctrl_t        ctrl_o,
+
+    // admin queue creation
+    output logic       sq_op_valid_o,
+    input  logic       sq_op_ready_i,
+    output hn_sq_op_t  sq_op_o,
+    input  logic       sq_rsp_valid_i,
+    input  hn_sq_rsp_t sq_rsp_i,
+    output logic       cq_op_valid_o,
+    input  logic       cq_op_ready_i,
+    output hn_cq_op_t  cq_op_o,
+    input  logic       cq_rsp_valid_i,
+    input  hn_cq_rsp_t cq_rsp_i,
+
+    // FTL control and firmware handshake
+    output logic       ctl_valid_o,
+    input  logic       ctl_ready_i,
+    output hn_be_ctl_t ctl_o,
+    input  logic       ack_valid_i,
+    input  hn_be_rsp_t ack_i,
+    output logic       fw_rst_event_o,
+    input  logic       fw_rst_ack_i,
+
+    // drain and status of the units
+    input logic                cmd_drained_i,
+    input logic [      TagW:0] active_cmds_i,
+    input logic [ NumIdle-1:0] idle_i,
+    input logic [NumFatal-1:0] fatal_i,
+
+    output logic      evt_valid_o,
+    input  logic      evt_ready_i,
+    output hn_event_t evt_o
+);
+  `include "hn_assert.svh"
+
+  typedef enum logic [3:0] {
+    RstPorFlush,  // after rst_ni, flush-all and firmware event
+    RstPorWait,
+    RstOff,
+    RstEnSq,  // admin SQ create
+    RstEnSqWait,
+    RstEnCq,  // admin CQ create
+    RstEnCqWait,
+    RstOn,
+    RstFailed,  // enable refused, waits for EN to clear
+    RstDrain,  // controller reset, commands not yet offered are purged
+    RstFlush,
+    RstFlushWait,
+    RstIdle1,
+    RstClear,
+    RstIdle2
+  } rst_state_e;
+
+  typedef enum logic [2:0] {
+    ShIdle,
+    ShWaitCmds,
+    ShSend,
+    ShAck,
+    ShDone
+  } sh_state_e;
+
+  localparam int unsigned SettleCycles = 3;  // idle flags follow clear a cycle late
+
+  rst_state_e state_q;
+  rst_state_e state_d;
+  sh_state_e sh_q;
+  sh_state_e sh_d;
+
+  logic rdy_q;
+  logic cfs_q;
+  logic fatal_q;
+  hn_shst_e shst_q;
+  logic shut_seen_q;  // SHN left 00b since the last controller reset
+  logic shut_abrupt_q;
+  logic [1:0] shn_prev_q;
+  logic fw_event_q;
+  logic fw_acked_q;
+  logic flush_acked_q;
+  logic [3:0] mps_q;
+  logic [2:0] ams_q;
+  logic [1:0] settle_q;
+
+  // ---------------------------------------------------------------------------
+  // ENABLE CHECKS
+  // ---------------------------------------------------------------------------
+  logic bad_mps;
+  logic bad_css;
+  logic bad_ams;
+  logic bad_asqs;
+  logic bad_acqs;
+  logic bad_enable;
+
+  assign bad_mps = (cc_i.mps > MpsMax);
+  assign bad_css = (cc_i.css != 3'b000);
+  assign bad_ams = !((cc_i.ams == AmsRoundRobin) || (WrrEn && (cc_i.ams == AmsWrrUrgent)));
+  assign bad_asqs = (aqa_i.asqs == '0);
+  assign bad_acqs = (aqa_i.acqs == '0);
+  assign bad_enable = bad_mps || bad_css || bad_ams || bad_asqs || bad_acqs;
+
+  // ---------------------------------------------------------------------------
+  // ADMIN QUEUE CREATE
+  // ---------------------------------------------------------------------------
+  logic sq_mine;
+  logic cq_mine;
+
+  assign sq_mine = sq_rsp_valid_i && (sq_rsp_i.src == SrcRst);
+  assign cq_mine = cq_rsp_valid_i && (cq_rsp_i.src == SrcRst);
+
+  always_comb begin
+    sq_op_o = '0;
+    sq_op_o.kind = SqOpCreate;
+    sq_op_o.src = SrcRst;
+    sq_op_o.create.base = asq_i;
+    sq_op_o.create.qsize = QSizeW'(aqa_i.asqs);
+    sq_op_o.create.pc = 1'b1;
+    cq_op_o = '0;
+    cq_op_o.kind = CqOpCreate;
+    cq_op_o.src = SrcRst;
+    cq_op_o.create.base = acq_i;
+    cq_op_o.create.qsize = QSizeW'(aqa_i.acqs);
+    cq_op_o.create.pc = 1'b1;
+    cq_op_o.create.ien = 1'b1;
+  end
+
+  assign sq_op_valid_o = (state_q == RstEnSq);
+  assign cq_op_valid_o = (state_q == RstEnCq);
+
+  // ---------------------------------------------------------------------------
+  // CONTROL MESSAGES
+  // ---------------------------------------------------------------------------
+  logic ctl_valid_q;
+  hn_be_ctl_t ctl_q;
+  logic flush_load;
+  logic shut_load;
+  logic ack_flush;
+  logic ack_shut;
+
+  assign flush_load = ((state_q == RstFlush) || (state_q == RstPorFlush)) && !ctl_valid_q;
+  assign shut_load = (sh_q == ShSend) && !ctl_valid_q && !flush_load;
+  assign ack_flush = ack_valid_i && (ack_i.kind == RspAck) && (ack_i.ack_kind == CtlFlushAll);
+  assign ack_shut = ack_valid_i && (ack_i.kind == RspAck) &&
+      (ack_i.ack_kind == (shut_abrupt_q ? CtlShutdownAbrupt : CtlShutdown));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_valid_q <= 1'b0;
+      ctl_q <= '0;
+    end else if (flush_load || shut_load) begin
+      ctl_valid_q <= 1'b1;
+      ctl_q <= '0;
+      if (flush_load) ctl_q.kind <= CtlFlushAll;
+      else ctl_q.kind <= shut_abrupt_q ? CtlShutdownAbrupt : CtlShutdown;
+    end else if (ctl_ready_i) begin
+      ctl_valid_q <= 1'b0;
+    end
+  end
+
+  assign ctl_valid_o = ctl_valid_q;
+  assign ctl_o = ctl_q;
+
+  // ---------------------------------------------------------------------------
+  // MAIN SEQUENCE
+  // ---------------------------------------------------------------------------
+  logic running;  // enabled and ready
+  logic all_idle;
+  logic flush_sent;
+
+  assign running = (state_q == RstOn);
+  assign all_idle = &idle_i;
+  assign flush_sent = ((state_q == RstFlush) || (state_q == RstPorFlush)) && ctl_valid_q &&
+      ctl_ready_i && (ctl_q.kind == CtlFlushAll);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      RstPorFlush: if (flush_sent) state_d = RstPorWait;
+      RstPorWait: if (flush_acked_q && fw_acked_q) state_d = RstOff;
+      RstOff: begin
+        if (cc_i.en) state_d = bad_enable ? RstFailed : RstEnSq;
+      end
+      RstEnSq: if (sq_op_ready_i) state_d = RstEnSqWait;
+      RstEnSqWait: if (sq_mine) state_d = RstEnCq;
+      RstEnCq: if (cq_op_ready_i) state_d = RstEnCqWait;
+      RstEnCqWait: if (cq_mine) state_d = cc_i.en ? RstOn : RstDrain;
+      RstOn, RstFailed: if (!cc_i.en) state_d = RstDrain;
+      RstDrain: if (cmd_drained_i) state_d = RstFlush;
+      RstFlush: if (flush_sent) state_d = RstFlushWait;
+      RstFlushWait: if (flush_acked_q && fw_acked_q) state_d = RstIdle1;
+      RstIdle1: if (all_idle) state_d = RstClear;
+      RstClear: state_d = RstIdle2;
+      RstIdle2: if (settle_q == '0 && all_idle) state_d = RstOff;
+      default: state_d = RstOff;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RstPorFlush;
+      rdy_q <= 1'b0;
+      cfs_q <= 1'b0;
+      fatal_q <= 1'b0;
+      fw_event_q <= 1'b1;
+      fw_acked_q <= 1'b0;
+      flush_acked_q <= 1'b0;
+      mps_q <= '0;
+      ams_q <= '0;
+      settle_q <= '0;
+    end else begin
+      state_q <= state_d;
+
+      // enable
+      if (state_q == RstOff && cc_i.en && bad_enable) cfs_q <= 1'b1;
+      if (state_q == RstOff && cc_i.en && !bad_enable) begin
+        mps_q <= cc_i.mps;
+        ams_q <= cc_i.ams;
+      end
+      if (state_q == RstEnCqWait && cq_mine && cc_i.en) rdy_q <= 1'b1;
+
+      // fatal state holds until EN clears
+      if (running && (|fatal_i)) begin
+        fatal_q <= 1'b1;
+        cfs_q   <= 1'b1;
+      end
+
+      // flush-all and firmware handshake
+      if ((state_q == RstDrain) && cmd_drained_i) begin
+        fw_event_q <= 1'b1;
+        fw_acked_q <= 1'b0;
+        flush_acked_q <= 1'b0;
+      end
+      if (fw_event_q && fw_rst_ack_i) begin
+        fw_event_q <= 1'b0;
+        fw_acked_q <= 1'b1;
+      end
+      if (ack_flush && ((state_q == RstPorWait) || (state_q == RstFlushWait))) begin
+        flush_acked_q <= 1'b1;
+      end
+
+      // clear, then let the initializers start before looking at idle
+      if (state_q == RstClear) settle_q <= 2'(SettleCycles - 1);
+      else if (settle_q != '0) settle_q <= settle_q - 1'b1;
+
+      if ((state_q == RstIdle2) && (state_d == RstOff)) begin
+        rdy_q   <= 1'b0;
+        cfs_q   <= 1'b0;
+        fatal_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SHUTDOWN
+  // ---------------------------------------------------------------------------
+  logic shn_start;
+
+  assign shn_start = (shn_prev_q == ShnNone) &&
+      ((cc_i.shn == ShnNormal) || (cc_i.shn == ShnAbrupt)) && !shut_seen_q;
+
+  always_comb begin
+    sh_d = sh_q;
+    unique case (sh_q)
+      ShIdle: begin
+        if (shn_start && running) sh_d = (cc_i.shn == ShnAbrupt) ? ShSend : ShWaitCmds;
+      end
+      ShWaitCmds: if (active_cmds_i == '0) sh_d = ShSend;
+      ShSend: if (shut_load) sh_d = ShAck;
+      ShAck: if (ack_shut) sh_d = ShDone;
+      ShDone: ;
+      default: sh_d = ShIdle;
+    endcase
+    // a controller reset abandons the shutdown, an offer already made is still taken
+    if (!running && (sh_q != ShIdle) && (sh_q != ShDone)) sh_d = ShIdle;
+    if ((state_q == RstIdle2) && (state_d == RstOff)) sh_d = ShIdle;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sh_q <= ShIdle;
+      shst_q <= ShstNormal;
+      shut_seen_q <= 1'b0;
+      shut_abrupt_q <= 1'b0;
+      shn_prev_q <= ShnNone;
+    end else begin
+      sh_q <= sh_d;
+      shn_prev_q <= cc_i.shn;
+      if (shn_start) begin
+        shut_seen_q <= 1'b1;
+        shut_abrupt_q <= (cc_i.shn == ShnAbrupt);
+        shst_q <= running ? ShstOccuring : ShstComplete;
+      end
+      if ((sh_q == ShAck) && ack_shut) shst_q <= ShstComplete;
+      if ((state_q == RstIdle2) && (state_d == RstOff)) begin
+        shst_q <= ShstNormal;
+        shut_seen_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  logic resetting;
+
+  assign resetting = (state_q == RstPorFlush) || (state_q == RstPorWait) || (state_q >= RstDrain);
+
+  always_comb begin
+    csts_o = '0;
+    csts_o.rdy = rdy_q;
+    csts_o.cfs = cfs_q;
+    csts_o.shst = shst_q;
+
+    ctrl_o = '0;
+    ctrl_o.ready = running;
+    ctrl_o.fetch_en = running && !fatal_q && !shut_seen_q;
+    ctrl_o.post_en = running && !fatal_q;
+    ctrl_o.data_abort = resetting;
+    ctrl_o.clear = (state_q == RstClear);
+    ctrl_o.mps = mps_q;
+    ctrl_o.iosqes = cc_i.iosqes;
+    ctrl_o.iocqes = cc_i.iocqes;
+    ctrl_o.ams = ams_q;
+  end
+
+  assign fw_rst_event_o = fw_event_q;
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
+  logic evt_valid_q;
+  hn_event_t evt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_valid_q <= 1'b0;
+      evt_q <= '{code: EvtBadEnable, arg: '0};
+    end else if (state_q == RstOff && cc_i.en && bad_enable && !evt_valid_q) begin
+      evt_valid_q <= 1'b1;
+      evt_q.code  <= EvtBadEnable;
+      evt_q.arg   <= {27'd0, bad_acqs, bad_asqs, bad_ams, bad_css, bad_mps};
+    end else if (evt_ready_i) begin
+      evt_valid_q <= 1'b0;
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o = evt_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cc_write_i, cc_i, aqa_i, ack_i, sq_rsp_i, cq_rsp_i};
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT_STABLE(sq_op_stable_a, sq_op_valid_o, sq_op_ready_i, sq_op_o)
+  `HN_ASSERT_STABLE(cq_op_stable_a, cq_op_valid_o, cq_op_ready_i, cq_op_o)
+  `HN_ASSERT_STABLE(ctl_stable_a, ctl_valid_o, ctl_ready_i, ctl_o)
+  `HN_ASSERT_STABLE(evt_stable_a, evt_valid_o, evt_ready_i, evt_o)
+  `HN_ASSERT(sq_rsp_expected_a, sq_mine |-> (state_q == RstEnSqWait))
+  `HN_ASSERT(cq_rsp_expected_a, cq_mine |-> (state_q == RstEnCqWait))
+  `HN_ASSERT(admin_sq_created_a, sq_mine |-> sq_rsp_i.ok)
+  `HN_ASSERT(admin_cq_created_a, cq_mine |-> cq_rsp_i.ok)
+  `HN_ASSERT(ready_after_handshake_a, rdy_q |-> !fw_event_q || resetting)
+  `HN_ASSERT(no_fetch_in_reset_a, resetting |-> !ctrl_o.fetch_en && !ctrl_o.post_en)
+  `HN_ASSERT(clear_one_cycle_a, ctrl_o.clear |=> !ctrl_o.clear)
+  `HN_ASSERT(flush_after_drain_a, (state_q == RstFlush) |-> cmd_drained_i)
+  `HN_ASSERT_KNOWN(ctrl_known_a, ctrl_o)
+  `HN_ASSERT_KNOWN(csts_known_a, csts_o)
+  `HN_COVER(shutdown_done_c, (sh_q == ShAck) && ack_shut)
+  `HN_COVER(reset_from_fatal_c, fatal_q && (state_q == RstDrain))
+
+endmodule
