@@ -1,0 +1,3 @@
+hn_beif_pkg.sv
+hn_beif_apb.sv
+hn_beif.sv

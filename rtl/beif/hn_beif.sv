@@ -1,0 +1,510 @@
+// Backend interface: FTL command, response, done and control channels, and firmware APB.
+module hn_beif
+  import hn_pkg::*;
+  import hn_beif_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input hn_ctrl_t ctrl_i,
+
+    // FTL
+    output logic        be_cmd_valid_o,
+    input  logic        be_cmd_ready_i,
+    output hn_be_cmd_t  be_cmd_o,
+    input  logic        be_rsp_valid_i,
+    output logic        be_rsp_ready_o,
+    input  hn_be_rsp_t  be_rsp_i,
+    output logic        be_done_valid_o,
+    input  logic        be_done_ready_i,
+    output hn_be_done_t be_done_o,
+    output logic        be_ctl_valid_o,
+    input  logic        be_ctl_ready_i,
+    output hn_be_ctl_t  be_ctl_o,
+    input  logic        be_buf_req_valid_i,
+    output logic        be_buf_req_ready_o,
+    input  hn_buf_req_t be_buf_req_i,
+    output logic        be_buf_rsp_valid_o,
+    output hn_buf_rsp_t be_buf_rsp_o,
+
+    // firmware
+    input  logic                fw_apb_psel_i,
+    input  logic                fw_apb_penable_i,
+    input  logic                fw_apb_pwrite_i,
+    input  logic [ApbAddrW-1:0] fw_apb_paddr_i,
+    input  logic [ApbDataW-1:0] fw_apb_pwdata_i,
+    input  logic [         3:0] fw_apb_pstrb_i,
+    output logic [ApbDataW-1:0] fw_apb_prdata_o,
+    output logic                fw_apb_pready_o,
+    output logic                fw_apb_pslverr_o,
+    output logic                fw_irq_o,
+
+    // dispatch
+    input  logic       cmd_valid_i,
+    output logic       cmd_ready_o,
+    input  hn_be_cmd_t cmd_i,
+    output logic       cmd_drained_o,
+    input  logic       mbx_valid_i,
+    output logic       mbx_ready_o,
+    input  hn_be_cmd_t mbx_i,
+
+    // tracker
+    output logic         data_valid_o,
+    input  logic         data_ready_i,
+    output hn_data_req_t data_o,
+    output logic         complete_valid_o,
+    input  logic         complete_ready_i,
+    output hn_complete_t complete_o,
+    output logic         complete_fw_o,
+    input  logic         done_valid_i,
+    output logic         done_ready_o,
+    input  hn_be_done_t  done_i,
+    input  logic         done_fw_i,
+
+    // control messages and acknowledgements
+    input  logic       qm_ctl_valid_i,
+    output logic       qm_ctl_ready_o,
+    input  hn_be_ctl_t qm_ctl_i,
+    input  logic       rst_ctl_valid_i,
+    output logic       rst_ctl_ready_o,
+    input  hn_be_ctl_t rst_ctl_i,
+    output logic       ack_valid_o,
+    output hn_be_rsp_t ack_o,
+
+    // data buffer port
+    output logic        buf_req_valid_o,
+    input  logic        buf_req_ready_i,
+    output hn_buf_req_t buf_req_o,
+    input  logic        buf_rsp_valid_i,
+    input  hn_buf_rsp_t buf_rsp_i,
+
+    // events, settings and the firmware reset handshake
+    input  logic        [NumEvtSrc-1:0] evt_valid_i,
+    output logic        [NumEvtSrc-1:0] evt_ready_o,
+    input  hn_event_t   [NumEvtSrc-1:0] evt_i,
+    output hn_fw_cfg_t                  fw_cfg_o,
+    output logic                        vec_cfg_valid_o,
+    output hn_vec_cfg_t                 vec_cfg_o,
+    input  logic                        fw_rst_event_i,
+    output logic                        fw_rst_ack_o,
+    output logic                        idle_o
+);
+  `include "hn_assert.svh"
+
+  logic abort;
+
+  assign abort = ctrl_i.data_abort;
+
+  // ---------------------------------------------------------------------------
+  // COMMANDS TO THE FTL
+  // ---------------------------------------------------------------------------
+  // A controller reset purges the queue but keeps an offer already on be_cmd.
+  logic cmd_push_ready;
+  logic cmd_head_valid;
+  hn_be_cmd_t cmd_head;
+  logic cmd_load;
+  logic cmd_offer_q;
+  hn_be_cmd_t cmd_offer_data_q;
+  logic [$clog2(CmdDepth+1)-1:0] cmd_level;
+
+  assign cmd_ready_o = rst_ni && cmd_push_ready && !abort;
+  assign cmd_load = cmd_head_valid && !abort && (!cmd_offer_q || be_cmd_ready_i);
+
+  hn_fifo #(
+      .Width($bits(hn_be_cmd_t)),
+      .Depth(CmdDepth)
+  ) u_cmd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (abort),
+      .push_valid_i(cmd_valid_i && cmd_ready_o),
+      .push_ready_o(cmd_push_ready),
+      .push_data_i (cmd_i),
+      .pop_valid_o (cmd_head_valid),
+      .pop_ready_i (cmd_load),
+      .pop_data_o  (cmd_head),
+      .level_o     (cmd_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_offer_q <= 1'b0;
+      cmd_offer_data_q <= '0;
+    end else if (cmd_load) begin
+      cmd_offer_q <= 1'b1;
+      cmd_offer_data_q <= cmd_head;
+    end else if (be_cmd_ready_i) begin
+      cmd_offer_q <= 1'b0;
+    end
+  end
+
+  assign be_cmd_valid_o = cmd_offer_q;
+  assign be_cmd_o = cmd_offer_data_q;
+  assign cmd_drained_o = !cmd_head_valid && !cmd_offer_q;
+
+  // ---------------------------------------------------------------------------
+  // FTL RESPONSES
+  // ---------------------------------------------------------------------------
+  logic rsp_push_ready;
+  logic rsp_head_valid;
+  hn_be_rsp_t rsp_head;
+  logic rsp_pop;
+  logic head_data;
+  logic head_cpl;
+  logic head_ack;
+  logic head_bad;
+  logic [$clog2(RspDepth+1)-1:0] rsp_level;
+
+  assign be_rsp_ready_o = rst_ni && rsp_push_ready;
+
+  hn_fifo #(
+      .Width($bits(hn_be_rsp_t)),
+      .Depth(RspDepth)
+  ) u_rsp_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(be_rsp_valid_i && be_rsp_ready_o),
+      .push_ready_o(rsp_push_ready),
+      .push_data_i (be_rsp_i),
+      .pop_valid_o (rsp_head_valid),
+      .pop_ready_i (rsp_pop),
+      .pop_data_o  (rsp_head),
+      .level_o     (rsp_level)
+  );
+
+  assign head_data = rsp_head_valid && (rsp_head.kind == RspData);
+  assign head_cpl  = rsp_head_valid && (rsp_head.kind == RspComplete);
+  assign head_ack  = rsp_head_valid && (rsp_head.kind == RspAck);
+  assign head_bad  = rsp_head_valid && !(head_data || head_cpl || head_ack);
+
+  // ---------------------------------------------------------------------------
+  // FIRMWARE RESPONSES
+  // ---------------------------------------------------------------------------
+  logic fw_rsp_valid;
+  logic fw_rsp_ready;
+  hn_fw_rsp_t fw_rsp;
+  logic fw_data;
+  logic fw_cpl;
+
+  assign fw_data = fw_rsp_valid && !fw_rsp.is_cpl;
+  assign fw_cpl  = fw_rsp_valid && fw_rsp.is_cpl;
+
+  // ---------------------------------------------------------------------------
+  // DATA REQUESTS TO THE TRACKER
+  // ---------------------------------------------------------------------------
+  // While data_abort is high every DATA request ends here with DoneAborted and every
+  // COMPLETE is dropped, so nothing reaches the tracker.
+  logic data_q;
+  hn_data_req_t data_req_q;
+  logic data_free;
+  logic data_take_ftl;
+  logic data_take_fw;
+  logic data_fw_first_q;
+
+  assign data_free = !data_q || data_ready_i;
+  assign data_take_fw = fw_data && !abort && data_free && (data_fw_first_q || !head_data);
+  assign data_take_ftl = head_data && !abort && data_free && !data_take_fw;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_q <= 1'b0;
+      data_req_q <= '0;
+      data_fw_first_q <= 1'b0;
+    end else begin
+      if (data_take_ftl || data_take_fw) begin
+        data_q <= 1'b1;
+        data_fw_first_q <= data_take_ftl;
+        data_req_q.fw <= data_take_fw;
+        if (data_take_fw) begin
+          data_req_q.tag <= fw_rsp.tag;
+          data_req_q.gen <= fw_rsp.gen;
+          data_req_q.reqid <= fw_rsp.reqid;
+          data_req_q.total <= fw_rsp.total;
+          data_req_q.offset <= fw_rsp.offset;
+          data_req_q.length <= fw_rsp.length;
+          data_req_q.buf_addr <= fw_rsp.buf_addr;
+        end else begin
+          data_req_q.tag <= rsp_head.tag;
+          data_req_q.gen <= rsp_head.gen;
+          data_req_q.reqid <= rsp_head.reqid;
+          data_req_q.total <= rsp_head.total;
+          data_req_q.offset <= rsp_head.offset;
+          data_req_q.length <= rsp_head.length;
+          data_req_q.buf_addr <= rsp_head.buf_addr;
+        end
+      end else if (data_ready_i) begin
+        data_q <= 1'b0;
+      end
+    end
+  end
+
+  assign data_valid_o = data_q;
+  assign data_o = data_req_q;
+
+  // ---------------------------------------------------------------------------
+  // COMPLETIONS TO THE TRACKER
+  // ---------------------------------------------------------------------------
+  logic cpl_q;
+  hn_complete_t cpl_data_q;
+  logic cpl_fw_q;
+  logic cpl_free;
+  logic cpl_take_ftl;
+  logic cpl_take_fw;
+  logic cpl_fw_first_q;
+
+  assign cpl_free = !cpl_q || complete_ready_i;
+  assign cpl_take_fw = fw_cpl && !abort && cpl_free && (cpl_fw_first_q || !head_cpl);
+  assign cpl_take_ftl = head_cpl && !abort && cpl_free && !cpl_take_fw;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_q <= 1'b0;
+      cpl_data_q <= '0;
+      cpl_fw_q <= 1'b0;
+      cpl_fw_first_q <= 1'b0;
+    end else begin
+      if (cpl_take_ftl || cpl_take_fw) begin
+        cpl_q <= 1'b1;
+        cpl_fw_q <= cpl_take_fw;
+        cpl_fw_first_q <= cpl_take_ftl;
+        if (cpl_take_fw) begin
+          cpl_data_q <= '{
+              tag: fw_rsp.tag,
+              gen: fw_rsp.gen,
+              status: fw_rsp.status,
+              dw0: fw_rsp.dw0,
+              dw1: fw_rsp.dw1
+          };
+        end else begin
+          cpl_data_q <= '{
+              tag: rsp_head.tag,
+              gen: rsp_head.gen,
+              status: rsp_head.status,
+              dw0: rsp_head.dw0,
+              dw1: rsp_head.dw1
+          };
+        end
+      end else if (complete_ready_i) begin
+        cpl_q <= 1'b0;
+      end
+    end
+  end
+
+  assign complete_valid_o = cpl_q;
+  assign complete_o = cpl_data_q;
+  assign complete_fw_o = cpl_fw_q;
+
+  // ---------------------------------------------------------------------------
+  // DONE TO THE FTL
+  // ---------------------------------------------------------------------------
+  logic done_q;
+  hn_be_done_t done_data_q;
+  logic done_free;
+  logic done_take_trk;
+  logic done_take_abort;
+  logic done_abort_first_q;
+  logic head_abort;
+
+  assign head_abort = head_data && abort;
+  assign done_free = !done_q || be_done_ready_i;
+  assign done_take_abort = head_abort && done_free &&
+      (done_abort_first_q || !(done_valid_i && !done_fw_i));
+  assign done_take_trk = done_valid_i && !done_fw_i && done_free && !done_take_abort;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+      done_data_q <= '0;
+      done_abort_first_q <= 1'b0;
+    end else begin
+      if (done_take_trk || done_take_abort) begin
+        done_q <= 1'b1;
+        done_abort_first_q <= done_take_trk;
+        if (done_take_trk) begin
+          done_data_q <= done_i;
+        end else begin
+          done_data_q <= '{
+              tag: rsp_head.tag,
+              gen: rsp_head.gen,
+              reqid: rsp_head.reqid,
+              status: DoneAborted
+          };
+        end
+      end else if (be_done_ready_i) begin
+        done_q <= 1'b0;
+      end
+    end
+  end
+
+  assign be_done_valid_o = done_q;
+  assign be_done_o = done_data_q;
+
+  // ---------------------------------------------------------------------------
+  // FIRMWARE DONE QUEUE FEED
+  // ---------------------------------------------------------------------------
+  logic fw_done_valid;
+  logic fw_done_ready;
+  hn_be_done_t fw_done;
+  logic fw_abort;
+  logic fw_abort_take;
+
+  // the tracker goes first, an aborted firmware DATA waits a cycle
+  assign fw_abort = fw_data && abort;
+  assign fw_abort_take = fw_abort && fw_done_ready && !(done_valid_i && done_fw_i);
+  assign fw_done_valid = (done_valid_i && done_fw_i) || fw_abort;
+
+  always_comb begin
+    if (done_valid_i && done_fw_i) begin
+      fw_done = done_i;
+    end else begin
+      fw_done = '{tag: fw_rsp.tag, gen: fw_rsp.gen, reqid: fw_rsp.reqid, status: DoneAborted};
+    end
+  end
+
+  assign done_ready_o = done_fw_i ? fw_done_ready : done_take_trk;
+
+  // ---------------------------------------------------------------------------
+  // RESPONSE HEAD AND FIRMWARE REQUEST RELEASE
+  // ---------------------------------------------------------------------------
+  // An ACK leaves only behind every older DATA and COMPLETE of the FTL.
+  logic ack_q;
+  hn_be_rsp_t ack_data_q;
+  logic ack_go;
+  logic bad_evt;
+
+  assign ack_go = head_ack && !data_q && !cpl_q;
+  assign bad_evt = head_bad;
+  assign rsp_pop = data_take_ftl || cpl_take_ftl || done_take_abort || (head_cpl && abort) ||
+      ack_go || head_bad;
+  assign fw_rsp_ready = data_take_fw || cpl_take_fw || fw_abort_take || (fw_cpl && abort);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= 1'b0;
+      ack_data_q <= '0;
+    end else begin
+      ack_q <= ack_go;
+      if (ack_go) ack_data_q <= rsp_head;
+    end
+  end
+
+  assign ack_valid_o = ack_q;
+  assign ack_o = ack_data_q;
+
+  // ---------------------------------------------------------------------------
+  // CONTROL MESSAGES
+  // ---------------------------------------------------------------------------
+  logic ctl_q;
+  hn_be_ctl_t ctl_data_q;
+  logic ctl_free;
+
+  assign ctl_free = !ctl_q || be_ctl_ready_i;
+  assign rst_ctl_ready_o = rst_ni && ctl_free && rst_ctl_valid_i;
+  assign qm_ctl_ready_o = rst_ni && ctl_free && !rst_ctl_valid_i && qm_ctl_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q <= 1'b0;
+      ctl_data_q <= '0;
+    end else if (rst_ctl_ready_o) begin
+      ctl_q <= 1'b1;
+      ctl_data_q <= rst_ctl_i;
+    end else if (qm_ctl_ready_o) begin
+      ctl_q <= 1'b1;
+      ctl_data_q <= qm_ctl_i;
+    end else if (be_ctl_ready_i) begin
+      ctl_q <= 1'b0;
+    end
+  end
+
+  assign be_ctl_valid_o = ctl_q;
+  assign be_ctl_o = ctl_data_q;
+
+  // ---------------------------------------------------------------------------
+  // BUFFER PORT
+  // ---------------------------------------------------------------------------
+  assign buf_req_valid_o = be_buf_req_valid_i && rst_ni;
+  assign be_buf_req_ready_o = buf_req_ready_i && rst_ni;
+  assign buf_req_o = be_buf_req_i;
+  assign be_buf_rsp_valid_o = buf_rsp_valid_i;
+  assign be_buf_rsp_o = buf_rsp_i;
+
+  // ---------------------------------------------------------------------------
+  // FIRMWARE REGISTERS
+  // ---------------------------------------------------------------------------
+  logic [NumEvtSrc-1:0] evt_valid;
+  logic [NumEvtSrc-1:0] evt_ready;
+  hn_event_t [NumEvtSrc-1:0] evt;
+  hn_event_t bad_kind_evt;
+  logic apb_idle;
+
+  always_comb begin
+    bad_kind_evt.code = EvtProtocol;
+    bad_kind_evt.arg = {4'd0, ProtoBadKind, 3'd0, 1'b0, rsp_head.gen, 16'(rsp_head.tag)};
+    evt_valid = evt_valid_i;
+    evt = evt_i;
+    evt_valid[EvtSrcBeif] = bad_evt;
+    evt[EvtSrcBeif] = bad_kind_evt;
+    evt_ready_o = evt_ready;
+    evt_ready_o[EvtSrcBeif] = rst_ni;
+  end
+
+  hn_beif_apb u_apb (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ctrl_i          (ctrl_i),
+      .fw_apb_psel_i   (fw_apb_psel_i),
+      .fw_apb_penable_i(fw_apb_penable_i),
+      .fw_apb_pwrite_i (fw_apb_pwrite_i),
+      .fw_apb_paddr_i  (fw_apb_paddr_i),
+      .fw_apb_pwdata_i (fw_apb_pwdata_i),
+      .fw_apb_pstrb_i  (fw_apb_pstrb_i),
+      .fw_apb_prdata_o (fw_apb_prdata_o),
+      .fw_apb_pready_o (fw_apb_pready_o),
+      .fw_apb_pslverr_o(fw_apb_pslverr_o),
+      .fw_irq_o        (fw_irq_o),
+      .mbx_valid_i     (mbx_valid_i),
+      .mbx_ready_o     (mbx_ready_o),
+      .mbx_i           (mbx_i),
+      .rsp_valid_o     (fw_rsp_valid),
+      .rsp_ready_i     (fw_rsp_ready),
+      .rsp_o           (fw_rsp),
+      .done_valid_i    (fw_done_valid),
+      .done_ready_o    (fw_done_ready),
+      .done_i          (fw_done),
+      .evt_valid_i     (evt_valid),
+      .evt_ready_o     (evt_ready),
+      .evt_i           (evt),
+      .fw_cfg_o        (fw_cfg_o),
+      .vec_cfg_valid_o (vec_cfg_valid_o),
+      .vec_cfg_o       (vec_cfg_o),
+      .fw_rst_event_i  (fw_rst_event_i),
+      .fw_rst_ack_o    (fw_rst_ack_o),
+      .idle_o          (apb_idle)
+  );
+
+  assign idle_o = cmd_drained_o && !rsp_head_valid && !data_q && !cpl_q && !done_q && !ack_q &&
+      !ctl_q && apb_idle;
+
+  logic unused_ctrl;
+  assign unused_ctrl = ^{ctrl_i, rsp_head.ack_kind, rsp_head.ack_sqid, cmd_level, rsp_level};
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT_STABLE(be_cmd_stable_a, be_cmd_valid_o, be_cmd_ready_i, be_cmd_o)
+  `HN_ASSERT_STABLE(be_done_stable_a, be_done_valid_o, be_done_ready_i, be_done_o)
+  `HN_ASSERT_STABLE(be_ctl_stable_a, be_ctl_valid_o, be_ctl_ready_i, be_ctl_o)
+  `HN_ASSERT_STABLE(data_stable_a, data_valid_o, data_ready_i, data_o)
+  `HN_ASSERT_STABLE(cpl_stable_a, complete_valid_o, complete_ready_i, {complete_o, complete_fw_o})
+  `HN_ASSERT(one_data_source_a, !(data_take_ftl && data_take_fw))
+  `HN_ASSERT(one_cpl_source_a, !(cpl_take_ftl && cpl_take_fw))
+  `HN_ASSERT(one_done_source_a, !(done_take_trk && done_take_abort))
+  `HN_ASSERT(no_cmd_in_reset_a, abort |-> !(cmd_valid_i && cmd_ready_o))
+  `HN_ASSERT(nothing_to_tracker_in_reset_a,
+             abort |-> !(data_take_ftl || data_take_fw || cpl_take_ftl || cpl_take_fw))
+  `HN_ASSERT(buf_rsp_known_a, be_buf_rsp_valid_o |-> !$isunknown(be_buf_rsp_o))
+  `HN_COVER(abort_data_c, done_take_abort)
+  `HN_COVER(bad_kind_c, head_bad)
+
+endmodule

@@ -1,0 +1,496 @@
+// Firmware APB registers: mailbox, responses, DATA done queue, settings and events.
+module hn_beif_apb
+  import hn_pkg::*;
+  import hn_beif_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input hn_ctrl_t ctrl_i,
+
+    input  logic                fw_apb_psel_i,
+    input  logic                fw_apb_penable_i,
+    input  logic                fw_apb_pwrite_i,
+    input  logic [ApbAddrW-1:0] fw_apb_paddr_i,
+    input  logic [ApbDataW-1:0] fw_apb_pwdata_i,
+    input  logic [         3:0] fw_apb_pstrb_i,
+    output logic [ApbDataW-1:0] fw_apb_prdata_o,
+    output logic                fw_apb_pready_o,
+    output logic                fw_apb_pslverr_o,
+    output logic                fw_irq_o,
+
+    // admin commands for firmware
+    input  logic       mbx_valid_i,
+    output logic       mbx_ready_o,
+    input  hn_be_cmd_t mbx_i,
+
+    // firmware DATA and COMPLETE
+    output logic       rsp_valid_o,
+    input  logic       rsp_ready_i,
+    output hn_fw_rsp_t rsp_o,
+
+    // DATA done queue
+    input  logic        done_valid_i,
+    output logic        done_ready_o,
+    input  hn_be_done_t done_i,
+
+    // events, the backend slot is filled by the caller
+    input  logic      [NumEvtSrc-1:0] evt_valid_i,
+    output logic      [NumEvtSrc-1:0] evt_ready_o,
+    input  hn_event_t [NumEvtSrc-1:0] evt_i,
+
+    output hn_fw_cfg_t  fw_cfg_o,
+    output logic        vec_cfg_valid_o,
+    output hn_vec_cfg_t vec_cfg_o,
+    input  logic        fw_rst_event_i,
+    output logic        fw_rst_ack_o,
+    output logic        idle_o
+);
+  `include "hn_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // ACCESS DECODE
+  // ---------------------------------------------------------------------------
+  logic access;
+  logic wr;
+  logic rd;
+  logic done_access;  // the access completes this cycle
+  logic stall;
+  logic [ApbAddrW-1:0] addr;
+  logic sqe_hit;
+  logic [3:0] sqe_idx;
+
+  assign access = rst_ni && fw_apb_psel_i && fw_apb_penable_i;
+  assign wr = access && fw_apb_pwrite_i;
+  assign rd = access && !fw_apb_pwrite_i;
+  assign addr = {fw_apb_paddr_i[ApbAddrW-1:2], 2'b00};
+  assign sqe_hit = (addr >= ApbMbxSqe) && (addr < ApbMbxSqe + 12'h40);
+  assign sqe_idx = addr[5:2];
+  assign done_access = access && !stall;
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] wdata,
+                                        input logic [3:0] strb);
+    logic [31:0] res;
+    for (int b = 0; b < 4; b++) res[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
+    return res;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MAILBOX
+  // ---------------------------------------------------------------------------
+  logic [MbxPtrW-1:0] mbx_wr_q;
+  logic [MbxPtrW-1:0] mbx_rd_q;
+  logic [MbxCntW-1:0] mbx_count_q;
+  logic mbx_fresh_q;  // RAM output shows the current head
+  logic mbx_push;
+  logic mbx_pop;
+  hn_mbx_ent_t mbx_ent;
+  hn_mbx_ent_t mbx_head;
+
+  assign mbx_ready_o = rst_ni && (32'(mbx_count_q) < MbxDepth);
+  assign mbx_push = mbx_valid_i && mbx_ready_o;
+  assign mbx_pop = done_access && wr && (addr == ApbMbxPop) && (mbx_count_q != '0);
+  assign mbx_ent = '{sqe: mbx_i.sqe, tag: mbx_i.tag, gen: mbx_i.gen};
+
+  hn_ram_1r1w #(
+      .Words(MbxDepth),
+      .Width($bits(hn_mbx_ent_t))
+  ) u_mbx_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (mbx_push),
+      .waddr_i(mbx_wr_q),
+      .wdata_i(mbx_ent),
+      .wmask_i(1'b1),
+      .re_i   (1'b1),
+      .raddr_i(mbx_rd_q),
+      .rdata_o(mbx_head)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mbx_wr_q <= '0;
+      mbx_rd_q <= '0;
+      mbx_count_q <= '0;
+      mbx_fresh_q <= 1'b0;
+    end else if (ctrl_i.clear) begin
+      mbx_wr_q <= '0;
+      mbx_rd_q <= '0;
+      mbx_count_q <= '0;
+      mbx_fresh_q <= 1'b0;
+    end else begin
+      if (mbx_push) mbx_wr_q <= mbx_wr_q + 1'b1;
+      if (mbx_pop) mbx_rd_q <= mbx_rd_q + 1'b1;
+      mbx_count_q <= mbx_count_q + MbxCntW'(mbx_push) - MbxCntW'(mbx_pop);
+      // The read of this edge returns the old word when the same entry is written.
+      mbx_fresh_q <= !mbx_pop && !(mbx_push && (mbx_wr_q == mbx_rd_q));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DATA DONE QUEUE
+  // ---------------------------------------------------------------------------
+  logic done_pop;
+  logic done_head_valid;
+  hn_be_done_t done_head;
+  logic [DoneCntW-1:0] done_level;
+  logic done_push;
+
+  assign done_pop  = done_access && wr && (addr == ApbDonePop);
+  assign done_push = done_valid_i && done_ready_o;
+
+  hn_fifo #(
+      .Width($bits(hn_be_done_t)),
+      .Depth(DoneDepth)
+  ) u_done_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(done_valid_i && rst_ni),
+      .push_ready_o(done_ready_o),
+      .push_data_i (done_i),
+      .pop_valid_o (done_head_valid),
+      .pop_ready_i (done_pop),
+      .pop_data_o  (done_head),
+      .level_o     (done_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EVENT QUEUE
+  // ---------------------------------------------------------------------------
+  // Each source has one staging slot drained round robin, so no source is held back.
+  // An event that finds its slot or the queue full is dropped and sets the overflow flag.
+  logic [NumEvtSrc-1:0] stage_valid_q;
+  hn_event_t [NumEvtSrc-1:0] stage_q;
+  logic [EvtSrcW-1:0] evt_last_q;
+  logic pick_valid;
+  logic [EvtSrcW-1:0] pick_idx;
+  logic evt_push;
+  logic evt_push_ready;
+  logic evt_head_valid;
+  hn_event_t evt_head;
+  logic [EvtCntW-1:0] evt_level;
+  logic evt_pop;
+  logic overflow_q;
+  logic evt_drop;
+
+  hn_rr_pick #(
+      .N(NumEvtSrc)
+  ) u_evt_pick (
+      .req_i  (stage_valid_q),
+      .last_i (evt_last_q),
+      .valid_o(pick_valid),
+      .idx_o  (pick_idx)
+  );
+
+  assign evt_ready_o = {NumEvtSrc{rst_ni}};
+  assign evt_push = pick_valid && evt_push_ready;
+  assign evt_pop = done_access && wr && (addr == ApbEvtPop) && evt_head_valid;
+
+  always_comb begin
+    evt_drop = pick_valid && !evt_push_ready;
+    for (int s = 0; s < NumEvtSrc; s++) begin
+      if (evt_valid_i[s] && stage_valid_q[s] && !(pick_valid && (pick_idx == EvtSrcW'(s)))) begin
+        evt_drop = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      stage_q <= '0;
+      evt_last_q <= '0;
+      overflow_q <= 1'b0;
+    end else begin
+      if (pick_valid) begin
+        stage_valid_q[pick_idx] <= 1'b0;
+        evt_last_q <= pick_idx;
+      end
+      for (int s = 0; s < NumEvtSrc; s++) begin
+        if (evt_valid_i[s] && (!stage_valid_q[s] || (pick_valid && (pick_idx == EvtSrcW'(s)))))
+        begin
+          stage_valid_q[s] <= 1'b1;
+          stage_q[s] <= evt_i[s];
+        end
+      end
+      if (evt_drop) overflow_q <= 1'b1;
+      else if (done_access && wr && (addr == ApbEvtPop) && fw_apb_pwdata_i[31]) begin
+        overflow_q <= 1'b0;
+      end
+    end
+  end
+
+  hn_fifo #(
+      .Width($bits(hn_event_t)),
+      .Depth(EvtDepth)
+  ) u_evt_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(pick_valid),
+      .push_ready_o(evt_push_ready),
+      .push_data_i (stage_q[pick_idx]),
+      .pop_valid_o (evt_head_valid),
+      .pop_ready_i (evt_pop),
+      .pop_data_o  (evt_head),
+      .level_o     (evt_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // FIRMWARE RESPONSE
+  // ---------------------------------------------------------------------------
+  logic [19:0] rsp_tag_q;
+  logic [31:0] rsp_dw0_q;
+  logic [31:0] rsp_dw1_q;
+  logic [14:0] rsp_status_q;
+  logic [XferLenW-1:0] rsp_total_q;
+  logic [XferLenW-1:0] rsp_offset_q;
+  logic [XferLenW-1:0] rsp_length_q;
+  logic [BufAddrW-1:0] rsp_buf_q;
+  logic [ReqIdW-1:0] rsp_reqid_q;
+  logic rsp_valid_q;
+  logic rsp_sent_q;  // taken, the APB write completes next
+  hn_fw_rsp_t rsp_q;
+  logic kind_write;
+  logic kind_ok;
+
+  assign kind_write = wr && (addr == ApbRspKind);
+  assign kind_ok = (fw_apb_pwdata_i[1:0] == 2'd0) || (fw_apb_pwdata_i[1:0] == 2'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_sent_q <= 1'b0;
+      rsp_q <= '0;
+    end else begin
+      if (kind_write && kind_ok && !rsp_valid_q && !rsp_sent_q) begin
+        rsp_valid_q <= 1'b1;
+        rsp_q.is_cpl <= fw_apb_pwdata_i[0];
+        rsp_q.tag <= rsp_tag_q[TagW-1:0];
+        rsp_q.gen <= rsp_tag_q[19:16];
+        rsp_q.reqid <= rsp_reqid_q;
+        rsp_q.total <= rsp_total_q;
+        rsp_q.offset <= rsp_offset_q;
+        rsp_q.length <= rsp_length_q;
+        rsp_q.buf_addr <= rsp_buf_q;
+        rsp_q.status <= hn_status_t'(rsp_status_q);
+        rsp_q.dw0 <= rsp_dw0_q;
+        rsp_q.dw1 <= rsp_dw1_q;
+      end else if (rsp_valid_q && rsp_ready_i) begin
+        rsp_valid_q <= 1'b0;
+        rsp_sent_q  <= 1'b1;
+      end else if (done_access) begin
+        rsp_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o = rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // SETTINGS AND STATUS
+  // ---------------------------------------------------------------------------
+  logic [NumIrq-1:0] irq_status_q;
+  logic [NumIrq-1:0] irq_enable_q;
+  logic [NumIrq-1:0] irq_set;
+  logic [31:0] arb_q;
+  logic [15:0] coal_q;
+  logic [15:0] prescale_q;
+  logic [5:0] nvm_sets_q;
+  logic [16:0] vec_cd_q;
+  logic rst_event_q;
+  logic vec_valid_q;
+  logic nvm_bad;
+  logic vec_bad;
+  logic [31:0] wval;  // write data merged into the register by strobes
+  logic [31:0] rdata;
+
+  assign wval = merge(rdata, fw_apb_pwdata_i, fw_apb_pstrb_i);
+
+  assign irq_set[IrqMbx] = mbx_push;
+  assign irq_set[IrqDone] = done_push;
+  assign irq_set[IrqEvt] = evt_push;
+  assign irq_set[IrqRst] = fw_rst_event_i && !rst_event_q;
+  assign nvm_bad = NvmSetEn && (32'(wval[5:0]) > MaxNvmSets);
+  assign vec_bad = (32'(wval[15:0]) >= NumVectors);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= 4'b1000;
+      irq_enable_q <= '0;
+      arb_q <= {29'd0, ArbBurstReset};
+      coal_q <= '0;
+      prescale_q <= PrescaleReset;
+      nvm_sets_q <= '0;
+      vec_cd_q <= '0;
+      rst_event_q <= 1'b1;
+      vec_valid_q <= 1'b0;
+      rsp_tag_q <= '0;
+      rsp_dw0_q <= '0;
+      rsp_dw1_q <= '0;
+      rsp_status_q <= '0;
+      rsp_total_q <= '0;
+      rsp_offset_q <= '0;
+      rsp_length_q <= '0;
+      rsp_buf_q <= '0;
+      rsp_reqid_q <= '0;
+    end else begin
+      rst_event_q <= fw_rst_event_i;
+      vec_valid_q <= 1'b0;
+
+      // a set in the same cycle as a clear wins
+      if (done_access && wr && (addr == ApbIrqStatus)) begin
+        irq_status_q <= (irq_status_q & ~(fw_apb_pwdata_i[NumIrq-1:0] &
+                                         {NumIrq{fw_apb_pstrb_i[0]}})) | irq_set;
+      end else begin
+        irq_status_q <= irq_status_q | irq_set;
+      end
+
+      if (done_access && wr) begin
+        unique case (addr)
+          ApbIrqEnable: irq_enable_q <= wval[NumIrq-1:0];
+          ApbRspTag: rsp_tag_q <= wval[19:0];
+          ApbRspDw0: rsp_dw0_q <= wval;
+          ApbRspDw1: rsp_dw1_q <= wval;
+          ApbRspStatus: begin
+            rsp_status_q <= wval[14:0];
+          end
+          ApbRspTotal: begin
+            rsp_total_q <= wval[XferLenW-1:0];
+          end
+          ApbRspOffset: begin
+            rsp_offset_q <= wval[XferLenW-1:0];
+          end
+          ApbRspLength: begin
+            rsp_length_q <= wval[XferLenW-1:0];
+          end
+          ApbRspBuf: rsp_buf_q <= wval[BufAddrW-1:0];
+          ApbRspReqId: rsp_reqid_q <= wval[ReqIdW-1:0];
+          ApbArb: arb_q <= wval & 32'hFFFF_FF07;
+          ApbCoalesce: coal_q <= wval[15:0];
+          ApbTimerPrescale: begin
+            prescale_q <= wval[15:0];
+          end
+          ApbNvmSets: begin
+            if (NvmSetEn && !nvm_bad) begin
+              nvm_sets_q <= wval[5:0];
+            end
+          end
+          ApbVecCd: begin
+            if (!vec_bad) begin
+              vec_cd_q <= wval[16:0];
+              vec_valid_q <= 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign fw_cfg_o.arb_burst = arb_q[2:0];
+  assign fw_cfg_o.arb_low = arb_q[15:8];
+  assign fw_cfg_o.arb_mid = arb_q[23:16];
+  assign fw_cfg_o.arb_high = arb_q[31:24];
+  assign fw_cfg_o.coal_thr = coal_q[7:0];
+  assign fw_cfg_o.coal_time = coal_q[15:8];
+  assign fw_cfg_o.timer_prescale = prescale_q;
+  assign fw_cfg_o.nvm_sets = nvm_sets_q;
+  assign vec_cfg_valid_o = vec_valid_q;
+  assign vec_cfg_o.vector = VecW'(vec_cd_q[15:0]);
+  assign vec_cfg_o.cd = vec_cd_q[16];
+  assign fw_irq_o = rst_ni && (|(irq_status_q & irq_enable_q));
+  assign fw_rst_ack_o = done_access && wr && (addr == ApbRstAck) && fw_rst_event_i;
+
+  // ---------------------------------------------------------------------------
+  // READ DATA AND RESPONSE
+  // ---------------------------------------------------------------------------
+  logic mapped;
+  logic err;
+  logic mbx_any;
+
+  assign mbx_any = (mbx_count_q != '0);
+
+  always_comb begin
+    rdata  = '0;
+    mapped = 1'b1;
+    if (sqe_hit) begin
+      rdata = mbx_any ? mbx_head.sqe[32*sqe_idx+:32] : '0;
+    end else begin
+      unique case (addr)
+        ApbId: rdata = {ApbIdValue, 15'd0, Enterprise};
+        ApbIrqStatus: rdata = 32'(irq_status_q);
+        ApbIrqEnable: rdata = 32'(irq_enable_q);
+        ApbMbxStatus: rdata = 32'(mbx_count_q);
+        ApbMbxTag: rdata = mbx_any ? {12'd0, mbx_head.gen, 16'(mbx_head.tag)} : '0;
+        ApbRspTag: rdata = 32'(rsp_tag_q);
+        ApbRspDw0: rdata = rsp_dw0_q;
+        ApbRspDw1: rdata = rsp_dw1_q;
+        ApbRspStatus: rdata = 32'(rsp_status_q);
+        ApbRspTotal: rdata = 32'(rsp_total_q);
+        ApbRspOffset: rdata = 32'(rsp_offset_q);
+        ApbRspLength: rdata = 32'(rsp_length_q);
+        ApbRspBuf: rdata = 32'(rsp_buf_q);
+        ApbRspReqId: rdata = 32'(rsp_reqid_q);
+        ApbDoneStatus: begin
+          if (done_head_valid) begin
+            rdata = {
+              1'b1, 4'd0, 11'(done_head.tag), done_head.gen, 2'd0, done_head.status, done_head.reqid
+            };
+          end
+        end
+        ApbArb: rdata = arb_q;
+        ApbCoalesce: rdata = 32'(coal_q);
+        ApbTimerPrescale: rdata = 32'(prescale_q);
+        ApbNvmSets: rdata = 32'(nvm_sets_q);
+        ApbVecCd: rdata = 32'(vec_cd_q);
+        ApbEvtStatus: rdata = {overflow_q, 26'd0, 5'(evt_level)};
+        ApbEvtCode: rdata = evt_head_valid ? 32'(evt_head.code) : '0;
+        ApbEvtArg: rdata = evt_head_valid ? evt_head.arg : '0;
+        ApbRstStatus: rdata = 32'(fw_rst_event_i);
+        ApbMbxPop, ApbRspKind, ApbDonePop, ApbEvtPop, ApbRstAck: rdata = '0;
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // Writes of a kind other than DATA or COMPLETE and out-of-range settings are refused.
+  always_comb begin
+    err = !mapped;
+    if (wr && (addr == ApbRspKind) && !kind_ok) err = 1'b1;
+    if (wr && (addr == ApbNvmSets) && NvmSetEn && nvm_bad) err = 1'b1;
+    if (wr && (addr == ApbVecCd) && vec_bad) err = 1'b1;
+  end
+
+  // A response write waits until its request is taken, and a mailbox read until the
+  // RAM shows the current head.
+  assign stall = (kind_write && kind_ok && !rsp_sent_q) ||
+      (rd && (sqe_hit || (addr == ApbMbxTag)) && !mbx_fresh_q);
+
+  assign fw_apb_pready_o = access && !stall;
+  assign fw_apb_prdata_o = (rd && !stall) ? rdata : '0;
+  assign fw_apb_pslverr_o = access && !stall && err;
+
+  assign idle_o = !rsp_valid_q;
+
+  // Admin commands carry SQID 0, and the level of the done queue is not shown
+  logic unused_inputs;
+  assign unused_inputs = ^{ctrl_i, mbx_i.sqid, mbx_i.nvmset, done_level};
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT_STABLE(rsp_stable_a, rsp_valid_o, rsp_ready_i, rsp_o)
+  `HN_ASSERT(mbx_level_a, 32'(mbx_count_q) <= MbxDepth)
+  `HN_ASSERT(
+      apb_stable_a,
+      fw_apb_psel_i && fw_apb_penable_i && !fw_apb_pready_o |=> fw_apb_psel_i && fw_apb_penable_i && $stable
+      (fw_apb_paddr_i) && $stable(fw_apb_pwrite_i))
+  `HN_ASSERT(enable_after_setup_a, fw_apb_penable_i |-> fw_apb_psel_i)
+  `HN_ASSERT(rsp_one_at_a_time_a, rsp_valid_q |-> !rsp_sent_q)
+  `HN_ASSERT_KNOWN(irq_known_a, fw_irq_o)
+  `HN_COVER(evt_overflow_c, evt_drop)
+  `HN_COVER(mbx_full_c, mbx_valid_i && !mbx_ready_o)
+
+endmodule
