@@ -312,6 +312,10 @@ module hn_top
   logic [NumFatal-1:0] fatal;
   logic [NumIdle-1:0] idle;
 
+  // hn_beif queues its own events, so its slot of the event inputs is idle
+  assign evt_valid[EvtSrcBeif] = 1'b0;
+  assign evt[EvtSrcBeif] = '0;
+
   // ---------------------------------------------------------------------------
   // REGISTERS AND RESET CONTROL
   // ---------------------------------------------------------------------------
