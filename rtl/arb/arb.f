@@ -1,0 +1,2 @@
+hn_arb_pkg.sv
+hn_arb.sv

@@ -1,0 +1,114 @@
+// Context layouts and helpers private to the queue context store.
+package hn_qctx_pkg;
+  import hn_pkg::*;
+
+  localparam int unsigned SqInputs = NumSqClients + 2;  // clients, doorbell, page walk
+  localparam int unsigned CqInputs = NumCqClients + 2;
+  localparam int unsigned InDoorbell = NumSqClients;
+  localparam int unsigned InPage = NumSqClients + 1;
+  localparam int unsigned BoundW = QidW + 1;
+  localparam int unsigned WalkGenW = 2;
+  localparam int unsigned MaxWalks = 8;  // list reads in flight per pipe
+  localparam int unsigned WalkCntW = $clog2(MaxWalks + 1);
+  localparam int unsigned PageIdxW = QIdxW;
+  localparam int unsigned MaxBatch = 8;
+  localparam int unsigned BatchW = 4;
+
+  // SQ configuration, written by create only
+  typedef struct packed {
+    logic [HostAddrW-1:0] base;
+    logic [QSizeW-1:0]    qsize;
+    logic                 pc;
+    logic                 cmb;
+    logic [QidW-1:0]      cqid;
+    logic [1:0]           qprio;
+    logic [NvmSetW-1:0]   nvmset;
+    logic                 wide;    // 128-byte entries
+  } hn_sq_cfg_t;
+
+  // SQ positions and counts
+  typedef struct packed {
+    logic [QIdxW-1:0] tail;
+    logic [QIdxW-1:0] fetch;
+    logic [QIdxW-1:0] head;
+    logic [QCntW-1:0] outstanding;
+  } hn_sq_ptr_t;
+
+  // CQ configuration, written by create only
+  typedef struct packed {
+    logic [HostAddrW-1:0] base;
+    logic [QSizeW-1:0]    qsize;
+    logic                 pc;
+    logic                 cmb;
+    logic [VecW-1:0]      vector;
+    logic                 ien;
+    logic                 wide;    // 32-byte entries
+  } hn_cq_cfg_t;
+
+  // CQ positions and counts
+  typedef struct packed {
+    logic [QIdxW-1:0]  head;
+    logic [QIdxW-1:0]  tail;
+    logic [QCntW-1:0]  reserved;
+    logic [BoundW-1:0] bound;
+    logic              phase;
+  } hn_cq_ptr_t;
+
+  // List walk state of a PRP-list queue
+  typedef struct packed {
+    logic [HostAddrW-1:0] entry;     // next list entry to read
+    logic [QIdxW-1:0]     walk;      // queue page that entry names
+    logic [HostAddrW-1:0] cur;       // page holding the position
+    logic [QIdxW-1:0]     cur_page;  // its page number
+    logic [HostAddrW-1:0] next;      // page after it
+  } hn_walk_t;
+
+  // Per-queue walk bits, kept in flops
+  typedef struct packed {
+    logic                cur_ok;   // cur holds the page cur_page
+    logic                next_ok;  // next holds the page after it
+    logic                busy;     // a list read is on its way
+    logic [WalkGenW-1:0] gen;
+  } hn_walk_flags_t;
+
+  // Where the position stands in the walk, worked out in stage B
+  typedef struct packed {
+    logic [PageIdxW-1:0]  pos_page;
+    logic                 in_cur;
+    logic                 in_next;
+    logic                 walk_is_pos;  // the page being read is the position's
+    logic                 next_is_pos;  // the page after cur is the position's
+    logic                 chain;        // the entry being read points to a list page
+    logic                 walk_last;    // the entry being read names the last page
+    logic                 single;       // the queue fits in one page
+    logic [HostAddrW-1:0] slot_addr;    // address of the position's entry
+    logic [HostAddrW-1:0] entry_inc;    // list entry after the one being read
+  } hn_walk_view_t;
+
+  // Tag of a list read, carried to the page op in its value field
+  typedef struct packed {
+    logic                err;
+    logic                epoch;  // flips at every table initialization
+    logic [WalkGenW-1:0] gen;    // flips at every create of the queue
+  } hn_walk_tag_t;
+
+  // Page pointer read request to the walker
+  typedef struct packed {
+    logic [QidW-1:0]      qid;
+    hn_walk_tag_t         tag;
+    logic [HostAddrW-1:0] addr;
+    logic                 cmb;
+  } hn_walk_req_t;
+
+  // Pointer returned by the walker
+  typedef struct packed {
+    logic [QidW-1:0]      qid;
+    hn_walk_tag_t         tag;
+    logic [HostAddrW-1:0] ptr;
+  } hn_walk_rsp_t;
+
+  function automatic logic [BatchW-1:0] min8(input logic [QCntW:0] value);
+    return (value > (QCntW + 1)'(MaxBatch)) ? BatchW'(MaxBatch) : value[BatchW-1:0];
+  endfunction
+
+endpackage
