@@ -1,0 +1,1027 @@
+// Self-checking testbench of the command tracker.
+module tb_hn_trk;
+  import hn_pkg::*;
+
+  localparam int unsigned Ways = 4;
+  localparam int unsigned Sets = (2 * NumTags) / Ways;
+  localparam int unsigned SetBits = $clog2(Sets);
+  localparam int unsigned MaxLive = 64;
+  localparam int unsigned Watchdog = 400000;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  hn_ctrl_t ctrl;
+
+  logic io_tag_valid;
+  logic io_tag_ready;
+  hn_tag_t io_tag;
+  logic adm_tag_valid;
+  logic adm_tag_ready;
+  hn_tag_t adm_tag;
+  logic [TagW:0] io_tags_free;
+  logic [TagW:0] adm_tags_free;
+  logic rec_valid;
+  logic rec_ready;
+  hn_trk_wr_t rec;
+  logic data_valid;
+  logic data_ready;
+  hn_data_req_t data;
+  logic xfer_valid;
+  logic xfer_ready;
+  hn_xfer_t xfer;
+  logic ddone_valid;
+  logic ddone_ready;
+  hn_data_done_t ddone;
+  logic done_valid;
+  logic done_ready;
+  hn_be_done_t done;
+  logic done_fw;
+  logic ftl_cpl_valid;
+  logic ftl_cpl_ready;
+  hn_complete_t ftl_cpl;
+  logic ftl_cpl_fw;
+  logic qm_cpl_valid;
+  logic qm_cpl_ready;
+  hn_complete_t qm_cpl;
+  logic disp_cpl_valid;
+  logic disp_cpl_ready;
+  hn_complete_t disp_cpl;
+  logic cpl_valid;
+  logic cpl_ready;
+  hn_cpl_req_t cpl;
+  logic free_valid;
+  logic free_ready;
+  logic [TagW-1:0] free_tag;
+  logic abort_valid;
+  logic abort_ready;
+  hn_abort_req_t abort_req;
+  logic abort_rsp_valid;
+  hn_abort_rsp_t abort_rsp;
+  logic [TagW:0] active_cmds;
+  logic evt_valid;
+  logic evt_ready;
+  hn_event_t evt;
+  logic fatal;
+  logic idle;
+
+  hn_trk dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ctrl_i           (ctrl),
+      .io_tag_valid_o   (io_tag_valid),
+      .io_tag_ready_i   (io_tag_ready),
+      .io_tag_o         (io_tag),
+      .adm_tag_valid_o  (adm_tag_valid),
+      .adm_tag_ready_i  (adm_tag_ready),
+      .adm_tag_o        (adm_tag),
+      .io_tags_free_o   (io_tags_free),
+      .adm_tags_free_o  (adm_tags_free),
+      .rec_wr_valid_i   (rec_valid),
+      .rec_wr_ready_o   (rec_ready),
+      .rec_wr_i         (rec),
+      .data_valid_i     (data_valid),
+      .data_ready_o     (data_ready),
+      .data_i           (data),
+      .xfer_valid_o     (xfer_valid),
+      .xfer_ready_i     (xfer_ready),
+      .xfer_o           (xfer),
+      .ddone_valid_i    (ddone_valid),
+      .ddone_ready_o    (ddone_ready),
+      .ddone_i          (ddone),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_ready),
+      .done_o           (done),
+      .done_fw_o        (done_fw),
+      .ftl_cpl_valid_i  (ftl_cpl_valid),
+      .ftl_cpl_ready_o  (ftl_cpl_ready),
+      .ftl_cpl_i        (ftl_cpl),
+      .ftl_cpl_fw_i     (ftl_cpl_fw),
+      .qm_cpl_valid_i   (qm_cpl_valid),
+      .qm_cpl_ready_o   (qm_cpl_ready),
+      .qm_cpl_i         (qm_cpl),
+      .disp_cpl_valid_i (disp_cpl_valid),
+      .disp_cpl_ready_o (disp_cpl_ready),
+      .disp_cpl_i       (disp_cpl),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_ready_i      (cpl_ready),
+      .cpl_o            (cpl),
+      .free_valid_i     (free_valid),
+      .free_ready_o     (free_ready),
+      .free_tag_i       (free_tag),
+      .abort_valid_i    (abort_valid),
+      .abort_ready_o    (abort_ready),
+      .abort_i          (abort_req),
+      .abort_rsp_valid_o(abort_rsp_valid),
+      .abort_rsp_o      (abort_rsp),
+      .active_cmds_o    (active_cmds),
+      .evt_valid_o      (evt_valid),
+      .evt_ready_i      (evt_ready),
+      .evt_o            (evt),
+      .fatal_o          (fatal),
+      .idle_o           (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MODEL
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    MFree,
+    MTaken,
+    MActive,
+    MHeld,
+    MPosting
+  } mstate_e;
+
+  typedef struct packed {
+    hn_be_done_t done;
+    logic        fw;
+    logic        counted;  // holds a data count until it is taken
+  } done_exp_t;
+
+  mstate_e m_state[NumTags];
+  logic [GenW-1:0] m_gen[NumTags];
+  hn_trk_rec_t m_rec[NumTags];
+  int m_out[NumTags];
+  bit m_err[NumTags];
+  hn_status_t m_err_status[NumTags];
+  bit m_total_valid[NumTags];
+  int m_total[NumTags];
+  hn_status_t m_status[NumTags];
+  logic [31:0] m_dw0[NumTags];
+  logic [31:0] m_dw1[NumTags];
+  bit m_indexed[NumTags];
+  int m_plan_total[NumTags];
+  int m_planned[NumTags];
+  int m_issued[NumTags];
+  int set_fill[Sets];
+  int key_tag[int];
+  int m_active;
+  int m_active_d1;  // model count one and two cycles back
+  int m_active_d2;
+  int active_skip;
+  int cid_next[NumQueues];
+
+  hn_xfer_t exp_xfer[$];
+  done_exp_t exp_done[$];
+  hn_cpl_req_t exp_cpl[int];  // by tag, posting order between tags is free
+  hn_event_t exp_evt[$];
+  hn_abort_rsp_t exp_rsp[$];
+  int exp_fatal;
+  int seen_fatal;
+  int errors;
+
+  int taken[$];
+  int live[$];
+  hn_data_done_t prp_pend[$];
+  int posted[$];
+
+  // counters for the summary
+  int n_xfer;
+  int n_done;
+  int n_cpl;
+  int n_evt;
+  int n_abort_found;
+  int n_abort;
+  int n_gate;
+  int n_reason[8];
+
+  // stimulus switches
+  int data_offer_tag;  // tag of the DATA offer not yet taken
+  int cpl_offer_tag;
+  bit take_on;
+  bit ftl_on;
+  bit inject_on;
+  bit abort_on;
+  int abort_eval;
+  hn_abort_req_t abort_key;
+
+  function automatic int set_of(input logic [QidW-1:0] sqid, input logic [15:0] cid);
+    logic [QidW+15:0] key;
+    int set;
+    key = {sqid, cid};
+    set = 0;
+    for (int i = 0; i < QidW + 16; i++) begin
+      if (key[i]) set = set ^ (1 << (i % SetBits));
+    end
+    return set;
+  endfunction
+
+  function automatic int key_of(input logic [QidW-1:0] sqid, input logic [15:0] cid);
+    return (int'(sqid) << 16) | int'(cid);
+  endfunction
+
+  function automatic bit in_use(input int t);
+    return (m_state[t] == MActive) || (m_state[t] == MHeld) || (m_state[t] == MPosting);
+  endfunction
+
+  function automatic hn_status_t err_final(input int t, input hn_status_t status);
+    hn_status_t s;
+    s = status;
+    if (m_err[t]) begin
+      s = m_err_status[t];
+      s.dnr = 1'b1;
+    end
+    return s;
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("tb_hn_trk: %s", msg);
+  endtask
+
+  function automatic logic [31:0] evt_arg(input int reason, input logic [GenW-1:0] gen,
+                                          input bit is_cpl, input bit fw, input int tag);
+    logic [31:0] arg;
+    arg = '0;
+    arg[15:0] = 16'(tag);
+    arg[19:16] = gen;
+    arg[20] = is_cpl;
+    arg[22] = fw;
+    arg[27:24] = 4'(reason);
+    return arg;
+  endfunction
+
+  task automatic expect_evt(input hn_evt_code_e code, input logic [31:0] arg);
+    hn_event_t e;
+    e.code = code;
+    e.arg  = arg;
+    exp_evt.push_back(e);
+  endtask
+
+  task automatic expect_cpl(input int t, input hn_status_t status, input logic [31:0] dw0,
+                            input logic [31:0] dw1);
+    hn_cpl_req_t c;
+    c.tag = TagW'(t);
+    c.sqid = m_rec[t].sqid;
+    c.cqid = m_rec[t].cqid;
+    c.cid = m_rec[t].cid;
+    c.status = err_final(t, status);
+    c.dw0 = m_err[t] ? '0 : dw0;
+    c.dw1 = m_err[t] ? '0 : dw1;
+    if (exp_cpl.exists(t)) fail($sformatf("second completion expected for tag %0d", t));
+    exp_cpl[t] = c;
+    m_state[t] = MPosting;
+  endtask
+
+  task automatic model_reset(input bit advance);
+    for (int t = 0; t < NumTags; t++) begin
+      m_state[t] = MFree;
+      m_gen[t] = advance ? m_gen[t] + 1'b1 : '0;
+      m_out[t] = 0;
+      m_indexed[t] = 0;
+    end
+    for (int s = 0; s < Sets; s++) set_fill[s] = 0;
+    key_tag.delete();
+    m_active = 0;
+    exp_cpl.delete();
+    taken.delete();
+    live.delete();
+    posted.delete();
+    exp_rsp.delete();
+    abort_eval = 0;
+    if (!advance) begin
+      exp_xfer.delete();
+      exp_done.delete();
+      exp_evt.delete();
+      prp_pend.delete();
+    end
+  endtask
+
+  // A DATA request as the tracker must judge it when it is accepted
+  task automatic model_data(input hn_data_req_t d);
+    int t;
+    int reason;
+    done_exp_t de;
+    hn_xfer_t x;
+    hn_dest_e holder;
+    t = int'(d.tag);
+    de = '0;
+    de.done.tag = d.tag;
+    de.done.gen = d.gen;
+    de.done.reqid = d.reqid;
+    de.fw = d.fw;
+    holder = d.fw ? DestMbx : DestFtl;
+    reason = 0;
+    if (ctrl.data_abort) begin
+      de.done.status = DoneAborted;
+    end else if (d.gen != m_gen[t]) begin
+      de.done.status = DoneAborted;
+      expect_evt(EvtStaleGen, evt_arg(0, d.gen, 0, d.fw, t));
+    end else begin
+      if (!in_use(t) || (m_rec[t].dest != holder)) reason = 1;
+      else if (m_state[t] != MActive) reason = 2;
+      else if ((d.length == 0) || (d.length % 4 != 0) || (d.offset % 4 != 0) ||
+               (d.buf_addr % 4 != 0) || (int'(d.offset) + int'(d.length) > int'(d.total)) ||
+               (int'(d.buf_addr) + int'(d.length) > BufBytes))
+        reason = 4;
+      else if ((d.total > MaxXferBytes) || (m_total_valid[t] && (m_total[t] != int'(d.total))))
+        reason = 5;
+      else if ((m_rec[t].opcode[1:0] == 2'b00) || (m_rec[t].opcode[1:0] == 2'b11)) reason = 6;
+      if (reason != 0) begin
+        n_reason[reason]++;
+        de.done.status = DoneReject;
+        expect_evt(EvtProtocol, evt_arg(reason, d.gen, 0, d.fw, t));
+        exp_fatal++;
+      end else if (m_err[t]) begin
+        de.done.status = DoneXferErr;
+      end else begin
+        x.req = d;
+        x.to_host = (m_rec[t].opcode[1:0] == XferCtrlToHost);
+        x.psdt = m_rec[t].psdt;
+        x.dptr1 = m_rec[t].dptr1;
+        x.dptr2 = m_rec[t].dptr2;
+        exp_xfer.push_back(x);
+        m_out[t]++;
+        m_total_valid[t] = 1;
+        m_total[t] = int'(d.total);
+        return;
+      end
+    end
+    exp_done.push_back(de);
+  endtask
+
+  task automatic model_complete(input hn_complete_t c, input bit fw, input int src);
+    int t;
+    hn_dest_e holder;
+    t = int'(c.tag);
+    holder = fw ? DestMbx : DestFtl;
+    if (src == 0) begin
+      if (ctrl.data_abort) return;
+      if (c.gen != m_gen[t]) begin
+        expect_evt(EvtStaleGen, evt_arg(0, c.gen, 1, fw, t));
+        return;
+      end
+      if (!in_use(t) || (m_rec[t].dest != holder)) begin
+        expect_evt(EvtProtocol, evt_arg(1, c.gen, 1, fw, t));
+        exp_fatal++;
+        return;
+      end
+      if (m_state[t] != MActive) begin
+        expect_evt(EvtProtocol, evt_arg(3, c.gen, 1, fw, t));
+        exp_fatal++;
+        return;
+      end
+    end else begin
+      if ((c.gen != m_gen[t]) || (m_state[t] != MActive)) return;
+    end
+    if ((m_rec[t].dest == DestFtl) || (m_rec[t].dest == DestQm)) m_active--;
+    if (m_out[t] == 0) begin
+      expect_cpl(t, c.status, c.dw0, c.dw1);
+    end else begin
+      m_state[t] = MHeld;
+      m_status[t] = c.status;
+      m_dw0[t] = c.dw0;
+      m_dw1[t] = c.dw1;
+    end
+  endtask
+
+  task automatic model_ddone(input hn_data_done_t d);
+    done_exp_t de;
+    int t;
+    t = int'(d.tag);
+    de.done.tag = d.tag;
+    de.done.gen = d.gen;
+    de.done.reqid = d.reqid;
+    de.done.status = d.done;
+    de.fw = d.fw;
+    de.counted = (d.gen == m_gen[t]) && in_use(t);
+    exp_done.push_back(de);
+    if (de.counted && (d.done == DoneXferErr) && !m_err[t]) begin
+      m_err[t] = 1;
+      m_err_status[t] = d.status;
+    end
+  endtask
+
+  // A held COMPLETE goes out once the last be_done of its tag has been taken.
+  task automatic model_done_taken(input done_exp_t de);
+    int t;
+    t = int'(de.done.tag);
+    if (!de.counted) return;
+    m_out[t]--;
+    if ((m_state[t] == MHeld) && (m_out[t] == 0)) begin
+      n_gate++;
+      expect_cpl(t, m_status[t], m_dw0[t], m_dw1[t]);
+    end
+  endtask
+
+  task automatic model_record(input hn_trk_wr_t w);
+    int t;
+    int s;
+    t = int'(w.tag);
+    if (m_state[t] != MTaken) fail($sformatf("record for tag %0d not taken", t));
+    m_state[t] = MActive;
+    m_rec[t] = w.rec;
+    m_out[t] = 0;
+    m_err[t] = 0;
+    m_total_valid[t] = 0;
+    m_issued[t] = 0;
+    s = set_of(w.rec.sqid, w.rec.cid);
+    m_indexed[t] = (set_fill[s] < Ways);
+    if (m_indexed[t]) begin
+      set_fill[s]++;
+      key_tag[key_of(w.rec.sqid, w.rec.cid)] = t;
+    end
+    if ((w.rec.dest == DestFtl) || (w.rec.dest == DestQm)) m_active++;
+    live.push_back(t);
+  endtask
+
+  task automatic model_free(input int t);
+    if (m_state[t] != MPosting) fail($sformatf("free of tag %0d not posted", t));
+    m_state[t] = MFree;
+    m_gen[t]   = m_gen[t] + 1'b1;
+    if (m_indexed[t]) begin
+      set_fill[set_of(m_rec[t].sqid, m_rec[t].cid)]--;
+      key_tag.delete(key_of(m_rec[t].sqid, m_rec[t].cid));
+      m_indexed[t] = 0;
+    end
+    for (int i = 0; i < live.size(); i++) begin
+      if (live[i] == t) begin
+        live.delete(i);
+        break;
+      end
+    end
+  endtask
+
+  task automatic model_abort_eval();
+    hn_abort_rsp_t r;
+    int k;
+    int t;
+    r = '0;
+    k = key_of(abort_key.sqid, abort_key.cid);
+    if (key_tag.exists(k) && (m_state[key_tag[k]] == MActive) && (abort_key.sqid != 0)) begin
+      t = key_tag[k];
+      r.found = 1'b1;
+      r.at_ftl = (m_rec[t].dest == DestFtl);
+      r.tag = TagW'(t);
+      r.gen = m_gen[t];
+    end
+    exp_rsp.push_back(r);
+  endtask
+
+  function automatic int free_count(input bit admin);
+    int n;
+    n = 0;
+    for (int t = 0; t < NumTags; t++) begin
+      if ((m_state[t] == MFree) && ((t < NumAdminTags) == admin)) n++;
+    end
+    return n;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // MONITOR
+  // ---------------------------------------------------------------------------
+  int cycle;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) begin
+      $fatal(1, "tb_hn_trk: watchdog expired at cycle %0d", cycle);
+    end
+    if (!rst_n) active_skip = 3;
+    if (rst_n) begin
+      // The count follows a request two cycles after it is taken.
+      if (active_skip > 0) active_skip--;
+      else if (int'(active_cmds) != m_active_d2)
+        fail($sformatf("active_cmds %0d, model %0d", active_cmds, m_active_d2));
+
+      // inputs, in any order since at most one is taken a cycle
+      if (rec_valid && rec_ready) begin
+        model_record(rec);
+        rec_valid <= 1'b0;
+      end
+      if (data_valid && data_ready) begin
+        model_data(data);
+        data_valid <= 1'b0;
+        data_offer_tag = -1;
+      end
+      if (ftl_cpl_valid && ftl_cpl_ready) begin
+        model_complete(ftl_cpl, ftl_cpl_fw, 0);
+        ftl_cpl_valid <= 1'b0;
+        cpl_offer_tag = -1;
+      end
+      if (qm_cpl_valid && qm_cpl_ready) begin
+        model_complete(qm_cpl, 1'b0, 1);
+        qm_cpl_valid <= 1'b0;
+      end
+      if (disp_cpl_valid && disp_cpl_ready) begin
+        model_complete(disp_cpl, 1'b0, 2);
+        disp_cpl_valid <= 1'b0;
+      end
+      if (ddone_valid && ddone_ready) begin
+        model_ddone(ddone);
+        ddone_valid <= 1'b0;
+      end
+      if (free_valid && free_ready) begin
+        model_free(int'(free_tag));
+        free_valid <= 1'b0;
+      end
+      if (abort_valid && abort_ready) begin
+        abort_key  = abort_req;
+        abort_eval = 2;
+        n_abort++;
+        abort_valid <= 1'b0;
+      end
+      if ($countones(
+              {rec_valid && rec_ready, data_valid && data_ready, ftl_cpl_valid && ftl_cpl_ready,
+               qm_cpl_valid && qm_cpl_ready, disp_cpl_valid && disp_cpl_ready,
+               ddone_valid && ddone_ready, free_valid && free_ready, abort_valid && abort_ready}
+          ) > 1) begin
+        fail("more than one request taken in a cycle");
+      end
+
+      // The abort answer reflects requests taken up to the cycle after it.
+      if (abort_eval > 0) begin
+        abort_eval--;
+        if (abort_eval == 0) model_abort_eval();
+      end
+
+      // tag offers
+      if (io_tag_valid && io_tag_ready) begin
+        if ((int'(io_tag.tag) < NumAdminTags) || (m_state[io_tag.tag] != MFree) ||
+            (io_tag.gen != m_gen[io_tag.tag]))
+          fail($sformatf("bad I/O tag offer %0d gen %0d", io_tag.tag, io_tag.gen));
+        m_state[io_tag.tag] = MTaken;
+        taken.push_back(int'(io_tag.tag));
+      end
+      if (adm_tag_valid && adm_tag_ready) begin
+        if ((int'(adm_tag.tag) >= NumAdminTags) || (m_state[adm_tag.tag] != MFree) ||
+            (adm_tag.gen != m_gen[adm_tag.tag]))
+          fail($sformatf("bad admin tag offer %0d gen %0d", adm_tag.tag, adm_tag.gen));
+        m_state[adm_tag.tag] = MTaken;
+        taken.push_back(int'(adm_tag.tag));
+      end
+
+      // outputs
+      if (xfer_valid && xfer_ready) begin
+        n_xfer++;
+        if (exp_xfer.size() == 0) fail("unexpected xfer");
+        else if (xfer != exp_xfer[0]) fail($sformatf("xfer mismatch tag %0d", xfer.req.tag));
+        else void'(exp_xfer.pop_front());
+        prp_pend.push_back('{tag: xfer.req.tag, gen: xfer.req.gen, reqid: xfer.req.reqid,
+                           fw: xfer.req.fw, done: DoneOk, status: '0});
+      end
+      if (done_valid && done_ready) begin
+        n_done++;
+        if (exp_done.size() == 0) fail("unexpected be_done");
+        else if ({done, done_fw} != {exp_done[0].done, exp_done[0].fw})
+          fail($sformatf(
+               "be_done mismatch tag %0d status %0d, expected tag %0d status %0d",
+               done.tag,
+               done.status,
+               exp_done[0].done.tag,
+               exp_done[0].done.status
+               ));
+        else model_done_taken(exp_done.pop_front());
+      end
+      if (cpl_valid && cpl_ready) begin
+        n_cpl++;
+        if (!exp_cpl.exists(int'(cpl.tag)))
+          fail($sformatf("unexpected completion of tag %0d", cpl.tag));
+        else if (cpl != exp_cpl[int'(cpl.tag)])
+          fail($sformatf(
+               "completion mismatch tag %0d: %p, expected %p", cpl.tag, cpl, exp_cpl[int'(cpl.tag)]
+               ));
+        else exp_cpl.delete(int'(cpl.tag));
+        posted.push_back(int'(cpl.tag));
+      end
+      if (evt_valid && evt_ready) begin
+        n_evt++;
+        if (exp_evt.size() == 0) fail("unexpected event");
+        else if (evt != exp_evt[0])
+          fail($sformatf("event mismatch %h, expected %h", evt, exp_evt[0]));
+        else void'(exp_evt.pop_front());
+      end
+      if (abort_rsp_valid) begin
+        if (exp_rsp.size() == 0) fail("unexpected abort answer");
+        else if (abort_rsp != exp_rsp[0])
+          fail($sformatf("abort answer %p, expected %p", abort_rsp, exp_rsp[0]));
+        else begin
+          if (abort_rsp.found) n_abort_found++;
+          void'(exp_rsp.pop_front());
+        end
+      end
+      if (fatal) seen_fatal++;
+      m_active_d2 = m_active_d1;
+      m_active_d1 = m_active;
+
+      // controller reset, after every handshake of this cycle
+      if (ctrl.clear) begin
+        active_skip = 3;
+        model_reset(1'b1);
+        rec_valid <= 1'b0;
+        data_valid <= 1'b0;
+        ftl_cpl_valid <= 1'b0;
+        qm_cpl_valid <= 1'b0;
+        disp_cpl_valid <= 1'b0;
+        ddone_valid <= 1'b0;
+        free_valid <= 1'b0;
+        abort_valid <= 1'b0;
+        data_offer_tag = -1;
+        cpl_offer_tag  = -1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRIVERS
+  // ---------------------------------------------------------------------------
+  function automatic bit chance(input int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  function automatic int pick_live(input int want);
+    int t;
+    if (live.size() == 0) return -1;
+    for (int i = 0; i < 8; i++) begin
+      t = live[$urandom_range(live.size()-1)];
+      if (want == 0 && m_state[t] == MActive &&
+          (m_rec[t].dest == DestFtl || m_rec[t].dest == DestMbx) && m_issued[t] < m_planned[t] &&
+          cpl_offer_tag != t)
+        return t;
+      if (want == 1 && m_state[t] == MActive &&
+          (m_rec[t].dest == DestFtl || m_rec[t].dest == DestMbx) && m_issued[t] >= m_planned[t] &&
+          data_offer_tag != t)
+        return t;
+      if (want == 2 && m_state[t] == MActive && m_rec[t].dest == DestQm) return t;
+      if (want == 3 && m_state[t] == MActive && m_rec[t].dest == DestNone) return t;
+      if (want == 4) return t;
+      if (want == 5 && (m_state[t] == MHeld || m_state[t] == MPosting)) return t;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_record();
+    int t;
+    hn_trk_wr_t w;
+    if (rec_valid || taken.size() == 0 || !chance(70)) return;
+    t = taken.pop_front();
+    w = '0;
+    w.tag = TagW'(t);
+    w.gen = m_gen[t];
+    if (t < NumAdminTags) begin
+      w.rec.sqid = '0;
+      w.rec.dest = chance(40) ? DestMbx : (chance(60) ? DestQm : DestNone);
+    end else begin
+      w.rec.sqid = QidW'($urandom_range(NumIoQueues, 1));
+      w.rec.dest = chance(85) ? DestFtl : DestNone;
+    end
+    w.rec.cqid = QidW'($urandom_range(NumIoQueues));
+    w.rec.cid  = 16'(cid_next[w.rec.sqid]);
+    cid_next[w.rec.sqid] += 1 + (chance(10) ? 3 * Sets : 0);
+    w.rec.opcode = 8'($urandom);
+    if (chance(90)) w.rec.opcode[1:0] = chance(50) ? XferCtrlToHost : XferHostToCtrl;
+    w.rec.psdt = 2'($urandom);
+    w.rec.dptr1 = {$urandom, $urandom};
+    w.rec.dptr2 = {$urandom, $urandom};
+    m_plan_total[t] = 4 * $urandom_range(MaxXferBytes / 4, 1);
+    m_planned[t] = $urandom_range(3);
+    if ((w.rec.opcode[1:0] == 2'b00 || w.rec.opcode[1:0] == 2'b11) && !chance(10)) m_planned[t] = 0;
+    rec <= w;
+    rec_valid <= 1'b1;
+  endtask
+
+  task automatic drive_data();
+    int t;
+    int e;
+    hn_data_req_t d;
+    if (data_valid || !ftl_on || !chance(50)) return;
+    e = (inject_on && chance(4)) ? $urandom_range(7) : -1;
+    t = pick_live((e == 5) ? 5 : 0);
+    if (e == 6) t = $urandom_range(NumTags - 1);
+    if (t < 0) return;
+    d = '0;
+    d.tag = TagW'(t);
+    d.gen = m_gen[t];
+    d.reqid = 8'($urandom);
+    d.fw = (m_rec[t].dest == DestMbx);
+    d.total = XferLenW'(m_plan_total[t]);
+    d.length =
+        XferLenW'(4 * $urandom_range((m_plan_total[t] / 4 < 64) ? m_plan_total[t] / 4 : 64, 1));
+    d.offset = XferLenW'(4 * $urandom_range((m_plan_total[t] - int'(d.length)) / 4));
+    d.buf_addr = BufAddrW'(4 * $urandom_range((BufBytes - int'(d.length)) / 4));
+    case (e)
+      0: d.gen = d.gen - 1'b1;
+      1: d.length = '0;
+      2: d.offset = d.total;
+      3: d.total = d.total + 4;
+      4: d.fw = !d.fw;
+      7: begin
+        d.buf_addr = BufAddrW'(BufBytes - 4);
+        d.length   = 19'd8;
+      end
+      default: ;
+    endcase
+    if (e < 0) m_issued[t]++;
+    data <= d;
+    data_valid <= 1'b1;
+    data_offer_tag = t;
+  endtask
+
+  task automatic drive_ftl_complete();
+    int t;
+    int e;
+    hn_complete_t c;
+    if (ftl_cpl_valid || !ftl_on || !chance(40)) return;
+    e = (inject_on && chance(3)) ? $urandom_range(1) : -1;
+    t = pick_live((e == 1) ? 5 : 1);
+    if (t < 0) return;
+    c.tag = TagW'(t);
+    c.gen = (e == 0) ? m_gen[t] - 1'b1 : m_gen[t];
+    c.status = chance(80) ? '0 : hn_status(SctGeneric, 8'($urandom_range(255)));
+    c.dw0 = $urandom;
+    c.dw1 = $urandom;
+    ftl_cpl <= c;
+    ftl_cpl_fw <= (m_rec[t].dest == DestMbx);
+    ftl_cpl_valid <= 1'b1;
+    cpl_offer_tag = t;
+  endtask
+
+  task automatic drive_internal_complete();
+    int t;
+    hn_complete_t c;
+    if (!ftl_on) return;
+    if (!qm_cpl_valid && chance(30)) begin
+      t = pick_live(2);
+      if (t >= 0) begin
+        c.tag = TagW'(t);
+        c.gen = m_gen[t];
+        c.status = chance(80) ? '0 : hn_status(SctCmdSpecific, ScInvalidQid);
+        c.dw0 = $urandom;
+        c.dw1 = '0;
+        qm_cpl <= c;
+        qm_cpl_valid <= 1'b1;
+      end
+    end
+    if (!disp_cpl_valid && chance(30)) begin
+      t = pick_live(3);
+      if (t >= 0) begin
+        c.tag = TagW'(t);
+        c.gen = m_gen[t];
+        c.status = hn_status(SctGeneric, chance(50) ? ScAbortSqDeleted : ScInvalidField);
+        c.dw0 = '0;
+        c.dw1 = '0;
+        disp_cpl <= c;
+        disp_cpl_valid <= 1'b1;
+      end
+    end
+  endtask
+
+  task automatic drive_ddone();
+    int i;
+    hn_data_done_t d;
+    if (ddone_valid || prp_pend.size() == 0 || !chance(40)) return;
+    i = $urandom_range(prp_pend.size() - 1);
+    d = prp_pend[i];
+    prp_pend.delete(i);
+    if (chance(10)) begin
+      d.done   = DoneXferErr;
+      d.status = hn_status(SctGeneric, chance(50) ? ScDataXferError : ScPrpOffsetInvalid);
+    end else if (chance(3)) begin
+      d.done = DoneAborted;
+    end
+    ddone <= d;
+    ddone_valid <= 1'b1;
+  endtask
+
+  task automatic drive_free();
+    int i;
+    if (free_valid || posted.size() == 0 || !chance(40)) return;
+    i = $urandom_range(posted.size() - 1);
+    free_tag <= TagW'(posted[i]);
+    posted.delete(i);
+    free_valid <= 1'b1;
+  endtask
+
+  task automatic drive_abort();
+    int t;
+    hn_abort_req_t a;
+    if (abort_valid || !abort_on || abort_eval != 0 || exp_rsp.size() != 0 || !chance(2)) return;
+    t = pick_live(4);
+    if (t >= 0 && chance(80)) begin
+      a.sqid = m_rec[t].sqid;
+      a.cid  = m_rec[t].cid;
+    end else begin
+      a.sqid = QidW'($urandom_range(NumIoQueues));
+      a.cid  = 16'($urandom);
+    end
+    abort_req   <= a;
+    abort_valid <= 1'b1;
+  endtask
+
+  bit drivers_on;
+
+  always @(negedge clk) begin
+    if (rst_n && drivers_on && !ctrl.clear) begin
+      io_tag_ready  <= take_on && (live.size() + taken.size() < MaxLive) && chance(60);
+      adm_tag_ready <= take_on && (live.size() + taken.size() < MaxLive) && chance(30);
+      drive_record();
+      drive_data();
+      drive_ftl_complete();
+      drive_internal_complete();
+      drive_ddone();
+      drive_free();
+      drive_abort();
+    end else begin
+      io_tag_ready  <= 1'b0;
+      adm_tag_ready <= 1'b0;
+    end
+    xfer_ready <= chance(70);
+    done_ready <= chance(70);
+    cpl_ready  <= chance(60);
+    evt_ready  <= chance(50);
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  task automatic clear_inputs();
+    rec_valid = 1'b0;
+    data_valid = 1'b0;
+    ftl_cpl_valid = 1'b0;
+    qm_cpl_valid = 1'b0;
+    disp_cpl_valid = 1'b0;
+    ddone_valid = 1'b0;
+    free_valid = 1'b0;
+    abort_valid = 1'b0;
+    data_offer_tag = -1;
+    cpl_offer_tag = -1;
+  endtask
+
+  task automatic wait_idle(input string where);
+    int n;
+    n = 0;
+    while (!idle) begin
+      @(negedge clk);
+      n++;
+      if (n > 20000) $fatal(1, "tb_hn_trk: no idle %s", where);
+    end
+  endtask
+
+  task automatic check_quiet(input string where);
+    repeat (20) @(negedge clk);
+    wait_idle(where);
+    if (int'(io_tags_free) != free_count(0))
+      fail($sformatf("%s: io_tags_free %0d, model %0d", where, io_tags_free, free_count(0)));
+    if (int'(adm_tags_free) != free_count(1))
+      fail($sformatf("%s: adm_tags_free %0d, model %0d", where, adm_tags_free, free_count(1)));
+    if (int'(active_cmds) != m_active)
+      fail($sformatf("%s: active_cmds %0d, model %0d", where, active_cmds, m_active));
+    if (seen_fatal != exp_fatal)
+      fail($sformatf("%s: %0d fatal pulses, model %0d", where, seen_fatal, exp_fatal));
+  endtask
+
+  task automatic run(input int cycles);
+    drivers_on = 1'b1;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Stop new work, let the FTL model finish its commands and every tag return.
+  task automatic drain(input string where);
+    int n;
+    take_on = 1'b0;
+    inject_on = 1'b0;
+    abort_on = 1'b0;
+    n = 0;
+    while (live.size() != 0 || taken.size() != 0 || posted.size() != 0 || exp_done.size() != 0 ||
+           exp_evt.size() != 0 || exp_rsp.size() != 0) begin
+      @(negedge clk);
+      n++;
+      if (n > 60000) begin
+        $fatal(1, "tb_hn_trk: %s did not drain, %0d live, %0d posted, %0d done", where,
+               live.size(), posted.size(), exp_done.size());
+      end
+    end
+    check_quiet(where);
+  endtask
+
+  int old_tag;
+  logic [GenW-1:0] old_gen;
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    exp_fatal = 0;
+    seen_fatal = 0;
+    ctrl = '0;
+    drivers_on = 1'b0;
+    take_on = 1'b1;
+    ftl_on = 1'b1;
+    inject_on = 1'b1;
+    abort_on = 1'b1;
+    for (int q = 0; q < NumQueues; q++) cid_next[q] = $urandom_range(65535);
+    for (int t = 0; t < NumTags; t++) begin
+      m_rec[t] = '0;
+      m_plan_total[t] = 512;
+      m_planned[t] = 0;
+      m_issued[t] = 0;
+      m_err[t] = 0;
+      m_err_status[t] = '0;
+      m_total_valid[t] = 0;
+      m_total[t] = 0;
+      m_status[t] = '0;
+      m_dw0[t] = '0;
+      m_dw1[t] = '0;
+    end
+    clear_inputs();
+    io_tag_ready = 1'b0;
+    adm_tag_ready = 1'b0;
+    rec = '0;
+    data = '0;
+    ftl_cpl = '0;
+    ftl_cpl_fw = 1'b0;
+    qm_cpl = '0;
+    disp_cpl = '0;
+    ddone = '0;
+    free_tag = '0;
+    abort_req = '0;
+    rst_n = 1'b0;
+    model_reset(1'b0);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    ctrl.fetch_en = 1'b1;
+    check_quiet("after reset");
+
+    // random traffic with injected faults
+    run(40000);
+
+    // controller reset in mid-traffic
+    ctrl.data_abort = 1'b1;
+    abort_on = 1'b0;
+    run(300);
+    drivers_on = 1'b0;
+    while (prp_pend.size() != 0 || exp_xfer.size() != 0 || ddone_valid || xfer_valid) begin
+      if (ddone_valid == 1'b0 && prp_pend.size() != 0) begin
+        ddone <= prp_pend.pop_front();
+        ddone_valid <= 1'b1;
+      end
+      xfer_ready <= 1'b1;
+      @(negedge clk);
+    end
+    old_tag = -1;
+    foreach (live[i]) begin
+      if (m_rec[live[i]].dest == DestFtl) begin
+        old_tag = live[i];
+        old_gen = m_gen[live[i]];
+      end
+    end
+    ctrl.clear = 1'b1;
+    @(negedge clk);
+    ctrl.clear = 1'b0;
+    ctrl.data_abort = 1'b0;
+    check_quiet("after controller reset");
+
+    // a request that names a tag issued before the reset is stale
+    if (old_tag >= 0) begin
+      data.tag = TagW'(old_tag);
+      data.gen = old_gen;
+      data.fw = 1'b0;
+      data.total = 19'd512;
+      data.offset = '0;
+      data.length = 19'd512;
+      data_valid = 1'b1;
+      while (data_valid) @(negedge clk);
+    end
+    take_on   = 1'b1;
+    inject_on = 1'b1;
+    abort_on  = 1'b1;
+    run(40000);
+
+    // rst_ni in mid-traffic, and a request in the first cycle after it
+    rst_n = 1'b0;
+    drivers_on = 1'b0;
+    clear_inputs();
+    model_reset(1'b0);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    data = '0;
+    data.tag = TagW'(NumAdminTags + 3);
+    data.gen = '0;
+    data.total = 19'd64;
+    data.length = 19'd64;
+    data_valid = 1'b1;
+    while (data_valid) @(negedge clk);
+    check_quiet("after rst_ni");
+    run(40000);
+
+    drain("end of test");
+    $display("tb_hn_trk: %0d tags, %0d admin tags, %0d queues", NumTags, NumAdminTags, NumQueues);
+    $display("tb_hn_trk: %0d xfers, %0d be_done, %0d completions (%0d through the gate)", n_xfer,
+             n_done, n_cpl, n_gate);
+    $display("tb_hn_trk: %0d events, %0d fatal, %0d aborts (%0d found)", n_evt, seen_fatal,
+             n_abort, n_abort_found);
+    $display("tb_hn_trk: DATA rejected by reason 1 to 6: %0d %0d %0d %0d %0d %0d", n_reason[1],
+             n_reason[2], n_reason[3], n_reason[4], n_reason[5], n_reason[6]);
+    if (n_gate == 0 || n_abort_found == 0 || n_evt == 0 || n_xfer < 1000)
+      fail("stimulus missed a case");
+    if (errors != 0) $fatal(1, "tb_hn_trk: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

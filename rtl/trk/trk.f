@@ -1,0 +1,6 @@
+hn_trk_pkg.sv
+hn_trk_tag_fifo.sv
+hn_trk_free.sv
+hn_trk_out.sv
+hn_trk_abort_index.sv
+hn_trk.sv
