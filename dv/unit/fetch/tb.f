@@ -1,0 +1,6 @@
++incdir+../../../rtl/common
+../../../rtl/hn_pkg.sv
+../../../rtl/common/hn_fifo.sv
+../../../rtl/common/hn_ram_1r1w.sv
+-F ../../../rtl/fetch/fetch.f
+tb_hn_fetch.sv

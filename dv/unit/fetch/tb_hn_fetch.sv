@@ -1,0 +1,1065 @@
+// Self-checking testbench of the fetch engine.
+module tb_hn_fetch;
+  import hn_pkg::*;
+
+  localparam int unsigned NumSq = 6;
+  localparam int unsigned PipeLatency = 4;
+  localparam int unsigned IoTagCount = 40;
+  localparam int unsigned AdmTagCount = 4;
+  localparam int unsigned Watchdog = 300000;
+  localparam logic [63:0] HostBase = 64'h0000_0001_0000_0000;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  hn_ctrl_t ctrl;
+  logic pick_valid;
+  logic pick_ready;
+  hn_pick_t pick;
+  logic refund_valid;
+  hn_refund_t refund;
+  logic sq_op_valid;
+  logic sq_op_ready;
+  hn_sq_op_t sq_op;
+  logic sq_rsp_valid;
+  hn_sq_rsp_t sq_rsp;
+  logic cq_op_valid;
+  logic cq_op_ready;
+  hn_cq_op_t cq_op;
+  logic cq_rsp_valid;
+  hn_cq_rsp_t cq_rsp;
+  logic ar_valid;
+  logic ar_ready;
+  hn_ax_t ar;
+  logic r_valid;
+  logic r_ready;
+  hn_r_t r;
+  logic io_tag_valid;
+  logic io_tag_ready;
+  hn_tag_t io_tag;
+  logic adm_tag_valid;
+  logic adm_tag_ready;
+  hn_tag_t adm_tag;
+  logic [TagW:0] io_tags_free;
+  logic [TagW:0] adm_tags_free;
+  logic trk_wr_valid;
+  logic trk_wr_ready;
+  hn_trk_wr_t trk_wr;
+  logic cmd_valid;
+  logic cmd_ready;
+  hn_be_cmd_t cmd;
+  logic adm_valid;
+  logic adm_ready;
+  hn_adm_cmd_t adm;
+  logic mbx_valid;
+  logic mbx_ready;
+  hn_be_cmd_t mbx;
+  logic cpl_valid;
+  logic cpl_ready;
+  hn_complete_t cpl;
+  logic fatal;
+  logic idle;
+
+  hn_fetch dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ctrl_i         (ctrl),
+      .pick_valid_i   (pick_valid),
+      .pick_ready_o   (pick_ready),
+      .pick_i         (pick),
+      .refund_valid_o (refund_valid),
+      .refund_o       (refund),
+      .sq_op_valid_o  (sq_op_valid),
+      .sq_op_ready_i  (sq_op_ready),
+      .sq_op_o        (sq_op),
+      .sq_rsp_valid_i (sq_rsp_valid),
+      .sq_rsp_i       (sq_rsp),
+      .cq_op_valid_o  (cq_op_valid),
+      .cq_op_ready_i  (cq_op_ready),
+      .cq_op_o        (cq_op),
+      .cq_rsp_valid_i (cq_rsp_valid),
+      .cq_rsp_i       (cq_rsp),
+      .ar_valid_o     (ar_valid),
+      .ar_ready_i     (ar_ready),
+      .ar_o           (ar),
+      .r_valid_i      (r_valid),
+      .r_ready_o      (r_ready),
+      .r_i            (r),
+      .io_tag_valid_i (io_tag_valid),
+      .io_tag_ready_o (io_tag_ready),
+      .io_tag_i       (io_tag),
+      .adm_tag_valid_i(adm_tag_valid),
+      .adm_tag_ready_o(adm_tag_ready),
+      .adm_tag_i      (adm_tag),
+      .io_tags_free_i (io_tags_free),
+      .adm_tags_free_i(adm_tags_free),
+      .trk_wr_valid_o (trk_wr_valid),
+      .trk_wr_ready_i (trk_wr_ready),
+      .trk_wr_o       (trk_wr),
+      .cmd_valid_o    (cmd_valid),
+      .cmd_ready_i    (cmd_ready),
+      .cmd_o          (cmd),
+      .adm_valid_o    (adm_valid),
+      .adm_ready_i    (adm_ready),
+      .adm_o          (adm),
+      .mbx_valid_o    (mbx_valid),
+      .mbx_ready_i    (mbx_ready),
+      .mbx_o          (mbx),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_o          (cpl),
+      .fatal_o        (fatal),
+      .idle_o         (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // QUEUE MODEL
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    logic [SqeBits-1:0] sqe;
+    bit                 deleting;
+    bit                 drop;
+    int                 serial;
+  } entry_t;
+
+  typedef struct {
+    int sq;
+    int serial;
+    int count;
+    logic [63:0] addr;
+    bit cmb;
+  } ar_exp_t;
+
+  typedef struct {
+    int id;
+    int sq;
+    int first;
+    int beats;
+    int sent;
+    int ready_at;
+    bit err;
+  } read_t;
+
+  typedef struct packed {
+    logic [QidW-1:0]    sqid;
+    logic [SqeBits-1:0] sqe;
+    logic [NvmSetW-1:0] nvmset;
+    hn_tag_t            tag;
+  } disp_exp_t;
+
+  int sq_qid[NumSq];
+  int sq_size[NumSq];
+  int sq_cqid[NumSq];
+  int sq_fp[NumSq];
+  int sq_tail[NumSq];
+  int sq_head[NumSq];
+  bit sq_deleting[NumSq];
+  bit sq_cmb[NumSq];
+  int sq_nvmset[NumSq];
+  bit sq_busy[NumSq];
+  logic [SqeBits-1:0] mem[NumSq][128];
+  entry_t claimed[NumSq][$];
+  int dispatched[NumSq];
+  int consumed[NumSq];
+  int cq_room[NumQueues];
+  int serial_next;
+
+  hn_sq_rsp_t sq_pipe[$];
+  int sq_pipe_time[$];
+  hn_cq_rsp_t cq_pipe[$];
+  int cq_pipe_time[$];
+  hn_sq_rsp_t create_q[$];
+  int sq_stale;  // answers owed from before a controller reset
+  int cq_stale;
+
+  // claims in pick order
+  // claims in pick order, filled in as their ops and answers go by
+  typedef struct {
+    hn_pick_t    pick;
+    int          sq;
+    int          value;
+    bit          k_valid;
+    int          k;
+    int          serial;
+    logic [63:0] addr;
+    bit          sq_ans;
+    bit          j_valid;
+    int          j;
+    bit          cq_ans;
+  } claim_rec_t;
+  claim_rec_t claims[$];
+  bit sq_wide[NumSq];  // 128-byte entries, fixed at Create
+  int refund_exp[8];
+  int refund_got[8];
+
+  read_t reads[$];
+  ar_exp_t ar_exp[$];
+  bit id_used[256];
+
+  int io_free[$];
+  int adm_free[$];
+  logic [GenW-1:0] tag_gen[NumTags];
+  int tag_back[$];
+  int tag_back_time[$];
+
+  disp_exp_t exp_cmd[$];
+  disp_exp_t exp_adm[$];
+  disp_exp_t exp_mbx[$];
+  hn_complete_t exp_cpl[$];
+
+  int errors;
+  int cycle;
+  int n_disp;
+  int n_disp_adm;
+  int n_cpl;
+  int n_unclaim;
+  int n_unreserve;
+  int n_refused;
+  int n_fatal;
+  int n_wide;
+  int n_deleting;
+  int first_ar_latency;
+  int pick_time;
+  bit inject_err;
+  bit traffic_on;
+  bit host_on;
+  bit ftl_stall;
+  bit fast;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("tb_hn_fetch: %s", msg);
+  endtask
+
+  function automatic bit chance(input int percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  function automatic int sq_of(input int qid);
+    for (int s = 0; s < NumSq; s++) if (sq_qid[s] == qid) return s;
+    return -1;
+  endfunction
+
+  function automatic int esize(input int s);
+    return sq_wide[s] ? 128 : 64;
+  endfunction
+
+  function automatic logic [63:0] sq_addr(input int s, input int idx);
+    return HostBase + 64'(sq_qid[s]) * 64'h10_0000 + 64'(idx * esize(s));
+  endfunction
+
+  function automatic logic [SqeBits-1:0] new_entry(input int s);
+    logic [SqeBits-1:0] e;
+    for (int i = 0; i < SqeBits / 32; i++) e[i*32+:32] = $urandom;
+    if (sq_qid[s] == 0) begin
+      case ($urandom_range(
+          7
+      ))
+        0: e[7:0] = AdmCreateIoSq;
+        1: e[7:0] = AdmDeleteIoCq;
+        2: e[7:0] = AdmAbort;
+        3: begin
+          e[7:0] = chance(50) ? AdmSetFeatures : AdmGetFeatures;
+          e[327:320] = chance(70) ? FidNumQueues : FidArbitration;
+        end
+        4: e[7:0] = AdmIdentify;
+        5: e[7:0] = AdmGetLogPage;
+        default: e[7:0] = AdmAsyncEvent;
+      endcase
+    end
+    e[9:8]   = chance(95) ? 2'b00 : 2'($urandom_range(3, 1));
+    e[15:14] = chance(85) ? PsdtPrp : 2'($urandom_range(3, 1));
+    return e;
+  endfunction
+
+  // Destination and status by the routing table and the checks at release
+  task automatic classify(input int s, input entry_t en, output hn_dest_e dest,
+                          output hn_status_t status);
+    logic [7:0] opc;
+    opc = en.sqe[7:0];
+    status = '0;
+    if (sq_qid[s] != 0) dest = DestFtl;
+    else if ((opc == 8'h00) || (opc == 8'h01) || (opc == 8'h04) || (opc == 8'h05) ||
+             (opc == 8'h08) || (((opc == 8'h09) || (opc == 8'h0A)) && (en.sqe[327:320] == 8'h07)))
+      dest = DestQm;
+    else dest = DestMbx;
+    if (en.deleting) begin
+      dest   = DestNone;
+      status = hn_status(SctGeneric, ScAbortSqDeleted);
+    end else if ((en.sqe[15:14] == 2'b11) ||
+                 ((en.sqe[15:14] != 2'b00) && ((sq_qid[s] == 0) || !Enterprise))) begin
+      dest   = DestNone;
+      status = hn_status(SctGeneric, ScInvalidField);
+    end
+  endtask
+
+  task automatic model_reset();
+    for (int s = 0; s < NumSq; s++) begin
+      sq_fp[s] = 0;
+      sq_tail[s] = 0;
+      sq_head[s] = 0;
+      sq_deleting[s] = 0;
+      sq_busy[s] = 0;
+      claimed[s].delete();
+      dispatched[s] = 0;
+      consumed[s] = 0;
+      sq_size[s] = (s == 0) ? 16 : $urandom_range(96, 2);
+      sq_cqid[s] = (s == 0) ? 0 : $urandom_range(NumIoQueues, 1);
+      sq_cmb[s] = Enterprise && (s != 0) && chance(30);
+      sq_nvmset[s] = $urandom_range(31);
+    end
+    for (int q = 0; q < NumQueues; q++) cq_room[q] = $urandom_range(12, 2);
+    claims.delete();
+    ar_exp.delete();
+    exp_cmd.delete();
+    exp_adm.delete();
+    exp_mbx.delete();
+    exp_cpl.delete();
+    io_free.delete();
+    adm_free.delete();
+    tag_back.delete();
+    tag_back_time.delete();
+    for (int t = 0; t < AdmTagCount; t++) adm_free.push_back(t);
+    for (int t = 0; t < IoTagCount; t++) io_free.push_back(NumAdminTags + 7 * t);
+    for (int i = 0; i < 8; i++) begin
+      refund_exp[i] = 0;
+      refund_got[i] = 0;
+    end
+  endtask
+
+  task automatic clear_model();
+    sq_stale = sq_pipe.size();
+    cq_stale = cq_pipe.size();
+    model_reset();
+    for (int s = 0; s < NumSq; s++) begin
+      hn_sq_rsp_t c;
+      c = '0;
+      c.kind = SqOpCreate;
+      c.src = (s == 0) ? SrcRst : SrcQm;
+      c.qid = QidW'(sq_qid[s]);
+      c.ok = 1'b1;
+      c.cqid = QidW'(sq_cqid[s]);
+      create_q.push_back(c);
+      sq_wide[s] = (s != 0) && (ctrl.iosqes == SqesMax);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PIPE MODELS
+  // ---------------------------------------------------------------------------
+  task automatic take_sq_op(input hn_sq_op_t op);
+    hn_sq_rsp_t rsp;
+    int s;
+    int k;
+    int avail;
+    int to_end;
+    int to_page;
+    int ci;
+    s = sq_of(int'(op.qid));
+    rsp = '0;
+    rsp.kind = op.kind;
+    rsp.src = SrcFetch;
+    rsp.qid = op.qid;
+    if (s < 0) begin
+      fail($sformatf("SQ op for unknown SQ %0d", op.qid));
+      return;
+    end
+    case (op.kind)
+      SqOpClaim: begin
+        if (sq_busy[s]) fail($sformatf("second claim of SQ %0d in flight", sq_qid[s]));
+        sq_busy[s] = 1;
+        ci = -1;
+        for (int i = 0; i < claims.size(); i++) begin
+          if (!claims[i].k_valid) begin
+            ci = i;
+            break;
+          end
+        end
+        if (ci < 0) begin
+          fail("claim without a pick");
+          ci = 0;
+          claims.push_back('{default: 0});
+        end
+        if (int'(op.value) != claims[ci].value || op.value == 0 ||
+            int'(op.value) > int'(claims[ci].pick.charge))
+          fail($sformatf(
+               "claim of %0d entries for a charge of %0d", op.value, claims[ci].pick.charge));
+        if (op.value > 8) fail("claim beyond eight entries");
+        if (esize(s) == 128 && op.value > 4) fail("claim of 128-byte entries beyond 512 bytes");
+        avail = (sq_tail[s] - sq_fp[s] + sq_size[s]) % sq_size[s];
+        to_end = sq_size[s] - sq_fp[s];
+        to_page = (4096 - int'(sq_addr(s, sq_fp[s]) % 4096)) / esize(s);
+        k = int'(op.value);
+        if (avail < k) k = avail;
+        if (to_end < k) k = to_end;
+        if (to_page < k) k = to_page;
+        if (k > 0 && chance(10)) k = $urandom_range(k, 1);
+        rsp.ok = (k != 0);
+        rsp.count = 4'(k);
+        rsp.index = 16'(sq_fp[s]);
+        rsp.addr = sq_addr(s, sq_fp[s]);
+        rsp.cmb = sq_cmb[s];
+        rsp.cqid = QidW'(sq_cqid[s]);
+        rsp.nvmset = NvmSetW'(sq_nvmset[s]);
+        rsp.deleting = sq_deleting[s];
+        claims[ci].k_valid = 1;
+        claims[ci].k = k;
+        claims[ci].serial = serial_next;
+        claims[ci].addr = rsp.addr;
+        for (int i = 0; i < k; i++) begin
+          entry_t en;
+          en.sqe = mem[s][(sq_fp[s]+i)%sq_size[s]];
+          en.deleting = sq_deleting[s];
+          en.drop = 0;
+          en.serial = serial_next++;
+          claimed[s].push_back(en);
+        end
+        sq_fp[s] = (sq_fp[s] + k) % sq_size[s];
+      end
+      SqOpUnclaim: begin
+        n_unclaim++;
+        for (int i = 0; i < int'(op.value); i++) void'(claimed[s].pop_back());
+        sq_fp[s] = (sq_fp[s] - int'(op.value) + sq_size[s]) % sq_size[s];
+        rsp.ok   = 1'b1;
+      end
+      SqOpConsume: begin
+        consumed[s]++;
+        sq_head[s] = (sq_head[s] + 1) % sq_size[s];
+        if (consumed[s] > dispatched[s])
+          fail($sformatf("SQ %0d consumed before dispatch", sq_qid[s]));
+        if (op.value != 1) fail("consume of more than one entry");
+        rsp.ok = 1'b1;
+      end
+      default: fail($sformatf("unexpected SQ op kind %0d", op.kind));
+    endcase
+    sq_pipe.push_back(rsp);
+    sq_pipe_time.push_back(cycle + PipeLatency);
+  endtask
+
+  task automatic take_cq_op(input hn_cq_op_t op);
+    hn_cq_rsp_t rsp;
+    int j;
+    int ci;
+    rsp = '0;
+    rsp.kind = op.kind;
+    rsp.src = SrcFetch;
+    rsp.qid = op.qid;
+    case (op.kind)
+      CqOpReserve: begin
+        ci = -1;
+        for (int i = 0; i < claims.size(); i++) begin
+          if (!claims[i].j_valid) begin
+            ci = i;
+            break;
+          end
+        end
+        j = (cq_room[op.qid] < int'(op.value)) ? cq_room[op.qid] : int'(op.value);
+        if (ci < 0) begin
+          fail("reserve without a claim");
+        end else begin
+          if (int'(op.qid) != sq_cqid[claims[ci].sq])
+            fail($sformatf("reserve on CQ %0d, SQ bound to CQ %0d", op.qid, sq_cqid[claims[ci].sq]
+                 ));
+          if (int'(op.value) != claims[ci].value) fail("reserve and claim sizes differ");
+          claims[ci].j_valid = 1;
+          claims[ci].j = j;
+        end
+        cq_room[op.qid] -= j;
+        rsp.ok = (j != 0);
+        rsp.count = QCntW'(j);
+      end
+      CqOpUnreserve: begin
+        n_unreserve++;
+        cq_room[op.qid] += int'(op.value);
+        rsp.ok = 1'b1;
+      end
+      default: fail($sformatf("unexpected CQ op kind %0d", op.kind));
+    endcase
+    cq_pipe.push_back(rsp);
+    cq_pipe_time.push_back(cycle + PipeLatency + $urandom_range(2));
+  endtask
+
+  // The engine must use min(k, j) entries, read them in one burst and give back
+  // the rest of the charge.
+  task automatic try_resolve();
+    claim_rec_t c;
+    int n;
+    while (claims.size() != 0 && claims[0].sq_ans && claims[0].cq_ans) begin
+      c = claims.pop_front();
+      n = (c.k < c.j) ? c.k : c.j;
+      refund_exp[c.pick.cls] += int'(c.pick.charge) - n;
+      if (n > 0) begin
+        ar_exp.push_back('{sq: c.sq, serial: c.serial, count: n, addr: c.addr,
+                         cmb: sq_cmb[c.sq]});
+      end
+      if (c.k <= c.j) sq_busy[c.sq] = 0;
+    end
+  endtask
+
+  task automatic sq_answered(input hn_sq_rsp_t rsp);
+    int s;
+    s = sq_of(int'(rsp.qid));
+    if (rsp.kind == SqOpClaim) begin
+      for (int i = 0; i < claims.size(); i++) begin
+        if (!claims[i].sq_ans) begin
+          claims[i].sq_ans = 1;
+          break;
+        end
+      end
+      try_resolve();
+    end
+    if (rsp.kind == SqOpUnclaim) sq_busy[s] = 0;
+  endtask
+
+  // The admin SQ reserves no CQ slot, so its claims need no CQ answer.
+  task automatic cq_answered(input hn_cq_rsp_t rsp);
+    if (rsp.kind == CqOpReserve) begin
+      for (int i = 0; i < claims.size(); i++) begin
+        if (!claims[i].cq_ans) begin
+          claims[i].cq_ans = 1;
+          break;
+        end
+      end
+      try_resolve();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DISPATCH CHECKS
+  // ---------------------------------------------------------------------------
+  task automatic check_record(input hn_trk_wr_t w, input hn_tag_t t);
+    int s;
+    entry_t en;
+    hn_dest_e dest;
+    hn_status_t status;
+    disp_exp_t d;
+    s = sq_of(int'(w.rec.sqid));
+    if (s < 0) begin
+      fail("record for an unknown SQ");
+      return;
+    end
+    while (claimed[s].size() != 0 && claimed[s][0].drop) void'(claimed[s].pop_front());
+    if (claimed[s].size() == 0) begin
+      fail($sformatf("record for SQ %0d with nothing claimed", sq_qid[s]));
+      return;
+    end
+    en = claimed[s].pop_front();
+    dispatched[s]++;
+    n_disp++;
+    if (sq_qid[s] == 0) n_disp_adm++;
+    if (en.deleting) n_deleting++;
+    classify(s, en, dest, status);
+    if (w.rec.cqid != QidW'(sq_cqid[s])) fail("record CQID");
+    if (w.rec.cid != en.sqe[31:16])
+      fail($sformatf("SQ %0d record CID %h, expected %h", sq_qid[s], w.rec.cid, en.sqe[31:16]));
+    if (w.rec.opcode != en.sqe[7:0]) fail("record opcode");
+    if (w.rec.psdt != en.sqe[15:14]) fail("record PSDT");
+    if (w.rec.dptr1 != en.sqe[255:192] || w.rec.dptr2 != en.sqe[319:256])
+      fail("record data pointer");
+    if (w.rec.dest != dest)
+      fail($sformatf("SQ %0d entry routed to %0d, expected %0d", sq_qid[s], w.rec.dest, dest));
+    if (w.gen != t.gen || w.tag != t.tag) fail("record tag");
+    if ((t.tag < NumAdminTags) != (sq_qid[s] == 0)) fail("tag from the wrong stream");
+    d.sqid = w.rec.sqid;
+    d.sqe = en.sqe;
+    d.nvmset = NvmSetEn ? NvmSetW'(sq_nvmset[s]) : '0;
+    d.tag = t;
+    case (dest)
+      DestFtl: exp_cmd.push_back(d);
+      DestQm:  exp_adm.push_back(d);
+      DestMbx: exp_mbx.push_back(d);
+      default: begin
+        n_cpl++;
+        exp_cpl.push_back('{tag: t.tag, gen: t.gen, status: status, dw0: '0, dw1: '0});
+      end
+    endcase
+  endtask
+
+  task automatic give_back_tag(input hn_tag_t t);
+    tag_back.push_back(int'(t.tag));
+    tag_back_time.push_back(cycle + $urandom_range(40, 2));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MONITOR
+  // ---------------------------------------------------------------------------
+  bit pick_taken_q;
+  hn_pick_t pick_taken;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > Watchdog) $fatal(1, "tb_hn_fetch: watchdog expired at cycle %0d", cycle);
+    if (!rst_n) pick_taken_q = 0;
+    if (rst_n) begin
+      // A pick taken last cycle has its claim and reservation offered now, or
+      // it was refused and its whole charge comes back.
+      if (pick_taken_q) begin
+        if (sq_op_valid && sq_op.kind == SqOpClaim) begin
+          claim_rec_t c;
+          c = '{default: 0};
+          if (sq_op.qid != pick_taken.qid) fail("claim for another SQ than the pick");
+          c.pick = pick_taken;
+          c.sq = sq_of(int'(pick_taken.qid));
+          c.value = int'(sq_op.value);
+          if (pick_taken.qid == '0) begin
+            c.j_valid = 1;
+            c.j = c.value;
+            c.cq_ans = 1;
+          end else if (!(cq_op_valid && cq_op.kind == CqOpReserve)) begin
+            fail("claim without a reservation");
+          end
+          claims.push_back(c);
+        end else begin
+          n_refused++;
+          refund_exp[pick_taken.cls] += int'(pick_taken.charge);
+        end
+      end
+      pick_taken_q = 0;
+      if (pick_valid && pick_ready) begin
+        pick_taken_q = 1;
+        pick_taken = pick;
+        pick_time = cycle;
+        pick_valid <= 1'b0;
+      end
+
+      if (sq_op_valid && sq_op_ready) take_sq_op(sq_op);
+      if (cq_op_valid && cq_op_ready) take_cq_op(cq_op);
+
+      if (ar_valid && first_ar_latency < 0) first_ar_latency = cycle - pick_time;
+      if (ar_valid && ar_ready) begin
+        read_t rd;
+        ar_exp_t ae;
+        int s;
+        if (ar_exp.size() == 0) begin
+          fail("unexpected AR");
+        end else begin
+          ae = ar_exp.pop_front();
+          s  = ae.sq;
+          if (ar.id < IdFetchBase || ar.id >= IdFetchBase + FetchIds) fail("AR ID out of range");
+          if (id_used[ar.id]) fail("AR ID still in use");
+          if (ar.addr != ae.addr) fail($sformatf("AR address %h, expected %h", ar.addr, ae.addr));
+          if (ar.cmb != ae.cmb) fail("AR CMB flag");
+          if (int'(ar.len) + 1 != ae.count * esize(s) / 32)
+            fail($sformatf("AR length %0d for %0d entries", ar.len, ae.count));
+          if (int'(ar.addr[11:0]) + 32 * (int'(ar.len) + 1) > 4096) fail("AR crosses 4 KiB");
+          id_used[ar.id] = 1;
+          rd.id = int'(ar.id);
+          rd.sq = s;
+          rd.first = int'((ar.addr - sq_addr(s, 0)) / 64'(esize(s)));
+          rd.beats = int'(ar.len) + 1;
+          rd.sent = 0;
+          rd.ready_at = cycle + $urandom_range(60, 4);
+          rd.err = inject_err && chance(30);
+          if (esize(s) == 128) n_wide++;
+          if (rd.err) begin
+            for (int i = 0; i < claimed[s].size(); i++) begin
+              if (claimed[s][i].serial >= ae.serial && claimed[s][i].serial < ae.serial + ae.count)
+                claimed[s][i].drop = 1;
+            end
+          end
+          reads.push_back(rd);
+        end
+      end
+
+      if (io_tag_valid && io_tag_ready) void'(io_free.pop_front());
+      if (adm_tag_valid && adm_tag_ready) void'(adm_free.pop_front());
+      if (trk_wr_valid && trk_wr_ready) begin
+        if (io_tag_ready == adm_tag_ready) fail("record without exactly one tag taken");
+        check_record(trk_wr, io_tag_ready ? io_tag : adm_tag);
+      end
+
+      if (cmd_valid && cmd_ready) begin
+        if (exp_cmd.size() == 0) fail("unexpected command");
+        else if ((cmd.sqe != exp_cmd[0].sqe) || (cmd.tag != exp_cmd[0].tag.tag) ||
+                 (cmd.gen != exp_cmd[0].tag.gen) || (cmd.sqid != exp_cmd[0].sqid) ||
+                 (cmd.nvmset != exp_cmd[0].nvmset))
+          fail("command mismatch");
+        else give_back_tag(exp_cmd.pop_front().tag);
+      end
+      if (adm_valid && adm_ready) begin
+        if (exp_adm.size() == 0) fail("unexpected admin command");
+        else if ((adm.sqe != exp_adm[0].sqe) || (adm.tag != exp_adm[0].tag.tag) ||
+                 (adm.gen != exp_adm[0].tag.gen))
+          fail("admin command mismatch");
+        else give_back_tag(exp_adm.pop_front().tag);
+      end
+      if (mbx_valid && mbx_ready) begin
+        if (exp_mbx.size() == 0) fail("unexpected mailbox command");
+        else if ((mbx.sqe != exp_mbx[0].sqe) || (mbx.tag != exp_mbx[0].tag.tag) ||
+                 (mbx.gen != exp_mbx[0].tag.gen) || (mbx.sqid != '0) || (mbx.nvmset != '0))
+          fail("mailbox command mismatch");
+        else give_back_tag(exp_mbx.pop_front().tag);
+      end
+      if (cpl_valid && cpl_ready) begin
+        if (exp_cpl.size() == 0) fail("unexpected completion");
+        else if (cpl != exp_cpl[0]) fail($sformatf("completion %p, expected %p", cpl, exp_cpl[0]));
+        else begin
+          give_back_tag('{tag: cpl.tag, gen: cpl.gen});
+          void'(exp_cpl.pop_front());
+        end
+      end
+      if (refund_valid) begin
+        if (refund.amount == 0 || refund.amount > 8) fail("refund amount");
+        refund_got[refund.cls] += int'(refund.amount);
+      end
+      if (fatal) n_fatal++;
+
+      // pipe answers, mixed with answers to other clients
+      sq_rsp_valid <= 1'b0;
+      if (sq_pipe.size() != 0 && sq_pipe_time[0] <= cycle) begin
+        hn_sq_rsp_t rsp;
+        rsp = sq_pipe.pop_front();
+        void'(sq_pipe_time.pop_front());
+        sq_rsp <= rsp;
+        sq_rsp_valid <= 1'b1;
+        if (sq_stale > 0) sq_stale--;
+        else sq_answered(rsp);
+      end else if (create_q.size() != 0) begin
+        sq_rsp <= create_q.pop_front();
+        sq_rsp_valid <= 1'b1;
+      end else if (chance(10)) begin
+        hn_sq_rsp_t other;
+        other = '0;
+        other.kind = chance(50) ? SqOpClaim : SqOpUnclaim;
+        other.src = SrcCpl;
+        other.count = 4'd3;
+        other.ok = 1'b1;
+        sq_rsp <= other;
+        sq_rsp_valid <= 1'b1;
+      end
+      cq_rsp_valid <= 1'b0;
+      if (cq_pipe.size() != 0 && cq_pipe_time[0] <= cycle) begin
+        hn_cq_rsp_t rsp;
+        rsp = cq_pipe.pop_front();
+        void'(cq_pipe_time.pop_front());
+        cq_rsp <= rsp;
+        cq_rsp_valid <= 1'b1;
+        if (cq_stale > 0) cq_stale--;
+        else cq_answered(rsp);
+      end else if (chance(10)) begin
+        hn_cq_rsp_t other;
+        other = '0;
+        other.kind = CqOpReserve;
+        other.src = SrcQm;
+        other.count = 5;
+        other.ok = 1'b1;
+        cq_rsp <= other;
+        cq_rsp_valid <= 1'b1;
+      end
+
+      for (int i = tag_back.size() - 1; i >= 0; i--) begin
+        if (tag_back_time[i] <= cycle) begin
+          tag_gen[tag_back[i]] = tag_gen[tag_back[i]] + 1'b1;
+          if (tag_back[i] < NumAdminTags) adm_free.push_back(tag_back[i]);
+          else io_free.push_back(tag_back[i]);
+          tag_back.delete(i);
+          tag_back_time.delete(i);
+        end
+      end
+
+      if (ctrl.clear) begin
+        pick_valid <= 1'b0;
+        pick_taken_q = 0;
+        clear_model();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRIVERS
+  // ---------------------------------------------------------------------------
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (traffic_on && !pick_valid && chance(40)) begin
+        int s;
+        hn_pick_t p;
+        s = $urandom_range(NumSq - 1);
+        p.qid = QidW'(sq_qid[s]);
+        p.cls = (s == 0) ? ClassAdmin : hn_class_e'($urandom_range(4, 1));
+        p.charge = 4'($urandom_range(8, 1));
+        pick <= p;
+        pick_valid <= 1'b1;
+      end
+
+      if (host_on) begin
+        for (int s = 0; s < NumSq; s++) begin
+          if (chance(
+                  20
+              ) && ((sq_tail[s] - sq_head[s] + sq_size[s]) % sq_size[s]) < sq_size[s] - 1) begin
+            mem[s][sq_tail[s]] = new_entry(s);
+            sq_tail[s] = (sq_tail[s] + 1) % sq_size[s];
+          end
+        end
+      end
+
+      if (traffic_on) begin
+        int s;
+        s = $urandom_range(NumSq - 1, 1);
+        if (sq_deleting[s] ? chance(2) : ($urandom_range(9999) < 5))
+          sq_deleting[s] = !sq_deleting[s];
+      end
+
+      if (chance(30)) begin
+        int q;
+        q = sq_cqid[$urandom_range(NumSq-1)];
+        if (cq_room[q] < 12) cq_room[q]++;
+      end
+
+      // read data in any order, interleaved across IDs
+      r_valid <= 1'b0;
+      if (reads.size() != 0 && chance(80)) begin
+        int i;
+        i = $urandom_range(reads.size() - 1);
+        if (reads[i].ready_at <= cycle) begin
+          hn_r_t beat;
+          int s;
+          int e;
+          int part;
+          s = reads[i].sq;
+          e = reads[i].sent * 32 / esize(s);
+          part = (reads[i].sent * 32 % esize(s)) / 32;
+          beat.id = MAxiIdW'(reads[i].id);
+          beat.last = (reads[i].sent == reads[i].beats - 1);
+          beat.resp = (reads[i].err && (reads[i].sent == 0 || beat.last)) ? AxiSlvErr : AxiOkay;
+          if (part < 2) beat.data = mem[s][(reads[i].first+e)%sq_size[s]][part*256+:256];
+          else beat.data = {8{$urandom}};
+          r <= beat;
+          r_valid <= 1'b1;
+          reads[i].sent++;
+          if (beat.last) begin
+            id_used[reads[i].id] = 0;
+            reads.delete(i);
+          end
+        end
+      end
+
+      sq_op_ready <= fast || chance(70);
+      cq_op_ready <= fast || chance(70);
+      ar_ready <= fast || chance(60);
+      trk_wr_ready <= fast || chance(70);
+      cmd_ready <= !ftl_stall && (fast || chance(50));
+      adm_ready <= fast || chance(50);
+      mbx_ready <= fast || chance(50);
+      cpl_ready <= fast || chance(50);
+    end
+    io_tag_valid <= (io_free.size() != 0);
+    io_tag <= '{
+        tag: TagW'((io_free.size() != 0) ? io_free[0] : 0),
+        gen: tag_gen[(io_free.size()!=0)?io_free[0] : 0]
+    };
+    adm_tag_valid <= (adm_free.size() != 0);
+    adm_tag <= '{
+        tag: TagW'((adm_free.size() != 0) ? adm_free[0] : 0),
+        gen: tag_gen[(adm_free.size()!=0)?adm_free[0] : 0]
+    };
+    io_tags_free <= (TagW + 1)'(io_free.size());
+    adm_tags_free <= (TagW + 1)'(adm_free.size());
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  task automatic wait_idle(input string where);
+    int n;
+    n = 0;
+    while (!(idle && exp_cmd.size() == 0 && exp_adm.size() == 0 && exp_mbx.size() == 0 &&
+             exp_cpl.size() == 0 && sq_pipe.size() == 0 && cq_pipe.size() == 0 &&
+             reads.size() == 0 && create_q.size() == 0 && !pick_valid)) begin
+      @(negedge clk);
+      n++;
+      if (n > 20000) begin
+        $display(
+            "idle %0d cmd %0d adm %0d mbx %0d cpl %0d sqp %0d cqp %0d reads %0d creates %0d pick %0d",
+            idle, exp_cmd.size(), exp_adm.size(), exp_mbx.size(), exp_cpl.size(), sq_pipe.size(),
+            cq_pipe.size(), reads.size(), create_q.size(), pick_valid);
+        $fatal(1, "tb_hn_fetch: %s did not go idle", where);
+      end
+    end
+  endtask
+
+  task automatic quiesce(input string where);
+    traffic_on = 0;
+    host_on = 0;
+    ftl_stall = 0;
+    wait_idle(where);
+    repeat (50) @(negedge clk);
+    wait_idle(where);
+    for (int c = 0; c < 8; c++) begin
+      if (refund_exp[c] != refund_got[c])
+        fail($sformatf(
+             "%s: class %0d got %0d back, expected %0d", where, c, refund_got[c], refund_exp[c]));
+    end
+    for (int s = 0; s < NumSq; s++) begin
+      while (claimed[s].size() != 0 && claimed[s][0].drop) void'(claimed[s].pop_front());
+      if (claimed[s].size() != 0)
+        fail($sformatf(
+             "%s: SQ %0d has %0d entries claimed and not dispatched",
+             where,
+             sq_qid[s],
+             claimed[s].size()
+             ));
+      if (consumed[s] != dispatched[s])
+        fail($sformatf(
+             "%s: SQ %0d consumed %0d of %0d", where, sq_qid[s], consumed[s], dispatched[s]));
+    end
+  endtask
+
+  task automatic controller_reset();
+    @(negedge clk);
+    ctrl.clear = 1'b1;
+    @(negedge clk);
+    ctrl.clear = 1'b0;
+    // queues exist again before any doorbell
+    while (create_q.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic traffic(input int cycles);
+    traffic_on = 1;
+    host_on = 1;
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  int adm_before;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    first_ar_latency = -1;
+    serial_next = 0;
+    sq_stale = 0;
+    cq_stale = 0;
+    ctrl = '0;
+    ctrl.iosqes = 4'd6;
+    sq_qid[0] = 0;
+    sq_qid[1] = 1;
+    sq_qid[2] = 2;
+    sq_qid[3] = 5;
+    sq_qid[4] = 9;
+    sq_qid[5] = NumIoQueues;
+    for (int t = 0; t < NumTags; t++) tag_gen[t] = 4'($urandom);
+    pick_valid = 1'b0;
+    pick = '0;
+    sq_rsp_valid = 1'b0;
+    sq_rsp = '0;
+    cq_rsp_valid = 1'b0;
+    cq_rsp = '0;
+    r_valid = 1'b0;
+    r = '0;
+    traffic_on = 0;
+    host_on = 0;
+    inject_err = 0;
+    ftl_stall = 0;
+    fast = 1;
+    rst_n = 1'b0;
+    clear_model();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    ctrl.fetch_en = 1'b1;
+    wait_idle("reset");
+
+    // idle latency, one entry in SQ 1
+    mem[1][0] = new_entry(1);
+    sq_tail[1] = 1;
+    cq_room[sq_cqid[1]] = 8;
+    pick.qid = QidW'(sq_qid[1]);
+    pick.cls = ClassHigh;
+    pick.charge = 4'd4;
+    pick_valid = 1'b1;
+    quiesce("first fetch");
+    $display("tb_hn_fetch: idle pick offered to AR valid in %0d cycles with %0d-cycle pipes",
+             first_ar_latency, PipeLatency);
+    fast = 0;
+
+    traffic(30000);
+    quiesce("random traffic");
+
+    // a stalled FTL must not hold back admin commands
+    ftl_stall = 1;
+    traffic(3000);
+    adm_before = n_disp_adm;
+    traffic(6000);
+    if (n_disp_adm == adm_before) fail("admin commands stopped behind a stalled FTL");
+    quiesce("FTL stall");
+
+    // 128-byte entries, for queues created while CC.IOSQES is 7
+    ctrl.iosqes = SqesMax;
+    controller_reset();
+    traffic(20000);
+    quiesce("128-byte entries");
+    ctrl.iosqes = 4'd6;
+    controller_reset();
+
+    // controller reset in mid-traffic: answers and read data from before it
+    // still arrive and must be dropped
+    traffic(5000);
+    traffic_on = 0;
+    host_on = 0;
+    controller_reset();
+    traffic(3000);
+    quiesce("controller reset");
+
+    // read errors are fatal and drop their entries
+    inject_err = 1;
+    traffic(3000);
+    traffic_on = 0;
+    host_on = 0;
+    repeat (500) @(negedge clk);
+    inject_err = 0;
+    if (n_fatal == 0) fail("no fatal report for read errors");
+    wait_idle("read errors");
+    controller_reset();
+    traffic(3000);
+    quiesce("after read errors");
+
+    // rst_ni in mid-traffic
+    traffic(4000);
+    rst_n = 1'b0;
+    traffic_on = 0;
+    host_on = 0;
+    pick_valid = 1'b0;
+    reads.delete();
+    sq_pipe.delete();
+    sq_pipe_time.delete();
+    cq_pipe.delete();
+    cq_pipe_time.delete();
+    for (int i = 0; i < 256; i++) id_used[i] = 0;
+    clear_model();
+    sq_stale = 0;
+    cq_stale = 0;
+    repeat (3) @(negedge clk);
+    // an admin pick offered in the first cycle after rst_ni rises
+    mem[0][0] = new_entry(0);
+    sq_tail[0] = 1;
+    pick.qid = '0;
+    pick.cls = ClassAdmin;
+    pick.charge = 4'd2;
+    pick_valid = 1'b1;
+    rst_n = 1'b1;
+    while (create_q.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+    quiesce("first pick after rst_ni");
+    if (dispatched[0] != 1) fail("admin entry after rst_ni not dispatched");
+    traffic(10000);
+    quiesce("after rst_ni");
+
+    $display(
+        "tb_hn_fetch: %0d entries dispatched (%0d admin, %0d completed at release, %0d deleting)",
+        n_disp, n_disp_adm, n_cpl, n_deleting);
+    $display(
+        "tb_hn_fetch: %0d unclaims, %0d unreserves, %0d refused picks, %0d wide reads, %0d fatal",
+        n_unclaim, n_unreserve, n_refused, n_wide, n_fatal);
+    if (n_disp < 2000 || n_unclaim == 0 || n_unreserve == 0 || n_refused == 0 || n_wide == 0 ||
+        n_cpl == 0 || n_deleting == 0)
+      fail("stimulus missed a case");
+    if (errors != 0) $fatal(1, "tb_hn_fetch: %0d errors", errors);
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

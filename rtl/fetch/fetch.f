@@ -1,0 +1,5 @@
+hn_fetch_pkg.sv
+hn_fetch_rob.sv
+hn_fetch_claim.sv
+hn_fetch_disp.sv
+hn_fetch.sv

@@ -1,0 +1,784 @@
+// Claim side of the fetch engine: picks, SQ claims, CQ reservations and their fix-ups.
+module hn_fetch_claim
+  import hn_pkg::*;
+  import hn_fetch_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input hn_ctrl_t ctrl_i,
+
+    input  logic       pick_valid_i,
+    output logic       pick_ready_o,
+    input  hn_pick_t   pick_i,
+    output logic       refund_valid_o,
+    output hn_refund_t refund_o,
+
+    output logic       sq_op_valid_o,
+    input  logic       sq_op_ready_i,
+    output hn_sq_op_t  sq_op_o,
+    input  logic       sq_rsp_valid_i,
+    input  hn_sq_rsp_t sq_rsp_i,
+    output logic       cq_op_valid_o,
+    input  logic       cq_op_ready_i,
+    output hn_cq_op_t  cq_op_o,
+    input  logic       cq_rsp_valid_i,
+    input  hn_cq_rsp_t cq_rsp_i,
+
+    // room for new entries
+    input logic [ TagW:0] io_tags_free_i,
+    input logic [ TagW:0] adm_tags_free_i,
+    input logic [SlotW:0] io_rob_used_i,
+    input logic [SlotW:0] adm_rob_used_i,
+    input logic [    2:0] adm_queue_level_i,
+    input logic [    2:0] mbx_queue_level_i,
+    input logic [  IdW:0] io_ids_free_i,
+    input logic [  IdW:0] adm_ids_free_i,
+
+    // resolved claims
+    output logic            alloc_valid_o,
+    input  logic            alloc_ready_i,
+    output hn_fetch_alloc_t alloc_o,
+
+    // entries leaving the engine
+    input  logic            consume_valid_i,
+    output logic            consume_ready_o,
+    input  logic [QidW-1:0] consume_qid_i,
+    input  logic            release_i,
+    input  logic            release_admin_i,
+
+    output logic idle_o
+);
+  `include "hn_assert.svh"
+
+  localparam int unsigned PromW = TagW + 2;
+  localparam int unsigned OutW = 5;  // ops in the pipes, a few at most
+
+  typedef struct packed {
+    logic [ClaimW-1:0] entry;
+    logic [QidW-1:0]   qid;
+    logic [BatchW-1:0] count;
+  } fix_t;
+
+  typedef struct packed {
+    logic                 valid;
+    logic [QidW-1:0]      qid;
+    logic [QidW-1:0]      cqid;
+    hn_class_e            cls;
+    logic [3:0]           charge;
+    logic [BatchW-1:0]    limit;
+    logic                 admin;
+    logic                 sq_got;
+    logic [BatchW-1:0]    claimed;
+    logic [HostAddrW-1:0] addr;
+    logic                 cmb;
+    logic                 deleting;
+    logic [NvmSetW-1:0]   nvmset;
+    logic                 cq_got;
+    logic [BatchW-1:0]    reserved;
+    logic                 resolved;
+    logic                 fixing;
+    logic                 wide;
+  } claim_t;
+
+  claim_t [MaxClaims-1:0] claim_q;
+  claim_t [MaxClaims-1:0] claim_d;
+
+  // ---------------------------------------------------------------------------
+  // BOUND CQ TABLE
+  // ---------------------------------------------------------------------------
+  // The table is read with the offered pick one cycle before the pick is taken.
+  // An SQ keeps the entry size of CC.IOSQES at its Create, so the size is
+  // taken with the binding.
+  typedef struct packed {
+    logic            wide;  // 128-byte entries
+    logic [QidW-1:0] cqid;
+  } binding_t;
+
+  logic create_seen;
+  binding_t table_wdata;
+  binding_t table_rdata;
+  logic table_rd_valid_q;
+  logic [QidW-1:0] table_rd_qid_q;
+  logic table_wr_q;
+  logic [QidW-1:0] table_wr_qid_q;
+  logic cqid_ok;
+  logic [QidW-1:0] pick_cqid;
+  logic pick_wide;
+
+  assign create_seen = sq_rsp_valid_i && (sq_rsp_i.kind == SqOpCreate) && sq_rsp_i.ok;
+  assign table_wdata = '{wide: (ctrl_i.iosqes == SqesMax), cqid: sq_rsp_i.cqid};
+
+  hn_ram_1r1w #(
+      .Words(NumQueues),
+      .Width($bits(binding_t)),
+      .Lanes(1)
+  ) u_cqid_table (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (create_seen),
+      .waddr_i(sq_rsp_i.qid),
+      .wdata_i(table_wdata),
+      .wmask_i(1'b1),
+      .re_i   (pick_valid_i),
+      .raddr_i(pick_i.qid),
+      .rdata_o(table_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_rd_valid_q <= 1'b0;
+      table_rd_qid_q <= '0;
+      table_wr_q <= 1'b0;
+      table_wr_qid_q <= '0;
+    end else begin
+      table_rd_valid_q <= pick_valid_i;
+      table_rd_qid_q <= pick_i.qid;
+      table_wr_q <= create_seen;
+      table_wr_qid_q <= sq_rsp_i.qid;
+    end
+  end
+
+  assign cqid_ok = table_rd_valid_q && (table_rd_qid_q == pick_i.qid) &&
+      !(table_wr_q && (table_wr_qid_q == pick_i.qid));
+  assign pick_cqid = (pick_i.qid == '0) ? '0 : table_rdata.cqid;
+  assign pick_wide = (pick_i.qid != '0) && table_rdata.wide;
+
+  // ---------------------------------------------------------------------------
+  // ROOM FOR A CLAIM
+  // ---------------------------------------------------------------------------
+  logic [PromW-1:0] prom_io_tags_q;
+  logic [PromW-1:0] prom_adm_tags_q;
+  logic [PromW-1:0] prom_io_rob_q;
+  logic [PromW-1:0] prom_adm_rob_q;
+  logic [PromW-1:0] prom_adm_credit_q;
+  logic [ClaimW:0] pend_io_q;  // claims not yet given a read ID
+  logic [ClaimW:0] pend_adm_q;
+  logic pick_admin;
+  logic id_room;
+  logic [BatchW-1:0] limit;
+
+  function automatic logic [BatchW-1:0] room(input logic [PromW:0] total,
+                                             input logic [PromW:0] used);
+    logic [PromW:0] left;
+    left = total - used;
+    if (total < used) return '0;
+    if (left > (PromW + 1)'(MaxBatch)) return BatchW'(MaxBatch);
+    return BatchW'(left);
+  endfunction
+
+  function automatic logic [BatchW-1:0] min4(input logic [BatchW-1:0] a,
+                                             input logic [BatchW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  assign pick_admin = (pick_i.qid == '0);
+
+  // Every claim in flight may need a read ID, so a pick is refused when the IDs
+  // of its pool are spoken for. Otherwise I/O claims waiting for IDs behind a
+  // stalled FTL would hold up the admin claims resolved after them.
+  assign id_room = pick_admin ? (32'(adm_ids_free_i) > 32'(pend_adm_q)) :
+      (32'(io_ids_free_i) > 32'(pend_io_q));
+
+  always_comb begin
+    logic [BatchW-1:0] tags;
+    logic [BatchW-1:0] slots;
+    logic [BatchW-1:0] credit;
+    logic [BatchW-1:0] cap;
+    if (pick_admin) begin
+      tags = room((PromW + 1)'(adm_tags_free_i), (PromW + 1)'(prom_adm_tags_q));
+      slots = room((PromW + 1)'(AdmRobSlots),
+                   (PromW + 1)'(adm_rob_used_i) + (PromW + 1)'(prom_adm_rob_q));
+      credit = min4(
+        room(
+          (PromW + 1)'(AdmQueueDepth),
+          (PromW + 1)'(adm_queue_level_i) + (PromW + 1)'(prom_adm_credit_q)
+        ),
+        room(
+          (PromW + 1)'(MbxQueueDepth),
+          (PromW + 1)'(mbx_queue_level_i) + (PromW + 1)'(prom_adm_credit_q))
+      );
+      cap = BatchW'(MaxBatch);
+    end else begin
+      tags = room((PromW + 1)'(io_tags_free_i), (PromW + 1)'(prom_io_tags_q));
+      slots =
+          room((PromW + 1)'(IoRobSlots), (PromW + 1)'(io_rob_used_i) + (PromW + 1)'(prom_io_rob_q));
+      credit = BatchW'(MaxBatch);
+      // A burst carries at most 512 bytes, four entries of 128 bytes.
+      cap = pick_wide ? BatchW'(MaxBatch / 2) : BatchW'(MaxBatch);
+    end
+    limit = min4(min4(BatchW'(pick_i.charge), tags), min4(min4(slots, credit), cap));
+    if (!id_room) limit = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // PICKS
+  // ---------------------------------------------------------------------------
+  logic busy_hit;
+  logic free_found;
+  logic [ClaimW-1:0] free_entry;
+  logic sq_slot_free;
+  logic cq_slot_free;
+  logic unclaim_pending;
+  logic unreserve_pending;
+  logic resolve_refund;
+  logic pick_take;
+  logic pick_issue;
+  logic pick_refuse;
+
+  always_comb begin
+    busy_hit   = 1'b0;
+    free_found = 1'b0;
+    free_entry = '0;
+    for (int e = MaxClaims - 1; e >= 0; e--) begin
+      if (claim_q[e].valid && (claim_q[e].qid == pick_i.qid)) busy_hit = 1'b1;
+      if (!claim_q[e].valid) begin
+        free_found = 1'b1;
+        free_entry = ClaimW'(e);
+      end
+    end
+  end
+
+  logic sq_op_valid_q;
+  logic cq_op_valid_q;
+  logic order_ready;
+
+  assign sq_slot_free = (!sq_op_valid_q || sq_op_ready_i) && !unclaim_pending;
+  // The admin SQ reserves no CQ slot, so its picks need no CQ op.
+  assign cq_slot_free = pick_admin || ((!cq_op_valid_q || cq_op_ready_i) && !unreserve_pending);
+  assign pick_ready_o = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
+      cq_slot_free && !resolve_refund && order_ready;
+  assign pick_take = pick_valid_i && pick_ready_o;
+  assign pick_refuse = pick_take && (busy_hit || (limit == '0));
+  assign pick_issue = pick_take && !pick_refuse;
+
+  // ---------------------------------------------------------------------------
+  // OP QUEUES
+  // ---------------------------------------------------------------------------
+  logic unclaim_room;
+  logic [2:0] unclaim_level;
+  logic unreserve_room;
+  logic [2:0] unreserve_level;
+  logic [2:0] consume_level;
+  logic claim_wait_room;
+  logic [2:0] claim_wait_level;
+  logic unclaim_wait_room;
+  logic [2:0] unclaim_wait_level;
+  logic reserve_wait_room;
+  logic [2:0] reserve_wait_level;
+  logic unreserve_wait_room;
+  logic [2:0] unreserve_wait_level;
+  logic [2:0] order_level;
+  logic unclaim_push;
+  fix_t unclaim_d;
+  fix_t unclaim_head;
+  logic unclaim_pop;
+  logic unreserve_push;
+  fix_t unreserve_d;
+  fix_t unreserve_head;
+  logic unreserve_pop;
+  logic consume_pending;
+  logic [QidW-1:0] consume_head;
+  logic consume_pop;
+
+  hn_fifo #(
+      .Width($bits(fix_t)),
+      .Depth(MaxClaims)
+  ) u_unclaim_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(unclaim_push),
+      .push_ready_o(unclaim_room),
+      .push_data_i (unclaim_d),
+      .pop_valid_o (unclaim_pending),
+      .pop_ready_i (unclaim_pop),
+      .pop_data_o  (unclaim_head),
+      .level_o     (unclaim_level)
+  );
+
+  hn_fifo #(
+      .Width($bits(fix_t)),
+      .Depth(MaxClaims)
+  ) u_unreserve_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(unreserve_push),
+      .push_ready_o(unreserve_room),
+      .push_data_i (unreserve_d),
+      .pop_valid_o (unreserve_pending),
+      .pop_ready_i (unreserve_pop),
+      .pop_data_o  (unreserve_head),
+      .level_o     (unreserve_level)
+  );
+
+  hn_fifo #(
+      .Width(QidW),
+      .Depth(4)
+  ) u_consume_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(consume_valid_i),
+      .push_ready_o(consume_ready_o),
+      .push_data_i (consume_qid_i),
+      .pop_valid_o (consume_pending),
+      .pop_ready_i (consume_pop),
+      .pop_data_o  (consume_head),
+      .level_o     (consume_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // OP REGISTERS
+  // ---------------------------------------------------------------------------
+  // Fix-ups go first, then a new claim, then consumed entries.
+  hn_sq_op_t sq_op_q;
+  hn_cq_op_t cq_op_q;
+  logic [ClaimW-1:0] sq_op_entry_q;
+  logic [ClaimW-1:0] cq_op_entry_q;
+  logic sq_load;
+  logic cq_load;
+  hn_sq_op_t sq_op_d;
+  hn_cq_op_t cq_op_d;
+  logic [ClaimW-1:0] sq_entry_d;
+  logic [ClaimW-1:0] cq_entry_d;
+
+  always_comb begin
+    sq_load = 1'b0;
+    sq_op_d = '0;
+    sq_op_d.src = SrcFetch;
+    sq_entry_d = '0;
+    unclaim_pop = 1'b0;
+    consume_pop = 1'b0;
+    if (!sq_op_valid_q || sq_op_ready_i) begin
+      if (unclaim_pending) begin
+        sq_load = 1'b1;
+        unclaim_pop = 1'b1;
+        sq_op_d.kind = SqOpUnclaim;
+        sq_op_d.qid = unclaim_head.qid;
+        sq_op_d.value = QCntW'(unclaim_head.count);
+        sq_entry_d = unclaim_head.entry;
+      end else if (pick_issue) begin
+        sq_load = 1'b1;
+        sq_op_d.kind = SqOpClaim;
+        sq_op_d.qid = pick_i.qid;
+        sq_op_d.value = QCntW'(limit);
+        sq_entry_d = free_entry;
+      end else if (consume_pending) begin
+        sq_load = 1'b1;
+        consume_pop = 1'b1;
+        sq_op_d.kind = SqOpConsume;
+        sq_op_d.qid = consume_head;
+        sq_op_d.value = QCntW'(1);
+      end
+    end
+
+    cq_load = 1'b0;
+    cq_op_d = '0;
+    cq_op_d.src = SrcFetch;
+    cq_entry_d = '0;
+    unreserve_pop = 1'b0;
+    if (!cq_op_valid_q || cq_op_ready_i) begin
+      if (unreserve_pending) begin
+        cq_load = 1'b1;
+        unreserve_pop = 1'b1;
+        cq_op_d.kind = CqOpUnreserve;
+        cq_op_d.qid = unreserve_head.qid;
+        cq_op_d.value = QCntW'(unreserve_head.count);
+        cq_entry_d = unreserve_head.entry;
+      end else if (pick_issue && !pick_admin) begin
+        cq_load = 1'b1;
+        cq_op_d.kind = CqOpReserve;
+        cq_op_d.qid = pick_cqid;
+        cq_op_d.value = QCntW'(limit);
+        cq_entry_d = free_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_op_valid_q <= 1'b0;
+      sq_op_q <= '0;
+      sq_op_entry_q <= '0;
+      cq_op_valid_q <= 1'b0;
+      cq_op_q <= '0;
+      cq_op_entry_q <= '0;
+    end else if (ctrl_i.clear) begin
+      sq_op_valid_q <= 1'b0;
+      cq_op_valid_q <= 1'b0;
+    end else begin
+      if (sq_load) begin
+        sq_op_valid_q <= 1'b1;
+        sq_op_q <= sq_op_d;
+        sq_op_entry_q <= sq_entry_d;
+      end else if (sq_op_ready_i) begin
+        sq_op_valid_q <= 1'b0;
+      end
+      if (cq_load) begin
+        cq_op_valid_q <= 1'b1;
+        cq_op_q <= cq_op_d;
+        cq_op_entry_q <= cq_entry_d;
+      end else if (cq_op_ready_i) begin
+        cq_op_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sq_op_valid_o = sq_op_valid_q;
+  assign sq_op_o = sq_op_q;
+  assign cq_op_valid_o = cq_op_valid_q;
+  assign cq_op_o = cq_op_q;
+
+  // ---------------------------------------------------------------------------
+  // ANSWERS
+  // ---------------------------------------------------------------------------
+  // Answers to our own ops come back in the order the ops were taken, so a queue
+  // of claim entries per op kind matches them. An answer with no op waiting is
+  // one owed from before a controller reset, and it is dropped.
+  logic sq_taken;
+  logic cq_taken;
+  logic sq_mine;
+  logic cq_mine;
+  logic [OutW-1:0] sq_out_q;
+  logic [OutW-1:0] cq_out_q;
+  logic sq_use;
+  logic cq_use;
+
+  assign sq_taken = sq_op_valid_q && sq_op_ready_i;
+  assign cq_taken = cq_op_valid_q && cq_op_ready_i;
+  assign sq_mine  = sq_rsp_valid_i && (sq_rsp_i.src == SrcFetch);
+  assign cq_mine  = cq_rsp_valid_i && (cq_rsp_i.src == SrcFetch);
+  assign sq_use   = sq_mine && !ctrl_i.clear;
+  assign cq_use   = cq_mine && !ctrl_i.clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_out_q <= '0;
+      cq_out_q <= '0;
+    end else if (ctrl_i.clear) begin
+      sq_out_q <= '0;
+      cq_out_q <= '0;
+    end else begin
+      sq_out_q <= sq_out_q + OutW'(sq_taken) - OutW'(sq_mine && (sq_out_q != '0));
+      cq_out_q <= cq_out_q + OutW'(cq_taken) - OutW'(cq_mine && (cq_out_q != '0));
+    end
+  end
+
+  logic claim_wait_pop;
+  logic [ClaimW-1:0] claim_wait_head;
+  logic unclaim_wait_pop;
+  logic [ClaimW-1:0] unclaim_wait_head;
+  logic reserve_wait_pop;
+  logic [ClaimW-1:0] reserve_wait_head;
+  logic unreserve_wait_pop;
+  logic [ClaimW-1:0] unreserve_wait_head;
+  logic claim_wait_valid;
+  logic unclaim_wait_valid;
+  logic reserve_wait_valid;
+  logic unreserve_wait_valid;
+
+  assign claim_wait_pop = sq_use && (sq_rsp_i.kind == SqOpClaim) && claim_wait_valid;
+  assign unclaim_wait_pop = sq_use && (sq_rsp_i.kind == SqOpUnclaim) && unclaim_wait_valid;
+  assign reserve_wait_pop = cq_use && (cq_rsp_i.kind == CqOpReserve) && reserve_wait_valid;
+  assign unreserve_wait_pop = cq_use && (cq_rsp_i.kind == CqOpUnreserve) && unreserve_wait_valid;
+
+  hn_fifo #(
+      .Width(ClaimW),
+      .Depth(MaxClaims)
+  ) u_claim_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(sq_taken && (sq_op_q.kind == SqOpClaim)),
+      .push_ready_o(claim_wait_room),
+      .push_data_i (sq_op_entry_q),
+      .pop_valid_o (claim_wait_valid),
+      .pop_ready_i (claim_wait_pop),
+      .pop_data_o  (claim_wait_head),
+      .level_o     (claim_wait_level)
+  );
+
+  hn_fifo #(
+      .Width(ClaimW),
+      .Depth(MaxClaims)
+  ) u_unclaim_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(sq_taken && (sq_op_q.kind == SqOpUnclaim)),
+      .push_ready_o(unclaim_wait_room),
+      .push_data_i (sq_op_entry_q),
+      .pop_valid_o (unclaim_wait_valid),
+      .pop_ready_i (unclaim_wait_pop),
+      .pop_data_o  (unclaim_wait_head),
+      .level_o     (unclaim_wait_level)
+  );
+
+  hn_fifo #(
+      .Width(ClaimW),
+      .Depth(MaxClaims)
+  ) u_reserve_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(cq_taken && (cq_op_q.kind == CqOpReserve)),
+      .push_ready_o(reserve_wait_room),
+      .push_data_i (cq_op_entry_q),
+      .pop_valid_o (reserve_wait_valid),
+      .pop_ready_i (reserve_wait_pop),
+      .pop_data_o  (reserve_wait_head),
+      .level_o     (reserve_wait_level)
+  );
+
+  hn_fifo #(
+      .Width(ClaimW),
+      .Depth(MaxClaims)
+  ) u_unreserve_wait (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(cq_taken && (cq_op_q.kind == CqOpUnreserve)),
+      .push_ready_o(unreserve_wait_room),
+      .push_data_i (cq_op_entry_q),
+      .pop_valid_o (unreserve_wait_valid),
+      .pop_ready_i (unreserve_wait_pop),
+      .pop_data_o  (unreserve_wait_head),
+      .level_o     (unreserve_wait_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // RESOLVE
+  // ---------------------------------------------------------------------------
+  // Both pipes answer in issue order, so claims become complete in the order
+  // they were picked and only the oldest one is looked at.
+  logic order_valid;
+  logic [ClaimW-1:0] order_head;
+  logic resolve_fire;
+  logic resolve_ready;
+  claim_t oldest;
+  logic [BatchW-1:0] granted;
+  logic [3:0] refund_amount;
+
+  hn_fifo #(
+      .Width(ClaimW),
+      .Depth(MaxClaims)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(pick_issue),
+      .push_ready_o(order_ready),
+      .push_data_i (free_entry),
+      .pop_valid_o (order_valid),
+      .pop_ready_i (resolve_fire),
+      .pop_data_o  (order_head),
+      .level_o     (order_level)
+  );
+
+  assign oldest = claim_q[order_head];
+  assign granted = min4(oldest.claimed, oldest.reserved);
+  assign refund_amount = oldest.charge - 4'(granted);
+  assign resolve_ready = order_valid && oldest.sq_got && oldest.cq_got && !ctrl_i.clear;
+  assign alloc_valid_o = resolve_ready && (granted != '0);
+  assign resolve_fire = resolve_ready && ((granted == '0) || alloc_ready_i);
+  assign resolve_refund = resolve_fire && (refund_amount != '0);
+  assign alloc_o = '{
+          admin: oldest.admin,
+          count: granted,
+          wide: oldest.wide,
+          sqid: oldest.qid,
+          cqid: oldest.cqid,
+          nvmset: oldest.nvmset,
+          deleting: oldest.deleting,
+          addr: oldest.addr,
+          cmb: oldest.cmb
+      };
+
+  always_comb begin
+    unclaim_push = 1'b0;
+    unclaim_d = '{entry: order_head, qid: oldest.qid, count: oldest.claimed - granted};
+    unreserve_push = 1'b0;
+    unreserve_d = '{entry: order_head, qid: oldest.cqid, count: oldest.reserved - granted};
+    if (resolve_fire) begin
+      unclaim_push   = (oldest.claimed > granted);
+      unreserve_push = !oldest.admin && (oldest.reserved > granted);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CLAIM TABLE
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    claim_d = claim_q;
+    if (pick_issue) begin
+      claim_d[free_entry] = '0;
+      claim_d[free_entry].valid = 1'b1;
+      claim_d[free_entry].qid = pick_i.qid;
+      claim_d[free_entry].cqid = pick_cqid;
+      claim_d[free_entry].cls = pick_i.cls;
+      claim_d[free_entry].charge = pick_i.charge;
+      claim_d[free_entry].limit = limit;
+      claim_d[free_entry].admin = pick_admin;
+      claim_d[free_entry].wide = pick_wide;
+      claim_d[free_entry].cq_got = pick_admin;
+      claim_d[free_entry].reserved = pick_admin ? limit : '0;
+    end
+    if (claim_wait_pop) begin
+      claim_d[claim_wait_head].sq_got = 1'b1;
+      claim_d[claim_wait_head].claimed = sq_rsp_i.ok ? BatchW'(sq_rsp_i.count) : '0;
+      claim_d[claim_wait_head].addr = sq_rsp_i.addr;
+      claim_d[claim_wait_head].cmb = sq_rsp_i.cmb;
+      claim_d[claim_wait_head].deleting = sq_rsp_i.deleting;
+      claim_d[claim_wait_head].nvmset = sq_rsp_i.nvmset;
+    end
+    if (reserve_wait_pop) begin
+      claim_d[reserve_wait_head].cq_got   = 1'b1;
+      claim_d[reserve_wait_head].reserved = cq_rsp_i.ok ? BatchW'(cq_rsp_i.count) : '0;
+    end
+    if (resolve_fire) begin
+      claim_d[order_head].resolved = 1'b1;
+      claim_d[order_head].fixing   = unclaim_push || unreserve_push;
+    end
+    if (unclaim_wait_pop) claim_d[unclaim_wait_head].fixing = 1'b0;
+    if (unreserve_wait_pop) claim_d[unreserve_wait_head].fixing = 1'b0;
+    for (int e = 0; e < MaxClaims; e++) begin
+      if (claim_d[e].resolved && !claim_d[e].fixing) claim_d[e].valid = 1'b0;
+      if (!claim_d[e].valid) claim_d[e].resolved = 1'b0;
+    end
+  end
+
+  logic [MaxClaims-1:0] claims_valid;
+
+  always_comb begin
+    for (int e = 0; e < MaxClaims; e++) claims_valid[e] = claim_q[e].valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+    end else if (ctrl_i.clear) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= claim_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROMISES AND REFUNDS
+  // ---------------------------------------------------------------------------
+  // The promises a claim no longer needs are handed back one cycle after it is
+  // resolved. Holding them a cycle longer only shrinks the next claims, and it
+  // keeps the resolve logic out of the counter adders.
+  logic refund_valid_q;
+  hn_refund_t refund_q;
+  logic [PromW-1:0] pick_amount;
+  logic back_valid_q;
+  logic back_admin_q;
+  logic [PromW-1:0] back_unused_q;
+  logic [PromW-1:0] back_limit_q;
+  logic [PromW-1:0] back_io_unused;
+  logic [PromW-1:0] back_adm_unused;
+  logic [PromW-1:0] back_io_limit;
+  logic [PromW-1:0] back_adm_limit;
+
+  assign pick_amount = pick_issue ? PromW'(limit) : '0;
+  assign back_io_unused = (back_valid_q && !back_admin_q) ? back_unused_q : '0;
+  assign back_adm_unused = (back_valid_q && back_admin_q) ? back_unused_q : '0;
+  assign back_io_limit = (back_valid_q && !back_admin_q) ? back_limit_q : '0;
+  assign back_adm_limit = (back_valid_q && back_admin_q) ? back_limit_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prom_io_tags_q <= '0;
+      prom_adm_tags_q <= '0;
+      prom_io_rob_q <= '0;
+      prom_adm_rob_q <= '0;
+      prom_adm_credit_q <= '0;
+      pend_io_q <= '0;
+      pend_adm_q <= '0;
+      back_valid_q <= 1'b0;
+      back_admin_q <= 1'b0;
+      back_unused_q <= '0;
+      back_limit_q <= '0;
+      refund_valid_q <= 1'b0;
+      refund_q <= '0;
+    end else if (ctrl_i.clear) begin
+      pend_io_q <= '0;
+      pend_adm_q <= '0;
+      prom_io_tags_q <= '0;
+      prom_adm_tags_q <= '0;
+      prom_io_rob_q <= '0;
+      prom_adm_rob_q <= '0;
+      prom_adm_credit_q <= '0;
+      back_valid_q <= 1'b0;
+      refund_valid_q <= 1'b0;
+    end else begin
+      back_valid_q <= resolve_fire;
+      back_admin_q <= oldest.admin;
+      back_unused_q <= PromW'(oldest.limit - granted);
+      back_limit_q <= PromW'(oldest.limit);
+
+      prom_io_tags_q <= prom_io_tags_q + (pick_admin ? '0 : pick_amount) - back_io_unused -
+          PromW'(release_i && !release_admin_i);
+      prom_adm_tags_q <= prom_adm_tags_q + (pick_admin ? pick_amount : '0) - back_adm_unused -
+          PromW'(release_i && release_admin_i);
+      prom_adm_credit_q <= prom_adm_credit_q + (pick_admin ? pick_amount : '0) - back_adm_unused -
+          PromW'(release_i && release_admin_i);
+      prom_io_rob_q <= prom_io_rob_q + (pick_admin ? '0 : pick_amount) - back_io_limit;
+      prom_adm_rob_q <= prom_adm_rob_q + (pick_admin ? pick_amount : '0) - back_adm_limit;
+
+      pend_io_q <= pend_io_q + (ClaimW + 1)'(pick_issue && !pick_admin) -
+          (ClaimW + 1)'(resolve_fire && !oldest.admin);
+      pend_adm_q <= pend_adm_q + (ClaimW + 1)'(pick_issue && pick_admin) -
+          (ClaimW + 1)'(resolve_fire && oldest.admin);
+      refund_valid_q <= resolve_refund || (pick_refuse && (pick_i.charge != '0));
+      if (resolve_refund) refund_q <= '{cls: oldest.cls, amount: refund_amount};
+      else if (pick_refuse) refund_q <= '{cls: pick_i.cls, amount: pick_i.charge};
+    end
+  end
+
+  assign refund_valid_o = refund_valid_q;
+  assign refund_o = refund_q;
+  assign idle_o = (claims_valid == '0) && !sq_op_valid_q && !cq_op_valid_q && !unclaim_pending &&
+      !unreserve_pending && !consume_pending && (sq_out_q == '0) && (cq_out_q == '0) &&
+      !refund_valid_q && !back_valid_q;
+
+  logic unused_bits;
+  assign unused_bits = ^{ctrl_i, sq_rsp_i, cq_rsp_i, claim_wait_valid, unclaim_wait_valid,
+                         reserve_wait_valid, unreserve_wait_valid, oldest, unclaim_level, unreserve_level, consume_level, claim_wait_level, unclaim_wait_level, reserve_wait_level, unreserve_wait_level, order_level};
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  // offers waiting for their ready
+  logic sq_op_held;
+  logic cq_op_held;
+  logic alloc_held;
+
+  assign sq_op_held = sq_op_valid_o && !sq_op_ready_i && !ctrl_i.clear;
+  assign cq_op_held = cq_op_valid_o && !cq_op_ready_i && !ctrl_i.clear;
+  assign alloc_held = alloc_valid_o && !alloc_ready_i && !ctrl_i.clear;
+
+  `HN_ASSERT(sq_op_stable_a, sq_op_held |=> ctrl_i.clear || (sq_op_valid_o && $stable(sq_op_o)))
+  `HN_ASSERT(cq_op_stable_a, cq_op_held |=> ctrl_i.clear || (cq_op_valid_o && $stable(cq_op_o)))
+  `HN_ASSERT(alloc_stable_a, alloc_held |=> ctrl_i.clear || (alloc_valid_o && $stable(alloc_o)))
+  `HN_ASSERT(
+      claim_within_limit_a,
+      claim_wait_pop && sq_rsp_i.ok |-> (BatchW'(sq_rsp_i.count) <= claim_q[claim_wait_head].limit))
+  `HN_ASSERT(
+      reserve_within_limit_a,
+      reserve_wait_pop && cq_rsp_i.ok |-> (cq_rsp_i.count <= QCntW'(claim_q[reserve_wait_head].limit)))
+  `HN_ASSERT(pick_issue_loads_both_a, pick_issue |-> sq_load && (cq_load || pick_admin))
+  `HN_ASSERT(no_promise_underflow_a,
+             (prom_io_tags_q < PromW'(NumTags)) && (prom_adm_tags_q < PromW'(NumTags)))
+  `HN_ASSERT(one_refund_a, !(resolve_refund && pick_refuse))
+  `HN_ASSERT(unclaim_room_a, unclaim_push |-> unclaim_room)
+  `HN_ASSERT(unreserve_room_a, unreserve_push |-> unreserve_room)
+  `HN_ASSERT(claim_wait_room_a, sq_taken && (sq_op_q.kind == SqOpClaim) |-> claim_wait_room)
+  `HN_ASSERT(unclaim_wait_room_a, sq_taken && (sq_op_q.kind == SqOpUnclaim) |-> unclaim_wait_room)
+  `HN_ASSERT(reserve_wait_room_a, cq_taken && (cq_op_q.kind == CqOpReserve) |-> reserve_wait_room)
+  `HN_ASSERT(unreserve_wait_room_a,
+             cq_taken && (cq_op_q.kind == CqOpUnreserve) |-> unreserve_wait_room)
+
+endmodule

@@ -1,0 +1,297 @@
+// Dispatch of released SQ entries: tag, tracker record, checks and routing.
+module hn_fetch_disp
+  import hn_pkg::*;
+  import hn_fetch_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input hn_ctrl_t ctrl_i,
+
+    // ROB heads
+    input  logic            io_valid_i,
+    output logic            io_ready_o,
+    input  hn_fetch_entry_t io_entry_i,
+    input  logic            adm_valid_i,
+    output logic            adm_ready_o,
+    input  hn_fetch_entry_t adm_entry_i,
+
+    input  logic       io_tag_valid_i,
+    output logic       io_tag_ready_o,
+    input  hn_tag_t    io_tag_i,
+    input  logic       adm_tag_valid_i,
+    output logic       adm_tag_ready_o,
+    input  hn_tag_t    adm_tag_i,
+    output logic       trk_wr_valid_o,
+    input  logic       trk_wr_ready_i,
+    output hn_trk_wr_t trk_wr_o,
+
+    output logic         cmd_valid_o,
+    input  logic         cmd_ready_i,
+    output hn_be_cmd_t   cmd_o,
+    output logic         adm_valid_o,
+    input  logic         adm_ready_i,
+    output hn_adm_cmd_t  adm_o,
+    output logic         mbx_valid_o,
+    input  logic         mbx_ready_i,
+    output hn_be_cmd_t   mbx_o,
+    output logic         cpl_valid_o,
+    input  logic         cpl_ready_i,
+    output hn_complete_t cpl_o,
+
+    output logic            consume_valid_o,
+    input  logic            consume_ready_i,
+    output logic [QidW-1:0] consume_qid_o,
+    output logic            release_o,
+    output logic            release_admin_o,
+    output logic [ IdW-1:0] release_id_o,
+    output logic [     2:0] adm_level_o,
+    output logic [     2:0] mbx_level_o,
+    output logic            idle_o
+);
+  `include "hn_assert.svh"
+
+  localparam int unsigned CmdLevelW = $clog2(CmdDepth + 1);
+  localparam int unsigned CplLevelW = $clog2(CplQueueDepth + 1);
+
+  typedef struct packed {
+    hn_fetch_entry_t entry;
+    hn_dest_e        dest;
+    hn_status_t      status;
+  } disp_t;
+
+  // ---------------------------------------------------------------------------
+  // CHECKS AND ROUTING
+  // ---------------------------------------------------------------------------
+  function automatic disp_t classify(input hn_fetch_entry_t entry);
+    disp_t d;
+    logic [7:0] opcode;
+    logic [1:0] psdt;
+    logic [7:0] fid;
+    logic hardware;
+    opcode = entry.sqe[7:0];
+    psdt = entry.sqe[15:14];
+    fid = entry.sqe[327:320];
+    hardware = (opcode == AdmDeleteIoSq) || (opcode == AdmCreateIoSq) ||
+        (opcode == AdmDeleteIoCq) || (opcode == AdmCreateIoCq) || (opcode == AdmAbort) ||
+        (((opcode == AdmSetFeatures) || (opcode == AdmGetFeatures)) && (fid == FidNumQueues));
+    d.entry = entry;
+    d.status = '0;
+    if (!entry.admin) d.dest = DestFtl;
+    else if (hardware) d.dest = DestQm;
+    else d.dest = DestMbx;
+    if (entry.deleting) begin
+      d.dest   = DestNone;
+      d.status = hn_status(SctGeneric, ScAbortSqDeleted);
+    end else if ((psdt == 2'b11) || ((psdt != PsdtPrp) && (entry.admin || !SglEn))) begin
+      d.dest   = DestNone;
+      d.status = hn_status(SctGeneric, ScInvalidField);
+    end
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DISPATCH REGISTER
+  // ---------------------------------------------------------------------------
+  logic disp_valid_q;
+  disp_t disp_q;
+  logic fire;
+  logic fire_cmd;
+  logic load_adm;
+  logic load_io;
+  logic [CmdLevelW-1:0] cmd_level;
+
+  // An I/O entry is taken only with a slot in the command queue, so a stalled
+  // FTL holds back I/O entries and never an admin entry.
+  assign fire_cmd = fire && (disp_q.dest == DestFtl);
+  assign load_adm = adm_valid_i && (!disp_valid_q || fire) && !ctrl_i.clear;
+  assign load_io = !load_adm && io_valid_i && (!disp_valid_q || fire) && !ctrl_i.clear &&
+      ((32'(cmd_level) + 32'(fire_cmd)) < CmdDepth);
+  assign adm_ready_o = load_adm;
+  assign io_ready_o = load_io;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_valid_q <= 1'b0;
+      disp_q <= '0;
+    end else if (ctrl_i.clear) begin
+      disp_valid_q <= 1'b0;
+    end else begin
+      if (load_adm) disp_q <= classify(adm_entry_i);
+      else if (load_io) disp_q <= classify(io_entry_i);
+      if (load_adm || load_io) disp_valid_q <= 1'b1;
+      else if (fire) disp_valid_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HANDSHAKES
+  // ---------------------------------------------------------------------------
+  logic tag_valid;
+  hn_tag_t tag;
+  logic dest_ready;
+  logic cmd_push_ready;
+  logic adm_push_ready;
+  logic mbx_push_ready;
+  logic cpl_push_ready;
+
+  assign tag_valid = disp_q.entry.admin ? adm_tag_valid_i : io_tag_valid_i;
+  assign tag = disp_q.entry.admin ? adm_tag_i : io_tag_i;
+
+  always_comb begin
+    unique case (disp_q.dest)
+      DestFtl: dest_ready = cmd_push_ready;
+      DestQm:  dest_ready = adm_push_ready;
+      DestMbx: dest_ready = mbx_push_ready;
+      default: dest_ready = cpl_push_ready;
+    endcase
+  end
+
+  // The record goes out together with the tag and the destination push, so the
+  // tracker knows the tag before any unit can name it.
+  assign trk_wr_valid_o = disp_valid_q && !disp_q.entry.drop && tag_valid && consume_ready_i &&
+      dest_ready && !ctrl_i.clear;
+  assign fire = disp_valid_q && !ctrl_i.clear &&
+      (disp_q.entry.drop || (trk_wr_valid_o && trk_wr_ready_i));
+  assign io_tag_ready_o = trk_wr_valid_o && trk_wr_ready_i && !disp_q.entry.admin;
+  assign adm_tag_ready_o = trk_wr_valid_o && trk_wr_ready_i && disp_q.entry.admin;
+
+  assign trk_wr_o = '{
+          tag: tag.tag,
+          gen: tag.gen,
+          rec: '{
+              sqid: disp_q.entry.sqid,
+              cqid: disp_q.entry.cqid,
+              cid: disp_q.entry.sqe[31:16],
+              opcode: disp_q.entry.sqe[7:0],
+              psdt: disp_q.entry.sqe[15:14],
+              dptr1: disp_q.entry.sqe[255:192],
+              dptr2: disp_q.entry.sqe[319:256],
+              dest: disp_q.dest
+          }
+      };
+
+  logic sent;
+  hn_be_cmd_t cmd_d;
+  hn_adm_cmd_t adm_d;
+  hn_complete_t cpl_d;
+
+  assign sent = fire && !disp_q.entry.drop;
+  assign cmd_d = '{
+          sqe: disp_q.entry.sqe,
+          tag: tag.tag,
+          gen: tag.gen,
+          sqid: disp_q.entry.sqid,
+          nvmset: NvmSetEn ? disp_q.entry.nvmset : '0
+      };
+  assign adm_d = '{sqe: disp_q.entry.sqe, tag: tag.tag, gen: tag.gen};
+  assign cpl_d = '{tag: tag.tag, gen: tag.gen, status: disp_q.status, dw0: '0, dw1: '0};
+
+  assign consume_valid_o = sent;
+  assign consume_qid_o = disp_q.entry.sqid;
+  assign release_o = fire;
+  assign release_admin_o = disp_q.entry.admin;
+  assign release_id_o = disp_q.entry.id;
+
+  // ---------------------------------------------------------------------------
+  // DESTINATION QUEUES
+  // ---------------------------------------------------------------------------
+  logic [CplLevelW-1:0] cpl_level;
+
+  hn_fifo #(
+      .Width($bits(hn_be_cmd_t)),
+      .Depth(CmdDepth)
+  ) u_cmd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(sent && (disp_q.dest == DestFtl)),
+      .push_ready_o(cmd_push_ready),
+      .push_data_i (cmd_d),
+      .pop_valid_o (cmd_valid_o),
+      .pop_ready_i (cmd_ready_i),
+      .pop_data_o  (cmd_o),
+      .level_o     (cmd_level)
+  );
+
+  hn_fifo #(
+      .Width($bits(hn_adm_cmd_t)),
+      .Depth(AdmQueueDepth)
+  ) u_adm_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(sent && (disp_q.dest == DestQm)),
+      .push_ready_o(adm_push_ready),
+      .push_data_i (adm_d),
+      .pop_valid_o (adm_valid_o),
+      .pop_ready_i (adm_ready_i),
+      .pop_data_o  (adm_o),
+      .level_o     (adm_level_o)
+  );
+
+  hn_fifo #(
+      .Width($bits(hn_be_cmd_t)),
+      .Depth(MbxQueueDepth)
+  ) u_mbx_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(sent && (disp_q.dest == DestMbx)),
+      .push_ready_o(mbx_push_ready),
+      .push_data_i (cmd_d),
+      .pop_valid_o (mbx_valid_o),
+      .pop_ready_i (mbx_ready_i),
+      .pop_data_o  (mbx_o),
+      .level_o     (mbx_level_o)
+  );
+
+  hn_fifo #(
+      .Width($bits(hn_complete_t)),
+      .Depth(CplQueueDepth)
+  ) u_cpl_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(sent && (disp_q.dest == DestNone)),
+      .push_ready_o(cpl_push_ready),
+      .push_data_i (cpl_d),
+      .pop_valid_o (cpl_valid_o),
+      .pop_ready_i (cpl_ready_i),
+      .pop_data_o  (cpl_o),
+      .level_o     (cpl_level)
+  );
+
+  assign idle_o = !disp_valid_q && !cmd_valid_o && !adm_valid_o && !mbx_valid_o && !cpl_valid_o;
+
+  logic unused_bits;
+  assign unused_bits = ^{ctrl_i, cpl_level, disp_q.entry.cqid};
+
+  // ---------------------------------------------------------------------------
+  // CHECKS
+  // ---------------------------------------------------------------------------
+  // offers waiting for their ready
+  logic trk_wr_held;
+  logic cmd_held;
+  logic adm_held;
+  logic mbx_held;
+  logic cpl_held;
+
+  assign trk_wr_held = trk_wr_valid_o && !trk_wr_ready_i && !ctrl_i.clear;
+  assign cmd_held = cmd_valid_o && !cmd_ready_i && !ctrl_i.clear;
+  assign adm_held = adm_valid_o && !adm_ready_i && !ctrl_i.clear;
+  assign mbx_held = mbx_valid_o && !mbx_ready_i && !ctrl_i.clear;
+  assign cpl_held = cpl_valid_o && !cpl_ready_i && !ctrl_i.clear;
+
+  `HN_ASSERT(trk_wr_stable_a, trk_wr_held |=> ctrl_i.clear || (trk_wr_valid_o && $stable(trk_wr_o)))
+  `HN_ASSERT(cmd_fifo_room_a, sent && (disp_q.dest == DestFtl) |-> cmd_push_ready)
+  `HN_ASSERT(admin_never_to_ftl_a, sent && disp_q.entry.admin |-> (disp_q.dest != DestFtl))
+  `HN_ASSERT(io_never_to_admin_a,
+             sent && !disp_q.entry.admin |-> (disp_q.dest == DestFtl) || (disp_q.dest == DestNone))
+  `HN_ASSERT(tag_taken_with_record_a,
+             (io_tag_ready_o || adm_tag_ready_o) |-> trk_wr_valid_o && trk_wr_ready_i)
+  `HN_ASSERT(cmd_stable_a, cmd_held |=> ctrl_i.clear || (cmd_valid_o && $stable(cmd_o)))
+  `HN_ASSERT(adm_stable_a, adm_held |=> ctrl_i.clear || (adm_valid_o && $stable(adm_o)))
+  `HN_ASSERT(mbx_stable_a, mbx_held |=> ctrl_i.clear || (mbx_valid_o && $stable(mbx_o)))
+  `HN_ASSERT(cpl_stable_a, cpl_held |=> ctrl_i.clear || (cpl_valid_o && $stable(cpl_o)))
+
+endmodule
