@@ -1,0 +1,610 @@
+// Unit testbench of the interrupt engine with a BAR0 window driver and an MSI-X sink.
+`timescale 1ns / 1ps
+module tb_hn_intr;
+  import hn_pkg::*;
+
+  localparam int NumUsed = 8;  // vectors 0 to 7 take entries
+  localparam int CdVector = 5;  // coalescing disabled
+  localparam int MaxCycles = 300000;
+  localparam int Prescale = 40;
+  localparam int TimerPrescale = 2000;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+  hn_ctrl_t ctrl;
+  hn_fw_cfg_t fw_cfg;
+  logic vec_cfg_valid;
+  hn_vec_cfg_t vec_cfg;
+  logic win_req_valid;
+  logic win_req_ready;
+  hn_win_req_t win_req;
+  logic win_rsp_valid;
+  hn_win_rsp_t win_rsp;
+  logic irq_valid;
+  logic irq_ready;
+  hn_irq_req_t irq;
+  logic msix_enable;
+  logic msix_fmask;
+  logic msix_valid;
+  logic msix_ready;
+  logic [63:0] msix_addr;
+  logic [31:0] msix_data;
+  logic idle;
+
+  hn_intr dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .ctrl_i           (ctrl),
+      .fw_cfg_i         (fw_cfg),
+      .vec_cfg_valid_i  (vec_cfg_valid),
+      .vec_cfg_i        (vec_cfg),
+      .win_req_valid_i  (win_req_valid),
+      .win_req_ready_o  (win_req_ready),
+      .win_req_i        (win_req),
+      .win_rsp_valid_o  (win_rsp_valid),
+      .win_rsp_o        (win_rsp),
+      .irq_valid_i      (irq_valid),
+      .irq_ready_o      (irq_ready),
+      .irq_i            (irq),
+      .cfg_msix_enable_i(msix_enable),
+      .cfg_msix_mask_i  (msix_fmask),
+      .msix_valid_o     (msix_valid),
+      .msix_ready_i     (msix_ready),
+      .msix_addr_o      (msix_addr),
+      .msix_data_o      (msix_data),
+      .idle_o           (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // REFERENCE MODEL
+  // ---------------------------------------------------------------------------
+  typedef hn_win_req_t win_op_t;
+
+  typedef struct {
+    logic [63:0] rdata;
+    bit err;
+    bit check;
+  } win_exp_t;
+
+  logic [127:0] m_table[NumVectors];
+  logic [127:0] m_table_old[NumVectors];  // entry before the last write
+  longint m_table_time[NumVectors];
+  int m_count[NumVectors];
+  bit m_cd[NumVectors];
+  bit m_pba_expect[NumVectors];
+  int firings[NumVectors];
+  int messages[NumVectors];
+  int entries_seen[NumVectors];
+  int irq_gap;
+  bit irq_burst;  // present entries on every cycle
+  int max_latency;  // longest entry to message delay seen
+  int gap_left;
+  bit ready_random;
+  bit ready_hold;
+
+  win_op_t win_queue[$];
+  win_exp_t win_expect[$];
+  bit win_busy;
+  hn_irq_req_t irq_queue[$];
+  longint cycle;
+  longint last_irq_time[NumVectors];
+  longint msg_time[NumVectors];
+  int errors;
+  bit prev_msix_valid;
+  bit prev_msix_take;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+    if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic void model_reset_table();
+    for (int v = 0; v < NumVectors; v++) begin
+      m_table[v] = {32'h1, 96'h0};
+      m_table_old[v] = m_table[v];
+      m_table_time[v] = 0;
+      m_cd[v] = 1'b0;
+    end
+  endfunction
+
+  function automatic void model_clear();
+    for (int v = 0; v < NumVectors; v++) begin
+      m_count[v] = 0;
+      m_pba_expect[v] = 1'b0;
+    end
+  endfunction
+
+  function automatic win_exp_t model_window(win_op_t op);
+    win_exp_t e;
+    int v;
+    e.rdata = '0;
+    e.err   = 1'b0;
+    e.check = 1'b1;
+    if (op.addr >= 16'h4000) begin
+      int q;
+      q = int'(op.addr - 16'h4000) >> 3;
+      if (op.addr >= 16'h8000 || q >= (NumVectors + 63) / 64) e.err = 1'b1;
+      else if (!op.we) begin
+        for (int i = 0; i < 64; i++) if (q * 64 + i < NumVectors) e.rdata[i] = m_pba_expect[q*64+i];
+      end
+    end else begin
+      v = int'(op.addr[15:4]);
+      if (v >= NumVectors) begin
+        e.err = 1'b1;
+      end else if (op.we) begin
+        logic [127:0] n;
+        n = m_table[v];
+        for (int b = 0; b < 8; b++) if (op.strb[b]) n[op.addr[3]*64+8*b+:8] = op.wdata[8*b+:8];
+        n[1:0] = 2'b00;
+        n[127:97] = '0;
+        m_table_old[v] = m_table[v];
+        m_table[v] = n;
+        m_table_time[v] = cycle;
+      end else begin
+        e.rdata = op.addr[3] ? m_table[v][127:64] : m_table[v][63:0];
+      end
+    end
+    return e;
+  endfunction
+
+  // Without covering, vector 0, coalescing-disabled vectors and TIME 0 make a
+  // message due at every entry, and other vectors at every THR + 1 entries.
+  // Entries that arrive while a message is due are covered by it, so these
+  // counts are exact only when entries are spaced out.
+  function automatic void model_entry(hn_irq_req_t r);
+    int v;
+    v = int'(r.vector);
+    if (!r.ien) return;
+    last_irq_time[v] = cycle;
+    entries_seen[v]++;
+    if (v == 0 || m_cd[v] || fw_cfg.coal_time == 0) begin
+      firings[v]++;
+      return;
+    end
+    m_count[v]++;
+    if (m_count[v] > int'(fw_cfg.coal_thr)) begin
+      m_count[v] = 0;
+      firings[v]++;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CYCLE MODEL
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) $fatal(1, "cycle limit reached");
+    if (!rst_n) begin
+      win_req_valid <= 1'b0;
+      irq_valid <= 1'b0;
+      msix_ready <= 1'b0;
+      win_busy = 1'b0;
+      prev_msix_valid = 1'b0;
+      prev_msix_take = 1'b0;
+    end else begin
+      // WINDOW DRIVER
+      if (win_req_valid && win_req_ready) begin
+        win_expect.push_back(model_window(win_req));
+        win_req_valid <= 1'b0;
+      end
+      if (win_rsp_valid) begin
+        if (win_expect.size() == 0) fail("window response without a request");
+        else begin
+          win_exp_t e;
+          e = win_expect.pop_front();
+          if (win_rsp.err !== e.err)
+            fail($sformatf("window err %0d, expected %0d", win_rsp.err, e.err));
+          else if (e.check && win_rsp.rdata !== e.rdata)
+            fail($sformatf("window read %h, expected %h", win_rsp.rdata, e.rdata));
+          else if (!e.check && (win_rsp.rdata & e.rdata) !== e.rdata)
+            fail($sformatf("PBA %h lacks pending bits %h", win_rsp.rdata, e.rdata));
+        end
+        win_busy = 1'b0;
+      end
+      if (!win_busy && win_queue.size() != 0) begin
+        win_op_t op;
+        op = win_queue.pop_front();
+        win_req.we <= op.we;
+        win_req.addr <= op.addr;
+        win_req.wdata <= op.wdata;
+        win_req.strb <= op.strb;
+        win_req_valid <= 1'b1;
+        win_busy = 1'b1;
+      end
+
+      // ENTRY DRIVER
+      if (irq_valid && irq_ready) begin
+        model_entry(irq);
+        irq_valid <= 1'b0;
+      end
+      if (irq_valid && irq_ready) gap_left = irq_gap;
+      else if (gap_left > 0) gap_left--;
+      if ((!irq_valid || irq_ready) && irq_queue.size() != 0 && gap_left == 0 &&
+          (irq_burst || $urandom_range(
+              0, 2
+          ) != 0)) begin
+        irq <= irq_queue.pop_front();
+        irq_valid <= 1'b1;
+      end
+
+      // MESSAGE SINK
+      // A new message must carry the table entry in force when it was
+      // presented, or the one just before a write accepted in the last cycles.
+      if (msix_valid && (!prev_msix_valid || prev_msix_take)) begin
+        int v;
+        v = int'(msix_data[15:0]);
+        if (msix_data[31:16] != 16'hAB00 || v >= NumVectors)
+          fail($sformatf("message data %h unknown", msix_data));
+        else begin
+          logic [63:0] cur;
+          logic [63:0] old;
+          cur = {m_table[v][63:2], 2'b00};
+          old = {m_table_old[v][63:2], 2'b00};
+          if (msix_addr !== cur && !(msix_addr === old && cycle - m_table_time[v] <= 3))
+            fail($sformatf("vector %0d message address %h, table has %h", v, msix_addr, cur));
+          if (!msix_enable) fail("message while MSI-X is disabled");
+          if (msix_fmask) fail("message while the function is masked");
+          if (m_table[v][96] && cycle - m_table_time[v] > 3)
+            fail($sformatf("message of masked vector %0d", v));
+          if (!ctrl.post_en) fail("message while post_en is 0");
+          messages[v]++;
+          msg_time[v] = cycle;
+          if (last_irq_time[v] >= 0 && cycle - last_irq_time[v] > max_latency)
+            max_latency = int'(cycle - last_irq_time[v]);
+        end
+      end
+      prev_msix_valid = msix_valid;
+      prev_msix_take  = msix_valid && msix_ready;
+      msix_ready <= ready_hold ? 1'b0 : ready_random ? ($urandom_range(0, 2) == 0) : 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCES
+  // ---------------------------------------------------------------------------
+  task automatic settle();
+    do
+      @(negedge clk);
+    while (win_queue.size() != 0 || win_busy || irq_queue.size() != 0 || irq_valid);
+    repeat (4 * NumVectors + 40) @(negedge clk);
+  endtask
+
+  task automatic table_write(int v, int dword, logic [31:0] value);
+    win_op_t op;
+    op.we = 1'b1;
+    op.addr = 16'(v * 16 + (dword / 2) * 8);
+    op.wdata = (dword % 2) ? {value, 32'h0} : {32'h0, value};
+    op.strb = (dword % 2) ? 8'hF0 : 8'h0F;
+    win_queue.push_back(op);
+  endtask
+
+  task automatic window_read(logic [15:0] a);
+    win_op_t op;
+    op.we = 1'b0;
+    op.addr = a;
+    op.wdata = '0;
+    op.strb = '0;
+    win_queue.push_back(op);
+  endtask
+
+  task automatic set_mask(int v, bit m);
+    table_write(v, 3, {31'h0, m});
+  endtask
+
+  task automatic entries(int n, bit only_ien);
+    for (int i = 0; i < n; i++) begin
+      hn_irq_req_t r;
+      r.vector = VecW'($urandom_range(0, NumUsed - 1));
+      r.ien = only_ien ? 1'b1 : ($urandom_range(0, 4) != 0);
+      irq_queue.push_back(r);
+    end
+  endtask
+
+  task automatic reset_counters();
+    for (int v = 0; v < NumVectors; v++) begin
+      firings[v] = 0;
+      messages[v] = 0;
+      entries_seen[v] = 0;
+      last_irq_time[v] = -1;
+      msg_time[v] = -1;
+    end
+  endtask
+
+  // Exact: one message per firing. Otherwise no more messages than firings,
+  // and every vector that took an entry sent a message after its last one.
+  task automatic check_counts(string phase, bit exact);
+    for (int v = 0; v < NumUsed; v++) begin
+      if (exact && messages[v] != firings[v])
+        fail($sformatf(
+             "%s: vector %0d sent %0d messages for %0d firings", phase, v, messages[v], firings[v]
+             ));
+      if (!exact && messages[v] > firings[v])
+        fail($sformatf(
+             "%s: vector %0d sent %0d messages for %0d firings", phase, v, messages[v], firings[v]
+             ));
+      if (!exact && firings[v] > 0 && msg_time[v] < last_irq_time[v])
+        fail($sformatf(
+             "%s: vector %0d has an entry at %0d not covered by a message",
+             phase,
+             v,
+             last_irq_time[v]
+             ));
+    end
+  endtask
+
+  task automatic controller_clear();
+    ctrl.clear = 1'b1;
+    @(negedge clk);
+    ctrl.clear = 1'b0;
+    model_clear();
+    settle();
+  endtask
+
+  task automatic one_entry(int v);
+    hn_irq_req_t r;
+    r.vector = VecW'(v);
+    r.ien = 1'b1;
+    irq_queue.push_back(r);
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    ready_random = 1'b0;
+    ready_hold = 1'b0;
+    win_busy = 1'b0;
+    irq_gap = 0;
+    gap_left = 0;
+    irq_burst = 1'b0;
+    max_latency = 0;
+    ctrl = '0;
+    fw_cfg = '0;
+    fw_cfg.timer_prescale = 16'(Prescale);
+    vec_cfg = '0;
+    vec_cfg_valid = 1'b0;
+    win_req = '0;
+    irq = '0;
+    win_req_valid = 1'b0;
+    irq_valid = 1'b0;
+    msix_enable = 1'b0;
+    msix_fmask = 1'b0;
+    model_reset_table();
+    model_clear();
+    reset_counters();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // TABLE AFTER RESET, read in the first cycles while it initializes
+    for (int v = 0; v < 3; v++) for (int h = 0; h < 2; h++) window_read(16'(v * 16 + h * 8));
+    window_read(16'((NumVectors - 1) * 16 + 8));
+    window_read(16'(NumVectors * 16 + 8));
+    window_read(16'h4000);
+    window_read(16'h4000 + 16'(8 * ((NumVectors + 63) / 64)));
+    window_read(16'h8000);
+    settle();
+    if (!idle) fail("not idle after reset");
+
+    // TABLE SET-UP: unique data per vector, unmasked
+    for (int v = 0; v < NumUsed; v++) begin
+      table_write(v, 0, $urandom() & 32'hFFFF_FFFC);
+      table_write(v, 1, $urandom());
+      table_write(v, 2, {16'hAB00, 16'(v)});
+      set_mask(v, 1'b0);
+    end
+    // writes change exactly the strobed bytes
+    begin
+      win_op_t op;
+      op.we = 1'b1;
+      op.addr = 16'h0070;
+      op.wdata = 64'h1122_3344_5566_7788;
+      op.strb = 8'b0110_0001;
+      win_queue.push_back(op);
+    end
+    for (int v = 0; v < NumUsed; v++) for (int h = 0; h < 2; h++) window_read(16'(v * 16 + h * 8));
+    vec_cfg.vector = VecW'(CdVector);
+    vec_cfg.cd = 1'b1;
+    vec_cfg_valid = 1'b1;
+    m_cd[CdVector] = 1'b1;
+    @(negedge clk);
+    vec_cfg_valid = 1'b0;
+    ctrl.post_en  = 1'b1;
+    msix_enable   = 1'b1;
+    settle();
+
+    // COUNT AGGREGATION, spaced entries and a stopped timer: exact counts
+    fw_cfg.timer_prescale = '0;
+    fw_cfg.coal_thr = 8'd3;
+    fw_cfg.coal_time = 8'd5;
+    irq_gap = 12;
+    entries(300, 1'b0);
+    settle();
+    check_counts("count", 1'b1);
+    $display("count phase: vector 1 fired %0d times, vector 0 %0d, vector %0d %0d", firings[1],
+             firings[0], CdVector, firings[CdVector]);
+
+    // BACK-TO-BACK ENTRIES OF ONE VECTOR: every entry is counted
+    controller_clear();
+    reset_counters();
+    irq_gap   = 0;
+    irq_burst = 1'b1;
+    for (int i = 0; i < 4; i++) one_entry(3);
+    settle();
+    if (messages[3] != 1)
+      fail($sformatf("four back-to-back entries gave %0d messages", messages[3]));
+    for (int i = 0; i < 3; i++) one_entry(3);
+    settle();
+    if (messages[3] != 1) fail("three more entries gave a message before THR + 1");
+    one_entry(3);
+    settle();
+    if (messages[3] != 2) fail($sformatf("the fourth entry gave %0d messages in all", messages[3]));
+    irq_burst = 1'b0;
+
+    // ENTRIES COVERED BY A PARKED MESSAGE DO NOT COUNT
+    reset_counters();
+    set_mask(4, 1'b1);
+    settle();
+    irq_gap = 12;
+    for (int i = 0; i < 8; i++) one_entry(4);
+    settle();
+    set_mask(4, 1'b0);
+    settle();
+    if (messages[4] != 1) fail($sformatf("parked vector sent %0d messages on unmask", messages[4]));
+    for (int i = 0; i < 3; i++) one_entry(4);
+    settle();
+    if (messages[4] != 1) fail("covered entries were counted");
+    one_entry(4);
+    settle();
+    if (messages[4] != 2)
+      fail($sformatf("count after the parked message gave %0d messages", messages[4]));
+
+    // TIME 0: every spaced entry goes out at once
+    reset_counters();
+    fw_cfg.coal_time = 8'd0;
+    max_latency = 0;
+    entries(100, 1'b1);
+    settle();
+    check_counts("time 0", 1'b1);
+    if (max_latency > 8)
+      fail($sformatf("entry to message took %0d cycles with TIME 0", max_latency));
+
+    // DENSE ENTRIES WITH BACKPRESSURE: due messages cover later entries
+    reset_counters();
+    irq_gap = 0;
+    ready_random = 1'b1;
+    fw_cfg.coal_time = 8'd0;
+    entries(600, 1'b1);
+    settle();
+    check_counts("backpressure", 1'b0);
+    ready_random = 1'b0;
+
+    // TABLE WRITES DURING TRAFFIC: messages carry the values in force
+    reset_counters();
+    entries(400, 1'b1);
+    for (int i = 0; i < 60; i++)
+    table_write($urandom_range(0, NumUsed - 1), $urandom_range(0, 1), $urandom() & 32'hFFFF_FFFC);
+    settle();
+    check_counts("table writes", 1'b0);
+
+    // A MESSAGE BEING OFFERED DOES NOT COVER LATER ENTRIES
+    reset_counters();
+    ready_hold = 1'b1;
+    one_entry(2);
+    do @(negedge clk); while (!msix_valid);
+    one_entry(2);
+    one_entry(2);
+    settle();
+    ready_hold = 1'b0;
+    settle();
+    if (messages[2] != 2)
+      fail($sformatf("entries behind an offered message gave %0d messages", messages[2] - 1));
+
+    // VECTOR MASK: due messages park in the PBA, unmasking sends one each
+    reset_counters();
+    for (int v = 1; v < 4; v++) set_mask(v, 1'b1);
+    settle();
+    for (int v = 1; v < 4; v++) begin
+      one_entry(v);
+      one_entry(v);
+      m_pba_expect[v] = 1'b1;
+    end
+    settle();
+    for (int v = 1; v < 4; v++)
+    if (messages[v] != 0) fail($sformatf("masked vector %0d sent a message", v));
+    window_read(16'h4000);
+    settle();
+    for (int v = 1; v < 4; v++) begin
+      set_mask(v, 1'b0);
+      m_pba_expect[v] = 1'b0;
+    end
+    settle();
+    for (int v = 1; v < 4; v++)
+    if (messages[v] != 1) fail($sformatf("unmasked vector %0d sent %0d messages", v, messages[v]));
+    window_read(16'h4000);
+    settle();
+
+    // FUNCTION MASK, THEN MSI-X DISABLED: both park due messages
+    for (int pass = 0; pass < 2; pass++) begin
+      reset_counters();
+      if (pass == 0) msix_fmask = 1'b1;
+      else msix_enable = 1'b0;
+      entries(20, 1'b1);
+      settle();
+      for (int v = 0; v < NumUsed; v++) begin
+        if (messages[v] != 0) fail("message while the function is masked or MSI-X is disabled");
+        m_pba_expect[v] = (firings[v] != 0);
+      end
+      window_read(16'h4000);
+      settle();
+      msix_fmask  = 1'b0;
+      msix_enable = 1'b1;
+      settle();
+      for (int v = 0; v < NumUsed; v++) begin
+        if (firings[v] != 0 && messages[v] != 1)
+          fail($sformatf("vector %0d: %0d messages after the mask cleared", v, messages[v]));
+        m_pba_expect[v] = 1'b0;
+      end
+      window_read(16'h4000);
+      settle();
+    end
+
+    // TIMER: a lone entry is due on the TIME-th tick. The clear drops counts
+    // and timers left by the phases above.
+    controller_clear();
+    fw_cfg.timer_prescale = 16'(TimerPrescale);
+    fw_cfg.coal_thr = 8'd200;
+    fw_cfg.coal_time = 8'd3;
+    for (int v = 1; v < 5; v++) begin
+      reset_counters();
+      one_entry(v);
+      repeat (4 * TimerPrescale + 4 * NumVectors + 40) @(negedge clk);
+      m_count[v] = 0;
+      if (messages[v] != 1)
+        fail($sformatf("timer of vector %0d sent %0d messages", v, messages[v]));
+      else if (msg_time[v] - last_irq_time[v] < 2 * TimerPrescale ||
+               msg_time[v] - last_irq_time[v] > 3 * TimerPrescale + 2 * NumVectors + 20)
+        fail($sformatf(
+             "timer of vector %0d ended after %0d cycles", v, msg_time[v] - last_irq_time[v]));
+    end
+
+    // CONTROLLER CLEAR: counts restart, the table stays
+    fw_cfg.timer_prescale = '0;
+    fw_cfg.coal_time = 8'd5;
+    fw_cfg.coal_thr = 8'd3;
+    irq_gap = 12;
+    reset_counters();
+    for (int i = 0; i < 2; i++) one_entry(1);
+    settle();
+    controller_clear();
+    if (!idle) fail("not idle after the clear");
+    reset_counters();
+    for (int i = 0; i < 4; i++) one_entry(1);
+    settle();
+    if (messages[1] != 1 || firings[1] != 1)
+      fail($sformatf("after the clear vector 1 sent %0d messages", messages[1]));
+    for (int v = 0; v < NumUsed; v++) for (int h = 0; h < 2; h++) window_read(16'(v * 16 + h * 8));
+    settle();
+
+    // POSTING STOPPED: no message while post_en is 0
+    reset_counters();
+    ctrl.post_en = 1'b0;
+    fw_cfg.coal_time = 8'd0;
+    entries(30, 1'b1);
+    settle();
+    ctrl.post_en = 1'b1;
+
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "FAIL with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+hn_intr.sv
