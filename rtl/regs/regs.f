@@ -1,0 +1,1 @@
+hn_regs.sv
