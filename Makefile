@@ -34,7 +34,7 @@ test:
 	  BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
 
 model:
-	BUILD="$(abspath $(BUILD))/model" model/run.sh
+	model/run.sh $(abspath $(BUILD))/model
 
 clean:
 	rm -rf $(BUILD)
