@@ -1730,6 +1730,29 @@ Completions, MSI-X messages, doorbells and DATA requests keep working during
 and after a shutdown. Fetching resumes only after a controller reset and a
 new enable.
 
+Queue protocol rules
+--------------------
+
+The model check of the queue protocol (``make model``, described in
+``doc/model.rst``) settled these rules, which hold at the ports:
+
+- Delete I/O SQ completes only after the FTL's ACK of its flush-SQ and after
+  every command taken from that SQ, including one whose CQ slot is being
+  reserved, has had its CQ entry written. A claim on an SQ that is being
+  deleted fetches nothing.
+- On flush-SQ the FTL sends a COMPLETE for each command of that SQ that it
+  holds, and then the ACK. A command of that SQ that reaches the FTL after
+  the flush is handled normally.
+- A DATA request counts as done when its ``be_done`` has been accepted. The
+  CQ entry of a command, and the reuse of its tag on ``be_cmd``, always
+  follow the last ``be_done`` of that tag.
+- The SQ head of an entry is read when the entry takes its CQ slot, in the
+  order of the CQ's slots, so for one SQ the SQ head never moves backwards
+  along a CQ.
+- A PRP-list CQ drops the pointer of a page when its tail leaves the page
+  and reads the pointer of the next page when the tail enters a page. At
+  wrap the first list entry is read again.
+
 Requests that meet
 ------------------
 
