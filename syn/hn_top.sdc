@@ -1,0 +1,28 @@
+# CLOCK
+set clk_period 1876
+create_clock -name clk -period $clk_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# PORT DELAYS
+# Every interface of the controller is registered on the far side, in the PCIe
+# transaction layer, the FTL or the firmware CPU, so a quarter of the period is
+# left to that side's wire and flop, and the hold window opens at 30 ps.
+set in_max [expr {0.25 * $clk_period}]
+set in_min 30
+set out_max [expr {0.25 * $clk_period}]
+set out_min 30
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk -max $in_max $data_inputs
+set_input_delay -clock clk -min $in_min $data_inputs
+set_output_delay -clock clk -max $out_max [all_outputs]
+set_output_delay -clock clk -min $out_min [all_outputs]
+
+# PORT LOADS
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# EXCEPTIONS
+# rst_ni is asserted asynchronously and released through hn_rst_sync, which
+# retimes its rising edge to clk_i, so no path from the port has a clock relation.
+set_false_path -from [get_ports rst_ni]

@@ -1,0 +1,29 @@
+# ASAP7 slow corner, regular threshold cells
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+
+SYN_LIB_FILES = $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                $(SYN_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_TECH_LEF = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
+SYN_SC_LEF = $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+SYN_DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_NUM_CORES ?= $(shell nproc)
+
+# Handed to the scripts under the OpenROAD flow's names, for this step alone
+SYN_ENV = LIB_FILES="$(SYN_LIB_FILES)" \
+          TECH_LEF="$(SYN_TECH_LEF)" \
+          SC_LEF="$(SYN_SC_LEF)" \
+          LAYER_PARASITICS_FILE="$(PLATFORM_DIR)/setRC.tcl" \
+          DONT_USE_CELLS="$(SYN_DONT_USE_CELLS)" \
+          SDC_FILE=syn/hn_top.sdc \
+          NUM_CORES=$(SYN_NUM_CORES)
+
+# Builds that are synthesized, and the size that is placed and routed
+SYN_RUNS = boot enterprise_ioq64 enterprise
+SYN_F_boot = rtl/hn_boot.f
+SYN_F_enterprise_ioq64 = rtl/hn_enterprise.f
+SYN_F_enterprise = rtl/hn_enterprise.f
+SYN_DEFINES_enterprise_ioq64 = HN_NUM_IOQ=64
