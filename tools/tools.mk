@@ -9,5 +9,8 @@ SIM_RANDOM_INIT = --two-state=random:$(SIM_INIT_SEED) --two-state-module hn_top
 # Structural check of the elaborated design
 ELAB_LINT = gatesyn lint --rules chip --no-latches
 
-# Synthesis
+# Synthesis, then the timing of its netlist: FILELIST OUTDIR [NAME=VALUE ..],
+# and NETLIST RAM_LIBERTY OUTDIR
 SYNTH = gatesyn
+SYNTH_RUN = $(SYNTH) tools/synth.tcl
+SYNTH_TIMING = $(SYNTH) tools/timing.tcl
