@@ -14,7 +14,7 @@ RTL_F_enterprise := rtl/hn_enterprise.f
 #  SYNCASYNCNET  rst_ni also appears in assertion disable clauses, which counts as a synchronous use
 LINT_WAIVE := -Wno-SYNCASYNCNET
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab test model synth mutants clean
 
 all: lint elab test
 
@@ -28,6 +28,21 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	$(ELAB_LINT) --top hn_top -F $(RTL_F_$*)
+
+include syn/synth.mk
+
+synth: $(addprefix synth-,$(SYN_RUNS))
+
+synth-%:
+	@mkdir -p $(BUILD)/syn/$*
+	@echo "synthesizing $*, logs in $(BUILD)/syn/$*"
+	@$(SYN_ENV) $(SYNTH_RUN) $(SYN_F_$*) $(BUILD)/syn/$* $(SYN_DEFINES_$*) \
+	  > $(BUILD)/syn/$*/synth.log 2>&1 || { tail -n 20 $(BUILD)/syn/$*/synth.log; exit 1; }
+	@$(SYN_ENV) $(SYNTH_TIMING) $(BUILD)/syn/$*/hn_top.v $(BUILD)/syn/$*/ram_boxes.lib $(BUILD)/syn/$* \
+	  > $(BUILD)/syn/$*/timing.log 2>&1 || { tail -n 20 $(BUILD)/syn/$*/timing.log; exit 1; }
+	@echo "$*: $$(grep '^worst setup slack' $(BUILD)/syn/$*/timing.log)"
+	@cat $(BUILD)/syn/$*/paths_summary.txt
+	@cat $(BUILD)/syn/$*/units.txt
 
 test:
 	SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
