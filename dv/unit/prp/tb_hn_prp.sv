@@ -1,0 +1,1186 @@
+// Self-checking testbench of the PRP and SGL engine.
+module tb_hn_prp;
+  import hn_pkg::*;
+
+  localparam int unsigned NumIds = PrpIds;
+  localparam int unsigned Window = 24;  // commands in progress, more than the 16 contexts
+  localparam longint unsigned Watchdog = 40000;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  hn_ctrl_t ctrl;
+  logic xfer_valid;
+  logic xfer_ready;
+  hn_xfer_t xfer;
+  logic desc_valid;
+  logic desc_ready;
+  hn_desc_t desc;
+  logic ar_valid;
+  logic ar_ready;
+  hn_ax_t ar;
+  logic r_valid;
+  logic r_ready;
+  hn_r_t r;
+  logic idle;
+
+  always #1 clk_i = !clk_i;
+
+  hn_prp u_dut (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ctrl_i      (ctrl),
+      .xfer_valid_i(xfer_valid),
+      .xfer_ready_o(xfer_ready),
+      .xfer_i      (xfer),
+      .desc_valid_o(desc_valid),
+      .desc_ready_i(desc_ready),
+      .desc_o      (desc),
+      .ar_valid_o  (ar_valid),
+      .ar_ready_i  (ar_ready),
+      .ar_o        (ar),
+      .r_valid_i   (r_valid),
+      .r_ready_o   (r_ready),
+      .r_i         (r),
+      .idle_o      (idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // COMMANDS AND THE REFERENCE EXPANSION
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    KindGood,
+    KindBadPrp1,
+    KindBadPrp2,
+    KindBadListPtr,
+    KindBadEntry,
+    KindBadChain,
+    KindAxiErr,
+    NumKinds
+  } kind_e;
+
+  typedef enum int {
+    SglGood,
+    SglBadType,
+    SglBucketToCtrl,
+    SglGranularity,
+    SglMisplaced,
+    SglSegAddr,
+    SglSegLen,
+    SglShort,
+    SglEmpty,
+    SglAxiErr,
+    NumSglKinds
+  } sgl_kind_e;
+
+  class prp_cmd;
+    int tag;
+    int gen;
+    kind_e kind;
+    int total;
+    bit to_host;
+    bit fw;
+    longint unsigned prp1;
+    longint unsigned prp2;
+    int pages;  // pages the transfer touches
+    int entry_page[$];  // list page that holds each entry
+    longint unsigned entry_at[$];  // host address of each entry
+    longint unsigned chain_at[$];  // pointer qword at the end of each list page
+    int req_off[$];
+    int req_len[$];
+    longint unsigned entry[$];  // list entries as the host wrote them
+    byte reach_sc[$];  // status met on the way to each entry, 0 if none
+    byte planted_sc;
+    int chains;
+    int next_reqid;
+    // SGL commands: blocks in transfer order and the first error the walk meets
+    bit sgl;
+    logic [1:0] psdt;
+    longint unsigned blk_pos[$];
+    longint unsigned blk_len[$];
+    longint unsigned blk_addr[$];
+    bit blk_bucket[$];
+    longint unsigned err_pos;
+    byte err_sc;
+    int followed;
+  endclass
+
+  class prp_exp;
+    prp_cmd cmd;
+    int key;
+    hn_desc_t piece[$];
+    int progress;
+    bit must_err;
+    byte err_sc;
+    bit may_abort;
+    bit timed;  // pieces must leave one per cycle
+    longint unsigned first_cycle;
+  endclass
+
+  longint unsigned page_size;
+  bit force_list = 1'b0;
+  bit hold_ready = 1'b0;
+  bit timed_next = 1'b0;
+  int cov_timed;
+  longint unsigned next_page;
+
+  // Host memory and its guard
+  longint unsigned qmem[longint unsigned];
+  int needed_line[longint unsigned];
+  bit err_line[longint unsigned];
+
+  prp_exp sb[int];  // open requests by {tag, gen, reqid}
+  prp_cmd active[$];
+  int active_reqs[prp_cmd];
+
+  // Coverage tallies, each must be hit
+  int cov_mps[5];
+  int cov_chain;
+  int cov_sc[byte];
+  int cov_evict_window;
+  int cov_descs;
+  int cov_abort;
+  int cov_reset;
+
+  int errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned last_progress = 0;
+  bit abort_phase = 1'b0;
+
+  function automatic longint unsigned rand64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  // Scattered pages from a bump allocator over a random 64-bit region
+  function automatic longint unsigned new_page();
+    next_page += page_size * longint'($urandom_range(1, 7));
+    return next_page;
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("tb_hn_prp: %s", msg);
+  endfunction
+
+  function automatic void mark_line(longint unsigned addr);
+    longint unsigned line = addr >> 5;
+    if (needed_line.exists(line)) needed_line[line]++;
+    else needed_line[line] = 1;
+  endfunction
+
+  // Build a command and write its list into host memory.
+  function automatic prp_cmd new_cmd(int tag, int gen, kind_e kind);
+    prp_cmd c = new();
+    int o;
+    c.tag = tag;
+    c.gen = gen;
+    c.kind = kind;
+    c.to_host = 1'($urandom());
+    c.fw = ($urandom_range(0, 9) == 0);
+    c.planted_sc = 0;
+    c.chains = 0;
+    c.next_reqid = 0;
+    o = 4 * $urandom_range(0, int'(page_size / 4) - 1);
+    if ($urandom_range(0, 3) == 0) o = 0;
+    // Pages touched: one, two or a list, up to the 256 KiB limit
+    case ((kind == KindGood) ? $urandom_range(
+        0, 5
+    ) : 5)
+      0: c.total = 4 * $urandom_range(1, (int'(page_size) - o) / 4);
+      1: c.total = int'(page_size) - o + 4 * $urandom_range(1, int'(page_size) / 4);
+      default: c.total = 4 * $urandom_range(1, 65536);
+    endcase
+    if (kind == KindBadPrp2) begin
+      c.total = int'(page_size) - o + 4 * $urandom_range(1, int'(page_size) / 4);
+    end
+    if ((force_list || kind inside {KindBadListPtr, KindBadEntry, KindBadChain, KindAxiErr})
+        && longint'(o + c.total) <= 2 * page_size) begin
+      c.total = int'(2 * page_size) - o + 4 * $urandom_range(1, 4096);
+    end
+    if (c.total > 262144) c.total = 262144;
+    c.pages = int'((longint'(o) + c.total + page_size - 1) / page_size);
+    c.prp1  = new_page() + longint'(o);
+    if (kind == KindBadPrp1) begin
+      c.prp1 += 64'($urandom_range(1, 3));
+      c.planted_sc = ScPrpOffsetInvalid;
+    end
+    c.prp2 = 0;
+    if (c.pages == 2) begin
+      c.prp2 = new_page();
+      if (kind == KindBadPrp2) begin
+        c.prp2 += 64'(4 * $urandom_range(1, int'(page_size / 4) - 1));
+        c.planted_sc = ScPrpOffsetInvalid;
+      end
+    end
+    if (c.pages > 2) build_list(c);
+    return c;
+  endfunction
+
+  // Write the list pages of a command and work out which entries can be reached.
+  function automatic void build_list(prp_cmd c);
+    int ntot = c.pages - 1;
+    longint unsigned list_page;
+    int list_off;
+    int qwords;
+    int idx = 0;
+    int page_no = 0;
+    int bad_entry;
+    longint unsigned err_at;
+    bad_entry = (c.kind == KindBadEntry) ? $urandom_range(0, ntot - 1) : -1;
+    list_page = new_page();
+    if ($urandom_range(0, 2) == 0) list_off = int'(page_size) - 8 * $urandom_range(1, ntot);
+    else list_off = 8 * $urandom_range(0, int'(page_size / 8) - 1);
+    c.prp2 = list_page + longint'(list_off);
+    if (c.kind == KindBadListPtr) c.prp2 += 64'($urandom_range(1, 7));
+    if (c.kind inside {KindBadListPtr, KindBadChain, KindBadEntry})
+      c.planted_sc = ScPrpOffsetInvalid;
+    if (c.kind == KindAxiErr) c.planted_sc = ScDataXferError;
+    qwords = (int'(page_size) - list_off) / 8;
+    while (idx < ntot) begin
+      int here;
+      here = (ntot - idx > qwords) ? qwords - 1 : ntot - idx;
+      for (int q = 0; q < here; q++) begin
+        c.entry.push_back(new_page() + ((idx == bad_entry) ? 64'(4 * $urandom_range(1, 255)) : 0));
+        c.entry_at.push_back(list_page + longint'(list_off) + 64'(8 * q));
+        c.entry_page.push_back(page_no);
+        qmem[c.entry_at[idx]>>3] = c.entry[idx];
+        idx++;
+      end
+      if (idx < ntot) begin
+        longint unsigned next_list;
+        int next_off;
+        next_list = new_page();
+        case ($urandom_range(
+            0, 2
+        ))
+          0: next_off = int'(page_size) - 8 * $urandom_range(1, 4);
+          1: next_off = 8 * $urandom_range(0, 7);
+          default: next_off = 0;
+        endcase
+        c.chain_at.push_back(list_page + longint'(list_off) + 64'(8 * (qwords - 1)));
+        qmem[c.chain_at[page_no] >> 3] = next_list + longint'(next_off)
+            + ((c.kind == KindBadChain && page_no == 0) ? 64'($urandom_range(1, 7)) : 64'(0));
+        list_page = next_list;
+        list_off = next_off;
+        qwords = (int'(page_size) - list_off) / 8;
+        page_no++;
+        c.chains++;
+      end
+    end
+    // Status met on the way to each entry
+    err_at = (c.kind == KindAxiErr) ? (c.entry_at[$urandom_range(0, ntot-1)] >> 5) : 64'(-1);
+    if (c.kind == KindAxiErr) err_line[err_at] = 1'b1;
+    for (int i = 0; i < ntot; i++) begin
+      byte sc = 0;
+      if (c.kind == KindBadListPtr) sc = ScPrpOffsetInvalid;
+      if (c.kind == KindBadChain && c.entry_page[i] > 0) sc = ScPrpOffsetInvalid;
+      if (c.kind == KindAxiErr) begin
+        if ((c.entry_at[i] >> 5) == err_at) sc = ScDataXferError;
+        for (int p = 0; p < c.entry_page[i]; p++) begin
+          if ((c.chain_at[p] >> 5) == err_at) sc = ScDataXferError;
+        end
+      end
+      c.reach_sc.push_back(sc);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // SGL COMMANDS
+  // ---------------------------------------------------------------------------
+  int cov_sgl_sc[byte];
+  int cov_bucket;
+  int cov_followed;
+
+  function automatic longint unsigned sgl_word(int kind, int subtype, longint unsigned len);
+    return {4'(kind), 4'(subtype), 24'h0, 32'(len)};
+  endfunction
+
+  // Segments sit 16-byte aligned, sometimes at the end of a 4 KiB page
+  function automatic longint unsigned new_segment(int descs);
+    longint unsigned base = new_page();
+    if ($urandom_range(0, 2) == 0 && descs < 200) return base + 4096 - 64'(16 * descs);
+    return base + 64'(16 * $urandom_range(0, 100));
+  endfunction
+
+  function automatic void put_desc(longint unsigned at, longint unsigned addr,
+                                   longint unsigned word);
+    qmem[at>>3] = addr;
+    qmem[(at>>3)+1] = word;
+  endfunction
+
+  // Walk the SGL by the rules and record blocks, reads and the first error
+  function automatic void sgl_model(prp_cmd c);
+    longint unsigned pos = 0;
+    int empty = 0;
+    bit root = 1'b1;
+    bit final_seg = 1'b0;
+    longint unsigned seg_base = 0;
+    longint unsigned count = 0;
+    longint unsigned idx = 0;
+    longint unsigned d_addr = c.prp1;
+    longint unsigned d_word = c.prp2;
+    c.err_pos  = 64'hFFFF_FFFF_FFFF_FFFF;
+    c.err_sc   = 0;
+    c.followed = 0;
+    while (pos < longint'(c.total)) begin
+      int kind;
+      int subtype;
+      longint unsigned len;
+      byte sc;
+      bit follow;
+      kind = int'(d_word[63:60]);
+      subtype = int'(d_word[59:56]);
+      len = {32'h0, d_word[31:0]};
+      sc = 0;
+      follow = 1'b0;
+      if (subtype != 0 || kind > 3) begin
+        sc = ScSglDescTypeInvalid;
+      end else if (kind == 0 || kind == 1) begin
+        if (kind == 1 && !c.to_host) sc = ScSglDescTypeInvalid;
+        else if (kind == 0 && (d_addr[1:0] != 0 || len[1:0] != 0)) sc = ScSglGranularity;
+        else begin
+          c.blk_pos.push_back(pos);
+          c.blk_len.push_back(len);
+          c.blk_addr.push_back(d_addr);
+          c.blk_bucket.push_back(kind == 1);
+          pos += len;
+          if (len != 0) empty = 0;
+        end
+      end else begin
+        if (!root && (final_seg || idx != count - 1)) sc = ScInvalidSglCount;
+        else if (len == 0 || len[3:0] != 0 || d_addr[3:0] != 0) sc = ScInvalidSglSegDesc;
+        else if (empty == SglMaxEmptySegments) sc = ScInvalidSglSegDesc;
+        else follow = 1'b1;
+      end
+      if (sc != 0) begin
+        c.err_pos = pos;
+        c.err_sc  = sc;
+        return;
+      end
+      if (follow) begin
+        empty++;
+        c.followed++;
+        seg_base = d_addr;
+        count = len >> 4;
+        idx = 0;
+        final_seg = (kind == 3);
+        root = 1'b0;
+      end else begin
+        if (pos >= longint'(c.total)) return;
+        if (root || idx == count - 1) begin
+          c.err_pos = pos;
+          c.err_sc  = ScDataSglLenInvalid;
+          return;
+        end
+        idx++;
+      end
+      // Read the next descriptor
+      mark_line(seg_base + 16 * idx);
+      if (err_line.exists((seg_base + 16 * idx) >> 5)) begin
+        c.err_pos = pos;
+        c.err_sc  = ScDataXferError;
+        return;
+      end
+      d_addr = qmem.exists((seg_base + 16 * idx) >> 3) ? qmem[(seg_base+16*idx)>>3] : 0;
+      d_word = qmem.exists(((seg_base + 16 * idx) >> 3) + 1) ? qmem[((seg_base+16*idx)>>3)+1] : 0;
+    end
+  endfunction
+
+  function automatic prp_cmd new_sgl_cmd(int tag, int gen, sgl_kind_e skind);
+    prp_cmd c = new();
+    longint unsigned covered = 0;
+    int kinds[$];
+    longint unsigned addrs[$];
+    longint unsigned lens[$];
+    int group[$];  // descriptors per segment
+    longint unsigned seg_at[$];
+    longint unsigned ptr_word[$];  // pointer to each segment
+    longint unsigned ptr_addr[$];
+    int nseg;
+    int first;
+    bit misplace_last;
+    int misplace_seg;
+    c.sgl = 1'b1;
+    c.kind = KindGood;
+    c.tag = tag;
+    c.gen = gen;
+    c.fw = ($urandom_range(0, 9) == 0);
+    c.to_host = (skind == SglBucketToCtrl) ? 1'b0 : 1'($urandom());
+    c.psdt = 2'($urandom_range(1, 2));
+    c.total = 4 * $urandom_range(1, 24576);
+    c.next_reqid = 0;
+    c.chains = 0;
+    c.pages = 0;
+
+    // Blocks covering the transfer, some empty, some bit buckets
+    while (covered < longint'(c.total)) begin
+      longint unsigned len;
+      case ($urandom_range(
+          0, 9
+      ))
+        0: len = 0;
+        1, 2, 3: len = 4 * $urandom_range(1, 64);
+        4, 5, 6, 7: len = 4 * $urandom_range(1, 1024);
+        default: len = 4 * $urandom_range(1, 16384);
+      endcase
+      if (c.to_host && $urandom_range(0, 9) == 0) begin
+        kinds.push_back(1);
+        addrs.push_back(0);
+      end else begin
+        kinds.push_back(0);
+        addrs.push_back(new_page() + 64'(4 * $urandom_range(0, 1023)));
+      end
+      lens.push_back(len);
+      covered += len;
+    end
+    if ($urandom_range(0, 3) == 0) begin
+      kinds.push_back(0);
+      addrs.push_back(new_page());
+      lens.push_back(64'(4 * $urandom_range(1, 1024)));
+    end
+    if (skind == SglShort) c.total = int'(covered) + 4 * $urandom_range(1, 64);
+    if (c.total > 262144) c.total = 262144;
+    begin
+      int at = $urandom_range(0, kinds.size() - 1);
+      case (skind)
+        SglBadType: kinds[at] = ($urandom_range(0, 1) == 0) ? 4 : 16 + 0;
+        SglBucketToCtrl: kinds[at] = 1;
+        SglGranularity: begin
+          if ($urandom_range(0, 1) == 0) addrs[at] |= 2;
+          else lens[at] += 2;
+          kinds[at] = 0;
+        end
+        default: ;
+      endcase
+    end
+
+    // One block alone as SGL1, or segments chained by their last descriptor
+    if (kinds.size() == 1 && $urandom_range(
+            0, 1
+        ) == 0 && !(skind inside {SglMisplaced, SglSegAddr, SglSegLen, SglEmpty, SglAxiErr})) begin
+      c.prp1 = addrs[0];
+      c.prp2 = (kinds[0] == 16) ? sgl_word(0, 1, lens[0]) : sgl_word(kinds[0], 0, lens[0]);
+      sgl_model(c);
+      c.planted_sc = (c.err_pos < longint'(c.total)) ? c.err_sc : 0;
+      return c;
+    end
+    first = 0;
+    while (first < kinds.size()) begin
+      int n = $urandom_range(1, 5);
+      if (first + n > kinds.size()) n = kinds.size() - first;
+      group.push_back(n);
+      first += n;
+    end
+    nseg = group.size();
+    misplace_last = (skind == SglMisplaced) && ($urandom_range(0, 1) == 0);
+    misplace_seg = misplace_last ? nseg - 1 : $urandom_range(0, nseg - 1);
+    for (int g = 0; g < nseg; g++) seg_at.push_back(new_segment(group[g] + 2));
+    // Pointer descriptors, Last Segment sometimes on the final hop
+    for (int g = 0; g < nseg; g++) begin
+      int count = group[g] + ((g < nseg - 1) ? 1 : 0);
+      int kind = (g == nseg - 1 && (misplace_last || $urandom_range(0, 1) == 0)) ? 3 : 2;
+      ptr_addr.push_back(seg_at[g]);
+      ptr_word.push_back(sgl_word(kind, 0, 16 * count));
+    end
+    begin
+      int k = 0;
+      for (int g = 0; g < nseg; g++) begin
+        int count = group[g] + ((g < nseg - 1) ? 1 : 0);
+        for (int i = 0; i < group[g]; i++) begin
+          longint unsigned w;
+          w = (kinds[k] == 16) ? sgl_word(0, 1, lens[k]) : sgl_word(kinds[k], 0, lens[k]);
+          put_desc(seg_at[g] + 16 * i, addrs[k], w);
+          k++;
+        end
+        if (g < nseg - 1) put_desc(seg_at[g] + 16 * group[g], ptr_addr[g+1], ptr_word[g+1]);
+        if (skind == SglMisplaced && g == misplace_seg) begin
+          // A segment descriptor where it may not stand: inside a segment, or
+          // anywhere in the final segment
+          int at = misplace_last ? group[g] - 1 : $urandom_range(0, group[g] - 1);
+          if (!misplace_last && group[g] > 1 && g < nseg - 1) at = $urandom_range(0, group[g] - 2);
+          put_desc(seg_at[g] + 16 * at, seg_at[0], sgl_word(2, 0, 16));
+        end
+      end
+    end
+    c.prp1 = ptr_addr[0];
+    c.prp2 = ptr_word[0];
+    if (skind == SglSegAddr || skind == SglSegLen) begin
+      int g = $urandom_range(0, nseg - 1);
+      longint unsigned a = (skind == SglSegAddr) ? ptr_addr[g] + 8 : ptr_addr[g];
+      longint unsigned w = (skind == SglSegLen) ? (($urandom_range(
+          0, 1
+      ) == 0) ? sgl_word(
+          2, 0, 0
+      ) : ptr_word[g] + 4) : ptr_word[g];
+      if (g == 0) begin
+        c.prp1 = a;
+        c.prp2 = w;
+      end else begin
+        put_desc(seg_at[g-1] + 16 * group[g-1], a, w);
+      end
+    end
+    if (skind == SglEmpty) begin
+      // Segments that hold only the pointer to the next one
+      int k = $urandom_range(6, 10);
+      longint unsigned next_addr = c.prp1;
+      longint unsigned next_word = c.prp2;
+      for (int i = 0; i < k; i++) begin
+        longint unsigned at = new_segment(1);
+        put_desc(at, next_addr, next_word);
+        next_addr = at;
+        next_word = sgl_word(2, 0, 16);
+      end
+      c.prp1 = next_addr;
+      c.prp2 = next_word;
+    end
+    if (skind == SglAxiErr) begin
+      int g = $urandom_range(0, nseg - 1);
+      err_line[(seg_at[g]+64'(16*$urandom_range(0, group[g]-1)))>>5] = 1'b1;
+    end
+    sgl_model(c);
+    c.planted_sc = (c.err_pos < longint'(c.total)) ? c.err_sc : 0;
+    return c;
+  endfunction
+
+  // Pieces of an SGL request: blocks cut at page boundaries, buckets in page-sized steps
+  function automatic prp_exp expect_sgl(prp_cmd c, int off, int len, int buf_addr, int reqid);
+    prp_exp e = new();
+    longint unsigned stop;
+    longint unsigned end_off;
+    e.cmd = c;
+    e.key = (c.tag << 12) | (c.gen << 8) | reqid;
+    e.progress = 0;
+    e.may_abort = abort_phase;
+    end_off = longint'(off) + longint'(len);
+    e.must_err = (end_off > c.err_pos);
+    e.err_sc = e.must_err ? c.err_sc : 0;
+    stop = e.must_err ? c.err_pos : end_off;
+    foreach (c.blk_pos[b]) begin
+      longint unsigned s0;
+      longint unsigned s1;
+      longint unsigned host;
+      longint unsigned step;
+      s0   = (longint'(off) > c.blk_pos[b]) ? longint'(off) : c.blk_pos[b];
+      s1   = (stop < c.blk_pos[b] + c.blk_len[b]) ? stop : c.blk_pos[b] + c.blk_len[b];
+      host = c.blk_bucket[b] ? 0 : c.blk_addr[b] + (s0 - c.blk_pos[b]);
+      while (s0 < s1) begin
+        hn_desc_t d;
+        step = page_size - (host % page_size);
+        if (step > s1 - s0) step = s1 - s0;
+        d = '0;
+        d.tag = TagW'(c.tag);
+        d.gen = GenW'(c.gen);
+        d.reqid = ReqIdW'(reqid);
+        d.fw = c.fw;
+        d.to_host = c.to_host;
+        d.host_addr = host;
+        d.buf_addr = BufAddrW'((longint'(buf_addr) + s0 - longint'(off)) % 65536);
+        d.length = PageLenW'(step);
+        d.bit_bucket = c.blk_bucket[b];
+        d.last = !e.must_err && (s0 + step == end_off);
+        e.piece.push_back(d);
+        s0 += step;
+        host += step;
+      end
+    end
+    return e;
+  endfunction
+
+  // Lines a request may have read: its own entries and the page pointers on the way
+  function automatic void mark_request(prp_cmd c, int off, int len);
+    longint unsigned o = c.prp1 % page_size;
+    longint unsigned first = (o + longint'(off)) / page_size;
+    longint unsigned last = (o + longint'(off) + longint'(len) - 1) / page_size;
+    if (c.pages <= 2 || c.kind == KindBadListPtr) return;
+    for (longint unsigned k = (first == 0) ? 1 : first; k <= last; k++) begin
+      int i = int'(k) - 1;
+      for (int p = 0; p < c.entry_page[i]; p++) begin
+        mark_line(c.chain_at[p]);
+        if (c.kind == KindBadChain) break;
+      end
+      if (!(c.kind == KindBadChain && c.entry_page[i] > 0)) mark_line(c.entry_at[i]);
+    end
+  endfunction
+
+  // Pieces a request must produce, from the PRP rules alone
+  function automatic prp_exp expect_req(prp_cmd c, int off, int len, int buf_addr, int reqid);
+    prp_exp e = new();
+    longint unsigned o;
+    longint unsigned pos;
+    longint unsigned rem;
+    int b;
+    e.cmd = c;
+    e.key = (c.tag << 12) | (c.gen << 8) | reqid;
+    e.progress = 0;
+    e.must_err = 1'b0;
+    e.err_sc = 0;
+    e.may_abort = abort_phase;
+    o = c.prp1 % page_size;
+    if (c.kind == KindBadPrp1) begin
+      e.must_err = 1'b1;
+      e.err_sc   = ScPrpOffsetInvalid;
+      return e;
+    end
+    pos = o + longint'(off);
+    rem = longint'(len);
+    b   = buf_addr;
+    while (rem > 0) begin
+      longint unsigned k;
+      longint unsigned in_page;
+      longint unsigned piece;
+      longint unsigned base;
+      hn_desc_t d;
+      k = pos / page_size;
+      in_page = pos % page_size;
+      piece = (rem < page_size - in_page) ? rem : page_size - in_page;
+      if (k == 0) begin
+        base = c.prp1 - o;
+      end else if (c.pages == 2) begin
+        base = c.prp2;
+      end else begin
+        if (c.reach_sc[k-1] != 0) begin
+          e.must_err = 1'b1;
+          e.err_sc   = c.reach_sc[k-1];
+          return e;
+        end
+        base = c.entry[k-1];
+      end
+      if (k != 0 && (base % page_size) != 0) begin
+        e.must_err = 1'b1;
+        e.err_sc   = ScPrpOffsetInvalid;
+        return e;
+      end
+      d = '0;
+      d.tag = TagW'(c.tag);
+      d.gen = GenW'(c.gen);
+      d.reqid = ReqIdW'(reqid);
+      d.fw = c.fw;
+      d.to_host = c.to_host;
+      d.host_addr = base + in_page;
+      d.buf_addr = BufAddrW'(b);
+      d.length = PageLenW'(piece);
+      d.last = (rem == piece);
+      e.piece.push_back(d);
+      if (k != 0 && c.pages > 2 && c.entry_page[k-1] > 0) cov_chain++;
+      pos += piece;
+      rem -= piece;
+      b = (b + int'(piece)) % 65536;
+    end
+    return e;
+  endfunction
+
+  // Requests that cover the transfer, in rising, falling or mixed order
+  function automatic void plan_requests(prp_cmd c);
+    int off = 0;
+    int chunks = $urandom_range(1, 6);
+    int order = $urandom_range(0, 9);
+    while (off < c.total) begin
+      int len;
+      len = 4 * $urandom_range(1, (c.total / chunks + 3) / 4 + 1);
+      if ($urandom_range(0, 4) == 0) len = 4 * $urandom_range(1, 64);
+      if (off + len > c.total) len = c.total - off;
+      c.req_off.push_back(off);
+      c.req_len.push_back(len);
+      off += len;
+    end
+    if (order == 0) c.req_off.reverse();
+    if (order == 0) c.req_len.reverse();
+    if (order == 1 && c.req_off.size() > 1) begin
+      int j = $urandom_range(0, c.req_off.size() - 2);
+      int t;
+      t = c.req_off[j];
+      c.req_off[j] = c.req_off[j+1];
+      c.req_off[j+1] = t;
+      t = c.req_len[j];
+      c.req_len[j] = c.req_len[j+1];
+      c.req_len[j+1] = t;
+    end
+    // An overlapping repeat of an earlier range
+    if (order == 2) begin
+      c.req_off.push_back(c.req_off[0]);
+      c.req_len.push_back(c.req_len[0]);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DESCRIPTOR CHECK
+  // ---------------------------------------------------------------------------
+  int open_list_cmds[prp_cmd];
+
+  function automatic void retire(prp_exp e);
+    sb.delete(e.key);
+    if (open_list_cmds.exists(e.cmd)) begin
+      open_list_cmds[e.cmd]--;
+      if (open_list_cmds[e.cmd] == 0) open_list_cmds.delete(e.cmd);
+    end
+    last_progress = cycle;
+  endfunction
+
+  function automatic void check_desc(hn_desc_t d);
+    int key;
+    prp_exp e;
+    key = (int'(d.tag) << 12) | (int'(d.gen) << 8) | int'(d.reqid);
+    if (!sb.exists(key)) begin
+      fail($sformatf(
+           "descriptor for no open request: tag %0d gen %0d reqid %0d", d.tag, d.gen, d.reqid));
+      return;
+    end
+    e = sb[key];
+    cov_descs++;
+    cov_mps[ctrl.mps]++;
+    if (d.fw != e.cmd.fw || d.to_host != e.cmd.to_host || (d.bit_bucket && d.err)) begin
+      fail($sformatf("tag %0d: fw, direction or bit bucket wrong", d.tag));
+    end
+    if (d.err) begin
+      bit ok;
+      ok = (e.must_err && d.err_status.sc == e.err_sc)
+         || (e.cmd.planted_sc != 0 && d.err_status.sc == e.cmd.planted_sc)
+         || (e.may_abort && d.err_status.sc == ScAbortRequested);
+      if (!ok || d.err_status.sct != SctGeneric || !d.err_status.dnr || !d.last
+          || d.length != 0) begin
+        fail($sformatf(
+             "tag %0d reqid %0d: error descriptor sc %0h last %0b length %0d, want %0s %0h",
+             d.tag,
+             d.reqid,
+             d.err_status.sc,
+             d.last,
+             d.length,
+             e.must_err ? "error" : "data",
+             e.err_sc
+             ));
+      end
+      if (e.cmd.sgl) begin
+        if (cov_sgl_sc.exists(d.err_status.sc)) cov_sgl_sc[d.err_status.sc]++;
+        else cov_sgl_sc[d.err_status.sc] = 1;
+      end else begin
+        if (cov_sc.exists(d.err_status.sc)) cov_sc[d.err_status.sc]++;
+        else cov_sc[d.err_status.sc] = 1;
+      end
+      retire(e);
+      return;
+    end
+    if (e.progress >= e.piece.size()) begin
+      fail($sformatf(
+           "tag %0d reqid %0d: piece %0d beyond the %0d expected (error %0h due)",
+           d.tag,
+           d.reqid,
+           e.progress,
+           e.piece.size(),
+           e.err_sc
+           ));
+      retire(e);
+      return;
+    end
+    begin
+      hn_desc_t x;
+      x = e.piece[e.progress];
+      if (d.host_addr != x.host_addr || d.length != x.length || d.buf_addr != x.buf_addr
+          || d.last != x.last || d.bit_bucket != x.bit_bucket) begin
+        fail($sformatf(
+             "tag %0d reqid %0d piece %0d: host %h len %0d buf %h last %0b, want %h %0d %h %0b",
+             d.tag,
+             d.reqid,
+             e.progress,
+             d.host_addr,
+             d.length,
+             d.buf_addr,
+             d.last,
+             x.host_addr,
+             x.length,
+             x.buf_addr,
+             x.last
+             ));
+      end
+    end
+    if (e.progress == 0) e.first_cycle = cycle;
+    if (d.bit_bucket) cov_bucket++;
+    e.progress++;
+    if (d.last && e.timed) begin
+      cov_timed++;
+      if (cycle - e.first_cycle != longint'(e.piece.size() - 1)) begin
+        fail($sformatf(
+             "tag %0d reqid %0d: %0d cached pieces took %0d cycles",
+             d.tag,
+             d.reqid,
+             e.piece.size(),
+             cycle - e.first_cycle + 1
+             ));
+      end
+    end
+    if (d.last) retire(e);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // HOST MEMORY
+  // ---------------------------------------------------------------------------
+  bit rd_open[NumIds];
+  longint unsigned rd_line[NumIds];
+  int rd_beats[NumIds];
+  int rd_beat[NumIds];
+  longint unsigned rd_due[NumIds];
+  bit r_busy;
+  int r_id;
+
+  function automatic void check_ar(hn_ax_t a);
+    int id;
+    longint unsigned line0;
+    id = int'(a.id) - int'(IdPrpBase);
+    if (id < 0 || id >= NumIds) begin
+      fail($sformatf("AR id %h outside the engine's range", a.id));
+      return;
+    end
+    if (rd_open[id]) fail($sformatf("AR id %h reused while open", a.id));
+    if (a.len > 15) fail($sformatf("AR len %0d above 15", a.len));
+    if (a.cmb) fail("AR sent to the CMB");
+    line0 = a.addr >> 5;
+    if (((line0 << 5) & 4095) + (longint'(a.len) + 1) * 32 > 4096) begin
+      fail($sformatf("AR at %h len %0d crosses 4 KiB", a.addr, a.len));
+    end
+    for (int b = 0; b <= int'(a.len); b++) begin
+      if (!needed_line.exists(line0 + b)) begin
+        fail($sformatf(
+             "AR at %h len %0d reads line %h that holds no needed list qword",
+             a.addr,
+             a.len,
+             (line0 + b) << 5
+             ));
+      end
+    end
+    rd_open[id]  = 1'b1;
+    rd_line[id]  = line0;
+    rd_beats[id] = int'(a.len) + 1;
+    rd_beat[id]  = 0;
+    rd_due[id]   = cycle + 64'($urandom_range(2, 400));
+  endfunction
+
+  function automatic hn_r_t make_beat(int id);
+    hn_r_t beat;
+    longint unsigned line;
+    line = rd_line[id] + longint'(rd_beat[id]);
+    beat = '0;
+    beat.id = IdPrpBase + MAxiIdW'(id);
+    for (int q = 0; q < 4; q++) begin
+      longint unsigned qa = (line << 2) + q;
+      beat.data[q*64+:64] = qmem.exists(qa) ? qmem[qa] : rand64();
+    end
+    beat.resp = err_line.exists(line) ? AxiSlvErr : AxiOkay;
+    beat.last = (rd_beat[id] == rd_beats[id] - 1);
+    return beat;
+  endfunction
+
+  int stall_left = 0;
+  bit in_reset = 1'b0;  // reset was already low at the last falling edge
+  bit r_take = 1'b0;
+
+  // Everything is driven and sampled on the falling edge, so a handshake seen
+  // here completes at the next rising edge.
+  always @(negedge clk_i) begin
+    cycle = cycle + 1;
+    if (!rst_ni) begin
+      if (in_reset && (xfer_ready || r_ready || desc_valid || ar_valid)) begin
+        fail("a port is open during reset");
+      end
+      in_reset = 1'b1;
+      for (int i = 0; i < NumIds; i++) rd_open[i] = 1'b0;
+      r_take = 1'b0;
+      r_valid = 1'b0;
+      r = '0;
+      ar_ready = 1'b0;
+      desc_ready = 1'b0;
+    end else begin
+      in_reset = 1'b0;
+      // Descriptors
+      if (stall_left > 0) stall_left--;
+      else if ($urandom_range(0, 99) == 0) stall_left = $urandom_range(5, 60);
+      desc_ready = hold_ready || ((stall_left == 0) && ($urandom_range(0, 3) != 0));
+      if (desc_valid && desc_ready) check_desc(desc);
+
+      // List reads
+      ar_ready = ($urandom_range(0, 2) != 0);
+      if (ar_valid && ar_ready) check_ar(ar);
+
+      // Returns, one beat a cycle, interleaved across IDs
+      if (r_take) begin
+        rd_beat[r_id]++;
+        if (rd_beat[r_id] == rd_beats[r_id]) rd_open[r_id] = 1'b0;
+        r_valid = 1'b0;
+      end
+      if (!r_valid) begin
+        int pick[$];
+        pick.delete();
+        for (int i = 0; i < NumIds; i++) begin
+          if (rd_open[i] && rd_due[i] <= cycle) pick.push_back(i);
+        end
+        if (pick.size() > 0 && $urandom_range(0, 4) != 0) begin
+          r_id = pick[$urandom_range(0, pick.size()-1)];
+          r = make_beat(r_id);
+          r_valid = 1'b1;
+        end else begin
+          r = '0;
+        end
+      end
+      r_take = r_valid && r_ready;
+
+      // Watchdog
+      if (sb.size() != 0 && cycle - last_progress > Watchdog) begin
+        $fatal(1, "tb_hn_prp: no request finished for %0d cycles, %0d open", Watchdog, sb.size());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRIVER
+  // ---------------------------------------------------------------------------
+  bit stop_drive = 1'b0;
+  int epoch_gen = 0;
+  int tag_base = 0;
+
+  // Offer one request and wait for it to be taken
+  task automatic send(prp_cmd c, int off, int len);
+    prp_exp e;
+    int reqid;
+    int buf_addr;
+    reqid = c.next_reqid++;
+    buf_addr = 4 * $urandom_range(0, 16383);
+    e = c.sgl ? expect_sgl(c, off, len, buf_addr, reqid) : expect_req(c, off, len, buf_addr, reqid);
+    xfer = '0;
+    xfer.req.tag = TagW'(c.tag);
+    xfer.req.gen = GenW'(c.gen);
+    xfer.req.reqid = ReqIdW'(reqid);
+    xfer.req.fw = c.fw;
+    xfer.req.total = XferLenW'(c.total);
+    xfer.req.offset = XferLenW'(off);
+    xfer.req.length = XferLenW'(len);
+    xfer.req.buf_addr = BufAddrW'(buf_addr);
+    xfer.to_host = c.to_host;
+    xfer.psdt = c.sgl ? c.psdt : PsdtPrp;
+    xfer.dptr1 = c.prp1;
+    xfer.dptr2 = c.prp2;
+    xfer_valid = 1'b1;
+    while (!(xfer_ready && rst_ni) && !stop_drive) @(negedge clk_i);
+    e.timed = timed_next;
+    if (!c.sgl) mark_request(c, off, len);
+    if (!stop_drive) begin
+      sb[e.key] = e;
+      last_progress = cycle;
+      if (c.pages > 2 || c.sgl) begin
+        if (open_list_cmds.exists(c)) open_list_cmds[c]++;
+        else open_list_cmds[c] = 1;
+        if (open_list_cmds.size() > 16) cov_evict_window++;
+      end
+    end
+    @(negedge clk_i);
+    xfer_valid = 1'b0;
+  endtask
+
+  function automatic kind_e pick_kind(int n);
+    if ($urandom_range(0, 5) != 0) return KindGood;
+    return kind_e'(1 + (n % (int'(NumKinds) - 1)));
+  endfunction
+
+  int sgl_rotor = 0;
+
+  // Planted SGL faults take turns
+  function automatic sgl_kind_e next_sgl_error();
+    sgl_rotor++;
+    return sgl_kind_e'(1 + (sgl_rotor % (int'(NumSglKinds) - 1)));
+  endfunction
+
+  // Run ncmds commands with up to Window in progress, their requests interleaved.
+  task automatic traffic(int ncmds);
+    prp_cmd win[$];
+    int made = 0;
+    while ((made < ncmds || win.size() > 0) && !stop_drive) begin
+      int w;
+      while (win.size() < Window && made < ncmds) begin
+        prp_cmd c;
+        if (SglEn && $urandom_range(0, 9) < 4) begin
+          c = new_sgl_cmd(
+              (tag_base + made) % NumTags,
+              epoch_gen % 16,
+              ($urandom_range(
+                  0, 2) != 0) ? SglGood : next_sgl_error()
+          );
+          cov_followed += c.followed;
+        end else begin
+          c = new_cmd((tag_base + made) % NumTags, epoch_gen % 16, pick_kind(made));
+        end
+        plan_requests(c);
+        win.push_back(c);
+        made++;
+      end
+      w = $urandom_range(0, win.size() - 1);
+      send(win[w], win[w].req_off[0], win[w].req_len[0]);
+      void'(win[w].req_off.pop_front());
+      void'(win[w].req_len.pop_front());
+      if (win[w].req_off.size() == 0) win.delete(w);
+      if ($urandom_range(0, 7) == 0) repeat ($urandom_range(1, 6)) @(negedge clk_i);
+    end
+    tag_base += ncmds;
+  endtask
+
+  task automatic traffic_burst(int ncmds);
+    for (int n = 0; n < ncmds; n++) begin
+      prp_cmd c;
+      c = new_cmd((tag_base + n) % NumTags, epoch_gen % 16, KindGood);
+      send(c, 0, c.total);
+    end
+    tag_base += ncmds;
+  endtask
+
+  task automatic wait_drained();
+    while (sb.size() != 0) @(negedge clk_i);
+  endtask
+
+  // Controller reset of the unit: abort, drain, clear, new page size
+  task automatic controller_reset(int mps);
+    ctrl.data_abort = 1'b1;
+    do @(negedge clk_i); while (!idle);
+    @(negedge clk_i);
+    ctrl.clear = 1'b1;
+    @(negedge clk_i);
+    ctrl.clear = 1'b0;
+    ctrl.data_abort = 1'b0;
+    ctrl.mps = 4'(mps);
+    page_size = 64'h1000 << mps;
+    next_page = (rand64() & 64'h0000_FFFF_FFF0_0000) | 64'h0001_0000_0000_0000;
+    needed_line.delete();
+    err_line.delete();
+    epoch_gen++;
+  endtask
+
+  // Reset while requests and list reads are in flight
+  task automatic reset_in_traffic(int ncmds, int after);
+    fork
+      traffic(ncmds);
+      begin
+        repeat (after) @(posedge clk_i);
+        @(negedge clk_i);
+        stop_drive = 1'b1;
+        rst_ni = 1'b0;
+      end
+    join
+    repeat (3) @(posedge clk_i);
+    sb.delete();
+    open_list_cmds.delete();
+    needed_line.delete();
+    err_line.delete();
+    epoch_gen++;
+    cov_reset++;
+    stop_drive = 1'b0;
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SEQUENCE
+  // ---------------------------------------------------------------------------
+  int mps_order[5] = '{0, 3, 1, 4, 2};
+  byte sgl_want[7] = '{
+      ScSglDescTypeInvalid,
+      ScSglGranularity,
+      ScInvalidSglCount,
+      ScInvalidSglSegDesc,
+      ScDataSglLenInvalid,
+      ScDataXferError,
+      ScAbortRequested
+  };
+
+  initial begin
+    ctrl = '0;
+    xfer_valid = 1'b0;
+    xfer = '0;
+    ctrl.mps = 4'd0;
+    page_size = 64'h1000;
+    next_page = (rand64() & 64'h0000_FFFF_FFF0_0000) | 64'h0001_0000_0000_0000;
+    repeat (4) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    ctrl.ready = 1'b1;
+
+    foreach (mps_order[i]) begin
+      controller_reset(mps_order[i]);
+      traffic(70);
+      wait_drained();
+      if (i == 1) begin
+        // Reset in traffic, then a request in the first cycle after it
+        reset_in_traffic(40, 300);
+        controller_reset(mps_order[i]);
+        traffic(30);
+        wait_drained();
+      end
+      if (i == 0) begin
+        // Entries already cached give one descriptor a cycle
+        prp_cmd c;
+        hold_ready = 1'b1;
+        force_list = 1'b1;
+        c = new_cmd(tag_base % NumTags, epoch_gen % 16, KindGood);
+        force_list = 1'b0;
+        tag_base++;
+        send(c, 0, c.total);
+        wait_drained();
+        timed_next = 1'b1;
+        send(c, 0, c.total);
+        wait_drained();
+        timed_next = 1'b0;
+        hold_ready = 1'b0;
+      end
+      if (i == 3) begin
+        // More list commands at once than contexts, one request each
+        force_list = 1'b1;
+        traffic_burst(40);
+        force_list = 1'b0;
+        wait_drained();
+      end
+      if (i == 4) begin
+        // Abort raised in traffic, with requests parked on list reads and walks
+        // in progress, then requests that arrive during the abort
+        traffic(20);
+        abort_phase = 1'b1;
+        foreach (sb[k]) sb[k].may_abort = 1'b1;
+        fork
+          traffic(20);
+          begin
+            repeat ($urandom_range(20, 300)) @(negedge clk_i);
+            ctrl.data_abort = 1'b1;
+          end
+        join
+        traffic(10);
+        wait_drained();
+        ctrl.data_abort = 1'b0;
+        abort_phase = 1'b0;
+      end
+    end
+    controller_reset(0);
+
+    // Every rule of the plan must have been met
+    foreach (cov_mps[i]) if (cov_mps[i] == 0) fail($sformatf("no descriptor at MPS %0d", i));
+    if (cov_chain == 0) fail("no request used a chained list page");
+    if (cov_evict_window == 0) fail("never more list commands open than contexts");
+    if (!cov_sc.exists(ScPrpOffsetInvalid)) fail("PRP Offset Invalid never seen");
+    if (!cov_sc.exists(ScDataXferError)) fail("Data Transfer Error never seen");
+    if (!cov_sc.exists(ScAbortRequested)) fail("abort status never seen");
+    if (cov_reset == 0) fail("no reset in traffic");
+    if (cov_timed == 0) fail("no cached request was timed");
+    if (SglEn) begin
+      $display("tb_hn_prp: %0d bit bucket pieces, %0d segments followed", cov_bucket, cov_followed);
+      foreach (cov_sgl_sc[sc])
+      $display("tb_hn_prp: SGL status %h seen %0d times", sc, cov_sgl_sc[sc]);
+      if (cov_bucket == 0) fail("no bit bucket piece");
+      foreach (sgl_want[i]) begin
+        if (!cov_sgl_sc.exists(sgl_want[i]))
+          fail($sformatf("SGL status %h never seen", sgl_want[i]));
+      end
+    end
+    $display("tb_hn_prp: %0d descriptors, %0d chained pieces, %0d cycles", cov_descs, cov_chain,
+             cycle);
+    $display("tb_hn_prp: %0d issues with more list commands open than contexts", cov_evict_window);
+    foreach (cov_sc[sc]) $display("tb_hn_prp: status %h seen %0d times", sc, cov_sc[sc]);
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "tb_hn_prp: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,578 @@
+// PRP and SGL engine: DATA requests to page-sized transfer descriptors.
+module hn_prp
+  import hn_pkg::*;
+  import hn_prp_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  hn_ctrl_t ctrl_i,
+    input  logic     xfer_valid_i,
+    output logic     xfer_ready_o,
+    input  hn_xfer_t xfer_i,
+    output logic     desc_valid_o,
+    input  logic     desc_ready_i,
+    output hn_desc_t desc_o,
+    output logic     ar_valid_o,
+    input  logic     ar_ready_i,
+    output hn_ax_t   ar_o,
+    input  logic     r_valid_i,
+    output logic     r_ready_o,
+    input  hn_r_t    r_i,
+    output logic     idle_o
+);
+  `include "hn_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // INPUT QUEUE
+  // ---------------------------------------------------------------------------
+  // Inputs open one cycle after reset, so nothing is taken while in reset.
+  logic live_q;
+  logic in_push_ready;
+  logic fill_r_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  assign xfer_ready_o = in_push_ready && live_q;
+  assign r_ready_o = fill_r_ready && live_q;
+
+  logic in_valid;
+  logic in_ready;
+  hn_xfer_t in_xfer;
+  // FIFO levels and the control fields of other units are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] in_level;
+  logic [2:0] retry_level;
+  logic [1:0] byp_level;
+  hn_ctrl_t ctrl_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ctrl_unused = ctrl_i;
+
+  hn_fifo #(
+      .Width($bits(hn_xfer_t)),
+      .Depth(2)
+  ) u_in_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(xfer_valid_i && live_q),
+      .push_ready_o(in_push_ready),
+      .push_data_i (xfer_i),
+      .pop_valid_o (in_valid),
+      .pop_ready_i (in_ready),
+      .pop_data_o  (in_xfer),
+      .level_o     (in_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // POSITIONS
+  // ---------------------------------------------------------------------------
+  // Byte positions are counted from the start of PRP1's page, so a page index
+  // is a plain shift. The request end is summed in the next stage.
+  logic pos_valid_q;
+  logic pos_ready;  // taken by the page stage
+  hn_prp_item_t pos_item_q;
+  logic [XferLenW-1:0] pos_last_q;  // request length minus one
+  logic [PosW-1:0] pos_end;  // last byte of the request
+  logic [PosW-1:0] pos_total_q;  // last byte of the transfer
+  logic [InPageW-1:0] in_offset;
+  logic in_sgl;
+
+  assign in_offset = in_xfer.dptr1[InPageW-1:0] & page_mask(ctrl_i.mps);
+  assign in_sgl = SglEn && (in_xfer.psdt != PsdtPrp);
+  assign in_ready = !pos_valid_q || pos_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_valid_q <= 1'b0;
+      pos_item_q  <= '0;
+      pos_last_q  <= '0;
+      pos_total_q <= '0;
+    end else if (in_ready) begin
+      pos_valid_q <= in_valid;
+      if (in_valid) begin
+        pos_item_q.owner <= '{tag: in_xfer.req.tag, gen: in_xfer.req.gen};
+        pos_item_q.reqid <= in_xfer.req.reqid;
+        pos_item_q.fw <= in_xfer.req.fw;
+        pos_item_q.to_host <= in_xfer.to_host;
+        pos_item_q.start <= (in_sgl ? '0 : PosW'(in_offset)) + PosW'(in_xfer.req.offset);
+        pos_item_q.length <= in_xfer.req.length;
+        pos_item_q.buf_addr <= in_xfer.req.buf_addr;
+        pos_item_q.dptr1 <= in_xfer.dptr1;
+        pos_item_q.dptr2 <= in_xfer.dptr2;
+        pos_item_q.list <= 1'b0;
+        pos_item_q.sgl <= in_sgl;
+        pos_item_q.bad <= !in_sgl && (in_xfer.dptr1[1:0] != 2'b00);
+        pos_item_q.bad_sc <= ScPrpOffsetInvalid;
+        pos_item_q.ctx <= '0;
+        pos_last_q <= in_xfer.req.length - 1'b1;
+        pos_total_q <= PosW'(in_offset) + PosW'(in_xfer.req.total) - PosW'(1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PAGES
+  // ---------------------------------------------------------------------------
+  // A request that finds its context busy with another request, or no context
+  // free, steps aside into the retry queue, so requests of other commands pass.
+  logic page_valid_q;
+  logic page_load;
+  logic page_done;
+  hn_prp_place_t page_q;
+  hn_prp_place_t pos_place;
+  logic [PageIdxW-1:0] start_page;
+  logic [PageIdxW-1:0] end_page;
+  logic [PageIdxW-1:0] total_page;
+  logic retry_push;
+  logic retry_ready;
+  logic retry_valid;
+  logic retry_pop;
+  hn_prp_place_t retry_head;
+  logic retry_turn_q;
+  logic take_retry;
+  logic placed;
+
+  assign start_page = page_index(pos_item_q.start, ctrl_i.mps);
+  assign pos_end    = pos_item_q.start + PosW'(pos_last_q);
+  assign end_page   = page_index(pos_end, ctrl_i.mps);
+  assign total_page = page_index(pos_total_q, ctrl_i.mps);
+
+  always_comb begin
+    pos_place = '0;
+    pos_place.item = pos_item_q;
+    pos_place.item.list = (total_page >= PageIdxW'(2)) && !pos_item_q.sgl;
+    pos_place.ctx = pos_item_q.sgl
+                  || ((total_page >= PageIdxW'(2)) && (end_page != '0) && !pos_item_q.bad);
+    pos_place.need = EntryCntW'(end_page);
+    pos_place.first = (start_page == '0) ? '0 : EntryCntW'(start_page - 1'b1);
+    pos_place.total = EntryCntW'(total_page);
+  end
+
+  assign retry_push = page_valid_q && !placed && retry_ready;
+  assign page_done  = placed || retry_push;
+  assign page_load  = !page_valid_q || page_done;
+  assign take_retry = retry_valid && (retry_turn_q || !pos_valid_q);
+  assign retry_pop  = page_load && take_retry;
+  assign pos_ready  = page_load && !take_retry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_valid_q <= 1'b0;
+      page_q       <= '0;
+      retry_turn_q <= 1'b0;
+    end else if (page_load) begin
+      page_valid_q <= take_retry || pos_valid_q;
+      page_q       <= take_retry ? retry_head : pos_place;
+      if (take_retry || pos_valid_q) retry_turn_q <= !take_retry;
+    end
+  end
+
+  hn_fifo #(
+      .Width($bits(hn_prp_place_t)),
+      .Depth(4)
+  ) u_retry_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(retry_push),
+      .push_ready_o(retry_ready),
+      .push_data_i (page_q),
+      .pop_valid_o (retry_valid),
+      .pop_ready_i (retry_pop),
+      .pop_data_o  (retry_head),
+      .level_o     (retry_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT TABLE
+  // ---------------------------------------------------------------------------
+  logic [NumCtx-1:0] valid;
+  hn_prp_owner_t [NumCtx-1:0] owner;
+  logic [NumCtx-1:0] failed;
+  logic [NumCtx-1:0][7:0] fail_sc;
+  logic [NumCtx-1:0][EntryCntW-1:0] lo;
+  logic [NumCtx-1:0][EntryCntW-1:0] fetched;
+  logic [NumCtx-1:0][EntryCntW-1:0] first;
+  logic [NumCtx-1:0][EntryCntW-1:0] need;
+  logic [NumCtx-1:0][EntryCntW-1:0] total;
+  logic [NumCtx-1:0] parked;
+  logic [NumCtx-1:0] busy;
+  logic [NumCtx-1:0] want;
+  logic [NumCtx-1:0] ready;
+  logic [NumCtx-1:0] sgl_ready;
+
+  logic fill_done_valid;
+  hn_prp_fill_t fill_done;
+  logic take_valid;
+  logic [CtxW-1:0] take_ctx;
+  logic release_valid;
+  logic [CtxW-1:0] release_ctx;
+  logic release_fail;
+  logic [7:0] release_sc;
+  logic sgl_take_valid;
+  logic [CtxW-1:0] sgl_take_ctx;
+  logic sgl_release_valid;
+  logic [CtxW-1:0] sgl_release_ctx;
+  logic sgl_release_fail;
+  logic [7:0] sgl_release_sc;
+
+  logic park;
+  logic alloc;
+  logic [CtxW-1:0] park_idx;
+  logic byp_push;
+  logic byp_ready;
+
+  hn_prp_cache u_cache (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (ctrl_i.clear),
+      .abort_i            (ctrl_i.data_abort),
+      .place_valid_i      (page_valid_q),
+      .place_i            (page_q),
+      .park_o             (park),
+      .alloc_o            (alloc),
+      .park_ctx_o         (park_idx),
+      .busy_i             (busy),
+      .take_valid_i       (take_valid),
+      .take_ctx_i         (take_ctx),
+      .sgl_take_valid_i   (sgl_take_valid),
+      .sgl_take_ctx_i     (sgl_take_ctx),
+      .release_valid_i    (release_valid),
+      .release_ctx_i      (release_ctx),
+      .release_fail_i     (release_fail),
+      .release_sc_i       (release_sc),
+      .sgl_release_valid_i(sgl_release_valid),
+      .sgl_release_ctx_i  (sgl_release_ctx),
+      .sgl_release_fail_i (sgl_release_fail),
+      .sgl_release_sc_i   (sgl_release_sc),
+      .fill_done_valid_i  (fill_done_valid),
+      .fill_done_i        (fill_done),
+      .valid_o            (valid),
+      .owner_o            (owner),
+      .failed_o           (failed),
+      .fail_sc_o          (fail_sc),
+      .lo_o               (lo),
+      .fetched_o          (fetched),
+      .first_o            (first),
+      .need_o             (need),
+      .total_o            (total),
+      .parked_o           (parked),
+      .want_o             (want),
+      .ready_o            (ready),
+      .sgl_ready_o        (sgl_ready)
+  );
+
+  assign byp_push = page_valid_q && !page_q.ctx;
+  assign placed   = (byp_push && byp_ready) || park;
+
+  // ---------------------------------------------------------------------------
+  // PARKED REQUESTS AND BYPASS
+  // ---------------------------------------------------------------------------
+  hn_prp_item_t park_wdata;
+  hn_prp_item_t park_rdata;
+  logic byp_valid;
+  hn_prp_item_t byp_item;
+  logic byp_pop;
+
+  always_comb begin
+    park_wdata = page_q.item;
+    park_wdata.ctx = park_idx;
+  end
+
+  hn_ram_1r1w #(
+      .Words(NumCtx),
+      .Width($bits(hn_prp_item_t))
+  ) u_park_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (park),
+      .waddr_i(park_idx),
+      .wdata_i(park_wdata),
+      .wmask_i(1'b1),
+      .re_i   (take_valid),
+      .raddr_i(take_ctx),
+      .rdata_o(park_rdata)
+  );
+
+  hn_fifo #(
+      .Width($bits(hn_prp_item_t)),
+      .Depth(2)
+  ) u_byp_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(byp_push),
+      .push_ready_o(byp_ready),
+      .push_data_i (page_q.item),
+      .pop_valid_o (byp_valid),
+      .pop_ready_i (byp_pop),
+      .pop_data_o  (byp_item),
+      .level_o     (byp_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // LIST ENTRIES
+  // ---------------------------------------------------------------------------
+  logic [EntryBanks-1:0] wr_en;
+  logic [EntryBanks-1:0][BankAddrW-1:0] wr_addr;
+  logic [EntryBanks-1:0][QwordW-1:0] wr_data;
+  logic [EntryBanks-1:0] rd_en;
+  logic [EntryBanks-1:0][BankAddrW-1:0] rd_addr;
+  logic [EntryBanks-1:0][QwordW-1:0] rd_data;
+
+  for (genvar bank = 0; bank < EntryBanks; bank++) begin : g_bank
+    hn_ram_1r1w #(
+        .Words(BankWords),
+        .Width(QwordW)
+    ) u_entry_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (wr_en[bank]),
+        .waddr_i(wr_addr[bank]),
+        .wdata_i(wr_data[bank]),
+        .wmask_i(1'b1),
+        .re_i   (rd_en[bank]),
+        .raddr_i(rd_addr[bank]),
+        .rdata_o(rd_data[bank])
+    );
+  end
+
+  logic fill_idle;
+  logic fill_ar_valid;
+  logic fill_ar_ready;
+  hn_ax_t fill_ar;
+  logic fill_r_valid;
+  logic sgl_ar_valid;
+  logic sgl_ar_ready;
+  hn_ax_t sgl_ar;
+  logic sgl_read_open;
+  logic [MAxiIdW-1:0] sgl_read_id;
+  logic sgl_r_valid;
+
+  // SGL reads use the ID of their context, which never has a list read open.
+  assign sgl_r_valid  = r_valid_i && sgl_read_open && (r_i.id == sgl_read_id);
+  assign fill_r_valid = r_valid_i && !sgl_r_valid;
+
+  hn_prp_fill u_fill (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mps_i        (ctrl_i.mps),
+      .want_i       (want),
+      .alloc_valid_i(alloc),
+      .alloc_ctx_i  (park_idx),
+      .alloc_base_i (page_q.item.dptr2),
+      .lo_i         (lo),
+      .first_i      (first),
+      .fetched_i    (fetched),
+      .need_i       (need),
+      .total_i      (total),
+      .valid_i      (valid),
+      .owner_i      (owner),
+      .busy_o       (busy),
+      .ar_valid_o   (fill_ar_valid),
+      .ar_ready_i   (fill_ar_ready),
+      .ar_o         (fill_ar),
+      .r_valid_i    (fill_r_valid),
+      .r_ready_o    (fill_r_ready),
+      .r_i          (r_i),
+      .wr_en_o      (wr_en),
+      .wr_addr_o    (wr_addr),
+      .wr_data_o    (wr_data),
+      .done_valid_o (fill_done_valid),
+      .done_o       (fill_done),
+      .idle_o       (fill_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // EXPANSION
+  // ---------------------------------------------------------------------------
+  logic expand_idle;
+  logic prp_desc_valid;
+  logic prp_desc_ready;
+  hn_desc_t prp_desc;
+
+  hn_prp_expand u_expand (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mps_i          (ctrl_i.mps),
+      .abort_i        (ctrl_i.data_abort),
+      .byp_valid_i    (byp_valid),
+      .byp_ready_o    (byp_pop),
+      .byp_i          (byp_item),
+      .ready_i        (ready),
+      .failed_i       (failed),
+      .fail_sc_i      (fail_sc),
+      .take_valid_o   (take_valid),
+      .take_ctx_o     (take_ctx),
+      .park_i         (park_rdata),
+      .rd_en_o        (rd_en),
+      .rd_addr_o      (rd_addr),
+      .rd_data_i      (rd_data),
+      .release_valid_o(release_valid),
+      .release_ctx_o  (release_ctx),
+      .release_fail_o (release_fail),
+      .release_sc_o   (release_sc),
+      .desc_valid_o   (prp_desc_valid),
+      .desc_ready_i   (prp_desc_ready),
+      .desc_o         (prp_desc),
+      .idle_o         (expand_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // SGL WALK
+  // ---------------------------------------------------------------------------
+  logic sgl_idle;
+  logic sgl_desc_valid;
+  logic sgl_desc_ready;
+  hn_desc_t sgl_desc;
+
+  if (SglEn) begin : g_sgl
+    hn_prp_item_t sgl_park_rdata;
+
+    hn_ram_1r1w #(
+        .Words(NumCtx),
+        .Width($bits(hn_prp_item_t))
+    ) u_sgl_park_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (park && page_q.item.sgl),
+        .waddr_i(park_idx),
+        .wdata_i(park_wdata),
+        .wmask_i(1'b1),
+        .re_i   (sgl_take_valid),
+        .raddr_i(sgl_take_ctx),
+        .rdata_o(sgl_park_rdata)
+    );
+
+    hn_prp_sgl u_sgl (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .mps_i          (ctrl_i.mps),
+        .abort_i        (ctrl_i.data_abort),
+        .clear_i        (ctrl_i.clear),
+        .alloc_valid_i  (alloc),
+        .alloc_ctx_i    (park_idx),
+        .ready_i        (sgl_ready),
+        .failed_i       (failed),
+        .fail_sc_i      (fail_sc),
+        .take_valid_o   (sgl_take_valid),
+        .take_ctx_o     (sgl_take_ctx),
+        .park_i         (sgl_park_rdata),
+        .ar_valid_o     (sgl_ar_valid),
+        .ar_ready_i     (sgl_ar_ready),
+        .ar_o           (sgl_ar),
+        .read_open_o    (sgl_read_open),
+        .read_id_o      (sgl_read_id),
+        .r_valid_i      (sgl_r_valid),
+        .r_i            (r_i),
+        .release_valid_o(sgl_release_valid),
+        .release_ctx_o  (sgl_release_ctx),
+        .release_fail_o (sgl_release_fail),
+        .release_sc_o   (sgl_release_sc),
+        .desc_valid_o   (sgl_desc_valid),
+        .desc_ready_i   (sgl_desc_ready),
+        .desc_o         (sgl_desc),
+        .idle_o         (sgl_idle)
+    );
+  end else begin : g_no_sgl
+    // The boot build has no SGL walker, so its handshakes end here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_sgl;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_sgl = ^{sgl_ready, sgl_ar_ready, sgl_desc_ready};
+    assign sgl_take_valid = 1'b0;
+    assign sgl_take_ctx = '0;
+    assign sgl_ar_valid = 1'b0;
+    assign sgl_ar = '0;
+    assign sgl_read_open = 1'b0;
+    assign sgl_read_id = '0;
+    assign sgl_release_valid = 1'b0;
+    assign sgl_release_ctx = '0;
+    assign sgl_release_fail = 1'b0;
+    assign sgl_release_sc = '0;
+    assign sgl_desc_valid = 1'b0;
+    assign sgl_desc = '0;
+    assign sgl_idle = 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUT MERGE
+  // ---------------------------------------------------------------------------
+  // Pieces of one request stay together, so the lock holds from a request's
+  // first offered piece to its last one taken.
+  hn_prp_out_e out_lock_q, out_lock_d;
+  logic out_turn_q;
+  logic out_sgl;
+
+  always_comb begin
+    unique case (out_lock_q)
+      OutPrp:  out_sgl = 1'b0;
+      OutSgl:  out_sgl = 1'b1;
+      default: out_sgl = sgl_desc_valid && (!prp_desc_valid || out_turn_q);
+    endcase
+    desc_valid_o = out_sgl ? sgl_desc_valid : prp_desc_valid;
+    desc_o = out_sgl ? sgl_desc : prp_desc;
+    prp_desc_ready = desc_ready_i && !out_sgl;
+    sgl_desc_ready = desc_ready_i && out_sgl;
+    out_lock_d = out_lock_q;
+    if (desc_valid_o && desc_ready_i && desc_o.last) out_lock_d = OutNone;
+    else if (desc_valid_o) out_lock_d = out_sgl ? OutSgl : OutPrp;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_lock_q <= OutNone;
+      out_turn_q <= 1'b0;
+    end else begin
+      out_lock_q <= out_lock_d;
+      if (out_lock_q == OutNone && desc_valid_o) out_turn_q <= !out_sgl;
+    end
+  end
+
+  // AR merge, held while an offer waits
+  logic ar_hold_q;
+  logic ar_sgl_q;
+  logic ar_sgl;
+  logic ar_sgl_turn;
+
+  assign ar_sgl_turn = sgl_ar_valid && (!fill_ar_valid || ar_sgl_q);
+  assign ar_sgl = ar_hold_q ? ar_sgl_q : ar_sgl_turn;
+  assign ar_valid_o = ar_sgl ? sgl_ar_valid : fill_ar_valid;
+  assign ar_o = ar_sgl ? sgl_ar : fill_ar;
+  assign fill_ar_ready = ar_ready_i && !ar_sgl;
+  assign sgl_ar_ready = ar_ready_i && ar_sgl;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q <= 1'b0;
+      ar_sgl_q  <= 1'b0;
+    end else begin
+      ar_hold_q <= ar_valid_o && !ar_ready_i;
+      if (ar_valid_o && !ar_ready_i) ar_sgl_q <= ar_sgl;
+      else if (ar_valid_o) ar_sgl_q <= !ar_sgl;
+    end
+  end
+
+  assign idle_o = !in_valid && !pos_valid_q && !page_valid_q && !retry_valid && !byp_valid
+                && (parked == '0) && fill_idle && expand_idle && sgl_idle;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT_STABLE(xfer_stable_a, xfer_valid_i, xfer_ready_o, xfer_i)
+  `HN_ASSERT_KNOWN(xfer_valid_known_a, xfer_valid_i)
+  `HN_ASSERT_KNOWN(idle_known_a, idle_o)
+  `HN_ASSERT(r_only_when_ready_a, r_valid_i |-> r_ready_o)
+  `HN_ASSERT(
+      list_fits_window_a,
+      page_valid_q && page_q.ctx && !page_q.item.sgl |-> (page_q.total <= EntryCntW'(MaxEntries)))
+  `HN_ASSERT(need_within_list_a,
+             page_valid_q && page_q.ctx && !page_q.item.sgl |-> (page_q.need <= page_q.total))
+  `HN_ASSERT_STABLE(desc_stable_a, desc_valid_o, desc_ready_i, desc_o)
+  `HN_ASSERT_STABLE(ar_stable_a, ar_valid_o, ar_ready_i, ar_o)
+
+endmodule

@@ -1,0 +1,258 @@
+// Context table of the list cache: owners, pins, LRU order and readiness.
+module hn_prp_cache
+  import hn_pkg::*;
+  import hn_prp_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  logic                                      abort_i,
+    input  logic                                      place_valid_i,
+    input  hn_prp_place_t                             place_i,
+    output logic                                      park_o,
+    output logic                                      alloc_o,
+    output logic          [  CtxW-1:0]                park_ctx_o,
+    input  logic          [NumCtx-1:0]                busy_i,
+    input  logic                                      take_valid_i,
+    input  logic          [  CtxW-1:0]                take_ctx_i,
+    input  logic                                      sgl_take_valid_i,
+    input  logic          [  CtxW-1:0]                sgl_take_ctx_i,
+    input  logic                                      release_valid_i,
+    input  logic          [  CtxW-1:0]                release_ctx_i,
+    input  logic                                      release_fail_i,
+    input  logic          [       7:0]                release_sc_i,
+    input  logic                                      sgl_release_valid_i,
+    input  logic          [  CtxW-1:0]                sgl_release_ctx_i,
+    input  logic                                      sgl_release_fail_i,
+    input  logic          [       7:0]                sgl_release_sc_i,
+    input  logic                                      fill_done_valid_i,
+    input  hn_prp_fill_t                              fill_done_i,
+    output logic          [NumCtx-1:0]                valid_o,
+    output hn_prp_owner_t [NumCtx-1:0]                owner_o,
+    output logic          [NumCtx-1:0]                failed_o,
+    output logic          [NumCtx-1:0][          7:0] fail_sc_o,
+    output logic          [NumCtx-1:0][EntryCntW-1:0] lo_o,
+    output logic          [NumCtx-1:0][EntryCntW-1:0] fetched_o,
+    output logic          [NumCtx-1:0][EntryCntW-1:0] first_o,
+    output logic          [NumCtx-1:0][EntryCntW-1:0] need_o,
+    output logic          [NumCtx-1:0][EntryCntW-1:0] total_o,
+    output logic          [NumCtx-1:0]                parked_o,
+    output logic          [NumCtx-1:0]                want_o,
+    output logic          [NumCtx-1:0]                ready_o,
+    output logic          [NumCtx-1:0]                sgl_ready_o
+);
+  `include "hn_assert.svh"
+
+  localparam int unsigned RankW = CtxW;
+
+  // ---------------------------------------------------------------------------
+  // CONTEXT TABLE
+  // ---------------------------------------------------------------------------
+  logic [NumCtx-1:0] valid_q;
+  hn_prp_owner_t [NumCtx-1:0] owner_q;
+  logic [NumCtx-1:0] failed_q;
+  logic [NumCtx-1:0][7:0] fail_sc_q;
+  logic [NumCtx-1:0][EntryCntW-1:0] lo_q;  // entries present start here
+  logic [NumCtx-1:0][EntryCntW-1:0] fetched_q;  // and end here
+  logic [NumCtx-1:0][EntryCntW-1:0] first_q;
+  logic [NumCtx-1:0][EntryCntW-1:0] need_q;
+  logic [NumCtx-1:0][EntryCntW-1:0] total_q;
+  logic [NumCtx-1:0] sgl_q;  // owner uses an SGL
+  logic [NumCtx-1:0] parked_q;
+  logic [NumCtx-1:0] taken_q;
+  logic [NumCtx-1:0][RankW-1:0] rank_q;  // 0 is least recently used
+  logic touch_valid_q;
+  logic [CtxW-1:0] touch_idx_q;
+
+  logic [NumCtx-1:0] pinned;
+  logic [NumCtx-1:0] present;  // the parked request finds all its entries
+
+  // Lookup and victim
+  logic [NumCtx-1:0] hit;
+  logic hit_any;
+  logic [CtxW-1:0] hit_idx;
+  logic [NumCtx-1:0] lru_free;
+  logic [NumCtx-1:0] empty_free;
+  logic victim_any;
+  logic [CtxW-1:0] victim_idx;
+  logic park;
+  logic alloc;
+  logic [CtxW-1:0] park_idx;
+
+  assign pinned = parked_q | busy_i;
+
+  always_comb begin
+    hit = '0;
+    for (int i = 0; i < NumCtx; i++) begin
+      hit[i] = valid_q[i] && (owner_q[i] == place_i.item.owner);
+    end
+    hit_any = |hit;
+    hit_idx = '0;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (hit[i]) hit_idx = CtxW'(i);
+    end
+  end
+
+  // An empty context goes first, else the least recently used unpinned one.
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) begin
+      empty_free[i] = !valid_q[i] && !pinned[i];
+      lru_free[i]   = !pinned[i];
+      for (int j = 0; j < NumCtx; j++) begin
+        if (j != i && !pinned[j] && rank_q[j] < rank_q[i]) lru_free[i] = 1'b0;
+      end
+    end
+    victim_any = |lru_free;
+    victim_idx = '0;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (lru_free[i]) victim_idx = CtxW'(i);
+    end
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      if (empty_free[i]) victim_idx = CtxW'(i);
+    end
+  end
+
+  // A request parks on its own context, or takes a victim
+  always_comb begin
+    park = 1'b0;
+    alloc = 1'b0;
+    park_idx = hit_any ? hit_idx : victim_idx;
+    if (place_valid_i && place_i.ctx) begin
+      if (hit_any) begin
+        park = !parked_q[hit_idx];
+      end else begin
+        park  = victim_any;
+        alloc = victim_any;
+      end
+    end
+  end
+
+  assign park_o = park;
+  assign alloc_o = alloc;
+  assign park_ctx_o = park_idx;
+
+  // Readiness
+  always_comb begin
+    for (int i = 0; i < NumCtx; i++) begin
+      present[i] = (first_q[i] >= lo_q[i]) && (need_q[i] <= fetched_q[i]);
+      want_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && !sgl_q[i] && !failed_q[i]
+                && !abort_i && !present[i];
+      ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && !sgl_q[i]
+                 && (failed_q[i] || abort_i || present[i]);
+      sgl_ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && sgl_q[i];
+    end
+  end
+
+  // Table update
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q   <= '0;
+      owner_q   <= '0;
+      failed_q  <= '0;
+      fail_sc_q <= '0;
+      fetched_q <= '0;
+      lo_q      <= '0;
+      first_q   <= '0;
+      need_q    <= '0;
+      total_q   <= '0;
+      sgl_q     <= '0;
+      parked_q  <= '0;
+      taken_q   <= '0;
+      for (int i = 0; i < NumCtx; i++) rank_q[i] <= RankW'(i);
+      touch_valid_q <= 1'b0;
+      touch_idx_q   <= '0;
+    end else begin
+      if (alloc) begin
+        valid_q[park_idx]   <= 1'b1;
+        owner_q[park_idx]   <= place_i.item.owner;
+        failed_q[park_idx]  <= (place_i.item.dptr2[2:0] != 3'b000);
+        fail_sc_q[park_idx] <= ScPrpOffsetInvalid;
+        fetched_q[park_idx] <= '0;
+        lo_q[park_idx]      <= '0;
+        total_q[park_idx]   <= place_i.total;
+        sgl_q[park_idx]     <= place_i.item.sgl;
+        if (place_i.item.sgl) failed_q[park_idx] <= 1'b0;
+      end
+      if (park) begin
+        parked_q[park_idx] <= 1'b1;
+        need_q[park_idx]   <= place_i.need;
+        first_q[park_idx]  <= place_i.first;
+      end
+
+      // The LRU order moves a cycle after the park, when the context is
+      // already pinned, so the late update never picks a wrong victim.
+      touch_valid_q <= park;
+      touch_idx_q   <= park_idx;
+      if (touch_valid_q) begin
+        for (int i = 0; i < NumCtx; i++) begin
+          if (rank_q[i] > rank_q[touch_idx_q]) rank_q[i] <= rank_q[i] - 1'b1;
+        end
+        rank_q[touch_idx_q] <= RankW'(NumCtx - 1);
+      end
+      if (take_valid_i) taken_q[take_ctx_i] <= 1'b1;
+      if (sgl_take_valid_i) taken_q[sgl_take_ctx_i] <= 1'b1;
+      if (sgl_release_valid_i) begin
+        parked_q[sgl_release_ctx_i] <= 1'b0;
+        taken_q[sgl_release_ctx_i]  <= 1'b0;
+        if (sgl_release_fail_i) begin
+          failed_q[sgl_release_ctx_i]  <= 1'b1;
+          fail_sc_q[sgl_release_ctx_i] <= sgl_release_sc_i;
+        end
+      end
+      if (release_valid_i) begin
+        parked_q[release_ctx_i] <= 1'b0;
+        taken_q[release_ctx_i]  <= 1'b0;
+        if (release_fail_i) begin
+          failed_q[release_ctx_i]  <= 1'b1;
+          fail_sc_q[release_ctx_i] <= release_sc_i;
+        end
+      end
+      if (fill_done_valid_i && !fill_done_i.drop) begin
+        fetched_q[fill_done_i.ctx] <= fill_done_i.fetched;
+        lo_q[fill_done_i.ctx]      <= fill_done_i.lo;
+        if (fill_done_i.fail) begin
+          failed_q[fill_done_i.ctx]  <= 1'b1;
+          fail_sc_q[fill_done_i.ctx] <= fill_done_i.fail_sc;
+        end
+      end
+      if (clear_i) begin
+        valid_q  <= '0;
+        parked_q <= '0;
+        taken_q  <= '0;
+      end
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign owner_o = owner_q;
+  assign failed_o = failed_q;
+  assign fail_sc_o = fail_sc_q;
+  assign lo_o = lo_q;
+  assign fetched_o = fetched_q;
+  assign first_o = first_q;
+  assign need_o = need_q;
+  assign total_o = total_q;
+  assign parked_o = parked_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT(one_context_per_owner_a, $onehot0(hit))
+  `HN_ASSERT(alloc_unpinned_a, alloc |-> !pinned[park_idx])
+  `HN_ASSERT(park_free_slot_a, park |-> !parked_q[park_idx])
+  `HN_ASSERT(release_parked_a,
+             release_valid_i |-> parked_q[release_ctx_i] && taken_q[release_ctx_i])
+  `HN_ASSERT(sgl_release_parked_a,
+             sgl_release_valid_i |-> parked_q[sgl_release_ctx_i] && taken_q[sgl_release_ctx_i])
+  `HN_ASSERT(two_releases_apart_a,
+             release_valid_i && sgl_release_valid_i |-> (release_ctx_i != sgl_release_ctx_i))
+  `HN_ASSERT(take_parked_a, take_valid_i |-> parked_q[take_ctx_i] && !taken_q[take_ctx_i])
+  `HN_ASSERT(sgl_take_parked_a,
+             sgl_take_valid_i |-> parked_q[sgl_take_ctx_i] && !taken_q[sgl_take_ctx_i])
+  `HN_ASSERT(clear_without_reads_a, clear_i |-> (busy_i == '0))
+  `HN_ASSERT(fill_owner_kept_a, fill_done_valid_i |-> !fill_done_i.drop)
+  `HN_ASSERT(ranks_unique_a, $onehot(lru_free) || (pinned == '1))
+  `HN_COVER(all_pinned_c, place_valid_i && place_i.ctx && !hit_any && !victim_any)
+  `HN_COVER(evict_c, alloc && valid_q[park_idx])
+
+endmodule

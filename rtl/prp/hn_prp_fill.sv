@@ -1,0 +1,426 @@
+// PRP list reads of the context cache, one open read per context.
+module hn_prp_fill
+  import hn_pkg::*;
+  import hn_prp_pkg::*;
+(
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic          [           3:0]                mps_i,
+    input  logic          [    NumCtx-1:0]                want_i,
+    input  logic                                          alloc_valid_i,
+    input  logic          [      CtxW-1:0]                alloc_ctx_i,
+    input  logic          [ HostAddrW-1:0]                alloc_base_i,
+    input  logic          [    NumCtx-1:0][EntryCntW-1:0] lo_i,
+    input  logic          [    NumCtx-1:0][EntryCntW-1:0] first_i,
+    input  logic          [    NumCtx-1:0][EntryCntW-1:0] fetched_i,
+    input  logic          [    NumCtx-1:0][EntryCntW-1:0] need_i,
+    input  logic          [    NumCtx-1:0][EntryCntW-1:0] total_i,
+    input  logic          [    NumCtx-1:0]                valid_i,
+    input  hn_prp_owner_t [    NumCtx-1:0]                owner_i,
+    output logic          [    NumCtx-1:0]                busy_o,
+    output logic                                          ar_valid_o,
+    input  logic                                          ar_ready_i,
+    output hn_ax_t                                        ar_o,
+    input  logic                                          r_valid_i,
+    output logic                                          r_ready_o,
+    input  hn_r_t                                         r_i,
+    output logic          [EntryBanks-1:0]                wr_en_o,
+    output logic          [EntryBanks-1:0][BankAddrW-1:0] wr_addr_o,
+    output logic          [EntryBanks-1:0][   QwordW-1:0] wr_data_o,
+    output logic                                          done_valid_o,
+    output hn_prp_fill_t                                  done_o,
+    output logic                                          idle_o
+);
+  `include "hn_assert.svh"
+
+  localparam int unsigned PageQwW = 14;  // qwords in a 64 KiB page
+  localparam int unsigned IdxSW = EntryCntW + 3;  // signed entry index of a beat lane
+
+  // ---------------------------------------------------------------------------
+  // REQUEST SIDE
+  // ---------------------------------------------------------------------------
+  // A read starts at the first entry the parked request lacks. Entries before
+  // it are skipped inside a list page, and a page pointer is read alone to
+  // jump over a whole page, so no entry is read that no request has needed.
+  hn_prp_fill_state_e state_q, state_d;
+  logic [NumCtx-1:0] busy_q, busy_d;
+  logic [CtxW-1:0] ctx_q;
+  logic [CtxW-1:0] last_pick_q;
+  logic chain_write;  // a page pointer arrived and takes the position RAM
+  logic [HostAddrW-1:0] position;  // list qword of the next entry, from its RAM
+  logic [HostAddrW-1:0] list_base;  // PRP2, from its RAM
+  logic [NumCtx-1:0] fresh_q;  // no position written since allocation
+  logic fresh_pick_q;
+  logic [EntryCntW-1:0] fetched_q;
+  logic [EntryCntW-1:0] lo_q;
+  logic [EntryCntW-1:0] first_q;
+  logic [EntryCntW-1:0] need_q;
+  logic [EntryCntW-1:0] total_q;
+
+  logic restart_q;
+  logic [HostAddrW-1:0] pos_addr_q;  // where the walk stands
+  logic [EntryCntW-1:0] pos_index_q;
+  logic [PageQwW-1:0] page_left_q;  // qwords up to the list page end
+  logic [EntryCntW-1:0] remain_q;  // entries of the list from the position
+  logic [EntryCntW-1:0] skip_q;
+
+  logic [PageQwW-1:0] avail_q;  // entries in the page from the position
+  logic beyond_q;  // the request needs entries past this page
+  logic jump_q;  // read only the page pointer
+  logic [InPageW-1:0] start_low_q;
+  logic [EntryCntW-1:0] start_index_q;
+  logic [PageQwW-1:0] start_left_q;
+  logic start_chain_q;  // the page ends in a pointer
+  logic keep_lo_q;
+
+  logic [ReadQwW-1:0] qwant_q;
+  logic [ReadQwW-1:0] limit_q;
+  logic [ReadQwW-1:0] qwords_q;
+  logic [EntryCntW-1:0] data_q;
+  logic chain_q;
+
+  logic pick_valid;
+  logic [CtxW-1:0] pick_idx;
+
+  hn_rr_pick #(
+      .N(NumCtx)
+  ) u_pick (
+      .req_i  (want_i & ~busy_q),
+      .last_i (last_pick_q),
+      .valid_o(pick_valid),
+      .idx_o  (pick_idx)
+  );
+
+  // Position: continue, or go back to the list start for an earlier entry
+  logic restart;
+  logic [HostAddrW-1:0] pos_addr;
+  logic [EntryCntW-1:0] pos_index;
+  logic [InPageW-1:0] in_page;
+
+  always_comb begin
+    restart   = (first_q < lo_q);
+    pos_addr  = (restart || fresh_pick_q) ? list_base : position;
+    pos_index = restart ? '0 : fetched_q;
+    in_page   = pos_addr[InPageW-1:0] & page_mask(mps_i);
+  end
+
+  // Skip inside the page, or jump over it
+  logic chain_here;
+  logic [PageQwW-1:0] avail;
+  logic jump;
+  logic [InPageW-1:0] skip_bytes;
+
+  always_comb begin
+    chain_here = PageQwW'(remain_q) > page_left_q;
+    avail = chain_here ? page_left_q - 1'b1 : PageQwW'(remain_q);
+    jump = (PageQwW'(skip_q) >= avail_q);
+    skip_bytes = jump ? InPageW'({page_left_q - 1'b1, 3'b000}) : InPageW'({skip_q, 3'b000});
+  end
+
+  // Read limits at the start address
+  logic [HostAddrW-1:0] start_addr;
+  logic [9:0] room_4k;
+  logic [ReadQwW-1:0] room_line;
+  logic [ReadQwW-1:0] qread;
+  logic chain_read;
+
+  always_comb begin
+    start_addr = {pos_addr_q[HostAddrW-1:InPageW], start_low_q};
+    room_4k = 10'((13'h1000 - {1'b0, start_low_q[11:0]}) >> 3);
+    room_line = ReadQwW'(MaxReadBeats * 4) - ReadQwW'(start_low_q[4:3]);
+    qread = (qwant_q > limit_q) ? limit_q : qwant_q;
+    chain_read = jump_q || (start_chain_q && (PageQwW'(qread) == start_left_q));
+  end
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      FillIdle:  if (pick_valid) state_d = FillPos;
+      FillPos:   state_d = FillSpan;
+      FillSpan:  state_d = FillStart;
+      FillStart: state_d = FillLimit;
+      FillLimit: state_d = FillTrim;
+      FillTrim:  state_d = FillNote;
+      FillNote:  if (chain_q || !chain_write) state_d = FillIssue;
+      FillIssue: if (ar_ready_i) state_d = FillIdle;
+      default:   state_d = FillIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= FillIdle;
+      ctx_q         <= '0;
+      last_pick_q   <= '0;
+      fresh_pick_q  <= 1'b0;
+      fetched_q     <= '0;
+      lo_q          <= '0;
+      first_q       <= '0;
+      need_q        <= '0;
+      total_q       <= '0;
+      restart_q     <= 1'b0;
+      pos_addr_q    <= '0;
+      pos_index_q   <= '0;
+      page_left_q   <= '0;
+      remain_q      <= '0;
+      skip_q        <= '0;
+      avail_q       <= '0;
+      beyond_q      <= 1'b0;
+      jump_q        <= 1'b0;
+      start_low_q   <= '0;
+      start_index_q <= '0;
+      start_left_q  <= '0;
+      start_chain_q <= 1'b0;
+      keep_lo_q     <= 1'b0;
+      qwant_q       <= '0;
+      limit_q       <= '0;
+      qwords_q      <= '0;
+      data_q        <= '0;
+      chain_q       <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      unique case (state_q)
+        FillIdle: begin
+          if (pick_valid) begin
+            ctx_q        <= pick_idx;
+            last_pick_q  <= pick_idx;
+            fresh_pick_q <= fresh_q[pick_idx];
+            fetched_q    <= fetched_i[pick_idx];
+            lo_q         <= lo_i[pick_idx];
+            first_q      <= first_i[pick_idx];
+            need_q       <= need_i[pick_idx];
+            total_q      <= total_i[pick_idx];
+          end
+        end
+        FillPos: begin
+          restart_q   <= restart;
+          pos_addr_q  <= pos_addr;
+          pos_index_q <= pos_index;
+          page_left_q <= PageQwW'((page_bytes(mps_i) - PageLenW'(in_page)) >> 3);
+          remain_q    <= total_q - pos_index;
+          skip_q      <= (first_q > pos_index) ? first_q - pos_index : '0;
+        end
+        FillSpan: begin
+          start_chain_q <= chain_here;
+          avail_q       <= avail;
+          beyond_q      <= (PageQwW'(need_q - pos_index_q) > avail);
+        end
+        FillStart: begin
+          jump_q        <= jump;
+          start_low_q   <= pos_addr_q[InPageW-1:0] + skip_bytes;
+          start_index_q <= jump ? pos_index_q + EntryCntW'(avail_q) : pos_index_q + skip_q;
+          start_left_q  <= page_left_q - PageQwW'(skip_q);
+          keep_lo_q     <= !restart_q && (skip_q == '0);
+          if (jump) begin
+            qwant_q <= ReadQwW'(1);
+          end else if (beyond_q) begin
+            qwant_q <= (page_left_q - PageQwW'(skip_q) > PageQwW'(MaxReadBeats * 4))
+                     ? ReadQwW'(MaxReadBeats * 4) : ReadQwW'(page_left_q - PageQwW'(skip_q));
+          end else begin
+            qwant_q <= ReadQwW'(need_q - pos_index_q - skip_q);
+          end
+        end
+        FillLimit: begin
+          limit_q <= (room_4k < 10'(room_line)) ? ReadQwW'(room_4k) : room_line;
+        end
+        FillTrim: begin
+          qwords_q <= qread;
+          chain_q  <= chain_read;
+          data_q   <= chain_read ? EntryCntW'(qread - 1'b1) : EntryCntW'(qread);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // AR
+  logic [ReadQwW:0] line_span;
+  logic [4:0] beats;
+
+  assign line_span = ReadQwW'(start_low_q[4:3]) + qwords_q + ReadQwW'(3);
+  assign beats = 5'(line_span >> 2);
+
+  always_comb begin
+    ar_o      = '0;
+    ar_o.id   = IdPrpBase + MAxiIdW'(ctx_q);
+    ar_o.addr = start_addr;
+    ar_o.len  = AxiLenW'(beats - 1'b1);
+    ar_o.cmb  = 1'b0;
+  end
+
+  assign ar_valid_o = (state_q == FillIssue);
+
+  // ---------------------------------------------------------------------------
+  // OPEN READS
+  // ---------------------------------------------------------------------------
+  hn_prp_read_t [NumCtx-1:0] read_q;
+  logic beat_valid_q;
+  hn_r_t beat_q;
+  logic [CtxW-1:0] beat_ctx;
+  hn_prp_read_t beat_read;
+  logic beat_last;
+  logic beat_err;
+  logic owner_ok;
+  logic [QwordW-1:0] chain_ptr;
+
+  assign r_ready_o = 1'b1;
+  assign beat_ctx  = CtxW'(beat_q.id - IdPrpBase);
+  assign beat_read = read_q[beat_ctx];
+  assign beat_last = (beat_read.beat == beat_read.beats - 1'b1);
+  assign beat_err  = (beat_q.resp != AxiOkay);
+  assign owner_ok  = valid_i[beat_ctx] && (owner_i[beat_ctx] == beat_read.owner);
+  assign chain_ptr = beat_q.data[beat_read.chain_lane*QwordW+:QwordW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_q       <= '0;
+    end else begin
+      beat_valid_q <= r_valid_i;
+      if (r_valid_i) beat_q <= r_i;
+    end
+  end
+
+  // Entry writes, one bank per qword lane
+  always_comb begin
+    for (int bank = 0; bank < EntryBanks; bank++) begin
+      logic [BankW-1:0] lane;
+      logic signed [IdxSW-1:0] index;
+      lane = BankW'(bank) - beat_read.base[BankW-1:0];
+      index = IdxSW'($signed(beat_read.base)) + $signed(IdxSW'({beat_read.beat, 2'b00})) +
+          $signed(IdxSW'(lane));
+      wr_en_o[bank] = beat_valid_q && owner_ok && !beat_err && !beat_read.err &&
+          (index >= $signed(IdxSW'(beat_read.lo))) && (index < $signed(IdxSW'(beat_read.hi)));
+      wr_addr_o[bank] = {beat_ctx, index[EntryIdxW-1:BankW]};
+      wr_data_o[bank] = beat_q.data[lane*QwordW+:QwordW];
+    end
+  end
+
+  // Read finished
+  always_comb begin
+    done_valid_o = beat_valid_q && beat_last;
+    done_o = '0;
+    done_o.drop = !owner_ok;
+    done_o.ctx = beat_ctx;
+    done_o.fetched = beat_read.hi;
+    done_o.lo = beat_read.keep_lo ? lo_i[beat_ctx] : beat_read.lo;
+    if (beat_err || beat_read.err) begin
+      done_o.fail = 1'b1;
+      done_o.fail_sc = ScDataXferError;
+    end else if (beat_read.chain && (chain_ptr[2:0] != 3'b000)) begin
+      done_o.fail = 1'b1;
+      done_o.fail_sc = ScPrpOffsetInvalid;
+    end
+  end
+
+  always_comb begin
+    busy_d = busy_q;
+    if (state_q == FillIdle && pick_valid) busy_d[pick_idx] = 1'b1;
+    if (done_valid_o) busy_d[beat_ctx] = 1'b0;
+  end
+
+  assign chain_write = done_valid_o && beat_read.chain && !done_o.drop && !done_o.fail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      read_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      if (ar_valid_o && ar_ready_i) begin
+        read_q[ctx_q].owner <= owner_i[ctx_q];
+        read_q[ctx_q].base <= (EntryCntW + 2)'(start_index_q) - (EntryCntW + 2)'(start_low_q[4:3]);
+        read_q[ctx_q].lo <= start_index_q;
+        read_q[ctx_q].hi <= start_index_q + data_q;
+        read_q[ctx_q].keep_lo <= keep_lo_q;
+        read_q[ctx_q].chain <= chain_q;
+        read_q[ctx_q].chain_lane <= BankW'(start_low_q[4:3] + BankW'(qwords_q) - 1'b1);
+        read_q[ctx_q].beats <= beats;
+        read_q[ctx_q].beat <= '0;
+        read_q[ctx_q].err <= 1'b0;
+      end
+      if (beat_valid_q) begin
+        read_q[beat_ctx].beat <= beat_read.beat + 1'b1;
+        if (beat_err) read_q[beat_ctx].err <= 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign idle_o = (state_q == FillIdle) && (busy_q == '0) && !beat_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // LIST POSITIONS
+  // ---------------------------------------------------------------------------
+  // The position after a read is known at issue unless the read ends in a page
+  // pointer, which is written when it arrives. The issue side waits a cycle
+  // when both want the write port.
+  logic step_write;
+  logic pos_we;
+  logic [CtxW-1:0] pos_waddr;
+  logic [HostAddrW-1:0] pos_wdata;
+
+  assign step_write = (state_q == FillNote) && !chain_q && !chain_write;
+  assign pos_we = chain_write || step_write;
+  assign pos_waddr = chain_write ? beat_ctx : ctx_q;
+  assign pos_wdata = chain_write ? chain_ptr
+                   : {pos_addr_q[HostAddrW-1:InPageW], start_low_q + InPageW'({qwords_q, 3'b000})};
+
+  hn_ram_1r1w #(
+      .Words(NumCtx),
+      .Width(HostAddrW)
+  ) u_position_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (pos_we),
+      .waddr_i(pos_waddr),
+      .wdata_i(pos_wdata),
+      .wmask_i(1'b1),
+      .re_i   (state_q == FillIdle && pick_valid),
+      .raddr_i(pick_idx),
+      .rdata_o(position)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else begin
+      if (pos_we) fresh_q[pos_waddr] <= 1'b0;
+      if (alloc_valid_i) fresh_q[alloc_ctx_i] <= 1'b1;
+    end
+  end
+
+  hn_ram_1r1w #(
+      .Words(NumCtx),
+      .Width(HostAddrW)
+  ) u_base_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (alloc_valid_i),
+      .waddr_i(alloc_ctx_i),
+      .wdata_i(alloc_base_i),
+      .wmask_i(1'b1),
+      .re_i   (state_q == FillIdle && pick_valid),
+      .raddr_i(pick_idx),
+      .rdata_o(list_base)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT_STABLE(ar_stable_a, ar_valid_o, ar_ready_i, ar_o)
+  `HN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
+  `HN_ASSERT(ar_len_a, ar_valid_o |-> (ar_o.len < AxiLenW'(MaxReadBeats)) && (qwords_q != '0))
+  `HN_ASSERT(ar_no_4k_cross_a,
+             ar_valid_o |-> ({1'b0, start_low_q[11:0]} + 13'({qwords_q, 3'b000}) <= 13'h1000))
+  `HN_ASSERT(r_id_in_range_a,
+             r_valid_i |-> (r_i.id >= IdPrpBase) && (r_i.id < IdPrpBase + MAxiIdW'(NumCtx)))
+  `HN_ASSERT(r_only_when_open_a,
+             beat_valid_q |-> busy_q[beat_ctx] && (state_q != FillIssue || ctx_q != beat_ctx))
+  `HN_ASSERT(r_last_matches_a, beat_valid_q |-> (beat_q.last == beat_last))
+  `HN_ASSERT(fill_within_window_a, done_valid_o |-> (beat_read.hi <= EntryCntW'(MaxEntries)))
+  `HN_ASSERT(pick_not_busy_a, state_q == FillIdle && pick_valid |-> !busy_q[pick_idx])
+  `HN_COVER(chain_followed_c, done_valid_o && beat_read.chain)
+  `HN_COVER(read_error_c, done_valid_o && done_o.fail && done_o.fail_sc == ScDataXferError)
+
+endmodule
