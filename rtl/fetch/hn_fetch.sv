@@ -76,6 +76,7 @@ module hn_fetch
   logic consume_valid;
   logic consume_ready;
   logic [QidW-1:0] consume_qid;
+  logic consume_done;
   logic release_valid;
   logic release_admin;
   logic [IdW-1:0] release_id;
@@ -116,6 +117,7 @@ module hn_fetch
       .consume_valid_i  (consume_valid),
       .consume_ready_o  (consume_ready),
       .consume_qid_i    (consume_qid),
+      .consume_done_o   (consume_done),
       .release_i        (release_valid),
       .release_admin_i  (release_admin),
       .idle_o           (claim_idle)
@@ -439,6 +441,7 @@ module hn_fetch
       .consume_valid_o(consume_valid),
       .consume_ready_i(consume_ready),
       .consume_qid_o  (consume_qid),
+      .consume_done_i (consume_done),
       .release_o      (release_valid),
       .release_admin_o(release_admin),
       .release_id_o   (release_id),

@@ -43,6 +43,7 @@ module hn_fetch_claim
     input  logic            consume_valid_i,
     output logic            consume_ready_o,
     input  logic [QidW-1:0] consume_qid_i,
+    output logic            consume_done_o,
     input  logic            release_i,
     input  logic            release_admin_i,
 
@@ -220,6 +221,7 @@ module hn_fetch_claim
   logic cq_slot_free;
   logic unclaim_pending;
   logic unreserve_pending;
+  logic consume_pending;
   logic resolve_refund;
   logic pick_take;
   logic pick_issue;
@@ -242,7 +244,7 @@ module hn_fetch_claim
   logic cq_op_valid_q;
   logic order_ready;
 
-  assign sq_slot_free = (!sq_op_valid_q || sq_op_ready_i) && !unclaim_pending;
+  assign sq_slot_free = (!sq_op_valid_q || sq_op_ready_i) && !unclaim_pending && !consume_pending;
   // The admin SQ reserves no CQ slot, so its picks need no CQ op.
   assign cq_slot_free = pick_admin || ((!cq_op_valid_q || cq_op_ready_i) && !unreserve_pending);
   assign pick_ready_o = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
@@ -276,7 +278,6 @@ module hn_fetch_claim
   fix_t unreserve_d;
   fix_t unreserve_head;
   logic unreserve_pop;
-  logic consume_pending;
   logic [QidW-1:0] consume_head;
   logic consume_pop;
 
@@ -314,7 +315,7 @@ module hn_fetch_claim
 
   hn_fifo #(
       .Width(QidW),
-      .Depth(4)
+      .Depth(ConsumeDepth)
   ) u_consume_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -331,7 +332,9 @@ module hn_fetch_claim
   // ---------------------------------------------------------------------------
   // OP REGISTERS
   // ---------------------------------------------------------------------------
-  // Fix-ups go first, then a new claim, then consumed entries.
+  // Fix-ups go first, then consumed entries, then a new claim. Released
+  // commands are held until their consume op is taken, so consumes must not
+  // queue behind a stream of claims.
   hn_sq_op_t sq_op_q;
   hn_cq_op_t cq_op_q;
   logic [ClaimW-1:0] sq_op_entry_q;
@@ -358,18 +361,18 @@ module hn_fetch_claim
         sq_op_d.qid = unclaim_head.qid;
         sq_op_d.value = QCntW'(unclaim_head.count);
         sq_entry_d = unclaim_head.entry;
-      end else if (pick_issue) begin
-        sq_load = 1'b1;
-        sq_op_d.kind = SqOpClaim;
-        sq_op_d.qid = pick_i.qid;
-        sq_op_d.value = QCntW'(limit);
-        sq_entry_d = free_entry;
       end else if (consume_pending) begin
         sq_load = 1'b1;
         consume_pop = 1'b1;
         sq_op_d.kind = SqOpConsume;
         sq_op_d.qid = consume_head;
         sq_op_d.value = QCntW'(1);
+      end else if (pick_issue) begin
+        sq_load = 1'b1;
+        sq_op_d.kind = SqOpClaim;
+        sq_op_d.qid = pick_i.qid;
+        sq_op_d.value = QCntW'(limit);
+        sq_entry_d = free_entry;
       end
     end
 
@@ -429,6 +432,9 @@ module hn_fetch_claim
   assign sq_op_o = sq_op_q;
   assign cq_op_valid_o = cq_op_valid_q;
   assign cq_op_o = cq_op_q;
+
+  // Consume op taken by the SQ pipe
+  assign consume_done_o = sq_op_valid_q && sq_op_ready_i && (sq_op_q.kind == SqOpConsume);
 
   // ---------------------------------------------------------------------------
   // ANSWERS

@@ -41,6 +41,7 @@ module hn_fetch_disp
     output logic            consume_valid_o,
     input  logic            consume_ready_i,
     output logic [QidW-1:0] consume_qid_o,
+    input  logic            consume_done_i,
     output logic            release_o,
     output logic            release_admin_o,
     output logic [ IdW-1:0] release_id_o,
@@ -52,6 +53,10 @@ module hn_fetch_disp
 
   localparam int unsigned CmdLevelW = $clog2(CmdDepth + 1);
   localparam int unsigned CplLevelW = $clog2(CplQueueDepth + 1);
+  localparam int unsigned AdmLevelW = $clog2(AdmQueueDepth + 1);
+  localparam int unsigned MbxLevelW = $clog2(MbxQueueDepth + 1);
+  localparam int unsigned OrderDepth = ConsumeDepth + 1;  // consume queue and op register
+  localparam int unsigned OrderLevelW = $clog2(OrderDepth + 1);
 
   typedef struct packed {
     hn_fetch_entry_t entry;
@@ -193,6 +198,84 @@ module hn_fetch_disp
   assign release_id_o = disp_q.entry.id;
 
   // ---------------------------------------------------------------------------
+  // CONSUME ORDER
+  // ---------------------------------------------------------------------------
+  // A command is offered to its destination only after the SQ pipe has taken
+  // its consume op. The head read for its CQ entry enters the pipe later, so
+  // SQHD is always past the command's own slot.
+  logic order_room;
+  logic order_valid;
+  logic order_pop;
+  logic [$bits(hn_dest_e)-1:0] order_bits;
+  hn_dest_e order_dest;
+  logic [OrderLevelW-1:0] order_level;
+
+  assign order_pop  = consume_done_i && !ctrl_i.clear;
+  assign order_dest = hn_dest_e'(order_bits);
+
+  hn_fifo #(
+      .Width($bits(hn_dest_e)),
+      .Depth(OrderDepth)
+  ) u_order_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .push_valid_i(sent),
+      .push_ready_o(order_room),
+      .push_data_i (disp_q.dest),
+      .pop_valid_o (order_valid),
+      .pop_ready_i (order_pop),
+      .pop_data_o  (order_bits),
+      .level_o     (order_level)
+  );
+
+  // Entries at the head of each destination queue whose consume was taken
+  logic [CmdLevelW-1:0] cmd_open_q;
+  logic [AdmLevelW-1:0] adm_open_q;
+  logic [MbxLevelW-1:0] mbx_open_q;
+  logic [CplLevelW-1:0] cpl_open_q;
+  logic cmd_queued;
+  logic adm_queued;
+  logic mbx_queued;
+  logic cpl_queued;
+  logic cmd_pop;
+  logic adm_pop;
+  logic mbx_pop;
+  logic cpl_pop;
+
+  assign cmd_valid_o = cmd_queued && (cmd_open_q != '0);
+  assign adm_valid_o = adm_queued && (adm_open_q != '0);
+  assign mbx_valid_o = mbx_queued && (mbx_open_q != '0);
+  assign cpl_valid_o = cpl_queued && (cpl_open_q != '0);
+  assign cmd_pop = cmd_valid_o && cmd_ready_i;
+  assign adm_pop = adm_valid_o && adm_ready_i;
+  assign mbx_pop = mbx_valid_o && mbx_ready_i;
+  assign cpl_pop = cpl_valid_o && cpl_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_open_q <= '0;
+      adm_open_q <= '0;
+      mbx_open_q <= '0;
+      cpl_open_q <= '0;
+    end else if (ctrl_i.clear) begin
+      cmd_open_q <= '0;
+      adm_open_q <= '0;
+      mbx_open_q <= '0;
+      cpl_open_q <= '0;
+    end else begin
+      cmd_open_q <= cmd_open_q + CmdLevelW'(order_pop && (order_dest == DestFtl)) -
+          CmdLevelW'(cmd_pop);
+      adm_open_q <= adm_open_q + AdmLevelW'(order_pop && (order_dest == DestQm)) -
+          AdmLevelW'(adm_pop);
+      mbx_open_q <= mbx_open_q + MbxLevelW'(order_pop && (order_dest == DestMbx)) -
+          MbxLevelW'(mbx_pop);
+      cpl_open_q <= cpl_open_q + CplLevelW'(order_pop && (order_dest == DestNone)) -
+          CplLevelW'(cpl_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // DESTINATION QUEUES
   // ---------------------------------------------------------------------------
   logic [CplLevelW-1:0] cpl_level;
@@ -207,8 +290,8 @@ module hn_fetch_disp
       .push_valid_i(sent && (disp_q.dest == DestFtl)),
       .push_ready_o(cmd_push_ready),
       .push_data_i (cmd_d),
-      .pop_valid_o (cmd_valid_o),
-      .pop_ready_i (cmd_ready_i),
+      .pop_valid_o (cmd_queued),
+      .pop_ready_i (cmd_pop),
       .pop_data_o  (cmd_o),
       .level_o     (cmd_level)
   );
@@ -223,8 +306,8 @@ module hn_fetch_disp
       .push_valid_i(sent && (disp_q.dest == DestQm)),
       .push_ready_o(adm_push_ready),
       .push_data_i (adm_d),
-      .pop_valid_o (adm_valid_o),
-      .pop_ready_i (adm_ready_i),
+      .pop_valid_o (adm_queued),
+      .pop_ready_i (adm_pop),
       .pop_data_o  (adm_o),
       .level_o     (adm_level_o)
   );
@@ -239,8 +322,8 @@ module hn_fetch_disp
       .push_valid_i(sent && (disp_q.dest == DestMbx)),
       .push_ready_o(mbx_push_ready),
       .push_data_i (cmd_d),
-      .pop_valid_o (mbx_valid_o),
-      .pop_ready_i (mbx_ready_i),
+      .pop_valid_o (mbx_queued),
+      .pop_ready_i (mbx_pop),
       .pop_data_o  (mbx_o),
       .level_o     (mbx_level_o)
   );
@@ -255,16 +338,17 @@ module hn_fetch_disp
       .push_valid_i(sent && (disp_q.dest == DestNone)),
       .push_ready_o(cpl_push_ready),
       .push_data_i (cpl_d),
-      .pop_valid_o (cpl_valid_o),
-      .pop_ready_i (cpl_ready_i),
+      .pop_valid_o (cpl_queued),
+      .pop_ready_i (cpl_pop),
       .pop_data_o  (cpl_o),
       .level_o     (cpl_level)
   );
 
-  assign idle_o = !disp_valid_q && !cmd_valid_o && !adm_valid_o && !mbx_valid_o && !cpl_valid_o;
+  assign idle_o = !disp_valid_q && !cmd_queued && !adm_queued && !mbx_queued && !cpl_queued &&
+      !order_valid;
 
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, cpl_level, disp_q.entry.cqid};
+  assign unused_bits = ^{ctrl_i, order_level, disp_q.entry.cqid};
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -293,5 +377,11 @@ module hn_fetch_disp
   `HN_ASSERT(adm_stable_a, adm_held |=> ctrl_i.clear || (adm_valid_o && $stable(adm_o)))
   `HN_ASSERT(mbx_stable_a, mbx_held |=> ctrl_i.clear || (mbx_valid_o && $stable(mbx_o)))
   `HN_ASSERT(cpl_stable_a, cpl_held |=> ctrl_i.clear || (cpl_valid_o && $stable(cpl_o)))
+  `HN_ASSERT(order_room_a, sent |-> order_room)
+  `HN_ASSERT(consume_owed_a, order_pop |-> order_valid)
+  `HN_ASSERT(cmd_open_in_queue_a, cmd_open_q <= cmd_level)
+  `HN_ASSERT(adm_open_in_queue_a, adm_open_q <= adm_level_o)
+  `HN_ASSERT(mbx_open_in_queue_a, mbx_open_q <= mbx_level_o)
+  `HN_ASSERT(cpl_open_in_queue_a, cpl_open_q <= cpl_level)
 
 endmodule

@@ -16,6 +16,7 @@ package hn_fetch_pkg;
   localparam int unsigned AdmQueueDepth = 4;
   localparam int unsigned MbxQueueDepth = 4;
   localparam int unsigned CplQueueDepth = 2;
+  localparam int unsigned ConsumeDepth = 4;  // consume ops waiting for the SQ pipe
 
   // Claim resolved by both pipes, ready for an ID, ROB slots and its read
   typedef struct packed {

@@ -150,6 +150,8 @@ module tb_hn_fetch;
     logic [SqeBits-1:0] sqe;
     logic [NvmSetW-1:0] nvmset;
     hn_tag_t            tag;
+    int                 sq;
+    int                 order;   // consume ops of the SQ it needs
   } disp_exp_t;
 
   int sq_qid[NumSq];
@@ -211,6 +213,7 @@ module tb_hn_fetch;
   disp_exp_t exp_adm[$];
   disp_exp_t exp_mbx[$];
   hn_complete_t exp_cpl[$];
+  disp_exp_t exp_cpl_src[$];
 
   int errors;
   int cycle;
@@ -320,6 +323,7 @@ module tb_hn_fetch;
     exp_adm.delete();
     exp_mbx.delete();
     exp_cpl.delete();
+    exp_cpl_src.delete();
     io_free.delete();
     adm_free.delete();
     tag_back.delete();
@@ -569,6 +573,8 @@ module tb_hn_fetch;
     d.sqe = en.sqe;
     d.nvmset = NvmSetEn ? NvmSetW'(sq_nvmset[s]) : '0;
     d.tag = t;
+    d.sq = s;
+    d.order = dispatched[s];
     case (dest)
       DestFtl: exp_cmd.push_back(d);
       DestQm:  exp_adm.push_back(d);
@@ -576,9 +582,16 @@ module tb_hn_fetch;
       default: begin
         n_cpl++;
         exp_cpl.push_back('{tag: t.tag, gen: t.gen, status: status, dw0: '0, dw1: '0});
+        exp_cpl_src.push_back(d);
       end
     endcase
   endtask
+
+  // SQHD must already cover a command when it reaches its destination
+  function automatic void check_consumed(input disp_exp_t d, input string where);
+    if (consumed[d.sq] < d.order)
+      fail($sformatf("SQ %0d %s offered before its consume op was taken", sq_qid[d.sq], where));
+  endfunction
 
   task automatic give_back_tag(input hn_tag_t t);
     tag_back.push_back(int'(t.tag));
@@ -679,26 +692,36 @@ module tb_hn_fetch;
                  (cmd.gen != exp_cmd[0].tag.gen) || (cmd.sqid != exp_cmd[0].sqid) ||
                  (cmd.nvmset != exp_cmd[0].nvmset))
           fail("command mismatch");
-        else give_back_tag(exp_cmd.pop_front().tag);
+        else begin
+          check_consumed(exp_cmd[0], "command");
+          give_back_tag(exp_cmd.pop_front().tag);
+        end
       end
       if (adm_valid && adm_ready) begin
         if (exp_adm.size() == 0) fail("unexpected admin command");
         else if ((adm.sqe != exp_adm[0].sqe) || (adm.tag != exp_adm[0].tag.tag) ||
                  (adm.gen != exp_adm[0].tag.gen))
           fail("admin command mismatch");
-        else give_back_tag(exp_adm.pop_front().tag);
+        else begin
+          check_consumed(exp_adm[0], "admin command");
+          give_back_tag(exp_adm.pop_front().tag);
+        end
       end
       if (mbx_valid && mbx_ready) begin
         if (exp_mbx.size() == 0) fail("unexpected mailbox command");
         else if ((mbx.sqe != exp_mbx[0].sqe) || (mbx.tag != exp_mbx[0].tag.tag) ||
                  (mbx.gen != exp_mbx[0].tag.gen) || (mbx.sqid != '0) || (mbx.nvmset != '0))
           fail("mailbox command mismatch");
-        else give_back_tag(exp_mbx.pop_front().tag);
+        else begin
+          check_consumed(exp_mbx[0], "mailbox command");
+          give_back_tag(exp_mbx.pop_front().tag);
+        end
       end
       if (cpl_valid && cpl_ready) begin
         if (exp_cpl.size() == 0) fail("unexpected completion");
         else if (cpl != exp_cpl[0]) fail($sformatf("completion %p, expected %p", cpl, exp_cpl[0]));
         else begin
+          check_consumed(exp_cpl_src.pop_front(), "completion");
           give_back_tag('{tag: cpl.tag, gen: cpl.gen});
           void'(exp_cpl.pop_front());
         end
