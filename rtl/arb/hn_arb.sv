@@ -27,9 +27,22 @@ module hn_arb
   // ---------------------------------------------------------------------------
   // POINTERS
   // ---------------------------------------------------------------------------
-  // Each slot keeps the last QID it served, so rounds run in rising QID order
-  logic [NumSlots-1:0][QidW-1:0] last_q;
-  logic [NumSlots-1:0] picked_q;  // the slot picked in the previous cycle
+  // Each slot keeps the last QID it served, so rounds run in rising QID order.
+  // A pick reaches the pointers and credits one cycle late, from the offer
+  // register, so pick_ready_i only steers the offer and never the round-robin
+  // or credit state. The pick logic works from the views below, which already
+  // include the pick of the previous cycle.
+  logic [NumSlots-1:0][QidW-1:0] last_q;  // without the pick of the previous cycle
+  logic [NumSlots-1:0][QidW-1:0] last_qid;
+  logic [NumSlots-1:0] picked;  // the slot picked in the previous cycle
+  logic commit_q;  // pick_o was loaded in the previous cycle
+  logic commit_from_slot_q;
+  logic [SlotW-1:0] commit_slot_q;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_pointer
+    assign picked[s]   = commit_q && commit_from_slot_q && (commit_slot_q == SlotW'(s));
+    assign last_qid[s] = picked[s] ? pick_o.qid : last_q[s];
+  end
 
   // ---------------------------------------------------------------------------
   // STAGE 1: GROUP CANDIDATES
@@ -56,18 +69,21 @@ module hn_arb
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_stage1
     for (genvar g = 0; g < NumGroups; g++) begin : g_group
       logic [GroupSize-1:0] req;
+      hn_arb_pair_t pair;
       assign req = slot_req[s][g*GroupSize+:GroupSize];
+      assign pair = lowest_two(req);
       assign grp_any[s][g] = |req;
-      assign grp_first[s][g] = lowest_hit(req);
-      assign grp_second[s][g] = lowest_hit(without_hit(req, grp_first[s][g]));
+      assign grp_first[s][g] = pair.first;
+      assign grp_second[s][g] = pair.second;
     end
 
     // The group of the last pick also offers its requesters above that pick
     logic [GroupW-1:0] last_group;
     logic [OffsetW-1:0] last_offset;
     logic [GroupSize-1:0] above_req;
-    assign last_group = GroupW'(last_q[s] >> OffsetW);
-    assign last_offset = last_q[s][OffsetW-1:0];
+    hn_arb_pair_t above_pair;
+    assign last_group = GroupW'(last_qid[s] >> OffsetW);
+    assign last_offset = last_qid[s][OffsetW-1:0];
     assign above_group[s] = last_group;
 
     always_comb begin
@@ -80,8 +96,9 @@ module hn_arb
       end
     end
 
-    assign above_first[s]  = lowest_hit(above_req);
-    assign above_second[s] = lowest_hit(without_hit(above_req, above_first[s]));
+    assign above_pair = lowest_two(above_req);
+    assign above_first[s] = above_pair.first;
+    assign above_second[s] = above_pair.second;
   end
 
   logic [NumSlots-1:0][NumGroups-1:0] s1_any_q;
@@ -110,7 +127,7 @@ module hn_arb
       s1_above_first_q <= above_first;
       s1_above_second_q <= above_second;
       s1_above_group_q <= above_group;
-      s1_last_q <= last_q;
+      s1_last_q <= last_qid;
       s1_admin_q <= wrr && sq_elig_i[0];
     end
   end
@@ -142,8 +159,8 @@ module hn_arb
     logic unused_sel;
     assign unused_sel = sel_first.valid;
 
-    assign cur_group  = GroupW'(last_q[s] >> OffsetW);
-    assign cur_offset = last_q[s][OffsetW-1:0];
+    assign cur_group  = GroupW'(last_qid[s] >> OffsetW);
+    assign cur_offset = last_qid[s][OffsetW-1:0];
 
     always_comb begin
       cur_first  = '0;
@@ -155,8 +172,8 @@ module hn_arb
         end
       end
 
-      if (s1_last_q[s] == last_q[s]) above = s1_above_first_q[s];
-      else if (!picked_q[s]) above = '0;
+      if (s1_last_q[s] == last_qid[s]) above = s1_above_first_q[s];
+      else if (!picked[s]) above = '0;
       else if (s1_above_first_q[s].valid && s1_above_group_q[s] == cur_group &&
                s1_above_first_q[s].offset == cur_offset)
         above = s1_above_second_q[s];
@@ -194,8 +211,7 @@ module hn_arb
   // ---------------------------------------------------------------------------
   // CLASS CHOICE AND CHARGE
   // ---------------------------------------------------------------------------
-  logic signed [CreditW-1:0] credit_q[NumWeighted];
-  logic signed [CreditW-1:0] credit_d[NumWeighted];
+  logic signed [CreditW-1:0] credit[NumWeighted];  // credit left, with the previous pick taken
   logic signed [CreditW-1:0] pick_credit;
   logic [3:0] burst_cap;
   logic out_free;
@@ -213,9 +229,9 @@ module hn_arb
   assign weight = {fw_cfg_i.arb_low, fw_cfg_i.arb_mid, fw_cfg_i.arb_high};
 
   always_comb begin
-    pick_credit = credit_q[0];
+    pick_credit = credit[0];
     for (int c = 1; c < int'(NumWeighted); c++) begin
-      if (pick_slot == (SlotW)'(c + 1)) pick_credit = credit_q[c];
+      if (pick_slot == (SlotW)'(c + 1)) pick_credit = credit[c];
     end
   end
 
@@ -245,7 +261,7 @@ module hn_arb
       pick_d.charge = burst_cap;
     end else begin
       for (int c = NumWeighted - 1; c >= 0; c--) begin
-        if (slot_valid[(c+1)%NumSlots] && credit_q[c] > 0) begin
+        if (slot_valid[(c+1)%NumSlots] && credit[c] > 0) begin
           pick_fire = 1'b1;
           pick_slot = (SlotW)'((c + 1) % NumSlots);
         end
@@ -268,41 +284,21 @@ module hn_arb
     end
   end
 
-  // The charge is taken from the credit in the cycle of the pick, so it never
-  // exceeds the weight left and no debt reaches the next round. Unused credit
-  // is dropped when the round restarts.
-  always_comb begin
-    credit_d = credit_q;
-    for (int c = 0; c < int'(NumWeighted); c++) begin
-      if (new_round) begin
-        credit_d[c] = signed'(CreditW'(weight[c]) + 1'b1);
-      end else if (pick_fire && wrr && pick_d.cls == hn_class_e'(3'(ClassHigh) + 3'(c))) begin
-        credit_d[c] = credit_q[c] - signed'(CreditW'(pick_d.charge));
-      end
-      if (refund_valid_i && refund_i.cls == hn_class_e'(3'(ClassHigh) + 3'(c))) begin
-        credit_d[c] = credit_d[c] + signed'(CreditW'(refund_i.amount));
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // STATE
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_q <= {NumSlots{QidW'(NumQueues - 1)}};
-      picked_q <= '0;
+      commit_q <= 1'b0;
       pick_valid_o <= 1'b0;
       pick_o <= '0;
     end else if (ctrl_i.clear) begin
       last_q   <= {NumSlots{QidW'(NumQueues - 1)}};
-      picked_q <= '0;
+      commit_q <= 1'b0;
     end else begin
-      picked_q <= '0;
-      if (pick_fire && from_slot) begin
-        last_q[pick_slot]   <= pick_d.qid;
-        picked_q[pick_slot] <= 1'b1;
-      end
+      last_q   <= last_qid;
+      commit_q <= pick_fire;
       if (pick_fire) begin
         pick_valid_o <= 1'b1;
         pick_o <= pick_d;
@@ -312,17 +308,76 @@ module hn_arb
     end
   end
 
-  if (WrrEn) begin : g_credit
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) credit_q <= '{default: '0};
-      else if (ctrl_i.clear) credit_q <= '{default: '0};
-      else credit_q <= credit_d;
+  // Only read when commit_q is set, so these load every cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_from_slot_q <= 1'b0;
+      commit_slot_q <= '0;
+    end else begin
+      commit_from_slot_q <= from_slot;
+      commit_slot_q <= pick_slot;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CREDITS
+  // ---------------------------------------------------------------------------
+  // The charge is taken from the credit in the cycle of the pick, so it never
+  // exceeds the weight left and no debt reaches the next round. Unused credit
+  // is dropped when the round restarts.
+  if (WrrEn) begin : g_credit
+    logic signed [CreditW-1:0] credit_q[NumWeighted];  // before the previous cycle's pick or round
+    logic signed [CreditW-1:0] round_credit_q[NumWeighted];  // credit if that cycle started a round
+    logic round_q;
+    logic signed [CreditW-1:0] refund_amount[NumWeighted];
+
+    always_comb begin
+      for (int c = 0; c < int'(NumWeighted); c++) begin
+        refund_amount[c] = '0;
+        if (refund_valid_i && refund_i.cls == hn_class_e'(3'(ClassHigh) + 3'(c))) begin
+          refund_amount[c] = signed'(CreditW'(refund_i.amount));
+        end
+      end
+    end
+
+    // Both outcomes of a round restart are stored, because new_round depends on pick_ready_i
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q <= '{default: '0};
+        round_credit_q <= '{default: '0};
+        round_q <= 1'b0;
+      end else if (ctrl_i.clear) begin
+        credit_q <= '{default: '0};
+        round_credit_q <= '{default: '0};
+        round_q <= 1'b0;
+      end else begin
+        for (int c = 0; c < int'(NumWeighted); c++) begin
+          credit_q[c] <= credit[c] + refund_amount[c];
+          round_credit_q[c] <= signed'(CreditW'(weight[c]) + 1'b1) + refund_amount[c];
+        end
+        round_q <= new_round;
+      end
+    end
+
+    // Only weighted classes are charged, so the class alone tells whether the pick was charged
+    always_comb begin
+      for (int c = 0; c < int'(NumWeighted); c++) begin
+        if (round_q) begin
+          credit[c] = round_credit_q[c];
+        end else if (commit_q && pick_o.cls == hn_class_e'(3'(ClassHigh) + 3'(c))) begin
+          credit[c] = credit_q[c] - signed'(CreditW'(pick_o.charge));
+        end else begin
+          credit[c] = credit_q[c];
+        end
+      end
+    end
+
+    `HN_ASSERT(round_without_pick_a, round_q |-> !commit_q)
   end else begin : g_no_credit
-    assign credit_q = '{default: '0};
+    assign credit = '{default: '0};
 
     logic unused_credit;
-    assign unused_credit = ^{credit_d[0], credit_d[1], credit_d[2], refund_valid_i, refund_i};
+    assign unused_credit = ^{weight, new_round, refund_valid_i, refund_i};
   end
 
   // ---------------------------------------------------------------------------
@@ -335,7 +390,7 @@ module hn_arb
   `HN_ASSERT(charge_in_range_a, pick_valid_o |-> pick_o.charge != '0 && pick_o.charge <= 4'd8)
   `HN_ASSERT(pick_in_range_a, pick_valid_o |-> 32'(pick_o.qid) < NumQueues)
   `HN_ASSERT(refund_in_range_a, refund_valid_i |-> refund_i.amount <= 4'd8)
-  `HN_ASSERT(credit_never_owed_a, credit_q[0] >= 0 && credit_q[1] >= 0 && credit_q[2] >= 0)
+  `HN_ASSERT(credit_never_owed_a, credit[0] >= 0 && credit[1] >= 0 && credit[2] >= 0)
   `HN_ASSERT_KNOWN(pick_valid_known_a, pick_valid_o)
 
 endmodule

@@ -15,24 +15,38 @@ package hn_arb_pkg;
     logic [OffsetW-1:0] offset;
   } hn_arb_hit_t;
 
-  function automatic hn_arb_hit_t lowest_hit(input logic [GroupSize-1:0] req);
-    hn_arb_hit_t hit;
-    hit = '0;
-    for (int i = GroupSize - 1; i >= 0; i--) begin
-      if (req[i]) begin
-        hit.valid  = 1'b1;
-        hit.offset = OffsetW'(i);
-      end
-    end
-    return hit;
+  // Lowest two requesters of a group
+  typedef struct packed {
+    hn_arb_hit_t first;
+    hn_arb_hit_t second;
+  } hn_arb_pair_t;
+
+  function automatic hn_arb_pair_t merge_pair(input hn_arb_pair_t low, input hn_arb_pair_t high);
+    hn_arb_pair_t pair;
+    pair.first = low.first.valid ? low.first : high.first;
+    if (low.second.valid) pair.second = low.second;
+    else if (low.first.valid) pair.second = high.first;
+    else pair.second = high.second;
+    return pair;
   endfunction
 
-  function automatic logic [GroupSize-1:0] without_hit(input logic [GroupSize-1:0] req,
-                                                       input hn_arb_hit_t hit);
-    logic [GroupSize-1:0] rest;
-    rest = req;
-    if (hit.valid) rest[hit.offset] = 1'b0;
-    return rest;
+  // Pairs are merged over a binary tree, so the depth grows with the log of the
+  // group size instead of running through two chained priority encoders.
+  function automatic hn_arb_pair_t lowest_two(input logic [GroupSize-1:0] req);
+    hn_arb_pair_t node[GroupSize];
+    for (int i = 0; i < int'(GroupSize); i++) begin
+      node[i] = '0;
+      if (req[i]) begin
+        node[i].first.valid  = 1'b1;
+        node[i].first.offset = OffsetW'(i);
+      end
+    end
+    for (int level = 0; level < int'(OffsetW); level++) begin
+      for (int i = 0; i < int'(GroupSize >> (level + 1)); i++) begin
+        node[i] = merge_pair(node[2*i], node[2*i+1]);
+      end
+    end
+    return node[0];
   endfunction
 
 endpackage

@@ -423,9 +423,52 @@ module hn_beif
   // ---------------------------------------------------------------------------
   // BUFFER PORT
   // ---------------------------------------------------------------------------
-  assign buf_req_valid_o = be_buf_req_valid_i && rst_ni;
-  assign be_buf_req_ready_o = buf_req_ready_i && rst_ni;
-  assign buf_req_o = be_buf_req_i;
+  // Requests pass a register slice with a skid entry, so the FTL's input timing
+  // never reaches the bank picks and the drain handshake behind them. The offer
+  // to the buffer comes straight from a register. Reads still return in order.
+  logic buf_push;
+  hn_buf_req_t buf_push_data;
+  logic buf_out_free;
+  logic buf_out_valid_q;
+  hn_buf_req_t buf_out_q;
+  logic buf_skid_valid_q;
+  hn_buf_req_t buf_skid_q;
+
+  assign be_buf_req_ready_o = !buf_skid_valid_q && rst_ni;
+  assign buf_push = be_buf_req_valid_i && be_buf_req_ready_o;
+  assign buf_out_free = !buf_out_valid_q || buf_req_ready_i;
+
+  // A read may leave wdata and den undefined, so they are zeroed before storage
+  always_comb begin
+    buf_push_data = be_buf_req_i;
+    if (!be_buf_req_i.we) begin
+      buf_push_data.wdata = '0;
+      buf_push_data.den   = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_out_valid_q  <= 1'b0;
+      buf_skid_valid_q <= 1'b0;
+    end else if (buf_out_free) begin
+      buf_out_valid_q  <= buf_skid_valid_q || buf_push;
+      buf_skid_valid_q <= 1'b0;
+    end else if (buf_push) begin
+      buf_skid_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (buf_out_free && (buf_skid_valid_q || buf_push)) begin
+      buf_out_q <= buf_skid_valid_q ? buf_skid_q : buf_push_data;
+    end else if (buf_push) begin
+      buf_skid_q <= buf_push_data;
+    end
+  end
+
+  assign buf_req_valid_o = buf_out_valid_q && rst_ni;
+  assign buf_req_o = buf_out_q;
   assign be_buf_rsp_valid_o = buf_rsp_valid_i;
   assign be_buf_rsp_o = buf_rsp_i;
 
@@ -504,7 +547,12 @@ module hn_beif
   `HN_ASSERT(nothing_to_tracker_in_reset_a,
              abort |-> !(data_take_ftl || data_take_fw || cpl_take_ftl || cpl_take_fw))
   `HN_ASSERT(buf_rsp_known_a, be_buf_rsp_valid_o |-> !$isunknown(be_buf_rsp_o))
+  `HN_ASSERT_STABLE(buf_req_stable_a, buf_req_valid_o, buf_req_ready_i, buf_req_o)
+  `HN_ASSERT_KNOWN(buf_req_valid_known_a, buf_req_valid_o)
+  `HN_ASSERT(buf_req_known_a, buf_req_valid_o |-> !$isunknown(buf_req_o))
+  `HN_ASSERT(buf_skid_behind_out_a, buf_skid_valid_q |-> buf_out_valid_q)
   `HN_COVER(abort_data_c, done_take_abort)
+  `HN_COVER(buf_skid_used_c, buf_skid_valid_q)
   `HN_COVER(bad_kind_c, head_bad)
 
 endmodule
