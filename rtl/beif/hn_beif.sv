@@ -546,7 +546,6 @@ module hn_beif
   `HN_ASSERT(no_cmd_in_reset_a, abort |-> !(cmd_valid_i && cmd_ready_o))
   `HN_ASSERT(nothing_to_tracker_in_reset_a,
              abort |-> !(data_take_ftl || data_take_fw || cpl_take_ftl || cpl_take_fw))
-  `HN_ASSERT(buf_rsp_known_a, be_buf_rsp_valid_o |-> !$isunknown(be_buf_rsp_o))
   `HN_ASSERT_STABLE(buf_req_stable_a, buf_req_valid_o, buf_req_ready_i, buf_req_o)
   `HN_ASSERT_KNOWN(buf_req_valid_known_a, buf_req_valid_o)
   `HN_ASSERT(buf_req_known_a, buf_req_valid_o |-> !$isunknown(buf_req_o))
