@@ -48,6 +48,13 @@ test:
 	SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
 	  BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
 
+# Units whose mutant rows run in CI: every unit whose own tests pass
+MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif rst
+
+mutants:
+	SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
+	  BUILD="$(abspath $(BUILD))/mutants" dv/mutants/run.sh $(MUTANT_UNITS)
+
 model:
 	model/run.sh $(abspath $(BUILD))/model
 
