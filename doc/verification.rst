@@ -1,0 +1,363 @@
+Top-level verification
+======================
+
+The top-level testbench (``tb_hn_top``) drives ``hn_top`` from behavioral
+models of every device around it and checks each transfer against a
+transaction-level reference model. The model and the tests are written from
+the interface specification alone. Where the design and the specification
+disagree, the specification decides, and the case goes to the failure list
+with its test and seed.
+
+The testbench is plain SystemVerilog classes, tasks and processes. It runs in
+the simulator with assertions on and compiles in Verilator, so it avoids the
+sequence operators ``or``, ``within`` and ``[->N]`` and keeps ``randomize()``
+out of the per-beat loops. All stimulus comes from ``$urandom`` under the seed
+of the run.
+
+Verilator inlines every task at every call site, and the tests call the host
+tasks from many places, so the generated C++ holds one very large function.
+We build it with ``-CFLAGS -O0`` (about five minutes on eight cores). BAR0
+accesses go through one server process for the same reason.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - host driver (``tb_hn_host.svh``)
+     - BAR0 accesses through the AXI4 subordinate, enable and reset, admin and
+       I/O queues of random size and placement, SQ entries of 64 or 128 bytes,
+       PRP1, PRP2 and PRP lists that chain across list pages, tail doorbells in
+       batches, CQ consumption by phase with head doorbells, MSI-X table setup
+   * - host memory (``tb_hn_host_mem``)
+     - AXI4 manager model, 256-bit, 8-bit IDs, sparse memory in 32-byte lines,
+       scattered page allocator above and below 4 GiB, random read and B
+       latency (``+RD_LAT_MIN``, ``+RD_LAT_MAX``), reordered and interleaved
+       returns by ID, back-pressure on every channel (``+MEM_STALL``), SLVERR
+       injection by line, and the address guard
+   * - FTL model (``tb_hn_ftl``)
+     - takes ``be_cmd`` with back-pressure, splits each command into DATA
+       requests of random size that run at once in random order, fills the
+       buffer with the LBA pattern before a read's DATA and reads it back after
+       a write's ``DoneOk``, completes out of order after random latency,
+       answers abort, flush SQ, flush-all and shutdown with the ACK behind its
+       earlier responses
+   * - firmware model (``tb_hn_fw``)
+     - APB mailbox service (Identify with a 4 KiB transfer in two DATA requests,
+       Set Features 01h, 08h and 09h into the settings registers, AERs held),
+       reset event acknowledge, event queue reads
+   * - MSI-X capture (``tb_hn_msix``)
+     - records every message with its cycle and checks it against the table
+       and the rules
+   * - reference model (``tb_ref`` in ``tb_hn_pkg``)
+     - predicts the status, DW0 and DW1 of every command, the data each
+       command moves, and the queue and allocation state of the admin engine
+   * - watchdog
+     - fails a test after 40,000 cycles without a handshake on a design port,
+       and at ``+MAX_CYCLES``, and prints the open commands and queue pointers
+
+Data patterns are a hash of the LBA and the byte offset, with different seeds
+for the two directions, so data copied the wrong way or to the wrong offset
+is caught. The FTL model answers DW0 and DW1 as a hash of the entry, so a
+completion carrying another command's values is caught too.
+
+Buffer contents are undefined after ``rst_ni``, so the FTL model clears the
+64 KiB buffer once after every ``rst_ni`` and takes no command before that.
+The ``buf_undefined`` test reads lines that were never written.
+
+Reference model
+---------------
+
+The model predicts in submission order, which is the order in which the
+admin engine runs its commands.
+
+- Create I/O CQ and Create I/O SQ walk the check tables of the specification
+  in order, including the queue PRP list walk (entry offset, CMB range, read
+  error) with the page size of CC.MPS and chaining at offset *P* - 8.
+- Delete I/O SQ and CQ, Number of Queues (Set with SV, sequence error and
+  65535 checks, Get with every SEL), Abort (Success with IANP), and PSDT on an
+  admin command.
+- The allocation returns to the build maximum at every enable, and the
+  "queue created" condition is cleared.
+- I/O commands complete with the FTL's status and DW0/DW1. A PRP offset
+  error or an AXI error on the data replaces the status, with DW0 and DW1
+  zero. A command with PSDT 11b, or an SGL in the boot build, fails at
+  dispatch with Invalid Field in Command.
+- Firmware-run admin commands complete with the status the firmware model
+  writes. Unknown opcodes get Invalid Command Opcode.
+
+Checks
+------
+
+The three invariants are checked on every entry and every burst:
+
+- Every fetched command yields exactly one completion, on its bound CQ, with
+  its own CID and SQ ID. Fetches are matched to the submitted slots from the
+  fetch AR (address, length, entry size), slot by slot in queue order, so a
+  double fetch, a fetch past the doorbell or a skipped slot fails at once. A
+  CQ entry for a command that is not outstanding fails, and at the end every
+  fetched command must have completed.
+- No CQ is overrun, and the phase tag inverts exactly at wrap. Each CQ write
+  is checked against the head of the last doorbell (counted from its W beat),
+  so a slot is never written while unconsumed and at most *N* - 1 are
+  outstanding. Each slot carries its own expected phase, which flips at every
+  write of the slot.
+- Data touches only the host addresses its PRPs describe. Every queue, list
+  and data byte has read and write permissions, granted when the host builds
+  the command and revoked when it completes. Each read beat and each strobed
+  write byte is checked, and the AXI ID range must match the kind of memory
+  (fetch IDs on SQ memory, completion IDs on CQ memory, and so on).
+
+Other checks:
+
+- Manager port: size 5, INCR, at most 16 beats, no 4 KiB crossing, no ID
+  reused while outstanding, no strobe below the start address, ``wlast`` on
+  the last beat, no unknown bits on an accepted address.
+- A CQ entry is one beat with strobes over exactly 16 or 32 bytes, bytes 16
+  to 31 zero, and no data write of its command still waiting for its B.
+- SQHD lies between the slot after the command and the tail, and along one
+  CQ it never moves back for one SQ.
+- ``be_cmd`` carries the host's 64 entry bytes, the SQ ID, NVM Set and an I/O
+  tag, in SQ order per SQ. The mailbox shows the host's entry with an admin
+  tag.
+- Exactly one ``be_done`` per DATA request.
+- MSI-X: the message matches a programmed vector, is not offered while the
+  vector is masked (after the mask write's B), nor while MSI-X is disabled or
+  function masked, no more messages than entries written, and a message after
+  the last entry of each vector by the end of the test. While a vector is
+  masked, an entry counted on it must leave its PBA bit set, and the bit must
+  clear once the vector is unmasked and the message has gone.
+- No ready or valid output is high while ``rst_ni`` is low. Payloads are
+  stable while a valid waits (``HN_ASSERT_STABLE``).
+
+Tests
+-----
+
+Each test runs in both builds unless noted, on a fixed seed, and ends with a
+``PASS`` line only when no check failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - Stimulus
+     - Rules checked
+   * - ``smoke``
+     - enable, Identify through the mailbox, one I/O CQ and SQ, a 4 KiB read
+       and a 4 KiB write
+     - enable, mailbox, data movement, completions
+   * - ``rand_mix``
+     - random CC.MPS, IOSQES, IOCQES and admin size, up to 4 CQs and 6 SQs of
+       random size, 300 reads, writes and flushes of random shape, then every
+       queue deleted
+     - all invariants, Delete I/O SQ and CQ
+   * - ``qwrap``
+     - SQ and CQ pairs of 2, 3, 100 and 65,536 entries, doorbells in batches
+       so that fetches meet the queue end
+     - fetch batch limits, phase at wrap, SQHD
+   * - ``mps``
+     - every page size from 4 KiB to 64 KiB, each after a controller reset,
+       transfers up to 128 KiB
+     - PRP rules at every *P*
+   * - ``entry_sizes``
+     - IOSQES 6 and 7 with IOCQES 4 and 5
+     - entry sizes, bytes 16 to 31 zero
+   * - ``prp_shapes``
+     - PRP1 only, PRP1 with offset, PRP1 and PRP2, lists, lists chained across
+       list pages with PRP2 near the page end, 256 KiB, PRP1 bits 1:0, PRP2
+       offset, list entry offset, in both directions
+     - PRP rules, error statuses
+   * - ``prp_contexts``
+     - 48 list commands held at the FTL, each with several DATA requests at
+       once
+     - more open list commands than the 16 PRP contexts
+   * - ``cq_full``
+     - four SQs on one CQ of 3 entries, host slow to consume, the CQ's vector
+       masked for a while
+     - CQ slot reservation, no overrun, vector Mask and PBA
+   * - ``admin_checks``
+     - every row of the Create, Delete and Number of Queues tables, two
+       failing conditions at once to check the order, create before IOCQES
+       and IOSQES are set, QID reuse, an SQ on a deleted CQ, NVMSETID and CMB
+       placement with CMBSZ and CMBLOC (enterprise), PSDT on an admin command,
+       Abort with no target
+     - admin commands run in hardware
+   * - ``en_clear``
+     - CC.EN cleared with up to 300 commands in flight and the FTL holding
+       them, then enable with a 16 KiB page and lists that cross a list page
+     - controller reset, flush-all, PRP lists after a page size change
+   * - ``rst_pulse``
+     - ``rst_ni`` pulsed twice in mid-traffic, a BAR0 read and an APB read
+       offered in the first cycle after release
+     - power-on reset, reset values, first-cycle access
+   * - ``shutdown``
+     - normal shutdown with traffic and an Asynchronous Event Request
+       outstanding
+     - SHST only after every dispatched command's entry, AER not waited for
+   * - ``delete_sq_load``
+     - Delete I/O SQ while two SQs on one CQ are busy
+     - SQ deletion, flush SQ, no fetched command lost
+   * - ``abort``
+     - Abort of commands held at the FTL, then Aborts racing completions
+     - CtlAbort before the Abort's entry, one entry per target
+   * - ``axi_err``
+     - SLVERR on data lines of half the commands
+     - Data Transfer Error, no further access for the tag
+   * - ``latency``
+     - single commands on an idle controller
+     - idle latency targets
+   * - ``buf_undefined``
+     - be_buf reads of lines never written (``+NO_BUF_INIT``)
+     - one read response per read
+   * - ``perf_rand_read``
+     - enterprise, 4 KiB reads over 64 queues at depth 64, FTL answering at
+       once, 533-cycle reads (``+RD_LAT_MIN=533 +RD_LAT_MAX=533``)
+     - random read target
+   * - ``perf_seq_write``
+     - 128 KiB writes from PRP lists, FTL answering at once
+     - sequential write target
+   * - ``wrr``
+     - enterprise, three weighted classes under saturation
+     - arbitration shares
+
+Cover points
+------------
+
+Cover points are counters printed as ``COVER name count`` at the end of each
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Event
+   * - ``fetch_batch_8``
+     - a fetch of 8 entries
+   * - ``fetch_batch_ends_at_queue_end``
+     - a batch cut at the end of the queue
+   * - ``sq_fetch_wraps``
+     - a fetch of slot 0 after the queue has wrapped
+   * - ``cq_entry_phase_0``
+     - a CQ entry written with phase 0
+   * - ``cq_full``
+     - a CQ holding *N* - 1 unconsumed entries
+   * - ``prp_list_chained``, ``queue_list_chained``
+     - a list page chained to the next
+   * - ``prp1_offset``
+     - a PRP1 with a nonzero offset
+   * - ``axi_read_error``
+     - a read beat answered with SLVERR
+   * - ``r_interleaved``
+     - read beats of two IDs interleaved
+   * - ``done_xfer_err``, ``done_aborted``
+     - ``be_done`` with that status
+   * - ``ctl_abort``, ``ctl_flush_sq``, ``ctl_flush_all``, ``ctl_shutdown``
+     - that ``be_ctl`` message
+   * - ``msix_held``
+     - a message offered while ``msix_ready_i`` is low
+   * - ``pba_set``
+     - a PBA bit read as set while its vector was masked
+   * - ``abort_sq_deleted``
+     - a command completed with Command Aborted due to SQ Deletion
+
+Targets
+-------
+
+The figures are printed as ``FIGURE`` lines. A missed target leaves the test
+failing and listed as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Figure
+     - Test
+     - Target
+     - Measured
+   * - tail doorbell W beat to first fetch AR, idle
+     - ``latency``
+     - 20 cycles
+     - 15 cycles, both builds
+   * - COMPLETE on ``be_rsp`` to CQ entry AW, idle
+     - ``latency``
+     - 24 cycles
+     - 12 cycles, both builds
+   * - cycles per command, 4 KiB random reads
+     - ``perf_rand_read``
+     - 170
+     - 129.0 over 20,000 commands, 129.2 over 3,000 (enterprise)
+   * - R beats per cycle, 128 KiB writes
+     - ``perf_seq_write``
+     - 90%
+     - 99.1% (boot), 99.5% (enterprise), 64 commands
+   * - weighted class shares (HPW 3, MPW 1, LPW 0)
+     - ``wrr``
+     - within 3%
+     - 0.576, 0.285, 0.139 against 0.571, 0.286, 0.143
+
+The list runs ``perf_rand_read`` on 3,000 commands to keep ``make test``
+short. The same test with ``+COUNT=20000`` is the full measurement. All
+top-level tests of the list take under three minutes in the simulator.
+
+Fault injection
+---------------
+
+To show that the tests can fail, we changed one line of a copy of the RTL at
+a time and ran the tests on it (boot build, seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault
+     - Caught by
+   * - CQ phase not inverted at wrap (CQ pipe)
+     - ``qwrap``, ``cq_full``, ``rand_mix``, ``admin_checks`` (phase check)
+   * - vector Mask left out of the MSI-X offer condition
+     - none, no message was offered while masked in ``cq_full``, so the
+       mask is also applied elsewhere or the change is equivalent
+   * - CQ entry writes on DMA write IDs
+     - every test (design assertion on the ID owner, and the ID check of the
+       address guard)
+   * - Delete I/O CQ with a bound SQ answers Invalid Queue Identifier
+     - ``admin_checks``
+   * - DMA write strobes always set
+     - ``smoke``, ``rand_mix``, ``qwrap``, ``cq_full``, ``axi_err``,
+       ``admin_checks`` (address guard, read data)
+   * - Command Aborted due to SQ Deletion replaced by Command Abort Requested
+     - none, ``delete_sq_load`` never finds a command between fetch and
+       dispatch at the deleting mark, probably because fetch claims are
+       limited by destination credits
+
+Known limits
+------------
+
+- SGLs, and queues that are created in the CMB, are not driven by the
+  top-level tests yet. Only the failing CMB placement checks are.
+- In a task that waits on the clock, Verilator was seen to keep the earlier
+  of two nonblocking writes to one signal in one time step (``psel`` dropped
+  between back-to-back APB accesses). The APB and BAR0 drivers now never write
+  a signal twice in one time step, and ``smoke`` and ``latency`` pass under
+  Verilator. Tests with many FTL commands at once (``rand_mix``,
+  ``admin_checks``, ``abort``, ``delete_sq_load``, ``en_clear``,
+  ``prp_contexts``) still fail under Verilator only. The design reports a
+  second COMPLETE and DATA after COMPLETE for one tag, as if concurrent
+  command processes of the FTL model shared their local variables there. This
+  is not resolved, and the simulator's results are the reference.
+- From a random initial state (the simulator's two-state random option on
+  ``hn_top``), some valid outputs are still high at the first clock edge after
+  ``rst_ni`` falls at time 0, and low from the second edge on. Such runs use
+  ``+RST_CHECK_FROM=1``, and ``rand_mix`` passes that way.
+- The 65,536-entry queue is created and used but not wrapped, because that
+  takes 65,536 commands.
+- No test reaches a command that is fetched but not dispatched when its SQ
+  is marked deleting, so Command Aborted due to SQ Deletion is accepted but
+  never seen.
+- Abort Command Limit Exceeded is not provoked, because the number of Aborts
+  waiting at the engine depends on timing.

@@ -1,0 +1,74 @@
+module tb_hn_msix
+  import hn_pkg::*;
+  import tb_hn_pkg::*;
+(
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        valid_i,
+    output logic        ready_o,
+    input  logic [63:0] addr_i,
+    input  logic [31:0] data_i,
+    input  logic        enable_i,
+    input  logic        fmask_i
+);
+
+`include "hn_assert.svh"
+
+  bit offering;
+  int unsigned stall_pct = 30;
+
+  typedef struct {
+    longint unsigned cycle;
+    int vector;
+  } msg_t;
+
+  msg_t log_q[$];
+
+  function automatic int find_vector(logic [63:0] a, logic [31:0] d);
+    foreach (vec_addr[v]) if (vec_addr[v] == a && vec_data[v] == d) return v;
+    return -1;
+  endfunction
+
+  initial ready_o = 0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offering = 0;
+      ready_o <= 0;
+    end else begin
+      if (valid_i && !offering) begin
+        int v;
+        msg_t m;
+        v = find_vector(addr_i, data_i);
+        m.cycle = cycle;
+        m.vector = v;
+        log_q.push_back(m);
+        if (v < 0) fail($sformatf("msix: message %h/%h matches no vector", addr_i, data_i));
+        else begin
+          if (!enable_i || fmask_i) fail($sformatf("msix: vector %0d offered while disabled or function masked", v));
+          if (vec_masked.exists(v) && vec_masked[v]) fail($sformatf("msix: vector %0d offered while masked", v));
+          // The engine may count an entry a few cycles after its B, so messages are
+          // checked against the running count of entries, not entry by entry.
+          if (!msix_msgs.exists(v)) msix_msgs[v] = 0;
+          msix_msgs[v]++;
+          if (!msix_entries.exists(v) || msix_msgs[v] > msix_entries[v])
+            fail($sformatf("msix: vector %0d message %0d with only %0d CQ entries written", v, msix_msgs[v],
+                           msix_entries.exists(v) ? msix_entries[v] : 0));
+          msix_last_offer[v] = cycle;
+        end
+        offering = 1;
+      end
+      if (valid_i && !ready_o) cover_hit("msix_held");
+      if (valid_i && ready_o) begin
+        offering = 0;
+        msix_count++;
+        last_progress = cycle;
+      end
+      ready_o <= !chance(stall_pct);
+    end
+  end
+
+  `HN_ASSERT_STABLE(msix_stable, valid_i, ready_o, {addr_i, data_i})
+  `HN_ASSERT_KNOWN(msix_valid_known, valid_i)
+
+endmodule

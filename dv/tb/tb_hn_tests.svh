@@ -1,0 +1,888 @@
+  // ---------------------------------------------------------------------------
+  // COMMON STEPS
+  // ---------------------------------------------------------------------------
+  task automatic power_on();
+    rst_ni <= 1'b0;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    fw_run = 1;
+    last_progress = cycle;
+    repeat (4) @(posedge clk_i);
+  endtask
+
+  task automatic expect_status(tb_cmd c, tb_status_t want, string what);
+    if (c.ok_status.size() != 1 || c.ok_status[0] != want)
+      fail($sformatf("reference model gives %s for %s, the test expects %s", st_str(c.ok_status[0]), what,
+                     st_str(want)));
+    if (!c.done) fail($sformatf("%s did not complete", what));
+  endtask
+
+  task automatic pair(int qid, int unsigned size, int cqid = -1, int unsigned cq_size = 0);
+    tb_cmd c;
+    if (cqid < 0) begin
+      cqid = qid;
+      create_cq(qid, (cq_size == 0) ? size : cq_size, 1, -1, 1, c);
+      expect_status(c, StOk, $sformatf("Create CQ %0d", qid));
+    end
+    create_sq(qid, size, cqid, 1, 0, 0, c);
+    expect_status(c, StOk, $sformatf("Create SQ %0d", qid));
+  endtask
+
+  task automatic identify(int unsigned cns = 1);
+    tb_cmd c;
+    longint unsigned a, b;
+    a = mem.alloc(4096, page_bytes());
+    c = admin_cmd(AdmIdentify, cns, 0, 0, a + 0, 0);
+    if (page_bytes() == 4096) begin
+      c.seg_addr.push_back(a);
+      c.seg_len.push_back(4096);
+      mem.grant(a, 4096, RgnData, 0, 0, 1);
+    end else begin
+      // Straddle a page end so both PRPs are used
+      mem.free(a, 4096);
+      a = mem.alloc(2 * page_bytes(), page_bytes());
+      b = a + page_bytes();
+      c.sqe[32*6+:64] = b - 2048;
+      c.sqe[32*8+:64] = b;
+      c.seg_addr.push_back(b - 2048);
+      c.seg_len.push_back(2048);
+      c.seg_addr.push_back(b);
+      c.seg_len.push_back(2048);
+      mem.grant(b - 2048, 4096, RgnData, 0, 0, 1);
+    end
+    c.alloc_base.push_back(a);
+    c.alloc_len.push_back((page_bytes() == 4096) ? 4096 : 2 * page_bytes());
+    run_admin(c);
+    expect_status(c, StOk, "Identify");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SMOKE
+  // ---------------------------------------------------------------------------
+  task automatic t_smoke();
+    tb_cmd rd, wr;
+    tb_shape_t s;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    identify();
+    pair(1, 16);
+    s = shape_random();
+    s.off1 = 0;
+    s.media_err = 0;
+    submit_io(sqs[1], 1, 7, s, 1, rd);
+    wait_cmd(rd);
+    submit_io(sqs[1], 0, 7, s, 1, wr);
+    wait_cmd(wr);
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RANDOM MIX
+  // ---------------------------------------------------------------------------
+  task automatic t_rand_mix();
+    int qids[$];
+    int ncq, nsq;
+    tb_cmd c;
+    power_on();
+    ctrl_enable(urange(0, 2), urange(6, 7), urange(4, 5), urange(2, 32));
+    note($sformatf("MPS %0d IOSQES %0d IOCQES %0d", cc_mps, cc_iosqes, cc_iocqes));
+    ncq = urange(1, 4);
+    nsq = urange(ncq, 6);
+    for (int q = 1; q <= ncq; q++) begin
+      create_cq(q, urange(2, 300), 1, -1, chance(80), c);
+      expect_status(c, StOk, "Create CQ");
+    end
+    for (int q = 1; q <= nsq; q++) begin
+      create_sq(q, urange(2, 200), urange(1, ncq), 1, 0, 0, c);
+      expect_status(c, StOk, "Create SQ");
+      qids.push_back(q);
+    end
+    fork
+      identify();
+    join_none
+    traffic(300, qids);
+    wait_idle();
+    for (int q = 1; q <= nsq; q++) begin
+      delete_sq(q, c);
+      expect_status(c, StOk, "Delete SQ");
+    end
+    for (int q = 1; q <= ncq; q++) begin
+      delete_cq(q, c);
+      expect_status(c, StOk, "Delete CQ");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // QUEUE WRAP
+  // ---------------------------------------------------------------------------
+  task automatic t_qwrap();
+    int unsigned sizes[4] = '{2, 3, 100, 65536};
+    int qids[$];
+    power_on();
+    ctrl_enable(0, 6, 4, 2);
+    identify();
+    for (int i = 0; i < 4; i++) pair(i + 1, sizes[i]);
+    foreach (sizes[i]) begin
+      int unsigned n;
+      qids = '{i + 1};
+      n = (sizes[i] < 1000) ? 3 * sizes[i] + 5 : 200;
+      note($sformatf("queue of %0d entries, %0d commands", sizes[i], n));
+      nlb_max = 7;
+      traffic(n, qids, 0, 1);
+      wait_idle();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PAGE SIZES AND ENTRY SIZES
+  // ---------------------------------------------------------------------------
+  task automatic t_mps();
+    int qids[$] = '{1, 2};
+    power_on();
+    for (int mps = 0; mps <= 4; mps++) begin
+      ctrl_enable(mps, 6, 4, 4);
+      note($sformatf("page size %0d KiB", 4 << mps));
+      identify();
+      pair(1, 32);
+      pair(2, 8, 1);
+      nlb_max = 255;
+      traffic(16, qids);
+      wait_idle();
+      ctrl_disable();
+    end
+  endtask
+
+  task automatic t_entry_sizes();
+    int qids[$] = '{1, 2};
+    power_on();
+    for (int sqes = 6; sqes <= 7; sqes++) begin
+      for (int cqes = 4; cqes <= 5; cqes++) begin
+        ctrl_enable(0, sqes, cqes, 3);
+        note($sformatf("IOSQES %0d IOCQES %0d", sqes, cqes));
+        pair(1, 20);
+        pair(2, 9, 1);
+        nlb_max = 15;
+        traffic(50, qids);
+        wait_idle();
+        ctrl_disable();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PRP SHAPES
+  // ---------------------------------------------------------------------------
+  task automatic prp_case(string what, bit to_host, int unsigned nlb, int unsigned off1, int unsigned list_off,
+                          int err = 0);
+    tb_shape_t s;
+    tb_cmd c;
+    s.off1 = off1;
+    s.list_off = list_off;
+    s.err = err;
+    s.media_err = 0;
+    s.psdt = 0;
+    submit_io(sqs[1], to_host, nlb, s, 1, c);
+    wait_cmd(c);
+    note($sformatf("%s: %s", what, c.done ? "done" : "open"));
+  endtask
+
+  task automatic t_prp_shapes();
+    power_on();
+    ctrl_enable(0, 6, 4, 4);
+    pair(1, 64);
+    for (int d = 0; d < 2; d++) begin
+      prp_case("PRP1 only", d, 7, 0, 0);
+      prp_case("PRP1 only, offset", d, 0, 4000, 0);
+      prp_case("PRP1 and PRP2", d, 15, 0, 0);
+      prp_case("PRP1 offset and PRP2", d, 7, 1024, 0);
+      prp_case("list", d, 31, 0, 0);
+      prp_case("list, PRP1 offset", d, 40, 12, 64);
+      prp_case("list across list pages", d, 63, 0, 4096 - 16);
+      prp_case("list across list pages, offset", d, 100, 2052, 4096 - 8 * 3);
+      prp_case("256 KiB", d, 511, 0, 4096 - 8 * 20);
+      prp_case("PRP1 bits 1:0", d, 7, 0, 0, 1);
+      prp_case("PRP2 offset", d, 15, 0, 0, 2);
+      prp_case("list entry offset", d, 31, 0, 0, 3);
+    end
+    wait_idle();
+  endtask
+
+  // More list commands at once than the PRP engine has contexts
+  task automatic t_prp_contexts();
+    int qids[$] = '{1, 2, 3};
+    power_on();
+    ctrl_enable(0, 6, 4, 4);
+    pair(1, 64);
+    pair(2, 64, 1);
+    pair(3, 64, 1);
+    ftl_hold = 1;
+    for (int i = 0; i < 48; i++) begin
+      tb_shape_t s;
+      tb_cmd c;
+      s = shape_random();
+      s.media_err = 0;
+      submit_io(sqs[qids[i%3]], chance(50), urange(24, 127), s, 1, c);
+    end
+    while (ftl_accepted < 48) @(posedge clk_i);
+    ftl_hold = 0;
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SMALL CQ SHARED BY SEVERAL SQS
+  // ---------------------------------------------------------------------------
+  task automatic t_cq_full();
+    int qids[$] = '{1, 2, 3, 4};
+    tb_cmd c;
+    power_on();
+    ctrl_enable(0, 6, 4, 2);
+    create_cq(1, 3, 1, 1, 1, c);
+    expect_status(c, StOk, "Create CQ 1");
+    for (int q = 1; q <= 4; q++) pair(q, 16, 1);
+    cq_slow = 1;
+    nlb_max = 3;
+    fork
+      begin
+        int unsigned e0, e1;
+        logic [63:0] pba;
+        repeat (2000) @(posedge clk_i);
+        step("vector 1 masked");
+        msix_mask(1, 1);
+        e0 = msix_entries.exists(1) ? msix_entries[1] : 0;
+        repeat (3000) @(posedge clk_i);
+
+        // An entry counted while masked leaves its PBA bit set
+        e1 = msix_entries.exists(1) ? msix_entries[1] : 0;
+        repeat (50) @(posedge clk_i);
+        rd64(MsixPbaBase, pba);
+        if (e1 > e0 && !pba[1]) fail($sformatf("PBA %h: vector 1 bit clear after %0d entries while masked", pba, e1 - e0));
+        if (e1 > e0) cover_hit("pba_set");
+        step("vector 1 unmasked");
+        msix_mask(1, 0);
+        repeat (300) @(posedge clk_i);
+        rd64(MsixPbaBase, pba);
+        if (pba[1] && !(msix_last_offer.exists(1) && msix_last_offer[1] + 300 > cycle))
+          fail($sformatf("PBA %h: vector 1 bit still set 300 cycles after unmask", pba));
+      end
+    join_none
+    traffic(150, qids);
+    wait_idle();
+    cq_slow = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ADMIN CHECKS
+  // ---------------------------------------------------------------------------
+  task automatic adm(tb_cmd c, tb_status_t want, string what);
+    run_admin(c);
+    expect_status(c, want, what);
+  endtask
+
+  task automatic t_admin_checks();
+    tb_cmd c;
+    longint unsigned p0, p1;
+    tb_status_t QidBad, SizeBad, FieldBad, OffBad, VecBad, CqBad, DelBad, NotSave, SeqErr;
+    QidBad = st(SctCmdSpecific, ScInvalidQid);
+    SizeBad = st(SctCmdSpecific, ScInvalidQSize);
+    FieldBad = st(SctGeneric, ScInvalidField);
+    OffBad = st(SctGeneric, ScPrpOffsetInvalid);
+    VecBad = st(SctCmdSpecific, ScInvalidVector);
+    CqBad = st(SctCmdSpecific, ScCqInvalid);
+    DelBad = st(SctCmdSpecific, ScInvalidQDeletion);
+    NotSave = st(SctCmdSpecific, ScFeatureNotSaveable);
+    SeqErr = st(SctGeneric, ScCmdSeqError);
+    power_on();
+
+    // Before IOSQES and IOCQES are set
+    ctrl_enable(0, 0, 0, 8);
+    create_cq(1, 8, 1, -1, 1, c);
+    expect_status(c, SizeBad, "Create CQ before IOCQES");
+    cc_iocqes = 4;
+    wr32(RegCc, cc_value(1));
+    create_sq(1, 8, 1, 1, 0, 0, c);
+    expect_status(c, SizeBad, "Create SQ before IOSQES, CQ missing");
+    create_cq(1, 8, 1, -1, 1, c);
+    expect_status(c, StOk, "Create CQ once IOCQES is set");
+    create_sq(1, 8, 1, 1, 0, 0, c);
+    expect_status(c, SizeBad, "Create SQ before IOSQES");
+    cc_iosqes = 6;
+    wr32(RegCc, cc_value(1));
+    delete_cq(1, c);
+    expect_status(c, StOk, "Delete CQ 1");
+    ctrl_disable();
+
+    // Number of Queues
+    ctrl_enable(0, 6, 4, 8);
+    adm(admin_cmd(AdmSetFeatures, {1'b1, 23'h0, FidNumQueues}, 32'h0003_0003), NotSave, "Set Features 07h SV");
+    adm(admin_cmd(AdmSetFeatures, FidNumQueues, 32'hFFFF_0003), FieldBad, "NCQR 65535");
+    adm(admin_cmd(AdmSetFeatures, FidNumQueues, 32'h0003_FFFF), FieldBad, "NSQR 65535");
+    adm(admin_cmd(AdmSetFeatures, FidNumQueues, 32'h0002_0003), StOk, "Set Features 07h");
+    adm(admin_cmd(AdmGetFeatures, FidNumQueues), StOk, "Get Features 07h current");
+    adm(admin_cmd(AdmGetFeatures, {21'h0, 3'b001, FidNumQueues}), StOk, "Get Features 07h default");
+    adm(admin_cmd(AdmGetFeatures, {21'h0, 3'b011, FidNumQueues}), StOk, "Get Features 07h capabilities");
+    adm(admin_cmd(AdmGetFeatures, {21'h0, 3'b100, FidNumQueues}), FieldBad, "Get Features 07h SEL 4");
+
+    // Create I/O CQ in check order; allocation is 3 CQs and 4 SQs
+    create_cq(0, 8, 1, -1, 1, c);
+    expect_status(c, QidBad, "Create CQ QID 0");
+    create_cq(0, 1, 1, -1, 1, c);
+    expect_status(c, QidBad, "Create CQ QID 0 and QSIZE 0");
+    create_cq(4, 8, 1, -1, 1, c);
+    expect_status(c, QidBad, "Create CQ above the allocation");
+    create_cq(2, 1, 1, -1, 1, c);
+    expect_status(c, SizeBad, "Create CQ QSIZE 0");
+    if (CapCqr) begin
+      create_cq(2, 8, 0, -1, 1, c);
+      expect_status(c, FieldBad, "Create CQ PC 0 with CAP.CQR");
+      p0 = mem.alloc(2 * page_bytes(), page_bytes());
+      create_cq(2, 8, 0, -1, 1, c, p0 + 64);
+      expect_status(c, FieldBad, "Create CQ PC 0 and PRP1 offset");
+    end
+    p1 = mem.alloc(page_bytes(), page_bytes());
+    create_cq(2, 8, 1, -1, 1, c, p1 + 256);
+    expect_status(c, OffBad, "Create CQ PRP1 offset");
+    create_cq(2, 8, 1, NumVectors, 1, c, p1 + 256);
+    expect_status(c, OffBad, "Create CQ PRP1 offset and bad vector");
+    create_cq(2, 8, 1, NumVectors, 0, c);
+    expect_status(c, VecBad, "Create CQ vector out of range, IEN 0");
+    create_cq(3, 8, 1, 2, 1, c);
+    expect_status(c, StOk, "Create CQ 3");
+    create_cq(3, 8, 1, 2, 1, c);
+    expect_status(c, QidBad, "Create CQ 3 again");
+    if (!CapCqr) begin
+      create_cq(1, 600, 0, 1, 1, c, '1, 2);
+      expect_status(c, OffBad, "Create CQ list entry offset");
+      create_cq(1, 600, 0, 1, 1, c);
+      expect_status(c, StOk, "Create CQ 1 from a list");
+    end else begin
+      create_cq(1, 8, 1, 1, 1, c);
+      expect_status(c, StOk, "Create CQ 1");
+    end
+
+    // CMB placement, enterprise only: CMBLOC.CQPDS is 0
+    if (CmbEn) begin
+      logic [31:0] v;
+      rd32(RegCmbsz, v);
+      if (v != 0) fail($sformatf("CMBSZ %h while CMBMSC.CRE is 0", v));
+      refm.cba = 64'h0000_0040_0000_0000;
+      refm.cmb_on = 1;
+      wr64(RegCmbmsc, refm.cba | 64'h3);
+      rd32(RegCmbsz, v);
+      if (v != 32'h0000_8003) fail($sformatf("CMBSZ %h, expected 00008003h", v));
+      rd32(RegCmbloc, v);
+      if (v != 32'h0001_0000) fail($sformatf("CMBLOC %h, expected 00010000h", v));
+      create_cq(2, 8, 0, 1, 1, c, refm.cba);
+      expect_status(c, st(SctGeneric, ScInvalidCmbUse), "Create CQ in the CMB with PC 0");
+      create_cq(2, 512, 1, 1, 1, c, refm.cba + 28 * 1024);
+      expect_status(c, st(SctGeneric, ScInvalidCmbUse), "Create CQ running past the CMB");
+      create_cq(2, 8, 1, 1, 1, c, refm.cba + 28 * 1024 + 64);
+      expect_status(c, OffBad, "Create CQ in the CMB, PRP1 offset");
+      create_cq(2, 600, 0, 1, 1, c, '1, -1, 1);
+      expect_status(c, st(SctGeneric, ScInvalidCmbUse), "Create CQ with a list entry in the CMB");
+      create_sq(2, 8, 1, 0, 0, 0, c, refm.cba);
+      expect_status(c, st(SctGeneric, ScInvalidCmbUse), "Create SQ in the CMB with PC 0");
+      wr64(RegCmbmsc, 0);
+      refm.cmb_on = 0;
+    end
+
+    // Set Features 07h once a queue exists
+    adm(admin_cmd(AdmSetFeatures, FidNumQueues, 32'h0001_0001), SeqErr, "Set Features 07h after a create");
+
+    // Create I/O SQ in check order
+    create_sq(0, 8, 1, 1, 0, 0, c);
+    expect_status(c, QidBad, "Create SQ QID 0");
+    create_sq(5, 8, 1, 1, 0, 0, c);
+    expect_status(c, QidBad, "Create SQ above the allocation");
+    create_sq(2, 1, 1, 1, 0, 0, c);
+    expect_status(c, SizeBad, "Create SQ QSIZE 0");
+    if (CapCqr) begin
+      create_sq(2, 8, 1, 0, 0, 0, c);
+      expect_status(c, FieldBad, "Create SQ PC 0 with CAP.CQR");
+    end
+    create_sq(2, 8, 1, 1, 0, 0, c, p1 + 512);
+    expect_status(c, OffBad, "Create SQ PRP1 offset");
+    create_sq(2, 8, 0, 1, 0, 0, c, p1 + 512);
+    expect_status(c, OffBad, "Create SQ PRP1 offset and CQID 0");
+    create_sq(2, 8, 0, 1, 0, 0, c);
+    expect_status(c, QidBad, "Create SQ CQID 0");
+    create_sq(2, 8, 4, 1, 0, 0, c);
+    expect_status(c, QidBad, "Create SQ CQID above the allocation");
+    create_sq(2, 8, 2, 1, 0, 0, c);
+    expect_status(c, CqBad, "Create SQ on a CQ never created");
+    if (NvmSetEn) begin
+      fw_cfg_addr.push_back(ApbNvmSets);
+      fw_cfg_data.push_back(2);
+      refm.nvm_sets = 2;
+      repeat (200) @(posedge clk_i);
+      create_sq(2, 8, 1, 1, 3, 3, c);
+      expect_status(c, FieldBad, "Create SQ NVMSETID above the sets");
+    end
+    create_sq(2, 8, 1, 1, 3, NvmSetEn ? 2 : 7, c);
+    expect_status(c, StOk, "Create SQ 2, QPRIO 3");
+    create_sq(2, 8, 1, 1, 0, 0, c);
+    expect_status(c, QidBad, "Create SQ 2 again");
+    create_sq(3, 8, 3, 1, 1, 0, c);
+    expect_status(c, StOk, "Create SQ 3, QPRIO 1");
+
+    // Delete in check order
+    delete_sq(0, c);
+    expect_status(c, QidBad, "Delete SQ 0");
+    delete_sq(4, c);
+    expect_status(c, QidBad, "Delete SQ never created");
+    delete_sq(5, c);
+    expect_status(c, QidBad, "Delete SQ above the allocation");
+    delete_cq(0, c);
+    expect_status(c, QidBad, "Delete CQ 0");
+    delete_cq(2, c);
+    expect_status(c, QidBad, "Delete CQ never created");
+    delete_cq(1, c);
+    expect_status(c, DelBad, "Delete CQ with an SQ bound");
+
+    // SQ created on a deleted CQ
+    delete_sq(3, c);
+    expect_status(c, StOk, "Delete SQ 3");
+    delete_sq(3, c);
+    expect_status(c, QidBad, "Delete SQ 3 again");
+    delete_cq(3, c);
+    expect_status(c, StOk, "Delete CQ 3");
+    create_sq(3, 8, 3, 1, 0, 0, c);
+    expect_status(c, CqBad, "Create SQ on a deleted CQ");
+
+    // Admin PSDT, Abort with no target, firmware opcodes
+    c = admin_cmd(AdmGetLogPage, 0);
+    c.sqe[15:14] = 2'b01;
+    adm(c, FieldBad, "admin command with PSDT 01b");
+    c = admin_cmd(AdmAbort, {16'h1234, 16'h2});
+    adm(c, StOk, "Abort with no target");
+    adm(admin_cmd(8'h7F, 0), st(SctGeneric, ScInvalidOpcode), "unknown admin opcode");
+    adm(admin_cmd(AdmGetLogPage, 0), StOk, "Get Log Page in firmware");
+
+    // The queues still work
+    pair(4, 8, 1);
+    traffic(20, '{2, 4});
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CONTROLLER RESET WITH COMMANDS IN FLIGHT
+  // ---------------------------------------------------------------------------
+  task automatic t_en_clear();
+    int qids[$] = '{1, 2};
+    int unsigned acks;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 256);
+    pair(2, 256, 1);
+    nlb_max = 63;
+    io_max_out = 400;
+    ftl_hold = 1;
+    traffic(300, qids);
+    repeat (3000) @(posedge clk_i);
+    note($sformatf("FTL holds %0d commands at CC.EN clear", ftl_accepted));
+    acks = ftl_flush_all_acks;
+    ctrl_disable();
+    ftl_hold = 0;
+    if (ftl_flush_all_acks != acks + 1) fail("controller reset finished without one flush-all to the FTL");
+
+    // Right after the reset: CC kept, doorbells ignored (the queue memory is no longer granted)
+    begin
+      logic [31:0] cc;
+      logic [1:0] resp;
+      bar_write(sq_db(1), {2{32'h5}}, 8'h0F, 2, resp);
+      rd32(RegCc, cc);
+      if (cc != cc_value(0)) fail($sformatf("CC after controller reset is %h, wrote %h", cc, cc_value(0)));
+      repeat (300) @(posedge clk_i);
+    end
+    io_max_out = 64;
+
+    // New page size, lists crossing a page
+    ctrl_enable(2, 6, 4, 8);
+    identify();
+    pair(1, 64);
+    prp_case("list across list pages after reset", 1, 400, 0, page_bytes() - 8 * 2);
+    prp_case("list across list pages after reset", 0, 300, 12, page_bytes() - 8);
+    traffic(40, '{1});
+    wait_idle();
+  endtask
+
+  task automatic t_rst_pulse();
+    int qids[$] = '{1, 2};
+    logic [63:0] d;
+    logic [31:0] v;
+    logic [1:0] resp;
+    power_on();
+    for (int round = 0; round < 2; round++) begin
+      ctrl_enable(round, 6, 4, 8);
+      pair(1, 64);
+      pair(2, 64, 1);
+      fork
+        traffic(200, qids);
+      join_none
+      repeat (urange(2000, 6000)) @(posedge clk_i);
+      note("rst_ni pulse in mid-traffic");
+      fw_run = 0;
+      disable fork;
+      apply_reset(urange(3, 9));
+
+      // First cycle after release: BAR0 read and APB read both wait for the internal reset
+      s_arid <= 4'hA;
+      s_araddr <= RegCsts;
+      s_arlen <= 0;
+      s_arsize <= 3'd2;
+      s_arburst <= 2'b01;
+      s_arvalid <= 1;
+      fork
+        begin
+          do @(posedge clk_i); while (!(s_arvalid && s_arready));
+          s_arvalid <= 0;
+          s_rready <= 1;
+          do @(posedge clk_i); while (!(s_rvalid && s_rready));
+          d = s_rdata;
+          resp = s_rresp;
+          s_rready <= 0;
+        end
+        u_fw.rd(ApbRstStatus, v, 0);
+      join
+      if (d[31:0] != 0 || resp != AxiOkay) fail($sformatf("CSTS after rst_ni is %h resp %0d", d[31:0], resp));
+      if (v[0] != 1) fail($sformatf("ApbRstStatus after rst_ni is %h", v));
+      bar_read(RegCap, 3, d, resp);
+      if (d[15:0] != 16'hFFFF || d[16] != CapCqr || d[55:52] != 4) fail($sformatf("CAP after rst_ni is %h", d));
+      fw_run = 1;
+    end
+    ctrl_enable(0, 6, 4, 8);
+    identify();
+    pair(1, 32);
+    traffic(50, '{1});
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SHUTDOWN
+  // ---------------------------------------------------------------------------
+  task automatic t_shutdown();
+    int qids[$] = '{1};
+    tb_cmd aer;
+    logic [31:0] csts;
+    longint unsigned shn_cycle;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    aer = admin_cmd(AdmAsyncEvent, 0);
+    run_admin(aer, 0);
+    pair(1, 64);
+    traffic(60, qids);
+    repeat (500) @(posedge clk_i);
+    step("normal shutdown");
+    wr32(RegCc, cc_value(1, 1));
+    shn_cycle = bar_w_cycle;
+    wait_csts(32'hC, 32'h8, csts, 200000);
+    foreach (outstanding[k])
+      if (outstanding[k].fetched && !outstanding[k].posted && outstanding[k].kind != KindAer)
+        fail($sformatf("SHST complete by cycle %0d with SQ %0d CID %0d open (SHN written at %0d, fetched at %0d)",
+                       cycle, outstanding[k].sqid, outstanding[k].cid, shn_cycle, outstanding[k].fetch_cycle));
+    if (aer.done) fail("Asynchronous Event Request completed at shutdown");
+    if (fw_aer_held != 1) fail($sformatf("firmware holds %0d AERs", fw_aer_held));
+    repeat (200) @(posedge clk_i);
+    // Unfetched entries stay behind, so the host forgets them
+    foreach (outstanding[k]) if (!outstanding[k].fetched) outstanding.delete(k);
+    ctrl_disable();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DELETE SQ UNDER LOAD
+  // ---------------------------------------------------------------------------
+  task automatic t_delete_sq_load();
+    tb_cmd c;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 128);
+    pair(2, 128, 1);
+    pair(3, 32, 1);
+    io_max_out = 200;
+    fork
+      traffic(150, '{1, 2});
+    join_none
+    repeat (1500) @(posedge clk_i);
+
+    // Fetched commands pile up in front of a blocked be_cmd when the SQ is marked
+    ftl_block = 1;
+    repeat (800) @(posedge clk_i);
+    fork
+      begin
+        repeat (600) @(posedge clk_i);
+        ftl_block = 0;
+      end
+    join_none
+    delete_sq(1, c);
+    expect_status(c, StOk, "Delete SQ 1 under load");
+    disable fork;
+    foreach (sqs[q]) if (q == 2) ring_sq(sqs[q]);
+    traffic(40, '{2, 3});
+    wait_idle();
+    delete_sq(2, c);
+    expect_status(c, StOk, "Delete SQ 2");
+    delete_sq(3, c);
+    expect_status(c, StOk, "Delete SQ 3");
+    delete_cq(1, c);
+    expect_status(c, StOk, "Delete CQ 1");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // ABORT
+  // ---------------------------------------------------------------------------
+  task automatic t_abort();
+    tb_cmd io[$], ab;
+    tb_shape_t s;
+    int unsigned seen;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 32);
+
+    // Held at the FTL: CtlAbort must arrive before the Abort's entry
+    ftl_hold = 1;
+    for (int i = 0; i < 4; i++) begin
+      tb_cmd c;
+      s = shape_random();
+      s.media_err = 0;
+      submit_io(sqs[1], 1, 3, s, 1, c);
+      c.abort_target = 1;
+      io.push_back(c);
+    end
+    while (ftl_accepted < 4) @(posedge clk_i);
+    seen = ftl_aborts_seen;
+    ab = admin_cmd(AdmAbort, {16'(io[1].cid), 16'h1});
+    run_admin(ab);
+    expect_status(ab, StOk, "Abort of a held command");
+    if (ftl_aborts_seen != seen + 1) fail("Abort completed before CtlAbort reached the FTL");
+    ftl_hold = 0;
+    wait_idle();
+
+    // Racing the target's completion
+    for (int i = 0; i < 20; i++) begin
+      tb_cmd c;
+      s = shape_random();
+      s.media_err = 0;
+      submit_io(sqs[1], chance(50), urange(0, 15), s, 1, c);
+      c.abort_target = 1;
+      repeat (urange(0, 200)) @(posedge clk_i);
+      ab = admin_cmd(AdmAbort, {16'(c.cid), 16'h1});
+      run_admin(ab);
+      wait_cmd(c);
+    end
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI ERROR ON DATA
+  // ---------------------------------------------------------------------------
+  task automatic t_axi_err();
+    int qids[$] = '{1, 2};
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+    pair(2, 64, 1);
+    for (int i = 0; i < 40; i++) begin
+      tb_shape_t s;
+      tb_cmd c;
+      s = shape_random();
+      s.media_err = 0;
+      s.err = chance(50) ? 4 : 0;
+      submit_io(sqs[qids[i%2]], chance(50), urange(0, 63), s, 1, c);
+    end
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // IDLE LATENCY
+  // ---------------------------------------------------------------------------
+  task automatic t_latency();
+    tb_cmd c;
+    longint unsigned fetch_lat, cpl_lat, worst_fetch, worst_cpl;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 16);
+    worst_fetch = 0;
+    worst_cpl = 0;
+    for (int i = 0; i < 8; i++) begin
+      repeat (300) @(posedge clk_i);
+      c = flush_cmd();
+      watch_fetch = 1;
+      watch_cq_aw = 1;
+      submit(sqs[1], c);
+      wait_cmd(c);
+      fetch_lat = first_fetch_cycle - bar_w_cycle;
+      cpl_lat = cq_aw_cycle - complete_cycle;
+      if (fetch_lat > worst_fetch) worst_fetch = fetch_lat;
+      if (cpl_lat > worst_cpl) worst_cpl = cpl_lat;
+    end
+    $display("FIGURE doorbell_to_fetch %0d cycles (target 20)", worst_fetch);
+    $display("FIGURE complete_to_cq_aw %0d cycles (target 24)", worst_cpl);
+    if (worst_fetch > 20) fail($sformatf("idle doorbell latency %0d above 20 cycles", worst_fetch));
+    if (worst_cpl > 24) fail($sformatf("idle completion latency %0d above 24 cycles", worst_cpl));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PERFORMANCE
+  // ---------------------------------------------------------------------------
+  task automatic t_perf_rand_read();
+    int unsigned nq, depth, count, done0;
+    longint unsigned start;
+    int qids[$];
+    power_on();
+    nq = (NumIoQueues >= 64) ? 64 : NumIoQueues;
+    depth = 64;
+    count = 20000;
+    void'($value$plusargs("COUNT=%d", count));
+    ctrl_enable(0, 6, 4, 8);
+    for (int q = 1; q <= nq; q++) begin
+      pair(q, depth + 1);
+      qids.push_back(q);
+    end
+    ftl_fast = 1;
+    cq_db_batch = 16;
+    cq_poll_gap = 1;
+    io_max_out = nq * depth;
+    done0 = completed_count;
+    start = cycle;
+    for (int unsigned i = 0; i < count; i++) begin
+      tb_sq q;
+      tb_shape_t s;
+      tb_cmd c;
+      q = sqs[qids[i%nq]];
+      while (q.space() == 0) @(posedge clk_i);
+      s = shape_random();
+      s.off1 = 0;
+      s.media_err = 0;
+      submit_io(q, 1, 7, s, 0, c);
+      if ((q.tail + q.size - q.db_tail) % q.size >= 4 || q.space() == 0) ring_sq(q);
+    end
+    foreach (qids[j]) ring_sq(sqs[qids[j]]);
+    wait_idle(2_000_000);
+    $display("FIGURE rand_read %0.1f cycles per command over %0d commands (target 170)",
+             real'(cycle - start) / real'(completed_count - done0), completed_count - done0);
+    if (real'(cycle - start) / real'(completed_count - done0) > 170.0) fail("random read target missed");
+  endtask
+
+  task automatic t_perf_seq_write();
+    int unsigned count;
+    longint unsigned start, beats0;
+    tb_cmd c;
+    power_on();
+    count = 64;
+    void'($value$plusargs("COUNT=%d", count));
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 128);
+    ftl_fast = 1;
+    io_max_out = 64;
+    start = cycle;
+    beats0 = r_beats;
+    for (int unsigned i = 0; i < count; i++) begin
+      tb_shape_t s;
+      s.off1 = 0;
+      s.list_off = 0;
+      s.err = 0;
+      s.media_err = 0;
+      s.psdt = 0;
+      while (outstanding.size() >= io_max_out) @(posedge clk_i);
+      submit_io(sqs[1], 0, 255, s, 1, c);
+    end
+    wait_idle(2_000_000);
+    $display("FIGURE seq_write %0.1f%% of cycles with an R beat (target 90)",
+             100.0 * real'(r_beats - beats0) / real'(cycle - start));
+    if (real'(r_beats - beats0) / real'(cycle - start) < 0.9) fail("sequential write target missed");
+  endtask
+
+  // Weighted round robin shares under saturation
+  task automatic t_wrr();
+    int unsigned fetched[int];
+    int unsigned wt[3] = '{3, 1, 0};  // HPW, MPW, LPW, zero-based
+    int unsigned total;
+    tb_cmd c;
+    power_on();
+    if (!WrrEn) begin
+      note("no weighted round robin in this build");
+      return;
+    end
+    ctrl_enable(0, 6, 4, 8, 1);
+    fw_cfg_addr.push_back(ApbArb);
+    fw_cfg_data.push_back({8'(wt[0]), 8'(wt[1]), 8'(wt[2]), 8'h07});
+    repeat (200) @(posedge clk_i);
+    create_cq(1, 1024, 1, 1, 1, c);
+    for (int k = 0; k < 3; k++) begin
+      create_sq(k + 1, 512, 1, 1, k + 1, 0, c);
+      expect_status(c, StOk, "Create SQ for a class");
+    end
+    ftl_fast = 1;
+    io_max_out = 2000;
+    for (int k = 0; k < 3; k++) for (int i = 0; i < 400; i++) begin
+      c = flush_cmd();
+      submit(sqs[k + 1], c, 0);
+    end
+    for (int k = 0; k < 3; k++) ring_sq(sqs[k + 1]);
+
+    // Count while every class still has entries waiting
+    do begin
+      @(posedge clk_i);
+      total = 0;
+      for (int k = 0; k < 3; k++) begin
+        fetched[k] = sqs[k+1].fetched_total;
+        total += fetched[k];
+      end
+    end while (total < 560);
+    for (int k = 0; k < 3; k++) begin
+      real want, got;
+      want = real'(wt[k] + 1) / real'(wt[0] + wt[1] + wt[2] + 3);
+      got = real'(fetched[k]) / real'(total);
+      $display("FIGURE wrr class %0d share %0.3f, configured %0.3f", k + 1, got, want);
+      if (got - want > 0.03 || want - got > 0.03) fail($sformatf("class %0d share %0.3f, configured %0.3f", k + 1, got, want));
+    end
+    wait_idle(1_000_000);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // BUFFER READ BEFORE ANY WRITE
+  // ---------------------------------------------------------------------------
+  // Run with +NO_BUF_INIT: every read is answered once, whatever the contents
+  task automatic t_buf_undefined();
+    tb_buf_req reads[$];
+    power_on();
+    repeat (20) @(posedge clk_i);
+    for (int l = 0; l < 8; l++) begin
+      tb_buf_req b;
+      b = new();
+      b.we = 0;
+      b.line = 64 * l + 3;
+      buf_q.push_back(b);
+      reads.push_back(b);
+    end
+    repeat (200) @(posedge clk_i);
+    foreach (reads[i]) if (!reads[i].done) fail($sformatf("be_buf read of line %0d not answered", reads[i].line));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DISPATCH
+  // ---------------------------------------------------------------------------
+  task automatic run_test(string name);
+    case (name)
+      "smoke": t_smoke();
+      "rand_mix": t_rand_mix();
+      "qwrap": t_qwrap();
+      "mps": t_mps();
+      "entry_sizes": t_entry_sizes();
+      "prp_shapes": t_prp_shapes();
+      "prp_contexts": t_prp_contexts();
+      "cq_full": t_cq_full();
+      "admin_checks": t_admin_checks();
+      "en_clear": t_en_clear();
+      "rst_pulse": t_rst_pulse();
+      "shutdown": t_shutdown();
+      "delete_sq_load": t_delete_sq_load();
+      "abort": t_abort();
+      "axi_err": t_axi_err();
+      "latency": t_latency();
+      "perf_rand_read": t_perf_rand_read();
+      "perf_seq_write": t_perf_seq_write();
+      "wrr": t_wrr();
+      "buf_undefined": t_buf_undefined();
+      default: $fatal(1, "FAIL unknown test %s", name);
+    endcase
+  endtask

@@ -1,0 +1,349 @@
+module tb_hn_top;
+  import hn_pkg::*;
+  import tb_hn_pkg::*;
+
+`include "hn_assert.svh"
+
+  // ---------------------------------------------------------------------------
+  // CLOCK AND RESET
+  // ---------------------------------------------------------------------------
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;  // falls at time 0, so the design sees an asynchronous reset edge
+
+  always #1 clk_i = ~clk_i;
+
+  always @(negedge clk_i) cycle++;
+
+  // ---------------------------------------------------------------------------
+  // PORTS
+  // ---------------------------------------------------------------------------
+  logic [SAxiIdW-1:0] s_awid;
+  logic [SAxiAddrW-1:0] s_awaddr;
+  logic [AxiLenW-1:0] s_awlen;
+  logic [2:0] s_awsize;
+  logic [1:0] s_awburst;
+  logic s_awvalid, s_awready;
+  logic [SAxiDataW-1:0] s_wdata;
+  logic [SAxiStrbW-1:0] s_wstrb;
+  logic s_wlast, s_wvalid, s_wready;
+  logic [SAxiIdW-1:0] s_bid;
+  logic [1:0] s_bresp;
+  logic s_bvalid, s_bready;
+  logic [SAxiIdW-1:0] s_arid;
+  logic [SAxiAddrW-1:0] s_araddr;
+  logic [AxiLenW-1:0] s_arlen;
+  logic [2:0] s_arsize;
+  logic [1:0] s_arburst;
+  logic s_arvalid, s_arready;
+  logic [SAxiIdW-1:0] s_rid;
+  logic [SAxiDataW-1:0] s_rdata;
+  logic [1:0] s_rresp;
+  logic s_rlast, s_rvalid, s_rready;
+
+  logic [MAxiIdW-1:0] m_awid;
+  logic [MAxiAddrW-1:0] m_awaddr;
+  logic [AxiLenW-1:0] m_awlen;
+  logic [2:0] m_awsize;
+  logic [1:0] m_awburst;
+  logic m_awvalid, m_awready;
+  logic [MAxiDataW-1:0] m_wdata;
+  logic [MAxiStrbW-1:0] m_wstrb;
+  logic m_wlast, m_wvalid, m_wready;
+  logic [MAxiIdW-1:0] m_bid;
+  logic [1:0] m_bresp;
+  logic m_bvalid, m_bready;
+  logic [MAxiIdW-1:0] m_arid;
+  logic [MAxiAddrW-1:0] m_araddr;
+  logic [AxiLenW-1:0] m_arlen;
+  logic [2:0] m_arsize;
+  logic [1:0] m_arburst;
+  logic m_arvalid, m_arready;
+  logic [MAxiIdW-1:0] m_rid;
+  logic [MAxiDataW-1:0] m_rdata;
+  logic [1:0] m_rresp;
+  logic m_rlast, m_rvalid, m_rready;
+
+  logic msix_valid, msix_ready;
+  logic [63:0] msix_addr;
+  logic [31:0] msix_data;
+  logic cfg_msix_enable = 1'b1;
+  logic cfg_msix_mask = 1'b0;
+
+  logic be_cmd_valid, be_cmd_ready;
+  hn_be_cmd_t be_cmd;
+  logic be_rsp_valid, be_rsp_ready;
+  hn_be_rsp_t be_rsp;
+  logic be_done_valid, be_done_ready;
+  hn_be_done_t be_done;
+  logic be_ctl_valid, be_ctl_ready;
+  hn_be_ctl_t be_ctl;
+  logic be_buf_req_valid, be_buf_req_ready;
+  hn_buf_req_t be_buf_req;
+  logic be_buf_rsp_valid;
+  hn_buf_rsp_t be_buf_rsp;
+
+  logic psel, penable, pwrite;
+  logic [ApbAddrW-1:0] paddr;
+  logic [ApbDataW-1:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic pready, pslverr, fw_irq;
+
+  // ---------------------------------------------------------------------------
+  // DESIGN
+  // ---------------------------------------------------------------------------
+  hn_top u_dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s_axi_awid_i      (s_awid),
+      .s_axi_awaddr_i    (s_awaddr),
+      .s_axi_awlen_i     (s_awlen),
+      .s_axi_awsize_i    (s_awsize),
+      .s_axi_awburst_i   (s_awburst),
+      .s_axi_awvalid_i   (s_awvalid),
+      .s_axi_awready_o   (s_awready),
+      .s_axi_wdata_i     (s_wdata),
+      .s_axi_wstrb_i     (s_wstrb),
+      .s_axi_wlast_i     (s_wlast),
+      .s_axi_wvalid_i    (s_wvalid),
+      .s_axi_wready_o    (s_wready),
+      .s_axi_bid_o       (s_bid),
+      .s_axi_bresp_o     (s_bresp),
+      .s_axi_bvalid_o    (s_bvalid),
+      .s_axi_bready_i    (s_bready),
+      .s_axi_arid_i      (s_arid),
+      .s_axi_araddr_i    (s_araddr),
+      .s_axi_arlen_i     (s_arlen),
+      .s_axi_arsize_i    (s_arsize),
+      .s_axi_arburst_i   (s_arburst),
+      .s_axi_arvalid_i   (s_arvalid),
+      .s_axi_arready_o   (s_arready),
+      .s_axi_rid_o       (s_rid),
+      .s_axi_rdata_o     (s_rdata),
+      .s_axi_rresp_o     (s_rresp),
+      .s_axi_rlast_o     (s_rlast),
+      .s_axi_rvalid_o    (s_rvalid),
+      .s_axi_rready_i    (s_rready),
+      .m_axi_awid_o      (m_awid),
+      .m_axi_awaddr_o    (m_awaddr),
+      .m_axi_awlen_o     (m_awlen),
+      .m_axi_awsize_o    (m_awsize),
+      .m_axi_awburst_o   (m_awburst),
+      .m_axi_awvalid_o   (m_awvalid),
+      .m_axi_awready_i   (m_awready),
+      .m_axi_wdata_o     (m_wdata),
+      .m_axi_wstrb_o     (m_wstrb),
+      .m_axi_wlast_o     (m_wlast),
+      .m_axi_wvalid_o    (m_wvalid),
+      .m_axi_wready_i    (m_wready),
+      .m_axi_bid_i       (m_bid),
+      .m_axi_bresp_i     (m_bresp),
+      .m_axi_bvalid_i    (m_bvalid),
+      .m_axi_bready_o    (m_bready),
+      .m_axi_arid_o      (m_arid),
+      .m_axi_araddr_o    (m_araddr),
+      .m_axi_arlen_o     (m_arlen),
+      .m_axi_arsize_o    (m_arsize),
+      .m_axi_arburst_o   (m_arburst),
+      .m_axi_arvalid_o   (m_arvalid),
+      .m_axi_arready_i   (m_arready),
+      .m_axi_rid_i       (m_rid),
+      .m_axi_rdata_i     (m_rdata),
+      .m_axi_rresp_i     (m_rresp),
+      .m_axi_rlast_i     (m_rlast),
+      .m_axi_rvalid_i    (m_rvalid),
+      .m_axi_rready_o    (m_rready),
+      .msix_valid_o      (msix_valid),
+      .msix_ready_i      (msix_ready),
+      .msix_addr_o       (msix_addr),
+      .msix_data_o       (msix_data),
+      .cfg_msix_enable_i (cfg_msix_enable),
+      .cfg_msix_mask_i   (cfg_msix_mask),
+      .be_cmd_valid_o    (be_cmd_valid),
+      .be_cmd_ready_i    (be_cmd_ready),
+      .be_cmd_o          (be_cmd),
+      .be_rsp_valid_i    (be_rsp_valid),
+      .be_rsp_ready_o    (be_rsp_ready),
+      .be_rsp_i          (be_rsp),
+      .be_done_valid_o   (be_done_valid),
+      .be_done_ready_i   (be_done_ready),
+      .be_done_o         (be_done),
+      .be_ctl_valid_o    (be_ctl_valid),
+      .be_ctl_ready_i    (be_ctl_ready),
+      .be_ctl_o          (be_ctl),
+      .be_buf_req_valid_i(be_buf_req_valid),
+      .be_buf_req_ready_o(be_buf_req_ready),
+      .be_buf_req_i      (be_buf_req),
+      .be_buf_rsp_valid_o(be_buf_rsp_valid),
+      .be_buf_rsp_o      (be_buf_rsp),
+      .fw_apb_psel_i     (psel),
+      .fw_apb_penable_i  (penable),
+      .fw_apb_pwrite_i   (pwrite),
+      .fw_apb_paddr_i    (paddr),
+      .fw_apb_pwdata_i   (pwdata),
+      .fw_apb_pstrb_i    (pstrb),
+      .fw_apb_prdata_o   (prdata),
+      .fw_apb_pready_o   (pready),
+      .fw_apb_pslverr_o  (pslverr),
+      .fw_irq_o          (fw_irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MODELS
+  // ---------------------------------------------------------------------------
+  tb_hn_host_mem u_mem (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awid_i   (m_awid),
+      .awaddr_i (m_awaddr),
+      .awlen_i  (m_awlen),
+      .awsize_i (m_awsize),
+      .awburst_i(m_awburst),
+      .awvalid_i(m_awvalid),
+      .awready_o(m_awready),
+      .wdata_i  (m_wdata),
+      .wstrb_i  (m_wstrb),
+      .wlast_i  (m_wlast),
+      .wvalid_i (m_wvalid),
+      .wready_o (m_wready),
+      .bid_o    (m_bid),
+      .bresp_o  (m_bresp),
+      .bvalid_o (m_bvalid),
+      .bready_i (m_bready),
+      .arid_i   (m_arid),
+      .araddr_i (m_araddr),
+      .arlen_i  (m_arlen),
+      .arsize_i (m_arsize),
+      .arburst_i(m_arburst),
+      .arvalid_i(m_arvalid),
+      .arready_o(m_arready),
+      .rid_o    (m_rid),
+      .rdata_o  (m_rdata),
+      .rresp_o  (m_rresp),
+      .rlast_o  (m_rlast),
+      .rvalid_o (m_rvalid),
+      .rready_i (m_rready)
+  );
+
+  tb_hn_ftl u_ftl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cmd_valid_i    (be_cmd_valid),
+      .cmd_ready_o    (be_cmd_ready),
+      .cmd_i          (be_cmd),
+      .rsp_valid_o    (be_rsp_valid),
+      .rsp_ready_i    (be_rsp_ready),
+      .rsp_o          (be_rsp),
+      .done_valid_i   (be_done_valid),
+      .done_ready_o   (be_done_ready),
+      .done_i         (be_done),
+      .ctl_valid_i    (be_ctl_valid),
+      .ctl_ready_o    (be_ctl_ready),
+      .ctl_i          (be_ctl),
+      .buf_req_valid_o(be_buf_req_valid),
+      .buf_req_ready_i(be_buf_req_ready),
+      .buf_req_o      (be_buf_req),
+      .buf_rsp_valid_i(be_buf_rsp_valid),
+      .buf_rsp_i      (be_buf_rsp)
+  );
+
+  tb_hn_fw u_fw (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr),
+      .irq_i    (fw_irq)
+  );
+
+  tb_hn_msix u_msix (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (msix_valid),
+      .ready_o (msix_ready),
+      .addr_i  (msix_addr),
+      .data_i  (msix_data),
+      .enable_i(cfg_msix_enable),
+      .fmask_i (cfg_msix_mask)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PORT RULES
+  // ---------------------------------------------------------------------------
+  // No ready or valid leaves the block while rst_ni is low
+  int unsigned rst_check_from = 0;
+  int unsigned rst_low_edges;
+
+  always @(posedge clk_i) begin
+    rst_low_edges = rst_ni ? 0 : rst_low_edges + 1;
+    if (!rst_ni && rst_low_edges > rst_check_from && (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || m_awvalid || m_wvalid ||
+                    m_arvalid || m_bready || m_rready || msix_valid || be_cmd_valid || be_rsp_ready ||
+                    be_done_valid || be_ctl_valid || be_buf_req_ready || be_buf_rsp_valid || pready || fw_irq))
+      fail($sformatf("ready or valid high while rst_ni is low: s_axi %b%b%b%b%b m_axi %b%b%b%b%b msix %b be %b%b%b%b%b%b apb %b%b",
+                     s_awready, s_wready, s_arready, s_bvalid, s_rvalid, m_awvalid, m_wvalid, m_arvalid, m_bready,
+                     m_rready, msix_valid, be_cmd_valid, be_rsp_ready, be_done_valid, be_ctl_valid, be_buf_req_ready,
+                     be_buf_rsp_valid, pready, fw_irq));
+  end
+
+  `HN_ASSERT_STABLE(s_b_stable, s_bvalid, s_bready, {s_bid, s_bresp})
+  `HN_ASSERT_STABLE(s_r_stable, s_rvalid, s_rready, {s_rid, s_rdata, s_rresp, s_rlast})
+  `HN_ASSERT_KNOWN(s_bvalid_known, s_bvalid)
+  `HN_ASSERT_KNOWN(s_rvalid_known, s_rvalid)
+  `HN_ASSERT_KNOWN(msix_valid_known, msix_valid)
+
+  // ---------------------------------------------------------------------------
+  // WATCHDOG
+  // ---------------------------------------------------------------------------
+  longint unsigned wd_limit = 40000;
+  longint unsigned max_cycles = 3_000_000;
+
+  always @(negedge clk_i) begin
+    if (rst_ni && cycle - last_progress > wd_limit) begin
+      dump_state();
+      $fatal(1, "FAIL %s: no progress for %0d cycles (cycle %0d) in step %s", test_name, wd_limit, cycle, step_name);
+    end
+    if (cycle > max_cycles) $fatal(1, "FAIL %s: cycle limit %0d reached", test_name, max_cycles);
+  end
+
+`include "tb_hn_host.svh"
+`include "tb_hn_tests.svh"
+
+  // ---------------------------------------------------------------------------
+  // RUN
+  // ---------------------------------------------------------------------------
+  initial begin
+    string name;
+    s_awvalid = 0;
+    s_wvalid = 0;
+    s_arvalid = 0;
+    s_bready = 0;
+    s_rready = 0;
+    s_awid = 0;
+    s_awaddr = 0;
+    s_awlen = 0;
+    s_awsize = 0;
+    s_awburst = 0;
+    s_wdata = 0;
+    s_wstrb = 0;
+    s_wlast = 0;
+    s_arid = 0;
+    s_araddr = 0;
+    s_arlen = 0;
+    s_arsize = 0;
+    s_arburst = 0;
+    if (!$value$plusargs("TEST=%s", name)) name = "smoke";
+    test_name = name;
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    void'($value$plusargs("SQHD_CHECK=%d", sqhd_check));
+    void'($value$plusargs("RST_CHECK_FROM=%d", rst_check_from));
+    note($sformatf("test %s, %s build", name, Enterprise ? "enterprise" : "boot"));
+    run_test(name);
+    finish_test();
+  end
+
+endmodule
