@@ -1489,8 +1489,12 @@ bytes. Commands that the admin engine runs complete on CQ 0 the same way.
 A CQ is created with phase 1. The entry written to a slot carries the current
 phase, and the phase inverts when the tail wraps from *N* - 1 to 0. SQHD is
 the slot after the last entry of that SQ that has been handed to its
-destination, so it is always past the command's own slot. Along one CQ the
-SQHD values of one SQ never move backwards in posting order.
+destination or completed at dispatch, so it is always past the command's own
+slot. Because the host may reuse slots up to SQHD as soon as it sees an entry,
+SQHD counts forward from the command's slot, wrapping at the queue size: it
+lies between the slot after the command's own and the tail, counted along the
+queue without wrapping back past the command. Along one CQ the SQHD values of
+one SQ never move backwards in posting order.
 
 Entries may be posted in any order relative to the commands' order in their
 SQs (the FTL completes out of order).
