@@ -14,7 +14,7 @@ RTL_F_enterprise := rtl/hn_enterprise.f
 #  SYNCASYNCNET  rst_ni also appears in assertion disable clauses, which counts as a synchronous use
 LINT_WAIVE := -Wno-SYNCASYNCNET
 
-.PHONY: all lint elab test model synth mutants clean
+.PHONY: all lint elab test model synth formal mutants clean
 
 all: lint elab test
 
@@ -54,6 +54,10 @@ MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif r
 mutants:
 	SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
 	  BUILD="$(abspath $(BUILD))/mutants" dv/mutants/run.sh $(MUTANT_UNITS)
+
+formal:
+	SIM="$(SIM_RUN)" SIM_TOP_OPT="$(SIM_TOP_OPT)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
+	  BUILD="$(abspath $(BUILD))/formal" formal/run.sh
 
 model:
 	model/run.sh $(abspath $(BUILD))/model
