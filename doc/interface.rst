@@ -1170,8 +1170,11 @@ Field: QID (CDW10 15:0).
 
 Then the SQ is marked deleting and is never picked again. Entries between its
 head and tail that were not fetched are dropped. A command of this SQ that was
-fetched but not yet sent to its destination completes with Command Aborted due
-to SQ Deletion (0h/08h). ``CtlFlushSq`` goes to the FTL. The command completes
+fetched but has not yet left the reorder buffer for its destination's queue
+completes with Command Aborted due to SQ Deletion (0h/08h). A command already
+in the queue in front of ``be_cmd`` is still offered to the FTL, possibly after
+``CtlFlushSq``, and the FTL handles it normally. ``CtlFlushSq`` goes to the
+FTL. The command completes
 with Success once the FTL's ACK for that SQ has arrived and every command
 fetched from the SQ has had its CQ entry written (write response returned).
 The SQ is then removed and its CQ counts one bound SQ less. The admin engine
@@ -1773,7 +1776,7 @@ Requests that meet
    * - Abort and completion of its target
      - If the COMPLETE reaches the tracker first, the Abort finds nothing. Otherwise ``CtlAbort`` may reach the FTL after it completed the command. The FTL ignores an abort for a tag and generation it no longer holds. The target gets exactly one CQ entry either way.
    * - Delete I/O SQ and fetch of that SQ
-     - Claims ordered after the deleting mark get nothing. Commands claimed before it and not yet dispatched complete with Command Aborted due to SQ Deletion. The Delete's CQ entry is written after the entries of every command fetched from the SQ.
+     - Claims ordered after the deleting mark get nothing. Commands claimed before it that have not left the reorder buffer complete with Command Aborted due to SQ Deletion. Commands already queued for ``be_cmd`` reach the FTL and complete with the FTL's status. The Delete's CQ entry is written after the entries of every command fetched from the SQ.
    * - MSI-X table write and a message on that vector
      - A message first offered after the write's B carries the new value. A message offered before the B may carry either value. A Mask set by a write whose B has returned holds every message not yet offered.
    * - two DATA requests on one buffer line
