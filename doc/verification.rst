@@ -106,9 +106,9 @@ The three invariants are checked on every entry and every burst:
   so a slot is never written while unconsumed and at most *N* - 1 are
   outstanding. Each slot carries its own expected phase, which flips at every
   write of the slot.
-- Data touches only the host addresses its PRPs describe. Every queue, list
-  and data byte has read and write permissions, granted when the host builds
-  the command and revoked when it completes. Each read beat and each strobed
+- Data touches only the host addresses its PRPs or SGLs describe. Every
+  queue, list, segment and data byte has read and write permissions, granted
+  when the host builds the command and revoked when it completes. Each read beat and each strobed
   write byte is checked, and the AXI ID range must match the kind of memory
   (fetch IDs on SQ memory, completion IDs on CQ memory, and so on).
 
@@ -120,7 +120,12 @@ Other checks:
 - A CQ entry is one beat with strobes over exactly 16 or 32 bytes, bytes 16
   to 31 zero, and no data write of its command still waiting for its B.
 - SQHD lies between the slot after the command and the tail, and along one
-  CQ it never moves back for one SQ.
+  CQ it never moves back for one SQ. The host reuses a slot as soon as an
+  SQHD has passed it, so the tail may lap a command's slot before its entry
+  is read. We therefore count slots from the creation of the SQ without
+  wrapping, and place each SQHD at the first position with its value that is
+  past both the command's slot and the last SQHD seen. Commands completed at
+  dispatch are checked the same way.
 - ``be_cmd`` carries the host's 64 entry bytes, the SQ ID, NVM Set and an I/O
   tag, in SQ order per SQ. The mailbox shows the host's entry with an admin
   tag.
@@ -171,7 +176,10 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - PRP1 only, PRP1 with offset, PRP1 and PRP2, lists, lists chained across
        list pages with PRP2 near the page end, 256 KiB, PRP1 bits 1:0, PRP2
        offset, list entry offset, in both directions
-     - PRP rules, error statuses
+     - PRP rules, error statuses. With a bad list entry only its own page is
+       closed, because DATA requests that need only valid entries may move
+       their bytes in any order around the failing one. The FTL model always
+       issues requests over the whole transfer, so the status is certain.
    * - ``prp_contexts``
      - 48 list commands held at the FTL, each with several DATA requests at
        once
@@ -194,7 +202,8 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``rst_pulse``
      - ``rst_ni`` pulsed twice in mid-traffic, a BAR0 read and an APB read
        offered in the first cycle after release
-     - power-on reset, reset values, first-cycle access
+     - power-on reset, reset values, first-cycle access. A doorbell write cut
+       short by the pulse has no response to check.
    * - ``shutdown``
      - normal shutdown with traffic and an Asynchronous Event Request
        outstanding
@@ -202,6 +211,12 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``delete_sq_load``
      - Delete I/O SQ while two SQs on one CQ are busy
      - SQ deletion, flush SQ, no fetched command lost
+   * - ``delete_sq_held``
+     - 24 commands fetched while ``be_cmd`` takes nothing, then Delete I/O
+       SQ, with ``be_cmd`` opened once ``CtlFlushSq`` arrives
+     - Command Aborted due to SQ Deletion for every command the FTL did not
+       take, at most one command (the standing offer) taken after
+       ``CtlFlushSq``
    * - ``abort``
      - Abort of commands held at the FTL, then Aborts racing completions
      - CtlAbort before the Abort's entry, one entry per target
@@ -224,6 +239,14 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``wrr``
      - enterprise, three weighted classes under saturation
      - arbitration shares
+   * - ``sgl``
+     - reads and writes of 8 KiB through a Segment, a Segment and a Last
+       Segment with Data Blocks across 4 KiB (a Bit Bucket of 512 bytes on
+       the read), one Data Block in SGL1, a Segment that points to itself,
+       and a Bit Bucket on a write
+     - enterprise: SGL rules, data placement around the Bit Bucket, the
+       empty-segment limit (Invalid SGL Segment Descriptor), SGL Descriptor
+       Type Invalid. Boot: Invalid Field in Command at dispatch.
 
 Cover points
 ------------
@@ -265,6 +288,8 @@ test.
      - a PBA bit read as set while its vector was masked
    * - ``abort_sq_deleted``
      - a command completed with Command Aborted due to SQ Deletion
+   * - ``sgl_chain``
+     - an SGL command with three segments
 
 Targets
 -------
@@ -332,14 +357,14 @@ a time and ran the tests on it (boot build, seed 1).
        ``admin_checks`` (address guard, read data)
    * - Command Aborted due to SQ Deletion replaced by Command Abort Requested
      - none, ``delete_sq_load`` never finds a command between fetch and
-       dispatch at the deleting mark, probably because fetch claims are
-       limited by destination credits
+       dispatch at the deleting mark
 
 Known limits
 ------------
 
-- SGLs, and queues that are created in the CMB, are not driven by the
-  top-level tests yet. Only the failing CMB placement checks are.
+- Queues that are created in the CMB are not driven by the top-level tests
+  yet. Only the failing CMB placement checks are. SGLs are driven by ``sgl``
+  only, with fixed shapes.
 - In a task that waits on the clock, Verilator was seen to keep the earlier
   of two nonblocking writes to one signal in one time step (``psel`` dropped
   between back-to-back APB accesses). The APB and BAR0 drivers now never write
@@ -356,8 +381,5 @@ Known limits
   ``+RST_CHECK_FROM=1``, and ``rand_mix`` passes that way.
 - The 65,536-entry queue is created and used but not wrapped, because that
   takes 65,536 commands.
-- No test reaches a command that is fetched but not dispatched when its SQ
-  is marked deleting, so Command Aborted due to SQ Deletion is accepted but
-  never seen.
 - Abort Command Limit Exceeded is not provoked, because the number of Aborts
   waiting at the engine depends on timing.

@@ -237,6 +237,7 @@ module tb_hn_ftl
       fail($sformatf("be_cmd SQ %0d CID %0d was never submitted or already completed", sqid, cid));
     end else begin
       h = outstanding[key];
+      h.at_ftl = 1;
       if (!h.fetched) fail($sformatf("be_cmd SQ %0d CID %0d before its fetch", sqid, cid));
       if (h.kind != KindIo) fail($sformatf("be_cmd SQ %0d CID %0d should not reach the FTL", sqid, cid));
       if (c.sqe != h.sqe) fail($sformatf("be_cmd SQ %0d CID %0d entry differs from the host's", sqid, cid));
@@ -269,6 +270,7 @@ module tb_hn_ftl
       end
       CtlFlushSq: begin
         cover_hit("ctl_flush_sq");
+        ftl_flush_sq_count++;
         flush_q.push_back(c.sqid);
       end
       CtlFlushAll: begin

@@ -3,6 +3,7 @@
   // ---------------------------------------------------------------------------
   logic [3:0] bar_id;
   longint unsigned bar_w_cycle;
+  int unsigned reset_count;  // rst_ni pulses so far
 
   // One process owns the port. Callers queue a request and wait for it, which keeps the
   // handshake code in one place (Verilator inlines every task at every call).
@@ -185,18 +186,23 @@
   endfunction
 
   // Requests are served in order, so a doorbell value never goes backwards
+  // A doorbell cut short by rst_ni has no response to check
   task automatic ring_sq(tb_sq q);
     logic [1:0] resp;
+    int unsigned resets;
+    resets = reset_count;
     bar_write(sq_db(q.qid), {2{16'h0, q.tail[15:0]}}, (sq_db(q.qid) & 4) ? 8'hF0 : 8'h0F, 2, resp, -1, q.tail, -1,
               0, q.qid);
-    if (resp != AxiOkay) fail($sformatf("SQ %0d doorbell resp %0d", q.qid, resp));
+    if (resp != AxiOkay && reset_count == resets) fail($sformatf("SQ %0d doorbell resp %0d", q.qid, resp));
   endtask
 
   task automatic ring_cq(tb_cq q);
     logic [1:0] resp;
+    int unsigned resets;
+    resets = reset_count;
     bar_write(cq_db(q.qid), {2{16'h0, q.head[15:0]}}, (cq_db(q.qid) & 4) ? 8'hF0 : 8'h0F, 2, resp, q.qid,
               q.head);
-    if (resp != AxiOkay) fail($sformatf("CQ %0d doorbell resp %0d", q.qid, resp));
+    if (resp != AxiOkay && reset_count == resets) fail($sformatf("CQ %0d doorbell resp %0d", q.qid, resp));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -309,6 +315,7 @@
     c.sqid = q.qid;
     c.cqid = q.cqid;
     c.slot = q.tail;
+    c.slot_pos = q.tail_pos;
     c.cid = q.next_cid;
     do begin
       q.next_cid = (q.next_cid + 1) % 65536;
@@ -321,6 +328,7 @@
     q.slot_cmd[q.tail] = c;
     outstanding[c.key()] = c;
     q.tail = (q.tail + 1) % q.size;
+    q.tail_pos++;
     submitted_count++;
     if (ring) ring_sq(q);
   endtask
@@ -544,9 +552,11 @@
       4: err_st = st(SctGeneric, ScDataXferError);
       default: ;
     endcase
+    // Only the page behind the bad pointer stays closed. DATA requests that need only valid list
+    // entries may still move their bytes, in any order around the failing one.
     foreach (c.seg_addr[i]) begin
       if (s.err == 1) break;
-      if ((s.err == 2 || s.err == 3) && i == 1) break;
+      if ((s.err == 2 || s.err == 3) && i == 1) continue;
       mem.grant(c.seg_addr[i], c.seg_len[i], RgnData, owner_key, !to_host, to_host);
       if (!to_host) mem.fill_pat(c.seg_addr[i], c.seg_len[i], seed_write(c.lba), data_offset(c, i));
     end
@@ -568,6 +578,7 @@
 
   function automatic int unsigned data_offset(tb_cmd c, int seg);
     int unsigned o;
+    if (seg < c.seg_off.size()) return c.seg_off[seg];
     o = 0;
     for (int i = 0; i < seg; i++) o += c.seg_len[i];
     return o;
@@ -600,7 +611,7 @@
   // ---------------------------------------------------------------------------
   function automatic void check_entry(tb_cq q, int unsigned slot, logic [31:0] dw[4]);
     int sqid, cid, key;
-    int unsigned sqhd, n, d_new, d_tail;
+    int unsigned sqhd, n;
     tb_status_t s;
     tb_cmd c;
     tb_sq sq;
@@ -641,25 +652,37 @@
                        c.dw0, c.dw1));
     end
 
-    // SQHD past the command's slot, never behind an earlier one on this CQ
+    // SQHD window
+    // The host reuses slots as soon as SQHD passes them, so the tail can lap the command's slot
+    // before its entry is read. Positions are therefore counted from SQ creation, and SQHD is
+    // placed at the first position with its value that the window allows.
     if (sqs.exists(sqid)) begin
+      longint unsigned low, first, pos;
       sq = sqs[sqid];
       n = sq.size;
-      d_new = (sqhd + n - (c.slot + 1) % n) % n;
-      d_tail = (sq.tail + n - (c.slot + 1) % n) % n;
-      if ((sqhd >= n || d_new > d_tail) && !sqhd_check)
-        note($sformatf("SQ %0d CID %0d slot %0d: SQHD %0d outside slot+1..tail %0d", sqid, cid, c.slot, sqhd, sq.tail));
-      else if (sqhd >= n || d_new > d_tail)
-        fail($sformatf("SQ %0d CID %0d opcode %h slot %0d: SQHD %0d outside slot+1..tail %0d", sqid, cid, c.opcode(),
-                       c.slot, sqhd, sq.tail));
-      if (q.has_sqhd.exists(sqid) && sqhd_check) begin
-        if ((sqhd + n - q.last_sqhd[sqid]) % n > (sq.tail + n - q.last_sqhd[sqid]) % n)
-          fail($sformatf("SQ %0d SQHD moved back from %0d to %0d", sqid, q.last_sqhd[sqid], sqhd));
+      low = c.slot_pos + 1;
+      first = low + (sqhd + n - low % n) % n;
+      if (sq.has_sqhd && sq.sqhd_pos > low) low = sq.sqhd_pos;
+      pos = low + (sqhd + n - low % n) % n;
+      if (sqhd >= n || first > sq.tail_pos) begin
+        string msg;
+        msg = $sformatf("SQ %0d CID %0d opcode %h slot %0d: SQHD %0d outside slot+1..tail %0d (positions %0d..%0d)",
+                        sqid, cid, c.opcode(), c.slot, sqhd, sq.tail, c.slot_pos + 1, sq.tail_pos);
+        if (sqhd_check) fail(msg);
+        else note(msg);
+      end else if (pos > sq.tail_pos) begin
+        string msg;
+        msg = $sformatf("SQ %0d CID %0d: SQHD moved back from %0d to %0d", sqid, cid, sq.sqhd_pos % n, sqhd);
+        if (sqhd_check) fail(msg);
+        else note(msg);
+      end else begin
+        sq.has_sqhd = 1;
+        sq.sqhd_pos = pos;
+        if (pos > sq.head_pos) begin
+          sq.head_pos = pos;
+          sq.head = pos % n;
+        end
       end
-      q.has_sqhd[sqid] = 1;
-      q.last_sqhd[sqid] = sqhd;
-      if (sqhd_check) sq.head = sqhd;
-      else if (sqhd < n && d_new <= d_tail && (sqhd + n - sq.head) % n <= (sq.tail + n - sq.head) % n) sq.head = sqhd;
     end
 
     // Bytes moved to the host
@@ -691,6 +714,7 @@
     end
 
     // Done
+    c.status = s;
     c.done = 1;
     outstanding.delete(key);
     foreach (c.seg_addr[i]) mem.revoke(c.seg_addr[i], c.seg_len[i]);
@@ -839,6 +863,7 @@
 
   task automatic apply_reset(int unsigned cycles = 5);
     rst_ni <= 1'b0;
+    reset_count++;
     host_run = 0;
     foreach (bar_q[i]) begin
       bar_q[i].resp = 2'b11;

@@ -291,6 +291,7 @@ package tb_hn_pkg;
     int cid;
     int cqid;
     int slot;
+    longint unsigned slot_pos;  // slot counted from SQ creation, without wrap
     logic [511:0] sqe;
     tb_kind_e kind;
     bit to_host;
@@ -299,6 +300,7 @@ package tb_hn_pkg;
     longint unsigned lba;
     longint unsigned seg_addr[$];  // data bytes, in command order
     int unsigned seg_len[$];
+    int unsigned seg_off[$];  // command offset of each range, when they are not back to back
     longint unsigned alloc_base[$];  // pages to free
     longint unsigned alloc_len[$];
     tb_status_t ok_status[$];  // any of these is correct
@@ -312,6 +314,8 @@ package tb_hn_pkg;
     bit done;
     longint unsigned submit_cycle;
     bit abort_target;
+    bit at_ftl;  // taken on be_cmd
+    tb_status_t status;  // status of its CQ entry
     longint unsigned qlist[$];  // list pages of a queue being created
 
     function int key();
@@ -336,6 +340,10 @@ package tb_hn_pkg;
     int nvmset;
     int unsigned tail;
     int unsigned head;  // last SQHD seen
+    longint unsigned tail_pos;  // entries submitted since creation
+    longint unsigned head_pos;  // head as a position, without wrap
+    longint unsigned sqhd_pos;  // last SQHD seen, as a position
+    bit has_sqhd;
     int unsigned fetch_ptr;  // next slot the controller must fetch
     int unsigned db_tail;  // tail as last taken by the doorbell
     int unsigned fetched_total;
@@ -371,8 +379,6 @@ package tb_hn_pkg;
     int unsigned db_head;  // head as last sent by doorbell
     bit written[int];  // slots holding an unconsumed entry
     bit slot_phase[int];  // phase the next write of the slot must carry
-    int unsigned last_sqhd[int];
-    bit has_sqhd[int];
     int unsigned consumed;
     bit live;
 
@@ -679,6 +685,7 @@ package tb_hn_pkg;
   int unsigned ftl_aborts_seen;
   bit ftl_hold;  // keep every command until released
   bit ftl_block;  // take no command on be_cmd
+  int unsigned ftl_flush_sq_count;
 
   // Firmware model
   bit fw_run;

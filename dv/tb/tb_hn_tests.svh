@@ -859,6 +859,208 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // SQ DELETED WITH FETCHED COMMANDS HELD
+  // ---------------------------------------------------------------------------
+  task automatic t_delete_sq_held();
+    tb_cmd io[$], del;
+    int unsigned held, aborted, taken;
+    longint unsigned start;
+    bit flushed;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+
+    // be_cmd closed, so fetched commands stop in front of it
+    ftl_block = 1;
+    for (int i = 0; i < 24; i++) begin
+      tb_shape_t s;
+      tb_cmd c;
+      s = shape_random();
+      s.media_err = 0;
+      submit_io(sqs[1], chance(50), urange(0, 7), s, 1, c);
+      io.push_back(c);
+    end
+    repeat (2000) @(posedge clk_i);
+    held = 0;
+    foreach (io[i]) if (io[i].fetched) held++;
+    note($sformatf("%0d of %0d commands fetched with be_cmd closed", held, io.size()));
+
+    // Open be_cmd once CtlFlushSq shows the SQ is marked. Only the offer already standing on
+    // be_cmd at the mark may still reach the FTL after that.
+    start = ftl_flush_sq_count;
+    delete_sq(1, del, 0);
+    taken = 0;
+    flushed = 0;
+    fork
+      begin
+        longint unsigned t0;
+        t0 = cycle;
+        while (ftl_flush_sq_count == start && cycle - t0 < 4000) @(posedge clk_i);
+        flushed = ftl_flush_sq_count != start;
+        if (!flushed) note("no CtlFlushSq while be_cmd is closed");
+        taken = ftl_accepted;
+        ftl_block = 0;
+      end
+    join_none
+    wait_cmd(del);
+    expect_status(del, StOk, "Delete SQ 1 with commands held");
+    wait_idle();
+
+    // Held commands end aborted, commands the FTL took end with its status
+    aborted = 0;
+    foreach (io[i]) begin
+      tb_cmd c;
+      c = io[i];
+      if (!c.fetched) continue;
+      if (c.at_ftl && c.status == st(SctGeneric, ScAbortSqDeleted))
+        fail($sformatf("CID %0d taken by the FTL but completed as aborted by SQ deletion", c.cid));
+      if (!c.at_ftl && c.status != st(SctGeneric, ScAbortSqDeleted))
+        fail($sformatf("CID %0d held at deletion completed with %s", c.cid, st_str(c.status)));
+      if (!c.at_ftl) aborted++;
+    end
+    note($sformatf("%0d commands aborted by SQ deletion", aborted));
+    if (flushed && ftl_accepted - taken > 1)
+      fail($sformatf("FTL took %0d commands of SQ 1 after CtlFlushSq", ftl_accepted - taken));
+    if (aborted == 0) fail("no command completed as aborted by SQ deletion");
+    delete_cq(1, del);
+    expect_status(del, StOk, "Delete CQ 1");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SGL
+  // ---------------------------------------------------------------------------
+  function automatic logic [127:0] sgl_desc(logic [3:0] kind, longint unsigned addr, int unsigned len);
+    return {kind, 4'h0, 24'h0, 32'(len), 64'(addr)};
+  endfunction
+
+  function automatic tb_cmd sgl_cmd(bit to_host, int unsigned nlb);
+    tb_cmd c;
+    c = new();
+    c.kind = KindIo;
+    c.to_host = to_host;
+    c.lba = {$urandom, $urandom} & 64'h0000_FFFF_FFFF_FFFF;
+    c.total = (nlb + 1) * LbaBytes;
+    c.has_data = 1;
+    c.sqe = '0;
+    c.sqe[7:0] = to_host ? NvmRead : NvmWrite;
+    c.sqe[15:14] = PsdtSglBuf;
+    c.sqe[32*1+:32] = 1;
+    c.sqe[32*10+:64] = c.lba;
+    c.sqe[32*12+:16] = nlb;
+    return c;
+  endfunction
+
+  // Data Block for command bytes off..off+len, starting skew bytes into a fresh page pair.
+  // Only the bytes below total are opened to the controller.
+  function automatic logic [127:0] sgl_block(tb_cmd c, int owner, int unsigned off, int unsigned len,
+                                             int unsigned skew, bit open = 1);
+    longint unsigned a;
+    int unsigned keep;
+    a = mem.alloc(2 * 4096 + len, 4096);
+    c.alloc_base.push_back(a);
+    c.alloc_len.push_back(2 * 4096 + len);
+    a += skew;
+    keep = (off >= c.total) ? 0 : (off + len > c.total) ? c.total - off : len;
+    if (open && keep > 0) begin
+      c.seg_addr.push_back(a);
+      c.seg_len.push_back(keep);
+      c.seg_off.push_back(off);
+      mem.grant(a, keep, RgnData, owner, !c.to_host, c.to_host);
+      if (!c.to_host) mem.fill_pat(a, keep, seed_write(c.lba), off);
+    end
+    return sgl_desc(SglDataBlock, a, len);
+  endfunction
+
+  function automatic longint unsigned sgl_segment(tb_cmd c, int owner, logic [127:0] descs[$]);
+    longint unsigned a;
+    a = mem.alloc(4096, 4096) + 16 * urange(0, 64);
+    c.alloc_base.push_back(a & ~64'hFFF);
+    c.alloc_len.push_back(4096);
+    foreach (descs[i]) begin
+      mem.wr64(a + 16 * i, descs[i][63:0]);
+      mem.wr64(a + 16 * i + 8, descs[i][127:64]);
+    end
+    mem.grant(a, 16 * descs.size(), RgnList, owner, 1, 0);
+    return a;
+  endfunction
+
+  // The boot build fails every SGL command at dispatch
+  task automatic sgl_run(string what, tb_cmd c, tb_status_t want);
+    if (!SglEn) begin
+      c.kind = KindDispatchFail;
+      c.has_data = 0;
+      want = st(SctGeneric, ScInvalidField);
+    end
+    c.ok_status.push_back(want);
+    submit(sqs[1], c);
+    wait_cmd(c);
+    note($sformatf("%s: %s", what, c.done ? "done" : "open"));
+  endtask
+
+  task automatic t_sgl();
+    tb_cmd c;
+    int owner;
+    logic [127:0] seg_a[$], seg_b[$], seg_c[$], loop;
+    longint unsigned a, b, x;
+    power_on();
+    ctrl_enable(0, 6, 4, 4);
+    pair(1, 64);
+    for (int d = 0; d < 2; d++) begin
+      bit to_host;
+      to_host = d == 0;
+
+      // Segment, then Segment, then Last Segment, 8 KiB with a Bit Bucket on reads
+      owner = (1 << 16) | sqs[1].next_cid;
+      c = sgl_cmd(to_host, 15);
+      seg_c = '{sgl_block(c, owner, 5196, 2000, 4096 - 1000), sgl_block(c, owner, 7196, 1200, 4)};
+      b = sgl_segment(c, owner, seg_c);
+      if (to_host) begin
+        seg_b = '{sgl_desc(SglBitBucket, 0, 512), sgl_block(c, owner, 3560, 1636, 0),
+                  sgl_desc(SglLastSegment, b, 16 * seg_c.size())};
+      end else begin
+        seg_b = '{sgl_block(c, owner, 3048, 512, 100), sgl_block(c, owner, 3560, 1636, 0),
+                  sgl_desc(SglLastSegment, b, 16 * seg_c.size())};
+      end
+      a = sgl_segment(c, owner, seg_b);
+      seg_a = '{sgl_block(c, owner, 0, 1000, 12), sgl_block(c, owner, 1000, 2048, 4096 - 1024),
+                sgl_desc(SglSegment, a, 16 * seg_b.size())};
+      x = sgl_segment(c, owner, seg_a);
+      c.sqe[32*6+:128] = sgl_desc(SglSegment, x, 16 * seg_a.size());
+      cover_hit("sgl_chain");
+      sgl_run(to_host ? "SGL read with Bit Bucket" : "SGL write", c, StOk);
+
+      // One Data Block in SGL1
+      owner = (1 << 16) | sqs[1].next_cid;
+      c = sgl_cmd(to_host, 7);
+      c.sqe[32*6+:128] = sgl_block(c, owner, 0, 4096, 4096 - 36);
+      sgl_run("SGL1 Data Block", c, StOk);
+
+      // Segment pointing back to itself adds no bytes
+      owner = (1 << 16) | sqs[1].next_cid;
+      c = sgl_cmd(to_host, 7);
+      x = mem.alloc(4096, 4096) + 256;
+      c.alloc_base.push_back(x & ~64'hFFF);
+      c.alloc_len.push_back(4096);
+      loop = sgl_desc(SglSegment, x, 16);
+      mem.wr64(x, loop[63:0]);
+      mem.wr64(x + 8, loop[127:64]);
+      mem.grant(x, 16, RgnList, owner, 1, 0);
+      c.sqe[32*6+:128] = loop;
+      sgl_run("empty segment loop", c, st(SctGeneric, ScInvalidSglSegDesc));
+    end
+
+    // Bit Bucket on a write
+    owner = (1 << 16) | sqs[1].next_cid;
+    c = sgl_cmd(0, 7);
+    seg_a = '{sgl_block(c, owner, 0, 1024, 0), sgl_desc(SglBitBucket, 0, 1024),
+              sgl_block(c, owner, 2048, 2048, 0, 0)};
+    x = sgl_segment(c, owner, seg_a);
+    c.sqe[32*6+:128] = sgl_desc(SglLastSegment, x, 16 * seg_a.size());
+    sgl_run("Bit Bucket on a write", c, st(SctGeneric, ScSglDescTypeInvalid));
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -883,6 +1085,8 @@
       "perf_seq_write": t_perf_seq_write();
       "wrr": t_wrr();
       "buf_undefined": t_buf_undefined();
+      "delete_sq_held": t_delete_sq_held();
+      "sgl": t_sgl();
       default: $fatal(1, "FAIL unknown test %s", name);
     endcase
   endtask
