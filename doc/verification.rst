@@ -214,9 +214,12 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``delete_sq_held``
      - 24 commands fetched while ``be_cmd`` takes nothing, then Delete I/O
        SQ, with ``be_cmd`` opened once ``CtlFlushSq`` arrives
-     - Command Aborted due to SQ Deletion for every command the FTL did not
-       take, at most one command (the standing offer) taken after
-       ``CtlFlushSq``
+     - one entry per fetched command: Command Aborted due to SQ Deletion if
+       ``be_cmd`` never took it, the FTL's status if it did. The Delete's
+       entry after every entry of the SQ, after ``CtlFlushSq`` and its ACK,
+       and no ``be_cmd`` take of the SQ after it. In both builds all 24
+       commands were queued for ``be_cmd`` at the mark and reached the FTL
+       after ``CtlFlushSq``, so none ended aborted.
    * - ``abort``
      - Abort of commands held at the FTL, then Aborts racing completions
      - CtlAbort before the Abort's entry, one entry per target

@@ -863,9 +863,13 @@
   // ---------------------------------------------------------------------------
   task automatic t_delete_sq_held();
     tb_cmd io[$], del;
-    int unsigned held, aborted, taken;
+    tb_status_t ftl_status[$];
+    int unsigned held, aborted, late, entries;
+    int unsigned takes[int];  // be_cmd takes of SQ 1 by CID
+    longint unsigned take_cycle[int];
+    longint unsigned flush_cycle, ack_cycle, last_post;
     longint unsigned start;
-    bit flushed;
+    bit flushed, acked, watch;
     power_on();
     ctrl_enable(0, 6, 4, 8);
     pair(1, 64);
@@ -876,54 +880,115 @@
       tb_shape_t s;
       tb_cmd c;
       s = shape_random();
-      s.media_err = 0;
       submit_io(sqs[1], chance(50), urange(0, 7), s, 1, c);
       io.push_back(c);
+      ftl_status.push_back(c.ok_status[0]);
     end
     repeat (2000) @(posedge clk_i);
     held = 0;
     foreach (io[i]) if (io[i].fetched) held++;
     note($sformatf("%0d of %0d commands fetched with be_cmd closed", held, io.size()));
 
-    // Open be_cmd once CtlFlushSq shows the SQ is marked. Only the offer already standing on
-    // be_cmd at the mark may still reach the FTL after that.
+    // Watch be_cmd, CtlFlushSq and its ACK for SQ 1
+    flushed = 0;
+    acked = 0;
+    watch = 1;
+    fork
+      while (watch) begin
+        @(posedge clk_i);
+        if (be_cmd_valid && be_cmd_ready && be_cmd.sqid == 1) begin
+          int cid;
+          cid = be_cmd.sqe[31:16];
+          takes[cid] = takes.exists(cid) ? takes[cid] + 1 : 1;
+          take_cycle[cid] = cycle;
+        end
+        if (be_ctl_valid && be_ctl_ready && be_ctl.kind == CtlFlushSq && be_ctl.sqid == 1) begin
+          if (flushed) fail("second CtlFlushSq for SQ 1");
+          flushed = 1;
+          flush_cycle = cycle;
+        end
+        if (be_rsp_valid && be_rsp_ready && be_rsp.kind == RspAck && be_rsp.ack_kind == CtlFlushSq &&
+            be_rsp.ack_sqid == 1) begin
+          if (!flushed) fail("ACK of CtlFlushSq for SQ 1 before CtlFlushSq");
+          acked = 1;
+          ack_cycle = cycle;
+        end
+      end
+    join_none
+
+    // Open be_cmd once CtlFlushSq shows the SQ is marked. Commands already queued for be_cmd
+    // may still reach the FTL after that.
     start = ftl_flush_sq_count;
     delete_sq(1, del, 0);
-    taken = 0;
-    flushed = 0;
     fork
       begin
         longint unsigned t0;
         t0 = cycle;
         while (ftl_flush_sq_count == start && cycle - t0 < 4000) @(posedge clk_i);
-        flushed = ftl_flush_sq_count != start;
-        if (!flushed) note("no CtlFlushSq while be_cmd is closed");
-        taken = ftl_accepted;
+        if (ftl_flush_sq_count == start) note("no CtlFlushSq while be_cmd is closed");
         ftl_block = 0;
       end
     join_none
     wait_cmd(del);
     expect_status(del, StOk, "Delete SQ 1 with commands held");
     wait_idle();
+    repeat (400) @(posedge clk_i);
 
-    // Held commands end aborted, commands the FTL took end with its status
+    // Delete after CtlFlushSq and its ACK
+    if (!flushed) fail("Delete SQ 1 completed without CtlFlushSq");
+    else if (!acked) fail("Delete SQ 1 completed without the ACK of CtlFlushSq");
+    else if (!(flush_cycle < ack_cycle && ack_cycle < del.post_cycle))
+      fail($sformatf("CtlFlushSq at %0d, its ACK at %0d, Delete SQ 1 entry at %0d", flush_cycle, ack_cycle,
+                     del.post_cycle));
+
+    // Each fetched command: aborted without be_cmd, or taken with the FTL's status, entry before the Delete's
     aborted = 0;
+    late = 0;
+    last_post = 0;
     foreach (io[i]) begin
       tb_cmd c;
+      int unsigned n;
       c = io[i];
       if (!c.fetched) continue;
-      if (c.at_ftl && c.status == st(SctGeneric, ScAbortSqDeleted))
-        fail($sformatf("CID %0d taken by the FTL but completed as aborted by SQ deletion", c.cid));
-      if (!c.at_ftl && c.status != st(SctGeneric, ScAbortSqDeleted))
-        fail($sformatf("CID %0d held at deletion completed with %s", c.cid, st_str(c.status)));
-      if (!c.at_ftl) aborted++;
+      n = takes.exists(c.cid) ? takes[c.cid] : 0;
+      if (n > 1) fail($sformatf("CID %0d taken %0d times on be_cmd", c.cid, n));
+      if (!c.done || !c.posted) begin
+        fail($sformatf("CID %0d fetched and not completed", c.cid));
+        continue;
+      end
+      if (n == 0 && c.status != st(SctGeneric, ScAbortSqDeleted))
+        fail($sformatf("CID %0d not taken on be_cmd completed with %s", c.cid, st_str(c.status)));
+      if (n != 0 && c.status != ftl_status[i])
+        fail($sformatf("CID %0d taken on be_cmd completed with %s, the FTL sent %s", c.cid, st_str(c.status),
+                       st_str(ftl_status[i])));
+      if (n != 0 && take_cycle[c.cid] >= del.post_cycle)
+        fail($sformatf("CID %0d taken on be_cmd at %0d, after the Delete SQ 1 entry at %0d", c.cid,
+                       take_cycle[c.cid], del.post_cycle));
+      if (c.post_cycle >= del.post_cycle)
+        fail($sformatf("CID %0d entry at %0d, not before the Delete SQ 1 entry at %0d", c.cid, c.post_cycle,
+                       del.post_cycle));
+      if (n == 0) aborted++;
+      if (n != 0 && flushed && take_cycle[c.cid] > flush_cycle) late++;
+      if (c.post_cycle > last_post) last_post = c.post_cycle;
     end
-    note($sformatf("%0d commands aborted by SQ deletion", aborted));
-    if (flushed && ftl_accepted - taken > 1)
-      fail($sformatf("FTL took %0d commands of SQ 1 after CtlFlushSq", ftl_accepted - taken));
-    if (aborted == 0) fail("no command completed as aborted by SQ deletion");
+    foreach (takes[cid]) begin
+      bit known;
+      known = 0;
+      foreach (io[i]) if (io[i].cid == cid && io[i].fetched) known = 1;
+      if (!known) fail($sformatf("be_cmd took SQ 1 CID %0d that was not fetched", cid));
+    end
+
+    // One entry per fetched command on CQ 1
+    entries = cqs[1].consumed + cqs[1].written.size();
+    if (entries != held) fail($sformatf("%0d entries on CQ 1 for %0d fetched commands", entries, held));
+    note($sformatf("%0d aborted by SQ deletion, %0d taken by the FTL, %0d of them after CtlFlushSq", aborted,
+                   held - aborted, late));
+    note($sformatf("CtlFlushSq at %0d, ACK at %0d, last command entry at %0d, Delete entry at %0d", flush_cycle,
+                   ack_cycle, last_post, del.post_cycle));
     delete_cq(1, del);
     expect_status(del, StOk, "Delete CQ 1");
+    repeat (200) @(posedge clk_i);
+    watch = 0;
   endtask
 
   // ---------------------------------------------------------------------------
