@@ -8,9 +8,8 @@ budgets. Every finding below comes with a failing case and is fixed in the
 architecture and in the interface specification. A second round on the fixed
 architecture found the five cases of the second table.
 
-None of the covering tests or runs exists yet. Each one is named here so that
-it can be written against the specification, and it stays listed as "not yet
-written" until it runs in CI.
+Each finding names the test or run that covers it. A test that does not exist
+yet is named as not yet written.
 
 First round
 -----------
@@ -28,52 +27,52 @@ First round
      - An SQ of 100 entries has its fetch pointer at 96 and its tail at 4. A batch of 8 reads entries 96 to 103, so four entries come from memory past the queue, and the pointer ends at 104.
      - high
      - A batch stops at the end of the queue and the fetch pointer wraps to 0.
-     - ``make test``, test ``sq_wrap``: queues of 2, 3, 100 and 65,536 entries with batches that would straddle the end (not yet written)
+     - ``make test``: ``top_qwrap_boot`` and ``top_qwrap_enterprise`` (queues of 2, 3, 100 and 65,536 entries with batches that meet the queue end) and ``unit_qctx``
    * - 2
      - A PRP-list CQ (PC 0, 256 entries a page) refuses entry 256 because the next page address has not arrived, and parks it. The host consumes everything and writes the head once, then the address arrives and nothing wakes the parked entry. The CQ hangs.
      - high
      - The arriving page address is written by an operation in the queue's own pipeline, which wakes the CQ (or marks the SQ eligible) in the same order as a head doorbell.
-     - ``make test``, test ``prp_list_queues`` with host read latency far above the posting rate (not yet written), and ``make model``, CQ pipeline model (not yet written)
+     - ``make test``: ``unit_qctx_ent`` (PRP-list SQs and CQs with reordered page pointer reads), and ``make model`` (CQ pipeline model). A top-level test with PRP-list queues under traffic is not yet written.
    * - 3
      - Seventeen commands with PRP lists ask for data within 100 cycles. The seventeenth evicts a cache context whose list read is still in flight, the old fill lands in the new owner's context, and data goes to another command's pages.
      - high
      - A context is pinned while its fill is outstanding or a request is being expanded from it, allocation waits while all 16 are pinned, and every fill carries its owner's tag and generation.
-     - ``make test``, test ``prp_cache_pressure``: more concurrent list commands than contexts, checked by the host memory address guard (not yet written)
+     - ``make test``: ``top_prp_contexts_boot`` and ``top_prp_contexts_enterprise`` (48 list commands open at once, checked by the address guard) and ``unit_prp``
    * - 4
      - A fetched command of SQ 7 waits in the reorder buffer behind a slow fetch of SQ 3 and holds no tag yet. Delete SQ sees nothing outstanding and completes, the host deletes the CQ, and the command is later completed to a deleted queue.
      - high
      - Each SQ counts its commands from the claim to the write response of the CQ entry, in the SQ pipeline. Delete SQ waits for the count to reach zero.
-     - ``make test``, test ``delete_sq_under_load`` with commands in the reorder buffer, at the FTL and behind a full CQ (not yet written)
+     - ``make test``: ``top_delete_sq_load_*`` and ``top_delete_sq_held_*``. Commands parked behind a full CQ cannot occur with slot reservation.
    * - 5
      - An abort for tag 7 waits on ``be_ctl`` while tag 7 completes and is handed out again, so the FTL aborts the new command. A late flush of an SQ kills commands of a recreated SQ with the same number.
      - high
      - Every message that names a tag carries its generation, and stale ones are dropped. Delete SQ waits for the FTL's ACK of the flush.
-     - ``make test``, tests ``abort_race`` and ``sq_recreate`` (not yet written)
+     - ``make test``: ``top_abort_*`` (aborts racing completions). Delete and recreate of one SQID under traffic is not yet written.
    * - 6
      - A controller reset clears valid bits and the free list but keeps outstanding counts, data counts, the abort index and the PRP cache. After an enable with another page size a reissued tag hits a stale cache entry, and a later Delete SQ waits forever.
      - high
      - The reset returns every per-queue, per-tag and per-vector table to its reset state, by sequential initializer where large, and advances every generation.
-     - ``make test``, test ``reset_1000_in_flight``: CC.EN cleared with 1,000 commands in flight, enable with another page size, full traffic and Delete SQ (not yet written)
+     - ``make test``: ``top_en_clear_*`` (CC.EN cleared with up to 300 commands in flight, then a 16 KiB page and lists across a list page). The figure of 1,000 commands is not yet reached.
    * - 7
      - CC.EN clears with a DATA request half issued, a COMPLETE queued on ``be_rsp`` and an Identify at firmware. Queued bursts write after the next enable or never get their ``be_done``, and late responses hit reissued tags.
      - high
      - Unissued DATA requests end with an aborted ``be_done``. The FTL's ACK follows its earlier responses on ``be_rsp``, firmware acknowledges a reset event over APB, and generations drop anything late.
-     - ``make test``, test ``reset_mid_traffic`` with DATA half moved and the mailbox occupied, then an access in the first cycle after the reset (not yet written)
+     - ``make test``: ``top_en_clear_*`` and ``top_rst_pulse_*`` (accesses in the first cycle after reset)
    * - 8
      - Weights 8:4:2 with AB 3. Every batch takes 8 entries, so each class gets 8 a round (a third each), and the pipelined pick acts on stale counters.
      - high
      - A class is charged min(remaining weight, 2^AB, 8) when it is picked, which caps the batch. The unused part is refunded and an overdraft is carried into the next round.
-     - ``make test``, test ``wrr_shares`` under saturation for several weight and burst settings (not yet written)
+     - ``make test``: ``top_wrr_enterprise`` and ``unit_arb_ent`` (six weight and burst settings)
    * - 9
      - With 8 one-port buffer banks and an FTL port that cannot be held, the DMA fill loses every conflict and reaches at most B/(B+1) = 88.9% of the host read port.
      - high
      - ``be_buf`` has a ready, banks are shared fairly, and the fill writes from a staging queue that takes any landed beat whose bank is free.
-     - ``make test``, test ``seq_write_util`` with the FTL model reading at full rate (not yet written)
+     - ``make test``: ``top_perf_seq_write_enterprise`` (99.7% of R beats) and ``unit_dma``
    * - 10
      - The claim computes the available count, the limit and the wrapped pointer and forwards them in one cycle, about 2.8 ns against 1.876 ns at the slow corner.
      - medium
      - The claim arithmetic spans two pipeline stages with an interlock between operations on one queue. The latency budget is recounted at 17 cycles.
-     - ``make synth`` timing report (not yet run), and ``make test``, test ``idle_latency`` (not yet written)
+     - ``make synth`` (timing report) and ``make test``: ``top_latency_*`` (15 cycles from doorbell to fetch)
 
 Second round
 ------------
@@ -91,24 +90,24 @@ Second round
      - CC.EN clears while commands sit in the block's queue towards ``be_cmd``. Flush-all goes out first, then a queued command is offered, and the FTL runs a command from before the reset whose responses later meet a reissued tag.
      - high
      - Before flush-all the block stops filling its ``be_cmd`` queue, drops the commands not yet offered (no CQ entry is needed during a reset), waits until an offer in progress is taken, and only then sends flush-all. A flush covers every command accepted before it.
-     - ``make test``, test ``reset_be_cmd_backpressure`` with ``be_cmd_ready_i`` low at the reset (not yet written)
+     - ``make test``: ``top_en_clear_*`` (the FTL holds commands at the reset). A test with ``be_cmd_ready_i`` held low across the reset is not yet written.
    * - 2
      - ``rst_ni`` resets the block but not the FTL or firmware. Generations restart at 0, so an old response for tag 5 generation 0 matches the new command on tag 5.
      - high
      - After every ``rst_ni`` release the block sends flush-all and a firmware reset event and drops their requests until both have answered. CSTS.RDY is not set before that.
-     - ``make test``, test ``por_with_ftl_busy``: ``rst_ni`` with the FTL model and firmware model holding work (not yet written)
+     - ``make test``: ``top_rst_pulse_*`` (``rst_ni`` in mid-traffic with the FTL and firmware models keeping their state)
    * - 3
      - Normal shutdown waits for every outstanding command. Asynchronous Event Requests never complete, and an entry parked on a PRP-list CQ page may never post, so SHST never reaches 10b.
      - high
      - Shutdown waits only for commands dispatched to the FTL and to the admin engine. Mailbox commands and parked entries are dropped at the next controller reset.
-     - ``make test``, test ``shutdown_with_aer`` (not yet written)
+     - ``make test``: ``top_shutdown_*`` (normal shutdown with an Asynchronous Event Request outstanding)
    * - 4
      - The host stops consuming one CQ. Commands bound to it are fetched, hold tags and wait for room, until every tag is held. Other SQs stop, and admin commands (among them the Delete that would fix it) cannot get a tag.
      - high
      - A CQ slot is reserved when a batch is claimed, so a command never waits for room while holding a tag, and the admin SQ has 16 tags of its own.
-     - ``make test``, test ``cq_full_isolation``, and ``make formal``, CQ reservation property (neither written yet)
+     - ``make test``: ``top_cq_full_*`` (four SQs on a CQ of 3 entries), ``unit_qctx``, and ``make formal`` (CQ reservation property, bounded)
    * - 5
      - A host builds an SGL whose Segment descriptor points to a segment holding only a Segment descriptor that points back. The walk never ends, its context stays pinned, and other DATA requests starve.
      - high
      - At most 8 Segment or Last Segment descriptors in a row may add no data bytes. The next one fails the DATA request with Invalid SGL Segment Descriptor and releases the context.
-     - ``make test``, test ``sgl_empty_segments`` at 8 and 9 empty segments and with a loop (not yet written)
+     - ``make test``: ``top_sgl_enterprise`` (a Segment that points to itself) and ``unit_prp_ent``
