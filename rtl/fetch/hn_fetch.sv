@@ -160,17 +160,45 @@ module hn_fetch
   end
 
   // The admin SQ has IDs of its own so that I/O claims waiting on a stalled FTL
-  // cannot use up every ID.
+  // cannot use up every ID. Both pools are searched every cycle and the claim
+  // only selects the result, to keep the search off the resolve path.
+  logic io_found;
+  logic adm_found;
+  logic [IdW-1:0] io_pick;
+  logic [IdW-1:0] adm_pick;
+  logic [FetchIds-1:0] io_pick_hot;
+  logic [FetchIds-1:0] adm_pick_hot;
+  logic [FetchIds-1:0] id_pick_hot;
+
   always_comb begin
-    id_found = 1'b0;
-    id_pick  = '0;
-    for (int i = FetchIds - 1; i >= 0; i--) begin
-      if (id_free[i] && ((i >= IoIds) == alloc.admin)) begin
-        id_found = 1'b1;
-        id_pick  = IdW'(i);
+    io_found = 1'b0;
+    io_pick = '0;
+    io_pick_hot = '0;
+    for (int i = IoIds - 1; i >= 0; i--) begin
+      if (id_free[i]) begin
+        io_found = 1'b1;
+        io_pick = IdW'(i);
+        io_pick_hot = FetchIds'(1) << i;
       end
     end
   end
+
+  always_comb begin
+    adm_found = 1'b0;
+    adm_pick = '0;
+    adm_pick_hot = '0;
+    for (int i = FetchIds - 1; i >= IoIds; i--) begin
+      if (id_free[i]) begin
+        adm_found = 1'b1;
+        adm_pick = IdW'(i);
+        adm_pick_hot = FetchIds'(1) << i;
+      end
+    end
+  end
+
+  assign id_found = alloc.admin ? adm_found : io_found;
+  assign id_pick = alloc.admin ? adm_pick : io_pick;
+  assign id_pick_hot = alloc.admin ? adm_pick_hot : io_pick_hot;
 
   assign alloc_ready = id_found && ar_push_ready && !ctrl_i.clear;
   assign ar_push = alloc_valid && alloc_ready;
@@ -290,20 +318,22 @@ module hn_fetch
         id_live_q <= '0;
         id_err_q  <= '0;
       end else begin
-        if (ar_push) begin
-          id_live_q[id_pick] <= 1'b1;
-          id_err_q[id_pick] <= 1'b0;
-          id_left_q[id_pick] <= alloc.count;
-          id_beat_q[id_pick] <= '0;
-          id_claim_q[id_pick] <= '{
-              admin: alloc.admin,
-              base: alloc.admin ? adm_base : io_base,
-              wide: alloc.wide,
-              sqid: alloc.sqid,
-              cqid: alloc.cqid,
-              nvmset: alloc.nvmset,
-              deleting: alloc.deleting
-          };
+        for (int i = 0; i < FetchIds; i++) begin
+          if (ar_push && id_pick_hot[i]) begin
+            id_live_q[i] <= 1'b1;
+            id_err_q[i] <= 1'b0;
+            id_left_q[i] <= alloc.count;
+            id_beat_q[i] <= '0;
+            id_claim_q[i] <= '{
+                admin: alloc.admin,
+                base: alloc.admin ? adm_base : io_base,
+                wide: alloc.wide,
+                sqid: alloc.sqid,
+                cqid: alloc.cqid,
+                nvmset: alloc.nvmset,
+                deleting: alloc.deleting
+            };
+          end
         end
         if (beat_live) begin
           id_beat_q[beat_id] <= beat + 1'b1;

@@ -158,15 +158,6 @@ module hn_fetch_claim
   logic id_room;
   logic [BatchW-1:0] limit;
 
-  function automatic logic [BatchW-1:0] room(input logic [PromW:0] total,
-                                             input logic [PromW:0] used);
-    logic [PromW:0] left;
-    left = total - used;
-    if (total < used) return '0;
-    if (left > (PromW + 1)'(MaxBatch)) return BatchW'(MaxBatch);
-    return BatchW'(left);
-  endfunction
-
   function automatic logic [BatchW-1:0] min4(input logic [BatchW-1:0] a,
                                              input logic [BatchW-1:0] b);
     return (a < b) ? a : b;
@@ -174,40 +165,88 @@ module hn_fetch_claim
 
   assign pick_admin = (pick_i.qid == '0);
 
-  // Every claim in flight may need a read ID, so a pick is refused when the IDs
-  // of its pool are spoken for. Otherwise I/O claims waiting for IDs behind a
-  // stalled FTL would hold up the admin claims resolved after them.
-  assign id_room = pick_admin ? (32'(adm_ids_free_i) > 32'(pend_adm_q)) :
-      (32'(io_ids_free_i) > 32'(pend_io_q));
+  // The room of each pool is taken from the registered counters, and the
+  // amount of the pick made in that same cycle is subtracted here. A refund or
+  // release is seen a cycle later, which only shrinks the next claims. The
+  // room is held up to twice a batch, so a full batch after a full batch is
+  // still seen exactly.
+  localparam int unsigned RoomW = BatchW + 1;
+  localparam int unsigned RoomMax = 2 * MaxBatch - 1;
 
+  function automatic logic [RoomW-1:0] room_held(input logic [PromW:0] total,
+                                                 input logic [PromW:0] used);
+    logic [PromW:0] left;
+    left = total - used;
+    if (total < used) return '0;
+    if (left > (PromW + 1)'(RoomMax)) return RoomW'(RoomMax);
+    return RoomW'(left);
+  endfunction
+
+  function automatic logic [RoomW-1:0] min_room(input logic [RoomW-1:0] a,
+                                                input logic [RoomW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  logic [RoomW-1:0] io_room_d;
+  logic [RoomW-1:0] adm_room_d;
+  logic [RoomW-1:0] io_room_q;
+  logic [RoomW-1:0] adm_room_q;
+  logic io_id_room_q;  // one claim fits
+  logic adm_id_room_q;
+  logic io_id_room2_q;  // two claims fit
+  logic adm_id_room2_q;
+  logic [BatchW-1:0] last_io_amount_q;  // issued in the cycle the room was taken
+  logic [BatchW-1:0] last_adm_amount_q;
+  logic last_io_issue_q;
+  logic last_adm_issue_q;
+
+  // Room per pool
   always_comb begin
-    logic [BatchW-1:0] tags;
-    logic [BatchW-1:0] slots;
-    logic [BatchW-1:0] credit;
-    logic [BatchW-1:0] cap;
-    if (pick_admin) begin
-      tags = room((PromW + 1)'(adm_tags_free_i), (PromW + 1)'(prom_adm_tags_q));
-      slots = room((PromW + 1)'(AdmRobSlots),
-                   (PromW + 1)'(adm_rob_used_i) + (PromW + 1)'(prom_adm_rob_q));
-      credit = min4(
-        room(
+    io_room_d = min_room(
+      room_held(
+        (PromW + 1)'(io_tags_free_i), (PromW + 1)'(prom_io_tags_q)
+      ),
+      room_held(
+        (PromW + 1)'(IoRobSlots), (PromW + 1)'(io_rob_used_i) + (PromW + 1)'(prom_io_rob_q))
+    );
+    adm_room_d = min_room(
+      min_room(
+        room_held(
+          (PromW + 1)'(adm_tags_free_i), (PromW + 1)'(prom_adm_tags_q)
+        ),
+        room_held(
+          (PromW + 1)'(AdmRobSlots), (PromW + 1)'(adm_rob_used_i) + (PromW + 1)'(prom_adm_rob_q))
+      ),
+      min_room(
+        room_held(
           (PromW + 1)'(AdmQueueDepth),
           (PromW + 1)'(adm_queue_level_i) + (PromW + 1)'(prom_adm_credit_q)
         ),
-        room(
+        room_held(
           (PromW + 1)'(MbxQueueDepth),
-          (PromW + 1)'(mbx_queue_level_i) + (PromW + 1)'(prom_adm_credit_q))
-      );
-      cap = BatchW'(MaxBatch);
-    end else begin
-      tags = room((PromW + 1)'(io_tags_free_i), (PromW + 1)'(prom_io_tags_q));
-      slots =
-          room((PromW + 1)'(IoRobSlots), (PromW + 1)'(io_rob_used_i) + (PromW + 1)'(prom_io_rob_q));
-      credit = BatchW'(MaxBatch);
-      // A burst carries at most 512 bytes, four entries of 128 bytes.
-      cap = pick_wide ? BatchW'(MaxBatch / 2) : BatchW'(MaxBatch);
-    end
-    limit = min4(min4(BatchW'(pick_i.charge), tags), min4(min4(slots, credit), cap));
+          (PromW + 1)'(mbx_queue_level_i) + (PromW + 1)'(prom_adm_credit_q)))
+    );
+  end
+
+  // Every claim in flight may need a read ID, so a pick is refused when the IDs
+  // of its pool are spoken for. Otherwise I/O claims waiting for IDs behind a
+  // stalled FTL would hold up the admin claims resolved after them.
+  assign id_room = pick_admin ? (last_adm_issue_q ? adm_id_room2_q : adm_id_room_q) :
+      (last_io_issue_q ? io_id_room2_q : io_id_room_q);
+
+  always_comb begin
+    logic [ RoomW-1:0] held;
+    logic [ RoomW-1:0] spent;
+    logic [ RoomW-1:0] left;
+    logic [BatchW-1:0] pool;
+    logic [BatchW-1:0] cap;
+    held  = pick_admin ? adm_room_q : io_room_q;
+    spent = RoomW'(pick_admin ? last_adm_amount_q : last_io_amount_q);
+    left  = (held > spent) ? (held - spent) : '0;
+    pool  = (left > RoomW'(MaxBatch)) ? BatchW'(MaxBatch) : BatchW'(left);
+    // A burst carries at most 512 bytes, four entries of 128 bytes.
+    cap   = (!pick_admin && pick_wide) ? BatchW'(MaxBatch / 2) : BatchW'(MaxBatch);
+    limit = min4(min4(BatchW'(pick_i.charge), pool), cap);
     if (!id_room) limit = '0;
   end
 
@@ -223,6 +262,7 @@ module hn_fetch_claim
   logic unreserve_pending;
   logic consume_pending;
   logic resolve_refund;
+  logic refuse_held;
   logic pick_take;
   logic pick_issue;
   logic pick_refuse;
@@ -248,7 +288,7 @@ module hn_fetch_claim
   // The admin SQ reserves no CQ slot, so its picks need no CQ op.
   assign cq_slot_free = pick_admin || ((!cq_op_valid_q || cq_op_ready_i) && !unreserve_pending);
   assign pick_ready_o = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
-      cq_slot_free && !resolve_refund && order_ready;
+      cq_slot_free && !refuse_held && order_ready;
   assign pick_take = pick_valid_i && pick_ready_o;
   assign pick_refuse = pick_take && (busy_hit || (limit == '0));
   assign pick_issue = pick_take && !pick_refuse;
@@ -341,62 +381,56 @@ module hn_fetch_claim
   logic [ClaimW-1:0] cq_op_entry_q;
   logic sq_load;
   logic cq_load;
+  logic sq_open;
+  logic cq_open;
   hn_sq_op_t sq_op_d;
   hn_cq_op_t cq_op_d;
   logic [ClaimW-1:0] sq_entry_d;
   logic [ClaimW-1:0] cq_entry_d;
 
+  // The claim is the default op data, so only the load enables wait for the
+  // pick handshake.
   always_comb begin
-    sq_load = 1'b0;
     sq_op_d = '0;
     sq_op_d.src = SrcFetch;
     sq_entry_d = '0;
-    unclaim_pop = 1'b0;
-    consume_pop = 1'b0;
-    if (!sq_op_valid_q || sq_op_ready_i) begin
-      if (unclaim_pending) begin
-        sq_load = 1'b1;
-        unclaim_pop = 1'b1;
-        sq_op_d.kind = SqOpUnclaim;
-        sq_op_d.qid = unclaim_head.qid;
-        sq_op_d.value = QCntW'(unclaim_head.count);
-        sq_entry_d = unclaim_head.entry;
-      end else if (consume_pending) begin
-        sq_load = 1'b1;
-        consume_pop = 1'b1;
-        sq_op_d.kind = SqOpConsume;
-        sq_op_d.qid = consume_head;
-        sq_op_d.value = QCntW'(1);
-      end else if (pick_issue) begin
-        sq_load = 1'b1;
-        sq_op_d.kind = SqOpClaim;
-        sq_op_d.qid = pick_i.qid;
-        sq_op_d.value = QCntW'(limit);
-        sq_entry_d = free_entry;
-      end
+    if (unclaim_pending) begin
+      sq_op_d.kind = SqOpUnclaim;
+      sq_op_d.qid = unclaim_head.qid;
+      sq_op_d.value = QCntW'(unclaim_head.count);
+      sq_entry_d = unclaim_head.entry;
+    end else if (consume_pending) begin
+      sq_op_d.kind  = SqOpConsume;
+      sq_op_d.qid   = consume_head;
+      sq_op_d.value = QCntW'(1);
+    end else begin
+      sq_op_d.kind = SqOpClaim;
+      sq_op_d.qid = pick_i.qid;
+      sq_op_d.value = QCntW'(limit);
+      sq_entry_d = free_entry;
     end
+    sq_open = !sq_op_valid_q || sq_op_ready_i;
+    unclaim_pop = sq_open && unclaim_pending;
+    consume_pop = sq_open && !unclaim_pending && consume_pending;
+    sq_load = sq_open && (unclaim_pending || consume_pending || pick_issue);
 
-    cq_load = 1'b0;
     cq_op_d = '0;
     cq_op_d.src = SrcFetch;
     cq_entry_d = '0;
-    unreserve_pop = 1'b0;
-    if (!cq_op_valid_q || cq_op_ready_i) begin
-      if (unreserve_pending) begin
-        cq_load = 1'b1;
-        unreserve_pop = 1'b1;
-        cq_op_d.kind = CqOpUnreserve;
-        cq_op_d.qid = unreserve_head.qid;
-        cq_op_d.value = QCntW'(unreserve_head.count);
-        cq_entry_d = unreserve_head.entry;
-      end else if (pick_issue && !pick_admin) begin
-        cq_load = 1'b1;
-        cq_op_d.kind = CqOpReserve;
-        cq_op_d.qid = pick_cqid;
-        cq_op_d.value = QCntW'(limit);
-        cq_entry_d = free_entry;
-      end
+    if (unreserve_pending) begin
+      cq_op_d.kind = CqOpUnreserve;
+      cq_op_d.qid = unreserve_head.qid;
+      cq_op_d.value = QCntW'(unreserve_head.count);
+      cq_entry_d = unreserve_head.entry;
+    end else begin
+      cq_op_d.kind = CqOpReserve;
+      cq_op_d.qid = pick_cqid;
+      cq_op_d.value = QCntW'(limit);
+      cq_entry_d = free_entry;
     end
+    cq_open = !cq_op_valid_q || cq_op_ready_i;
+    unreserve_pop = cq_open && unreserve_pending;
+    cq_load = cq_open && (unreserve_pending || (pick_issue && !pick_admin));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -582,15 +616,36 @@ module hn_fetch_claim
       .level_o     (order_level)
   );
 
+  // Every claim is checked for completion on its own, and the order head only
+  // selects the result, to keep the wide head mux off the read ID handshake.
+  logic [MaxClaims-1:0] head_hot;
+  logic [MaxClaims-1:0] entry_done;
+  logic [MaxClaims-1:0] entry_granted;
+  logic [MaxClaims-1:0] entry_admin;
+  logic head_granted;
+  logic head_admin;
+
+  always_comb begin
+    for (int e = 0; e < MaxClaims; e++) begin
+      head_hot[e] = order_valid && (order_head == ClaimW'(e));
+      entry_done[e] = claim_q[e].sq_got && claim_q[e].cq_got;
+      entry_granted[e] = (claim_q[e].claimed != '0) && (claim_q[e].reserved != '0);
+      entry_admin[e] = claim_q[e].admin;
+    end
+  end
+
+  assign head_granted = |(head_hot & entry_done & entry_granted);
+  assign head_admin = |(head_hot & entry_admin);
+
   assign oldest = claim_q[order_head];
   assign granted = min4(oldest.claimed, oldest.reserved);
   assign refund_amount = oldest.charge - 4'(granted);
-  assign resolve_ready = order_valid && oldest.sq_got && oldest.cq_got && !ctrl_i.clear;
-  assign alloc_valid_o = resolve_ready && (granted != '0);
-  assign resolve_fire = resolve_ready && ((granted == '0) || alloc_ready_i);
+  assign resolve_ready = |(head_hot & entry_done) && !ctrl_i.clear;
+  assign alloc_valid_o = head_granted && !ctrl_i.clear;
+  assign resolve_fire = resolve_ready && (!head_granted || alloc_ready_i);
   assign resolve_refund = resolve_fire && (refund_amount != '0);
   assign alloc_o = '{
-          admin: oldest.admin,
+          admin: head_admin,
           count: granted,
           wide: oldest.wide,
           sqid: oldest.qid,
@@ -678,7 +733,12 @@ module hn_fetch_claim
   // keeps the resolve logic out of the counter adders.
   logic refund_valid_q;
   hn_refund_t refund_q;
-  logic [PromW-1:0] pick_amount;
+  logic refuse_valid_q;  // charge of a refused pick
+  hn_refund_t refuse_q;
+
+  // Picks wait while a refused charge cannot leave, so a resolve never holds
+  // up the pick handshake.
+  assign refuse_held = refuse_valid_q && refund_valid_q;
   logic back_valid_q;
   logic back_admin_q;
   logic [PromW-1:0] back_unused_q;
@@ -688,7 +748,60 @@ module hn_fetch_claim
   logic [PromW-1:0] back_io_limit;
   logic [PromW-1:0] back_adm_limit;
 
-  assign pick_amount = pick_issue ? PromW'(limit) : '0;
+  // The pick amount only reaches the low bits, so the upper bits are
+  // incremented ahead and selected by the low carry.
+  function automatic logic [PromW-1:0] add_pick(input logic [PromW-1:0] count,
+                                                input logic [BatchW-1:0] amount);
+    logic [BatchW:0] low;
+    logic [PromW-BatchW-1:0] high;
+    low  = {1'b0, count[BatchW-1:0]} + {1'b0, amount};
+    high = count[PromW-1:BatchW] + 1'b1;
+    return {low[BatchW] ? high : count[PromW-1:BatchW], low[BatchW-1:0]};
+  endfunction
+
+  // Promise counters with and without the pick, selected by the pick at the
+  // end, because the pick handshake arrives late in the cycle
+  logic pick_io_issue;
+  logic pick_adm_issue;
+  logic [PromW-1:0] io_tags_kept;
+  logic [PromW-1:0] adm_tags_kept;
+  logic [PromW-1:0] adm_credit_kept;
+  logic [PromW-1:0] io_rob_kept;
+  logic [PromW-1:0] adm_rob_kept;
+  logic [PromW-1:0] io_tags_took;
+  logic [PromW-1:0] adm_tags_took;
+  logic [PromW-1:0] adm_credit_took;
+  logic [PromW-1:0] io_rob_took;
+  logic [PromW-1:0] adm_rob_took;
+
+  // A release is counted a cycle late, which keeps the dispatch handshake out
+  // of the counters and only holds the promise a cycle longer
+  logic io_release_q;
+  logic adm_release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_release_q  <= 1'b0;
+      adm_release_q <= 1'b0;
+    end else begin
+      io_release_q  <= release_i && !release_admin_i && !ctrl_i.clear;
+      adm_release_q <= release_i && release_admin_i && !ctrl_i.clear;
+    end
+  end
+
+  assign pick_io_issue = pick_issue && !pick_admin;
+  assign pick_adm_issue = pick_issue && pick_admin;
+
+  assign io_tags_kept = prom_io_tags_q - back_io_unused - PromW'(io_release_q);
+  assign adm_tags_kept = prom_adm_tags_q - back_adm_unused - PromW'(adm_release_q);
+  assign adm_credit_kept = prom_adm_credit_q - back_adm_unused - PromW'(adm_release_q);
+  assign io_rob_kept = prom_io_rob_q - back_io_limit;
+  assign adm_rob_kept = prom_adm_rob_q - back_adm_limit;
+  assign io_tags_took = add_pick(io_tags_kept, limit);
+  assign adm_tags_took = add_pick(adm_tags_kept, limit);
+  assign adm_credit_took = add_pick(adm_credit_kept, limit);
+  assign io_rob_took = add_pick(io_rob_kept, limit);
+  assign adm_rob_took = add_pick(adm_rob_kept, limit);
   assign back_io_unused = (back_valid_q && !back_admin_q) ? back_unused_q : '0;
   assign back_adm_unused = (back_valid_q && back_admin_q) ? back_unused_q : '0;
   assign back_io_limit = (back_valid_q && !back_admin_q) ? back_limit_q : '0;
@@ -709,6 +822,8 @@ module hn_fetch_claim
       back_limit_q <= '0;
       refund_valid_q <= 1'b0;
       refund_q <= '0;
+      refuse_valid_q <= 1'b0;
+      refuse_q <= '0;
     end else if (ctrl_i.clear) begin
       pend_io_q <= '0;
       pend_adm_q <= '0;
@@ -719,36 +834,68 @@ module hn_fetch_claim
       prom_adm_credit_q <= '0;
       back_valid_q <= 1'b0;
       refund_valid_q <= 1'b0;
+      refuse_valid_q <= 1'b0;
     end else begin
       back_valid_q <= resolve_fire;
       back_admin_q <= oldest.admin;
       back_unused_q <= PromW'(oldest.limit - granted);
       back_limit_q <= PromW'(oldest.limit);
 
-      prom_io_tags_q <= prom_io_tags_q + (pick_admin ? '0 : pick_amount) - back_io_unused -
-          PromW'(release_i && !release_admin_i);
-      prom_adm_tags_q <= prom_adm_tags_q + (pick_admin ? pick_amount : '0) - back_adm_unused -
-          PromW'(release_i && release_admin_i);
-      prom_adm_credit_q <= prom_adm_credit_q + (pick_admin ? pick_amount : '0) - back_adm_unused -
-          PromW'(release_i && release_admin_i);
-      prom_io_rob_q <= prom_io_rob_q + (pick_admin ? '0 : pick_amount) - back_io_limit;
-      prom_adm_rob_q <= prom_adm_rob_q + (pick_admin ? pick_amount : '0) - back_adm_limit;
+      prom_io_tags_q <= pick_io_issue ? io_tags_took : io_tags_kept;
+      prom_adm_tags_q <= pick_adm_issue ? adm_tags_took : adm_tags_kept;
+      prom_adm_credit_q <= pick_adm_issue ? adm_credit_took : adm_credit_kept;
+      prom_io_rob_q <= pick_io_issue ? io_rob_took : io_rob_kept;
+      prom_adm_rob_q <= pick_adm_issue ? adm_rob_took : adm_rob_kept;
 
       pend_io_q <= pend_io_q + (ClaimW + 1)'(pick_issue && !pick_admin) -
           (ClaimW + 1)'(resolve_fire && !oldest.admin);
       pend_adm_q <= pend_adm_q + (ClaimW + 1)'(pick_issue && pick_admin) -
           (ClaimW + 1)'(resolve_fire && oldest.admin);
-      refund_valid_q <= resolve_refund || (pick_refuse && (pick_i.charge != '0));
+      refund_valid_q <= resolve_refund;
       if (resolve_refund) refund_q <= '{cls: oldest.cls, amount: refund_amount};
-      else if (pick_refuse) refund_q <= '{cls: pick_i.cls, amount: pick_i.charge};
+      if (pick_refuse && (pick_i.charge != '0)) begin
+        refuse_valid_q <= 1'b1;
+        refuse_q <= '{cls: pick_i.cls, amount: pick_i.charge};
+      end else if (!refund_valid_q) begin
+        refuse_valid_q <= 1'b0;
+      end
     end
   end
 
-  assign refund_valid_o = refund_valid_q;
-  assign refund_o = refund_q;
+  // Room taken for the next cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_room_q <= '0;
+      adm_room_q <= '0;
+      io_id_room_q <= 1'b0;
+      adm_id_room_q <= 1'b0;
+      io_id_room2_q <= 1'b0;
+      adm_id_room2_q <= 1'b0;
+      last_io_amount_q <= '0;
+      last_adm_amount_q <= '0;
+      last_io_issue_q <= 1'b0;
+      last_adm_issue_q <= 1'b0;
+    end else begin
+      io_room_q <= io_room_d;
+      adm_room_q <= adm_room_d;
+      io_id_room_q <= (32'(io_ids_free_i) > 32'(pend_io_q));
+      adm_id_room_q <= (32'(adm_ids_free_i) > 32'(pend_adm_q));
+      io_id_room2_q <= (32'(io_ids_free_i) > 32'(pend_io_q) + 32'd1);
+      adm_id_room2_q <= (32'(adm_ids_free_i) > 32'(pend_adm_q) + 32'd1);
+      last_io_issue_q <= pick_io_issue;
+      last_adm_issue_q <= pick_adm_issue;
+      last_io_amount_q <= pick_io_issue ? limit : '0;
+      last_adm_amount_q <= pick_adm_issue ? limit : '0;
+    end
+  end
+
+  // A resolve refund goes out first and a refused charge waits behind it
+  assign refund_valid_o = refund_valid_q || refuse_valid_q;
+  assign refund_o = refund_valid_q ? refund_q : refuse_q;
   assign idle_o = (claims_valid == '0) && !sq_op_valid_q && !cq_op_valid_q && !unclaim_pending &&
       !unreserve_pending && !consume_pending && (sq_out_q == '0) && (cq_out_q == '0) &&
-      !refund_valid_q && !back_valid_q;
+      !refund_valid_q && !refuse_valid_q && !back_valid_q && !io_release_q &&
+      !adm_release_q;
 
   logic unused_bits;
   assign unused_bits = ^{ctrl_i, sq_rsp_i, cq_rsp_i, claim_wait_valid, unclaim_wait_valid,
@@ -778,7 +925,7 @@ module hn_fetch_claim
   `HN_ASSERT(pick_issue_loads_both_a, pick_issue |-> sq_load && (cq_load || pick_admin))
   `HN_ASSERT(no_promise_underflow_a,
              (prom_io_tags_q < PromW'(NumTags)) && (prom_adm_tags_q < PromW'(NumTags)))
-  `HN_ASSERT(one_refund_a, !(resolve_refund && pick_refuse))
+  `HN_ASSERT(refuse_room_a, pick_refuse |-> !refuse_held)
   `HN_ASSERT(unclaim_room_a, unclaim_push |-> unclaim_room)
   `HN_ASSERT(unreserve_room_a, unreserve_push |-> unreserve_room)
   `HN_ASSERT(claim_wait_room_a, sq_taken && (sq_op_q.kind == SqOpClaim) |-> claim_wait_room)

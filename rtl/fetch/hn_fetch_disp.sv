@@ -103,28 +103,40 @@ module hn_fetch_disp
   logic fire_cmd;
   logic load_adm;
   logic load_io;
+  logic take_adm;
+  logic take_io;
   logic [CmdLevelW-1:0] cmd_level;
 
   // An I/O entry is taken only with a slot in the command queue, so a stalled
   // FTL holds back I/O entries and never an admin entry.
   assign fire_cmd = fire && (disp_q.dest == DestFtl);
-  assign load_adm = adm_valid_i && (!disp_valid_q || fire) && !ctrl_i.clear;
-  assign load_io = !load_adm && io_valid_i && (!disp_valid_q || fire) && !ctrl_i.clear &&
+  assign take_adm = adm_valid_i && (!disp_valid_q || fire);
+  assign take_io = !take_adm && io_valid_i && (!disp_valid_q || fire) &&
       ((32'(cmd_level) + 32'(fire_cmd)) < CmdDepth);
+  assign load_adm = take_adm && !ctrl_i.clear;
+  assign load_io = take_io && !ctrl_i.clear;
   assign adm_ready_o = load_adm;
   assign io_ready_o = load_io;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disp_valid_q <= 1'b0;
-      disp_q <= '0;
     end else if (ctrl_i.clear) begin
       disp_valid_q <= 1'b0;
     end else begin
-      if (load_adm) disp_q <= classify(adm_entry_i);
-      else if (load_io) disp_q <= classify(io_entry_i);
       if (load_adm || load_io) disp_valid_q <= 1'b1;
       else if (fire) disp_valid_q <= 1'b0;
+    end
+  end
+
+  // The entry is loaded without looking at the controller reset, which only
+  // clears the valid flag, to keep the reset out of the wide load enable.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_q <= '0;
+    end else begin
+      if (take_adm) disp_q <= classify(adm_entry_i);
+      else if (take_io) disp_q <= classify(io_entry_i);
     end
   end
 

@@ -51,6 +51,11 @@ module hn_fetch_rob
   assign read   = valid_q[head_q] && (!out_valid_q || out_ready_i) && !clear_i;
 
   // SLOT STATE
+  // An allocation is added to the level a cycle late, because it arrives late
+  // in its cycle. The claim side returns its promise for the slots in that
+  // same later cycle, so the slots are never counted free.
+  logic [BatchW-1:0] alloc_late_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -59,6 +64,7 @@ module hn_fetch_rob
       head_q <= '0;
       tail_q <= '0;
       used_q <= '0;
+      alloc_late_q <= '0;
       out_valid_q <= 1'b0;
       out_drop_q <= 1'b0;
       out_id_q <= '0;
@@ -68,6 +74,7 @@ module hn_fetch_rob
       head_q <= '0;
       tail_q <= '0;
       used_q <= '0;
+      alloc_late_q <= '0;
       out_valid_q <= 1'b0;
     end else begin
       if (wr_i && wr_done_i) begin
@@ -84,7 +91,8 @@ module hn_fetch_rob
       if (read) out_valid_q <= 1'b1;
       else if (out_ready_i) out_valid_q <= 1'b0;
       if (alloc_i) tail_q <= tail_q + PtrW'(alloc_count_i);
-      used_q <= used_q + (alloc_i ? (SlotW + 1)'(alloc_count_i) : '0) - (SlotW + 1)'(read);
+      alloc_late_q <= alloc_i ? alloc_count_i : '0;
+      used_q <= used_q - (SlotW + 1)'(read) + (SlotW + 1)'(alloc_late_q);
     end
   end
 
@@ -121,7 +129,8 @@ module hn_fetch_rob
 
   `HN_ASSERT(used_in_range_a, used_q <= (SlotW + 1)'(Slots))
   `HN_ASSERT(write_unready_slot_a, wr_i |-> !valid_q[wr_ptr])
-  `HN_ASSERT(alloc_fits_a, alloc_i |-> (32'(used_q) + 32'(alloc_count_i) <= Slots))
+  `HN_ASSERT(alloc_fits_a,
+             alloc_i |-> (32'(used_q) + 32'(alloc_late_q) + 32'(alloc_count_i) <= Slots))
   `HN_ASSERT(out_stable_a, out_held |=> clear_i || (out_valid_o && $stable(out_sqe_o)))
 
 endmodule

@@ -102,7 +102,9 @@ module hn_prp_cache
         if (j != i && !pinned[j] && rank_q[j] < rank_q[i]) lru_free[i] = 1'b0;
       end
     end
-    victim_any = |lru_free;
+    // Ranks are unique, so some context is free whenever one is unpinned. This
+    // keeps the rank compare off the placement handshake.
+    victim_any = (pinned != '1);
     victim_idx = '0;
     for (int i = NumCtx - 1; i >= 0; i--) begin
       if (lru_free[i]) victim_idx = CtxW'(i);

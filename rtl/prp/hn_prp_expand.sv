@@ -109,6 +109,7 @@ module hn_prp_expand
   logic [InPageW-1:0] gen_in_page_q;
   logic [PageLenW-1:0] gen_left_q;  // bytes to the end of the current page
   logic [XferLenW-1:0] gen_rem_q;
+  logic gen_fit_q;  // the rest of the item lies in the current page
   logic [BufAddrW-1:0] gen_buf_q;
 
   logic piece_valid_q;
@@ -141,9 +142,17 @@ module hn_prp_expand
     load_in_page = next_item.start[InPageW-1:0] & mask;
   end
 
+  // The page fit is kept in a flop, because the end of an item decides the
+  // load of the next one
+  logic [XferLenW:0] load_left;
+  logic [XferLenW:0] page_left;
+
+  assign load_left = (XferLenW + 1)'(page_size - PageLenW'(load_in_page));
+  assign page_left = (XferLenW + 1)'(page_size);
+
   assign piece_free = !piece_valid_q || piece_move;
   assign produce = gen_active_q && piece_free && !kill;
-  assign gen_last = gen_err_q || ({1'b0, gen_rem_q} <= (XferLenW + 1)'(gen_left_q));
+  assign gen_last = gen_err_q || gen_fit_q;
   assign gen_len = gen_err_q ? '0 : gen_last ? PageLenW'(gen_rem_q) : gen_left_q;
   assign load = next_valid_q && (!gen_active_q || kill || (produce && gen_last));
   assign entry = EntryIdxW'(gen_page_q - 1'b1);
@@ -159,6 +168,7 @@ module hn_prp_expand
       gen_in_page_q  <= '0;
       gen_left_q     <= '0;
       gen_rem_q      <= '0;
+      gen_fit_q      <= 1'b1;
       gen_buf_q      <= '0;
     end else begin
       if (load) begin
@@ -171,6 +181,7 @@ module hn_prp_expand
         gen_in_page_q  <= load_in_page;
         gen_left_q     <= page_size - PageLenW'(load_in_page);
         gen_rem_q      <= next_item.length;
+        gen_fit_q      <= (load_left >= {1'b0, next_item.length});
         gen_buf_q      <= next_item.buf_addr;
       end else if (kill || (produce && gen_last)) begin
         gen_active_q <= 1'b0;
@@ -179,6 +190,7 @@ module hn_prp_expand
         gen_in_page_q <= '0;
         gen_left_q    <= page_size;
         gen_rem_q     <= gen_rem_q - XferLenW'(gen_left_q);
+        gen_fit_q     <= (page_left >= {1'b0, gen_rem_q - XferLenW'(gen_left_q)});
         gen_buf_q     <= gen_buf_q + BufAddrW'(gen_left_q);
       end
     end
@@ -304,6 +316,8 @@ module hn_prp_expand
   `HN_ASSERT_KNOWN(desc_valid_known_a, desc_valid_o)
   `HN_ASSERT(desc_known_a, desc_valid_o |-> !$isunknown(desc_o))
   `HN_ASSERT(desc_length_a, desc_valid_o |-> (desc_o.err == (desc_o.length == '0)))
+  `HN_ASSERT(gen_fit_a,
+             gen_active_q |-> (gen_fit_q == ({1'b0, gen_rem_q} <= (XferLenW + 1)'(gen_left_q))))
   `HN_ASSERT(desc_in_page_a, desc_valid_o && !desc_o.err |-> (desc_page_end <= 32'(page_size)))
   `HN_ASSERT(err_is_last_a, desc_valid_o && desc_o.err |-> desc_o.last)
   `HN_ASSERT(entry_in_window_a, entry_read |-> (32'(gen_page_q) <= MaxEntries))

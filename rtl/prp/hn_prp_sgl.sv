@@ -125,6 +125,18 @@ module hn_prp_sgl
   // Fetch
   logic [LineIdxW-1:0] fetch_line_q;
   logic [32:0] fetch_lo_q;  // low line address bits with carry
+  logic [16:0] line_lo_sum;
+  logic [16:0] line_hi_sum;
+  logic [17:0] line_hi_sum1;  // upper half plus one, in bits 17:1
+
+  // Line address as two 16-bit halves with a carry select
+  assign line_lo_sum = {1'b0, walk_q.seg_base[20:5]} + {1'b0, fetch_line_q[15:0]};
+  assign line_hi_sum = {1'b0, walk_q.seg_base[36:21]} + 17'(fetch_line_q[LineIdxW-1:16]);
+  assign line_hi_sum1 = {1'b0, walk_q.seg_base[36:21], 1'b1} +
+      {5'd0, fetch_line_q[LineIdxW-1:16], 1'b1};
+
+  logic unused_sum_bit;
+  assign unused_sum_bit = line_hi_sum1[0];
   logic [HostAddrW-1:0] fetch_addr_q;
   logic read_err_q;
 
@@ -219,6 +231,8 @@ module hn_prp_sgl
   logic desc_valid_q;
   hn_desc_t desc_q;
   logic [InPageW:0] host_lo_sum;
+  logic [InPageW:0] host_lo_take;
+  logic [InPageW:0] host_lo_room;
   logic [31:0] block_skip_sum;
   logic [32:0] host_entry_sum;
   logic [31:0] addr_hi_inc;
@@ -235,7 +249,10 @@ module hn_prp_sgl
     piece_last = request_ends_q && take_done;
   end
 
-  assign host_lo_sum = {1'b0, host_lo_q} + (InPageW + 1)'(piece_len);
+  // Both piece lengths are added while the compare settles
+  assign host_lo_take = {1'b0, host_lo_q} + (InPageW + 1)'(PageLenW'(take_q));
+  assign host_lo_room = {1'b0, host_lo_q} + (InPageW + 1)'(room_q);
+  assign host_lo_sum = take_done ? host_lo_take : host_lo_room;
   assign block_skip_sum = cur.length - 32'(into_q);
   assign host_entry_sum = {1'b0, cur.addr[31:0]} + 33'(into_q);
   assign addr_hi_inc = cur.addr[63:32] + 1'b1;
@@ -400,7 +417,7 @@ module hn_prp_sgl
 
         // The line address is summed over two cycles
         SglAddr: begin
-          fetch_lo_q <= {1'b0, walk_q.seg_base[36:5]} + 33'(fetch_line_q);
+          fetch_lo_q <= {line_lo_sum[16] ? line_hi_sum1[17:1] : line_hi_sum, line_lo_sum[15:0]};
         end
 
         SglAddrHi: begin

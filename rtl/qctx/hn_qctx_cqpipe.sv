@@ -83,12 +83,24 @@ module hn_qctx_cqpipe
   end
 
   // Same-queue ops are spaced by one cycle, so stage B forwards only from stage D
+  // The queue compare is made on every input ahead of the pick, so a ready
+  // only waits for the grant.
+  logic [CqInputs-1:0] conflict_in;
+
+  always_comb begin
+    for (int i = 0; i < int'(CqInputs); i++) begin
+      conflict_in[i] = b_valid_q && (b_op_q.qid == op_i[i].qid);
+    end
+  end
+
   assign conflict = b_valid_q && (b_op_q.qid == pick_op.qid);
   assign accept   = pick_valid && !conflict && !init_waiting && !init_busy;
 
   always_comb begin
-    op_ready_o = '0;
-    op_ready_o[pick_idx] = accept;
+    for (int i = 0; i < int'(CqInputs); i++) begin
+      op_ready_o[i] = pick_valid && (pick_idx == PickW'(i)) && !conflict_in[i] && !init_waiting &&
+          !init_busy;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,6 +173,7 @@ module hn_qctx_cqpipe
   hn_cq_cfg_t b_cfg;
   hn_cq_ptr_t b_ptr;
   logic b_fwd;
+  logic b_fwd_q;  // stage D will hold the queue of stage B
   logic b_qvalid;
   logic [SizeW-1:0] b_size;
   logic [DiffW-1:0] b_fill;
@@ -173,8 +186,10 @@ module hn_qctx_cqpipe
   logic [SizeW-1:0] b_tail_inc;
   logic [20:0] b_offset;
   logic [32:0] b_addr_lo;
+  logic [21:0] b_addr_low;
+  logic [11:0] b_base_inc;
 
-  assign b_fwd = d_valid_q && (d_qid_q == b_op_q.qid);
+  assign b_fwd = b_fwd_q;
   assign b_cfg = (b_fwd && d_cfg_we_q) ? d_cfg_q : cfg_rdata;
   assign b_ptr = (b_fwd && d_ptr_we_q) ? d_ptr_q : ptr_rdata;
   always_comb begin
@@ -212,7 +227,11 @@ module hn_qctx_cqpipe
   assign b_unreserved = DiffW'(b_ptr.reserved) - DiffW'(b_op_q.value);
   assign b_tail_inc = SizeW'(b_ptr.tail) + 1'b1;
   assign b_offset = b_cfg.wide ? {b_ptr.tail, 5'd0} : {1'b0, b_ptr.tail, 4'd0};
-  assign b_addr_lo = {1'b0, b_cfg.base[31:0]} + 33'(b_offset);
+  // Carry select on the upper base bits, which the offset never reaches
+  assign b_addr_low = {1'b0, b_cfg.base[20:0]} + 22'(b_offset);
+  assign b_base_inc = {1'b0, b_cfg.base[31:21]} + 12'(1);
+  assign b_addr_lo = b_addr_low[21] ? {b_base_inc, b_addr_low[20:0]} :
+      {1'b0, b_cfg.base[31:21], b_addr_low[20:0]};
 
   // Stage C registers
   logic c_valid_q;
@@ -275,6 +294,16 @@ module hn_qctx_cqpipe
         c_tail_inc_q <= b_tail_inc;
         c_addr_lo_q <= b_addr_lo;
       end
+    end
+  end
+
+  // The op in stage C moves to stage D as the picked op enters stage B, so the
+  // forward select is compared a cycle early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_fwd_q <= 1'b0;
+    end else begin
+      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_op.qid);
     end
   end
 
@@ -611,6 +640,7 @@ module hn_qctx_cqpipe
     `HN_ASSERT_STABLE(op_stable_a, op_valid_i[i], op_ready_o[i], op_i[i])
   end
 
+  `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd == (d_valid_q && (d_qid_q == b_op_q.qid))))
   `HN_ASSERT(one_accept_a, $onehot0(op_ready_o))
   `HN_ASSERT(ready_only_valid_a, (op_ready_o & ~op_valid_i) == '0)
   `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && c_valid_q |-> b_op_q.qid != c_op_q.qid)

@@ -91,12 +91,24 @@ module hn_qctx_sqpipe
 
   // Two ops of one queue are kept a cycle apart, so stage B only ever needs the
   // registered result of stage D and never the claim arithmetic of stage C.
+  // The queue compare is made on every input ahead of the pick, so a ready
+  // only waits for the grant.
+  logic [SqInputs-1:0] conflict_in;
+
+  always_comb begin
+    for (int i = 0; i < int'(SqInputs); i++) begin
+      conflict_in[i] = b_valid_q && (b_op_q.qid == op_i[i].qid);
+    end
+  end
+
   assign conflict = b_valid_q && (b_op_q.qid == pick_op.qid);
   assign accept   = pick_valid && !conflict && !init_waiting && !init_busy;
 
   always_comb begin
-    op_ready_o = '0;
-    op_ready_o[pick_idx] = accept;
+    for (int i = 0; i < int'(SqInputs); i++) begin
+      op_ready_o[i] = pick_valid && (pick_idx == PickW'(i)) && !conflict_in[i] && !init_waiting &&
+          !init_busy;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -169,6 +181,7 @@ module hn_qctx_sqpipe
   hn_sq_cfg_t b_cfg;
   hn_sq_ptr_t b_ptr;
   logic b_fwd;
+  logic b_fwd_q;  // stage D will hold the queue of stage B
   logic b_qvalid;
   logic b_deleting;
   logic [SizeW-1:0] b_size;
@@ -180,11 +193,13 @@ module hn_qctx_sqpipe
   logic [BatchW-1:0] b_to_page;
   logic [22:0] b_offset;
   logic [32:0] b_addr_lo;
+  logic [23:0] b_addr_low;
+  logic [9:0] b_base_inc;
   logic [DiffW-1:0] b_head_sum;
   logic [DiffW-1:0] b_fetch_back;
   logic b_tail_ok;
 
-  assign b_fwd = d_valid_q && (d_qid_q == b_op_q.qid);
+  assign b_fwd = b_fwd_q;
   assign b_cfg = (b_fwd && d_cfg_we_q) ? d_cfg_q : cfg_rdata;
   assign b_ptr = (b_fwd && d_ptr_we_q) ? d_ptr_q : ptr_rdata;
   always_comb begin
@@ -216,7 +231,11 @@ module hn_qctx_sqpipe
       BatchW'(MaxBatch);
 
   assign b_offset = b_cfg.wide ? {b_ptr.fetch, 7'd0} : {1'b0, b_ptr.fetch, 6'd0};
-  assign b_addr_lo = {1'b0, b_cfg.base[31:0]} + 33'(b_offset);
+  // Carry select on the upper base bits, which the offset never reaches
+  assign b_addr_low = {1'b0, b_cfg.base[22:0]} + 24'(b_offset);
+  assign b_base_inc = {1'b0, b_cfg.base[31:23]} + 10'(1);
+  assign b_addr_lo = b_addr_low[23] ? {b_base_inc, b_addr_low[22:0]} :
+      {1'b0, b_cfg.base[31:23], b_addr_low[22:0]};
 
   // List walk view
   hn_walk_t b_walk;
@@ -313,6 +332,16 @@ module hn_qctx_sqpipe
         c_wflags_q <= b_wflags;
         c_view_q <= b_view;
       end
+    end
+  end
+
+  // The op in stage C moves to stage D as the picked op enters stage B, so the
+  // forward select is compared a cycle early.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_fwd_q <= 1'b0;
+    end else begin
+      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_op.qid);
     end
   end
 
@@ -733,6 +762,7 @@ module hn_qctx_sqpipe
     `HN_ASSERT_STABLE(op_stable_a, op_valid_i[i], op_ready_o[i], op_i[i])
   end
 
+  `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd == (d_valid_q && (d_qid_q == b_op_q.qid))))
   `HN_ASSERT(one_accept_a, $onehot0(op_ready_o))
   `HN_ASSERT(ready_only_valid_a, (op_ready_o & ~op_valid_i) == '0)
   `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && c_valid_q |-> b_op_q.qid != c_op_q.qid)

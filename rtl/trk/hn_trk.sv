@@ -108,6 +108,8 @@ module hn_trk
   // One operation enters the pipe a cycle. An operation is admitted only when
   // every output queue it might push to has a slot left after the operation
   // already in the second stage, so the pipe never stalls.
+  // Records go ahead of frees and data-done ops, so the dispatch handshake
+  // does not wait on the free offer of the completion engine.
   logic s1_valid_q;
   hn_trk_op_e s1_kind_q;
   logic [TagW-1:0] s1_tag_q;
@@ -230,6 +232,10 @@ module hn_trk
       admit = 1'b1;
       admit_kind = OpSent;
       sent_pop = 1'b1;
+    end else if (rec_wr_valid_i) begin
+      admit = 1'b1;
+      admit_kind = OpRecord;
+      rec_wr_ready_o = 1'b1;
     end else if (free_valid_i) begin
       admit = 1'b1;
       admit_kind = OpFree;
@@ -238,10 +244,6 @@ module hn_trk
       admit = 1'b1;
       admit_kind = OpDone;
       ddone_ready_o = 1'b1;
-    end else if (rec_wr_valid_i) begin
-      admit = 1'b1;
-      admit_kind = OpRecord;
-      rec_wr_ready_o = 1'b1;
     end else if (disp_cpl_valid_i && cpl_room) begin
       admit = 1'b1;
       admit_kind = OpDispCpl;

@@ -17,7 +17,7 @@ module hn_trk_tag_fifo #(
 );
   `include "hn_assert.svh"
 
-  localparam int unsigned BufDepth = 2;
+  localparam int unsigned BufDepth = 4;
   localparam int unsigned BufLevelW = $clog2(BufDepth + 1);
 
   logic [PtrW-1:0] wr_ptr_q;
@@ -26,7 +26,6 @@ module hn_trk_tag_fifo #(
   logic read_pending_q;
   logic [BufLevelW-1:0] buf_level;
   logic [Width-1:0] ram_rdata;
-  logic pop;
   logic read;
   logic [BufLevelW:0] buf_after;
 
@@ -35,9 +34,10 @@ module hn_trk_tag_fifo #(
   endfunction
 
   // READ ISSUE
-  assign pop = pop_valid_o && pop_ready_i;
-  assign buf_after = (BufLevelW + 1)'(buf_level) + (BufLevelW + 1)'(read_pending_q) -
-      (BufLevelW + 1)'(pop);
+  // A read is issued without looking at this cycle's pop, which keeps the pop
+  // handshake out of the counters. The buffer is deep enough to still give
+  // one tag a cycle.
+  assign buf_after = (BufLevelW + 1)'(buf_level) + (BufLevelW + 1)'(read_pending_q);
   assign read = (stored_q != '0) && (buf_after < (BufLevelW + 1)'(BufDepth)) && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
