@@ -104,26 +104,32 @@ module hn_prp_sgl
   // Segments are 16-byte aligned, so a descriptor sits in one 32-byte line
   // with its neighbour. Only the line of the descriptor the walk needs is read,
   // because the host allows reads of descriptors the transfer needs and the
-  // next one may not be needed.
+  // next one may not be needed. The read starts at the descriptor itself, so
+  // for a descriptor in the upper half the lower half is not read.
   logic win_valid_q;
   logic [CtxW-1:0] win_ctx_q;
   logic [LineIdxW-1:0] win_index_q;  // line of the segment held
+  logic win_lo_q;  // the lower half was read
   logic [LineBits-1:0] win_line_q;
 
   logic [LineIdxW-1:0] line_index;
+  logic upper_half;  // the descriptor is in the upper half of its line
   logic in_window;
   hn_sgl_desc_t window_desc;
 
   always_comb begin
     line_index = LineIdxW'(({1'b0, walk_q.index} + (SegIdxW + 1)'(walk_q.seg_base[4])) >> 1);
-    in_window = win_valid_q && (win_ctx_q == ctx_q) && (win_index_q == line_index);
-    window_desc = walk_q.index[0] ^ walk_q.seg_base[4]
+    upper_half = walk_q.index[0] ^ walk_q.seg_base[4];
+    in_window = win_valid_q && (win_ctx_q == ctx_q) && (win_index_q == line_index)
+              && (upper_half || win_lo_q);
+    window_desc = upper_half
                 ? hn_sgl_desc_t'(win_line_q[LineBits-1:LineBits/2])
                 : hn_sgl_desc_t'(win_line_q[LineBits/2-1:0]);
   end
 
   // Fetch
   logic [LineIdxW-1:0] fetch_line_q;
+  logic fetch_upper_q;  // the read starts in the upper half of the line
   logic [32:0] fetch_lo_q;  // low line address bits with carry
   logic [16:0] line_lo_sum;
   logic [16:0] line_hi_sum;
@@ -321,8 +327,10 @@ module hn_prp_sgl
       win_valid_q    <= 1'b0;
       win_ctx_q      <= '0;
       win_index_q    <= '0;
+      win_lo_q       <= 1'b0;
       win_line_q     <= '0;
       fetch_line_q   <= '0;
+      fetch_upper_q  <= 1'b0;
       fetch_lo_q     <= '0;
       fetch_addr_q   <= '0;
       read_err_q     <= 1'b0;
@@ -412,7 +420,8 @@ module hn_prp_sgl
 
         SglLocate: begin
           if (in_window) walk_q.cur <= window_desc;
-          fetch_line_q <= line_index;
+          fetch_line_q  <= line_index;
+          fetch_upper_q <= upper_half;
         end
 
         // The line address is summed over two cycles
@@ -421,8 +430,10 @@ module hn_prp_sgl
         end
 
         SglAddrHi: begin
-          fetch_addr_q <= {walk_q.seg_base[63:37] + 27'(fetch_lo_q[32]), fetch_lo_q[31:0], 5'b0};
-          read_err_q   <= 1'b0;
+          fetch_addr_q <= {
+            walk_q.seg_base[63:37] + 27'(fetch_lo_q[32]), fetch_lo_q[31:0], fetch_upper_q, 4'b0
+          };
+          read_err_q <= 1'b0;
         end
 
         SglIssue: begin
@@ -430,6 +441,7 @@ module hn_prp_sgl
             win_valid_q <= 1'b1;
             win_ctx_q   <= ctx_q;
             win_index_q <= fetch_line_q;
+            win_lo_q    <= !fetch_upper_q;
           end
         end
 
@@ -555,6 +567,9 @@ module hn_prp_sgl
   `HN_ASSERT(r_only_when_waiting_a, r_valid_i |-> (state_q == SglWait) && (r_i.id == ar_o.id))
   `HN_ASSERT(r_one_beat_a, r_valid_i |-> r_i.last)
   `HN_ASSERT(segment_aligned_a, !walk_q.root |-> (walk_q.seg_base[3:0] == '0))
+  `HN_ASSERT(read_after_segment_start_a, ar_valid_o |-> (ar_o.addr >= walk_q.seg_base))
+  `HN_ASSERT(read_before_segment_end_a,
+             ar_valid_o |-> ((ar_o.addr - walk_q.seg_base) < HostAddrW'({walk_q.seg_count, 4'b0})))
   `HN_ASSERT(piece_nonzero_a, emit_piece |-> (piece_len != '0))
   `HN_COVER(segment_followed_c, state_q == SglStep && is_segment && !segment_bad)
   `HN_COVER(window_hit_c, state_q == SglLocate && in_window)

@@ -130,6 +130,8 @@ module tb_hn_prp;
   longint unsigned qmem[longint unsigned];
   int needed_line[longint unsigned];
   bit err_line[longint unsigned];
+  longint unsigned seg_of[longint unsigned];  // segment start of each 16-byte chunk in a segment
+  bit seg_line[longint unsigned];  // lines that hold part of a segment
 
   prp_exp sb[int];  // open requests by {tag, gen, reqid}
   prp_cmd active[$];
@@ -297,11 +299,22 @@ module tb_hn_prp;
     return {4'(kind), 4'(subtype), 24'h0, 32'(len)};
   endfunction
 
-  // Segments sit 16-byte aligned, sometimes at the end of a 4 KiB page
+  // Segments sit 16-byte aligned, mostly not 32-byte aligned, sometimes at
+  // the end of a 4 KiB page
   function automatic longint unsigned new_segment(int descs);
     longint unsigned base = new_page();
-    if ($urandom_range(0, 2) == 0 && descs < 200) return base + 4096 - 64'(16 * descs);
-    return base + 64'(16 * $urandom_range(0, 100));
+    bit odd = ($urandom_range(0, 3) != 0);
+    if ($urandom_range(0, 2) == 0 && descs < 200) begin
+      return base + 4096 - 64'(16 * descs) - ((odd != descs[0]) ? 64'd16 : 64'd0);
+    end
+    return base + 64'(16 * (2 * $urandom_range(0, 50) + int'(odd)));
+  endfunction
+
+  function automatic void mark_segment(longint unsigned base, longint unsigned count);
+    for (longint unsigned k = 0; k < count && k < 4096; k++) begin
+      seg_of[(base>>4)+k] = base;
+      seg_line[(base+16*k)>>5] = 1'b1;
+    end
   endfunction
 
   function automatic void put_desc(longint unsigned at, longint unsigned addr,
@@ -364,6 +377,7 @@ module tb_hn_prp;
         c.followed++;
         seg_base = d_addr;
         count = len >> 4;
+        mark_segment(seg_base, count);
         idx = 0;
         final_seg = (kind == 3);
         root = 1'b0;
@@ -837,6 +851,30 @@ module tb_hn_prp;
     line0 = a.addr >> 5;
     if (((line0 << 5) & 4095) + (longint'(a.len) + 1) * 32 > 4096) begin
       fail($sformatf("AR at %h len %0d crosses 4 KiB", a.addr, a.len));
+    end
+    // A segment read may start at a descriptor and covers whole beats from
+    // there, so every byte up to the last beat's lower half must lie in the
+    // segment; only the upper half of the last beat may pass its end.
+    if (seg_line.exists(line0)) begin
+      longint unsigned first = a.addr >> 4;
+      longint unsigned last = (line0 + longint'(a.len)) << 1;
+      if (a.addr[3:0] != 0) fail($sformatf("segment read at %h not on a descriptor", a.addr));
+      if (!seg_of.exists(first)) begin
+        fail($sformatf("segment read at %h starts outside any segment", a.addr));
+      end else begin
+        for (longint unsigned k = first + 1; k <= last; k++) begin
+          if (!seg_of.exists(k) || seg_of[k] != seg_of[first]) begin
+            fail($sformatf(
+                 "segment read at %h len %0d reads %h outside segment %h",
+                 a.addr,
+                 a.len,
+                 k << 4,
+                 seg_of[first]
+                 ));
+            break;
+          end
+        end
+      end
     end
     for (int b = 0; b <= int'(a.len); b++) begin
       if (!needed_line.exists(line0 + b)) begin
