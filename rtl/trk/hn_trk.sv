@@ -637,8 +637,15 @@ module hn_trk
           evt_d.arg = hn_trk_evt_arg(reason, s1_gen_q, 1'b1, s1_fw_q, s1_tag_q);
         end
 
+        // Every be_done of a tag not yet posted holds a count until it has been
+        // taken, also one answered here without a transfer.
         OpData: begin
           done_push = 1'b1;
+          if (gen_match && ((state_cur.state == TagActive) || (state_cur.state == TagHeld))) begin
+            state_we = 1'b1;
+            state_wdata.count = state_cur.count + 1'b1;
+            done_counted = 1'b1;
+          end
           if (s1_abort_q) begin
             done_d.status = DoneAborted;
           end else if (!gen_match) begin
@@ -666,9 +673,8 @@ module hn_trk
               done_d.status = DoneXferErr;
             end else begin
               done_push = 1'b0;
+              done_counted = 1'b0;
               xfer_push = 1'b1;
-              state_we = 1'b1;
-              state_wdata.count = state_cur.count + 1'b1;
               state_wdata.total_valid = 1'b1;
               state_wdata.total = s1_data_q.total;
             end
@@ -779,7 +785,8 @@ module hn_trk
              s1_valid_q && (s1_kind_q == OpRecord) |-> (state_cur.state == TagFree) && gen_match)
   `HN_ASSERT(free_of_posting_tag_a,
              s1_valid_q && (s1_kind_q == OpFree) |-> (state_cur.state == TagPosting))
-  `HN_ASSERT(count_no_overflow_a, xfer_push |-> (state_cur.count != CountMax))
+  `HN_ASSERT(count_no_overflow_a,
+             s1_valid_q && (s1_kind_q == OpData) && state_we |-> (state_cur.count != CountMax))
   `HN_ASSERT(
       done_has_count_a,
       s1_valid_q && (s1_kind_q == OpDone) && gen_match && (state_cur.state != TagFree) |-> (state_cur.count != '0))
@@ -792,6 +799,43 @@ module hn_trk
                                     qm_cpl_ready_o, ftl_cpl_ready_o, data_ready_o, abort_ready_o}))
   `HN_ASSERT_KNOWN(admit_known_a, admit)
   `HN_ASSERT_KNOWN(ready_known_a, {free_ready_o, ddone_ready_o, rec_wr_ready_o, data_ready_o})
+
+  // No completion of a tag leaves while a be_done of its current generation
+  // is owed: sent to the PRP engine, answered at once, or waiting in the queue.
+`ifndef SYNTHESIS
+  logic [CountW-1:0] owed_q[NumTags];
+  logic [GenW-1:0] owed_gen_q[NumTags];
+  logic owed_inc;
+  logic owed_dec;
+
+  assign owed_inc = s1_valid_q && (s1_kind_q == OpData) && gen_match &&
+      ((state_cur.state == TagActive) || (state_cur.state == TagHeld));
+  assign owed_dec = done_valid_o && done_ready_i && (done_o.gen == owed_gen_q[done_o.tag]) &&
+      (owed_q[done_o.tag] != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < NumTags; i++) begin
+        owed_q[i] <= '0;
+        owed_gen_q[i] <= '0;
+      end
+    end else begin
+      if (owed_dec) owed_q[done_o.tag] <= owed_q[done_o.tag] - 1'b1;
+      if (state_we) owed_gen_q[s1_tag_q] <= state_wdata.gen;
+      if (state_we && (state_wdata.gen != state_cur.gen)) begin
+        owed_q[s1_tag_q] <= '0;
+      end else if (state_we && (s1_kind_q == OpRecord)) begin
+        owed_q[s1_tag_q] <= '0;
+      end else if (owed_inc && !(owed_dec && (done_o.tag == s1_tag_q))) begin
+        owed_q[s1_tag_q] <= owed_q[s1_tag_q] + 1'b1;
+      end else if (owed_inc) begin
+        owed_q[s1_tag_q] <= owed_q[s1_tag_q];
+      end
+    end
+  end
+`endif
+
+  `HN_ASSERT(cpl_after_done_a, cpl_valid_o |-> (owed_q[cpl_o.tag] == '0))
   `HN_COVER(data_gate_cover_c, cpl_push && s1_valid_q && (s1_kind_q == OpDone))
   `HN_COVER(abort_found_cover_c, rsp_valid && rsp_d.found)
   `HN_COVER(stale_cover_c, stale)

@@ -308,6 +308,10 @@ module tb_hn_trk;
     de.fw = d.fw;
     holder = d.fw ? DestMbx : DestFtl;
     reason = 0;
+    // Every be_done of a tag not yet posted holds its COMPLETE, also one
+    // answered at once without a transfer.
+    de.counted = (d.gen == m_gen[t]) && ((m_state[t] == MActive) || (m_state[t] == MHeld));
+    if (de.counted) m_out[t]++;
     if (ctrl.data_abort) begin
       de.done.status = DoneAborted;
     end else if (d.gen != m_gen[t]) begin
@@ -337,7 +341,6 @@ module tb_hn_trk;
         x.dptr1 = m_rec[t].dptr1;
         x.dptr2 = m_rec[t].dptr2;
         exp_xfer.push_back(x);
-        m_out[t]++;
         m_total_valid[t] = 1;
         m_total[t] = int'(d.total);
         return;
@@ -402,7 +405,7 @@ module tb_hn_trk;
   task automatic model_done_taken(input done_exp_t de);
     int t;
     t = int'(de.done.tag);
-    if (!de.counted) return;
+    if (!de.counted || (de.done.gen != m_gen[t])) return;
     m_out[t]--;
     if ((m_state[t] == MHeld) && (m_out[t] == 0)) begin
       n_gate++;
