@@ -106,7 +106,14 @@ module hn_cpl
   // POST ISSUE
   // ---------------------------------------------------------------------------
   logic [RingW-1:0] cq_idx;
+  logic [RingW-1:0] cq_idx_nx;
   hn_cpl_slot_t cq_slot;
+  hn_cpl_slot_t ring_d[RingDepth];
+  hn_cpl_slot_t stay_slot;
+  hn_cpl_slot_t adv_slot;
+  logic [RingDepth-1:0] stay_match;
+  logic [RingDepth-1:0] adv_match;
+  logic [RingDepth-1:0] cq_match_q;  // ring entry has the CQ of cq_slot
   logic cq_pending;
   logic [RingDepth-1:0] ahead_parked;
   logic cq_waiting;
@@ -122,17 +129,37 @@ module hn_cpl
   logic [TrackLevelW-1:0] cq_track_level;
 
   assign cq_idx = cq_ptr_q[RingW-1:0];
-  assign cq_slot = ring_q[cq_idx];
+  assign cq_idx_nx = cq_idx + 1'b1;
   assign cq_pending = (cq_ptr_q != wr_ptr_q);
+
+  // The post issue head and its CQ matches against the ring are registered,
+  // for both head positions of the next cycle, so the park decision is short.
+  always_comb begin
+    for (int i = 0; i < RingDepth; i++) begin
+      ring_d[i] = ((ins_new || ins_repost) && (wr_ptr_q[RingW-1:0] == RingW'(i))) ?
+          ins_slot : ring_q[i];
+    end
+    stay_slot = ring_d[cq_idx];
+    adv_slot  = ring_d[cq_idx_nx];
+    for (int i = 0; i < RingDepth; i++) begin
+      stay_match[i] = (ring_d[i].cqid == stay_slot.cqid);
+      adv_match[i]  = (ring_d[i].cqid == adv_slot.cqid);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_slot <= '0;
+      cq_match_q <= '0;
+    end else begin
+      cq_slot <= cq_advance ? adv_slot : stay_slot;
+      cq_match_q <= cq_advance ? adv_match : stay_match;
+    end
+  end
 
   // A completion parks when its CQ already has a list, or when an older one
   // of the same CQ in the ring is about to join it.
-  always_comb begin
-    for (int i = 0; i < RingDepth; i++) begin
-      ahead_parked[i] = valid_q[i] && (park_q[i] || (cq_done_q[i] && !ok_q[i])) &&
-          (ring_q[i].cqid == cq_slot.cqid);
-    end
-  end
+  assign ahead_parked = valid_q & (park_q | (cq_done_q & ~ok_q)) & cq_match_q;
 
   assign park_now = !cq_slot.repost && (cq_waiting || (|ahead_parked));
   assign cq_advance = cq_pending && run && !clear &&
@@ -574,26 +601,28 @@ module hn_cpl
   logic wait_idle;
 
   hn_cpl_wait u_wait (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear),
-      .op_valid_i     (list_valid),
-      .op_ready_o     (list_ready),
-      .op_kind_i      (list_kind),
-      .op_qid_i       (hd_slot.cqid),
-      .op_tag_i       (hd_slot.tag),
-      .op_sqid_i      (hd_slot.sqid),
-      .evt_valid_i    (evt_valid),
-      .evt_qid_i      (cq_rsp_i.qid),
-      .evt_block_i    (evt_block),
-      .query_qid_i    (cq_slot.cqid),
-      .query_waiting_o(cq_waiting),
-      .drain_valid_o  (drain_valid),
-      .drain_ready_i  (drain_ready),
-      .drain_qid_o    (drain_qid),
-      .drain_tag_o    (drain_tag),
-      .drain_sqid_o   (drain_sqid),
-      .idle_o         (wait_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear),
+      .op_valid_i      (list_valid),
+      .op_ready_o      (list_ready),
+      .op_kind_i       (list_kind),
+      .op_qid_i        (hd_slot.cqid),
+      .op_tag_i        (hd_slot.tag),
+      .op_sqid_i       (hd_slot.sqid),
+      .evt_valid_i     (evt_valid),
+      .evt_qid_i       (cq_rsp_i.qid),
+      .evt_block_i     (evt_block),
+      .query_stay_qid_i(stay_slot.cqid),
+      .query_adv_qid_i (adv_slot.cqid),
+      .query_adv_i     (cq_advance),
+      .query_waiting_o (cq_waiting),
+      .drain_valid_o   (drain_valid),
+      .drain_ready_i   (drain_ready),
+      .drain_qid_o     (drain_qid),
+      .drain_tag_o     (drain_tag),
+      .drain_sqid_o    (drain_sqid),
+      .idle_o          (wait_idle)
   );
 
   assign idle_o = !(|valid_q) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q && !act_valid &&
@@ -631,6 +660,13 @@ module hn_cpl
   `HN_ASSERT(req_qids_in_range_a,
              req_valid_i |-> (32'(req_i.cqid) < NumQueues) && (32'(req_i.sqid) < NumQueues))
   `HN_ASSERT_KNOWN(fatal_known_a, fatal_o)
+  logic [RingDepth-1:0] cq_match_chk;
+  always_comb begin
+    for (int i = 0; i < RingDepth; i++) cq_match_chk[i] = (ring_q[i].cqid == cq_slot.cqid);
+  end
+  `HN_ASSERT(cq_match_copy_a,
+             cq_pending && !clear |-> ((cq_match_q & valid_q) == (cq_match_chk & valid_q)))
+  `HN_ASSERT(cq_slot_copy_a, cq_pending && !clear |-> (cq_slot == ring_q[cq_idx]))
   `HN_COVER(park_cover_c, cq_advance && park_now)
   `HN_COVER(refused_cover_c, cq_live && !cq_rsp_i.ok)
   `HN_COVER(repost_ok_cover_c, write_load && hd_slot.repost)

@@ -314,8 +314,26 @@ module hn_rst
   // OUTPUTS
   // ---------------------------------------------------------------------------
   logic resetting;
+  logic resetting_d;
+  logic ready_q;
+  logic abort_q;
+  logic clear_q;
 
   assign resetting = (state_q == RstPorFlush) || (state_q == RstPorWait) || (state_q >= RstDrain);
+  assign resetting_d = (state_d == RstPorFlush) || (state_d == RstPorWait) || (state_d >= RstDrain);
+
+  // Decoded from the next state, so they equal the state decode cycle by cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      abort_q <= 1'b1;
+      clear_q <= 1'b0;
+    end else begin
+      ready_q <= (state_d == RstOn);
+      abort_q <= resetting_d;
+      clear_q <= (state_d == RstClear);
+    end
+  end
 
   always_comb begin
     csts_o = '0;
@@ -324,11 +342,11 @@ module hn_rst
     csts_o.shst = shst_q;
 
     ctrl_o = '0;
-    ctrl_o.ready = running;
-    ctrl_o.fetch_en = running && !fatal_q && !shut_seen_q;
-    ctrl_o.post_en = running && !fatal_q;
-    ctrl_o.data_abort = resetting;
-    ctrl_o.clear = (state_q == RstClear);
+    ctrl_o.ready = ready_q;
+    ctrl_o.fetch_en = ready_q && !fatal_q && !shut_seen_q;
+    ctrl_o.post_en = ready_q && !fatal_q;
+    ctrl_o.data_abort = abort_q;
+    ctrl_o.clear = clear_q;
     ctrl_o.mps = mps_q;
     ctrl_o.iosqes = cc_i.iosqes;
     ctrl_o.iocqes = cc_i.iocqes;
@@ -376,6 +394,9 @@ module hn_rst
   `HN_ASSERT(ready_after_handshake_a, rdy_q |-> !fw_event_q || resetting)
   `HN_ASSERT(no_fetch_in_reset_a, resetting |-> !ctrl_o.fetch_en && !ctrl_o.post_en)
   `HN_ASSERT(clear_one_cycle_a, ctrl_o.clear |=> !ctrl_o.clear)
+  `HN_ASSERT(
+      ctrl_decode_a,
+      (ctrl_o.clear == (state_q == RstClear)) && (ctrl_o.ready == running) && (ctrl_o.data_abort == resetting))
   `HN_ASSERT(flush_after_drain_a, (state_q == RstFlush) |-> cmd_drained_i)
   `HN_ASSERT_KNOWN(ctrl_known_a, ctrl_o)
   `HN_ASSERT_KNOWN(csts_known_a, csts_o)
