@@ -70,7 +70,10 @@ for f in rtl/*/hn_*.sv; do
   unit=$(basename "$(dirname "$f")")
   [[ $unit == common ]] && continue
   awk -v f="$f" -v u="$unit" '
-    /HN_ASSERT|HN_COVER|^ *\/\/|assert|\$error|localparam|parameter|import|\|->|\|=>/ { next }
+    # property macros may run over several lines; skip until their brackets close
+    open > 0 { open += gsub(/\(/, "(") - gsub(/\)/, ")"); next }
+    /HN_ASSERT|HN_COVER/ { open = gsub(/\(/, "(") - gsub(/\)/, ")"); next }
+    /^ *\/\/|assert|\$error|localparam|parameter|import|\|->|\|=>/ { next }
     /(==|!=|&&|\|\||<=|>=| < | > | \+ |1.b[01]|!)/ {
       class = ($0 ~ /(if |else|case|valid|ready|state|_en|count|full|empty|busy|idle|gnt|grant|pend)/) ? "control" : "data"
       print class "\t" u "\t" f "\t" NR
@@ -84,8 +87,11 @@ for class in control data; do
       >"$work/shuffled-$class"
 done
 
-next_id=$(( $( (grep -c . "$table" 2>/dev/null || true) | head -n 1) ))
-[[ -f $table ]] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >"$table"
+if [[ ! -f $table ]]; then
+  printf '# Deliberate test faults. run.sh applies each to a copy of the tree, never to the product.\n' >"$table"
+  printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' >>"$table"
+fi
+next_id=$(grep -c '^m' "$table" || true)
 for class in control data; do
   taken=0
   while IFS=$'\t' read -r _ unit file line; do

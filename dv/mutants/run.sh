@@ -11,7 +11,7 @@ killed=0
 bad=0
 mkdir -p "$BUILD"
 while IFS=$'\t' read -r id unit file line class old new test; do
-  [[ $id == id ]] && continue
+  [[ $id == id || $id == \#* ]] && continue
   [[ " $* " == *" $unit "* ]] || continue
   copy="$BUILD/$id"
   rm -rf "$copy" && mkdir -p "$copy"
