@@ -6,6 +6,7 @@ set -u
 cd "$(dirname "$0")/../.."
 : "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
 table=dv/mutants/table.tsv
+known=dv/mutants/known.tsv
 root=$(pwd)
 killed=0
 bad=0
@@ -53,6 +54,8 @@ PY
   elif [[ $rc -ne 0 ]] || ! grep -q '^PASS' "$copy/test.log"; then
     echo "KILLED   $id $file:$line by $test"
     killed=$((killed + 1))
+  elif [[ -f $known ]] && reason=$(awk -F'\t' -v m="$id" '$1 == m { print $2 }' "$known") && [[ -n $reason ]]; then
+    echo "KNOWN    $id $file:$line survives ($test), listed: $reason"
   else
     echo "SURVIVED $id $file:$line ($test)"
     bad=$((bad + 1))
