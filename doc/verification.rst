@@ -250,6 +250,37 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - enterprise: SGL rules, data placement around the Bit Bucket, the
        empty-segment limit (Invalid SGL Segment Descriptor), SGL Descriptor
        Type Invalid. Boot: Invalid Field in Command at dispatch.
+   * - ``be_done_hold``
+     - one read whose COMPLETE the FTL sends right after its DATA requests,
+       ``be_done`` held closed for 1,000 cycles while 12 more commands are
+       queued, then 60 commands of traffic
+     - no CQ entry and no ``be_cmd`` reuse of the tag before the tag's last
+       ``be_done`` is taken, then exactly one entry (Queue protocol rules,
+       FTL channels)
+   * - ``delete_sq_reserve``
+     - CQ of 8 entries filled by its SQ with the host not consuming, Delete
+       I/O SQ issued as the host starts consuming, FTL answering at once;
+       then Delete I/O CQ, the same QIDs created again and filled with the
+       host not consuming, then traffic
+     - the Delete's entry after every fetched command's entry, one entry per
+       fetched command, Delete I/O CQ Success, the new CQ holds exactly 7
+       unconsumed entries (CQ slot reservation, Delete I/O SQ)
+   * - ``list_cq_wake``
+     - enterprise, PRP-list CQ of 424 32-byte entries (4 pages) and PRP-list
+       SQ, every host read 2,000 cycles, host consuming at once, six bursts
+       of 150 to 210 reads held at the FTL and completed together so the
+       tail crosses a page before the next list read returns
+     - every COMPLETE has its entry within two list reads, phase at each
+       wrap, at least two wraps (CQ slot reservation, Queue protocol rules)
+   * - ``reset_cmd_held``
+     - CC.EN cleared with ``be_cmd`` closed and a command offered on it,
+       ``be_cmd`` opened 600 cycles later, then enable and traffic on the
+       same QIDs
+     - no ``CtlFlushAll`` before the offer is taken, only that offer taken
+       during the reset and none after ``CtlFlushAll``, the reset completes,
+       tags in use before the reset run again (Resets and mode changes,
+       Resource and reset rules). Known issue: CSTS.RDY stays 1 after both
+       reset handshakes.
 
 Cover points
 ------------

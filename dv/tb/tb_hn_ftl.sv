@@ -40,6 +40,7 @@ module tb_hn_ftl
     bit dropped;
     bit completed;
     int epoch;
+    int unsigned issued;  // DATA requests queued on be_rsp
   endclass
 
   ftl_cmd held[int];  // by tag
@@ -143,7 +144,7 @@ module tb_hn_ftl
         end
         last_progress = cycle;
       end
-      done_ready_o <= ftl_fast || !chance(stall_pct);
+      done_ready_o <= !ftl_done_block && (ftl_fast || !chance(stall_pct));
 
       // be_ctl
       if (ctl_valid_i && ctl_ready_o) begin
@@ -371,6 +372,8 @@ module tb_hn_ftl
     end
     done_seen[k] = -1;
     rsp_q.push_back(r);
+    f.issued++;
+    ->piece_ev;
     while (f.epoch == epoch && done_seen[k] == -1) @(done_ev);
     if (f.epoch != epoch) return;
     ok = done_seen[k] == DoneOk;
@@ -455,7 +458,7 @@ module tb_hn_ftl
       join_none
       if (!ftl_fast && chance(30)) wait_cycles(urange(1, 10));
     end
-    while (running != 0 && f.epoch == epoch) @(piece_ev);
+    while (running != 0 && f.epoch == epoch && !(ftl_complete_early && f.issued == offs.size())) @(piece_ev);
     if (!ftl_fast) wait_cycles(urange(0, ftl_lat_max / 2));
     while (ftl_hold && !f.aborted && f.epoch == epoch && !f.dropped) @(posedge clk_i);
     if (f.dropped || f.epoch != epoch) return;

@@ -232,6 +232,7 @@
   int unsigned cq_poll_gap = 4;
   int unsigned cq_db_batch = 4;
   bit cq_slow;  // hold entries for a while before consuming
+  bit cq_hold[int];  // consume nothing from these CQs
   int unsigned io_max_out = 64;
 
   task automatic host_clear();
@@ -787,7 +788,7 @@
       @(posedge clk_i);
       if (!host_run || !rst_ni) continue;
       foreach (cqs[id]) begin
-        if (cqs.exists(id) && cqs[id].live && !(cq_slow && chance(90))) consume_cq(cqs[id]);
+        if (cqs.exists(id) && cqs[id].live && !(cq_slow && chance(90)) && !(cq_hold.exists(id) && cq_hold[id])) consume_cq(cqs[id]);
       end
       repeat (urange(1, cq_poll_gap)) @(posedge clk_i);
     end

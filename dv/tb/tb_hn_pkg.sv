@@ -685,6 +685,8 @@ package tb_hn_pkg;
   int unsigned ftl_aborts_seen;
   bit ftl_hold;  // keep every command until released
   bit ftl_block;  // take no command on be_cmd
+  bit ftl_done_block;  // take no message on be_done
+  bit ftl_complete_early;  // COMPLETE once every DATA is sent, before its be_done
   int unsigned ftl_flush_sq_count;
 
   // Firmware model

@@ -1126,6 +1126,394 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // BE_DONE HELD AFTER DATA AND COMPLETE
+  // ---------------------------------------------------------------------------
+  task automatic t_be_done_hold();
+    tb_cmd c, others[$];
+    tb_shape_t s;
+    int tag, done_open;
+    longint unsigned complete_cycle, release_cycle, last_done_cycle, reuse_cycle;
+    bit watch, completed;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+
+    // COMPLETE follows the DATA requests at once, be_done stays closed
+    ftl_done_block = 1;
+    ftl_complete_early = 1;
+    tag = -1;
+    done_open = 0;
+    completed = 0;
+    reuse_cycle = 0;
+    last_done_cycle = 0;
+    watch = 1;
+    s = shape_random();
+    s.err = 0;
+    s.media_err = 0;
+    submit_io(sqs[1], 1, 3, s, 1, c);
+    fork
+      while (watch) begin
+        @(posedge clk_i);
+        if (be_cmd_valid && be_cmd_ready) begin
+          if (be_cmd.sqid == 1 && be_cmd.sqe[31:16] == c.cid) tag = be_cmd.tag;
+          else if (tag >= 0 && be_cmd.tag == tag) begin
+            if (ftl_done_block || done_open != 0)
+              fail($sformatf("tag %0d reused on be_cmd with its be_done not accepted", tag));
+            if (reuse_cycle == 0) reuse_cycle = cycle;
+          end
+        end
+        if (tag >= 0 && be_rsp_valid && be_rsp_ready && be_rsp.tag == tag && !completed) begin
+          if (be_rsp.kind == RspData) done_open++;
+          if (be_rsp.kind == RspComplete) begin
+            completed = 1;
+            complete_cycle = cycle;
+          end
+        end
+        if (tag >= 0 && be_done_valid && be_done_ready && be_done.tag == tag && done_open != 0) begin
+          done_open--;
+          last_done_cycle = cycle;
+        end
+      end
+    join_none
+    begin
+      longint unsigned t0;
+      t0 = cycle;
+      while (!completed && cycle - t0 < 20000) @(posedge clk_i);
+    end
+    if (!completed) fail("COMPLETE not accepted on be_rsp while be_done is held");
+    else cover_hit("complete_before_done");
+    ftl_complete_early = 0;
+
+    // More commands while be_done is held: none may take the tag
+    for (int i = 0; i < 12; i++) begin
+      tb_cmd o;
+      s = shape_random();
+      submit_io(sqs[1], chance(50), urange(0, 7), s, 1, o);
+      others.push_back(o);
+    end
+    repeat (1000) @(posedge clk_i);
+    if (done_open == 0) fail("no be_done waiting for the held command");
+    if (c.posted) fail($sformatf("CQ entry of CID %0d at %0d with its be_done not accepted", c.cid, c.post_cycle));
+    release_cycle = cycle;
+    ftl_done_block = 0;
+    wait_cmd(c);
+    if (done_open != 0) fail($sformatf("%0d be_done of the held command never accepted", done_open));
+    if (c.post_cycle <= last_done_cycle)
+      fail($sformatf("CQ entry at %0d, last be_done of its tag at %0d", c.post_cycle, last_done_cycle));
+    note($sformatf("tag %0d: COMPLETE at %0d, be_done released at %0d, last be_done at %0d, entry at %0d", tag,
+                   complete_cycle, release_cycle, last_done_cycle, c.post_cycle));
+
+    // The tag comes back into use afterwards
+    traffic(60, '{1});
+    wait_idle();
+    if (reuse_cycle != 0) note($sformatf("tag %0d reused on be_cmd at %0d", tag, reuse_cycle));
+    if (cqs[1].consumed + cqs[1].written.size() != 73)
+      fail($sformatf("%0d entries on CQ 1 for 73 commands", cqs[1].consumed + cqs[1].written.size()));
+    watch = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DELETE SQ WHILE ITS CLAIMS WAIT FOR CQ ROOM
+  // ---------------------------------------------------------------------------
+  task automatic t_delete_sq_reserve();
+    tb_cmd io[$], del, c;
+    int unsigned fetched, entries;
+    localparam int unsigned CqSize = 8;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    create_cq(1, CqSize, 1, -1, 1, c);
+    expect_status(c, StOk, "Create CQ 1");
+    create_sq(1, 64, 1, 1, 0, 0, c);
+    expect_status(c, StOk, "Create SQ 1");
+    ftl_fast = 1;
+
+    // CQ 1 fills up with the host consuming nothing, more commands wait behind it
+    cq_hold[1] = 1;
+    for (int i = 0; i < 24; i++) begin
+      tb_shape_t s;
+      s = shape_random();
+      submit_io(sqs[1], chance(50), urange(0, 3), s, 1, c);
+      io.push_back(c);
+    end
+    repeat (3000) @(posedge clk_i);
+    fetched = 0;
+    foreach (io[i]) if (io[i].fetched) fetched++;
+    note($sformatf("%0d of %0d commands fetched, %0d entries on CQ 1", fetched, io.size(), cqs[1].written.size()));
+    if (cqs[1].written.size() > CqSize - 1) fail($sformatf("%0d unconsumed entries on CQ 1", cqs[1].written.size()));
+
+    // Delete with claims waiting for room, the host consumes CQ 1 around it and the
+    // Delete's entry only after CQ 1 (the host model checks fetched commands at that point)
+    cq_hold[0] = 1;
+    delete_sq(1, del, 0);
+    fork
+      begin
+        repeat (urange(0, 80)) @(posedge clk_i);
+        cq_hold[1] = 0;
+      end
+    join_none
+    begin
+      longint unsigned t0;
+      bit open;
+      t0 = cycle;
+      do begin
+        repeat (16) @(posedge clk_i);
+        open = !del.posted;
+        foreach (io[i]) if (io[i].fetched && !io[i].done) open = 1;
+      end while (open && cycle - t0 < 40000);
+      if (open) fail("Delete SQ 1 entry or a fetched command's entry missing");
+    end
+    cq_hold[0] = 0;
+    wait_cmd(del);
+    // the new SQ 1 starts again at slot 0
+    u_ftl.last_slot.delete(1);
+    expect_status(del, StOk, "Delete SQ 1 with claims waiting for CQ room");
+    wait_idle();
+    repeat (200) @(posedge clk_i);
+    fetched = 0;
+    foreach (io[i]) begin
+      if (!io[i].fetched) continue;
+      fetched++;
+      if (!io[i].posted) fail($sformatf("CID %0d fetched and without an entry", io[i].cid));
+      else if (io[i].post_cycle >= del.post_cycle)
+        fail($sformatf("CID %0d entry at %0d, not before the Delete SQ 1 entry at %0d", io[i].cid, io[i].post_cycle,
+                       del.post_cycle));
+    end
+    entries = cqs[1].consumed + cqs[1].written.size();
+    if (entries != fetched) fail($sformatf("%0d entries on CQ 1 for %0d fetched commands", entries, fetched));
+    note($sformatf("%0d commands fetched before the Delete, Delete entry at %0d", fetched, del.post_cycle));
+
+    // The CQ has no SQ left, so it goes, and both come back with the same QIDs
+    delete_cq(1, c);
+    expect_status(c, StOk, "Delete CQ 1 after Delete SQ 1");
+    create_cq(1, CqSize, 1, -1, 1, c);
+    expect_status(c, StOk, "Create CQ 1 again");
+    create_sq(1, 64, 1, 1, 0, 0, c);
+    expect_status(c, StOk, "Create SQ 1 again");
+
+    // The new CQ takes exactly size - 1 unconsumed entries
+    cq_hold[1] = 1;
+    io.delete();
+    for (int i = 0; i < 2 * CqSize; i++) begin
+      tb_shape_t s;
+      s = shape_random();
+      submit_io(sqs[1], chance(50), urange(0, 3), s, 1, c);
+      io.push_back(c);
+    end
+    repeat (4000) @(posedge clk_i);
+    entries = cqs[1].written.size();
+    if (entries != CqSize - 1)
+      fail($sformatf("new CQ 1 of %0d slots holds %0d unconsumed entries, expected %0d", CqSize, entries, CqSize - 1));
+    cq_hold[1] = 0;
+    traffic(40, '{1});
+    wait_idle();
+    delete_sq(1, c);
+    expect_status(c, StOk, "Delete SQ 1");
+    delete_cq(1, c);
+    expect_status(c, StOk, "Delete CQ 1");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PRP-LIST CQ WAITING FOR LATE PAGE POINTERS
+  // ---------------------------------------------------------------------------
+  task automatic t_list_cq_wake();
+    tb_cmd c;
+    longint unsigned complete_at[$];
+    longint unsigned worst;
+    int unsigned posted;
+    int unsigned lat, total, size;
+    bit watch;
+    if (!Enterprise) begin
+      fail("list_cq_wake needs the enterprise build (CAP.CQR 0)");
+      return;
+    end
+    power_on();
+    ctrl_enable(0, 6, 5, 8);
+    // 32-byte entries, 128 a page: 3 pages and a part
+    size = 3 * 128 + 40;
+    create_cq(1, size, 0, -1, 1, c);
+    expect_status(c, StOk, "Create PRP-list CQ 1");
+    create_sq(1, 256, 1, 0, 0, 0, c);
+    expect_status(c, StOk, "Create PRP-list SQ 1");
+
+    // Every host memory read is slow, the host consumes at once
+    lat = 2000;
+    u_mem.rd_lat_min = lat;
+    u_mem.rd_lat_max = lat;
+    cq_poll_gap = 1;
+    cq_db_batch = 1;
+    ftl_fast = 1;
+    io_max_out = 240;
+    watch = 1;
+    worst = 0;
+    posted = 0;
+    fork
+      while (watch) begin
+        @(posedge clk_i);
+        // COMPLETEs in order against entries on CQ 1, the oldest unmatched one waits longest
+        if (be_rsp_valid && be_rsp_ready && be_rsp.kind == RspComplete) complete_at.push_back(cycle);
+        if (cqs.exists(1)) begin
+          while (posted < cqs[1].consumed + cqs[1].written.size() && complete_at.size() != 0) begin
+            if (cycle - complete_at[0] > worst) worst = cycle - complete_at[0];
+            void'(complete_at.pop_front());
+            posted++;
+          end
+          if (complete_at.size() != 0 && cycle - complete_at[0] == 2 * lat + 1000)
+            fail($sformatf("COMPLETE at %0d without a CQ 1 entry %0d cycles later", complete_at[0], 2 * lat + 1000));
+        end
+      end
+    join_none
+    // Bursts: the FTL holds a batch, then completes it at once, so the tail crosses a
+    // page faster than a list read returns
+    total = 0;
+    for (int round = 0; round < 6; round++) begin
+      int unsigned n;
+      longint unsigned t0;
+      bit open;
+      n = urange(150, 210);
+      step($sformatf("burst of %0d reads to the host", n));
+      ftl_hold = 1;
+      for (int unsigned i = 0; i < n; i++) begin
+        tb_shape_t s;
+        tb_cmd o;
+        while (outstanding.size() >= io_max_out || sqs[1].space() == 0) @(posedge clk_i);
+        s = shape_random();
+        s.err = 0;
+        s.media_err = 0;
+        submit_io(sqs[1], 1, 0, s, 0, o);
+        if (i % 16 == 15 || sqs[1].space() == 0) ring_sq(sqs[1]);
+      end
+      ring_sq(sqs[1]);
+      total += n;
+      t0 = cycle;
+      do begin
+        repeat (16) @(posedge clk_i);
+        open = 0;
+        foreach (outstanding[k]) if (outstanding[k].kind == KindIo && !outstanding[k].at_ftl) open = 1;
+      end while (open && cycle - t0 < 100000);
+      ftl_hold = 0;
+      wait_idle(100000);
+    end
+    watch = 0;
+
+    note($sformatf("longest wait from COMPLETE to CQ 1 entry: %0d cycles", worst));
+    if (worst > lat) cover_hit("cq_list_page_wait");
+    if (cqs[1].consumed != total) fail($sformatf("CQ 1 consumed %0d entries for %0d commands", cqs[1].consumed, total));
+    if (cqs[1].consumed < 2 * size) fail("CQ 1 did not wrap twice");
+    note($sformatf("CQ 1 of %0d slots: %0d entries, head %0d, phase %0d", size, cqs[1].consumed, cqs[1].head,
+                   cqs[1].phase));
+    u_mem.rd_lat_min = 4;
+    u_mem.rd_lat_max = 40;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CONTROLLER RESET WITH A COMMAND HELD ON BE_CMD
+  // ---------------------------------------------------------------------------
+  task automatic t_reset_cmd_held();
+    int qids[$] = '{1, 2};
+    bit tags_before[int], tags_after[int];
+    hn_be_cmd_t offered;
+    longint unsigned clear_cycle, take_cycle, flush_cycle;
+    int unsigned takes, reused;
+    bit watch, resetting, flushed;
+    logic [31:0] csts;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+    pair(2, 64, 1);
+    watch = 1;
+    resetting = 0;
+    flushed = 0;
+    takes = 0;
+    take_cycle = 0;
+    fork
+      while (watch) begin
+        @(posedge clk_i);
+        if (be_cmd_valid && be_cmd_ready) begin
+          if (!resetting) tags_before[be_cmd.tag] = 1;
+          else if (flushed) fail($sformatf("be_cmd tag %0d taken after CtlFlushAll", be_cmd.tag));
+          else begin
+            takes++;
+            take_cycle = cycle;
+            note($sformatf("be_cmd tag %0d taken during the reset", be_cmd.tag));
+            if (be_cmd != offered) fail($sformatf("be_cmd took tag %0d during the reset, the offer was tag %0d",
+                                                  be_cmd.tag, offered.tag));
+          end
+        end
+        if (resetting && be_ctl_valid && be_ctl.kind == CtlFlushAll && !flushed) begin
+          if (be_cmd_valid) fail("CtlFlushAll offered while the be_cmd offer is not taken");
+          if (be_ctl_ready) begin
+            flushed = 1;
+            flush_cycle = cycle;
+            note("CtlFlushAll taken");
+          end
+        end
+      end
+    join_none
+    traffic(60, qids);
+    wait_idle();
+
+    // be_cmd closed: fetched commands queue up in front of it
+    ftl_block = 1;
+    for (int i = 0; i < 20; i++) begin
+      tb_shape_t s;
+      tb_cmd c;
+      s = shape_random();
+      submit_io(sqs[1 + i % 2], chance(50), urange(0, 7), s, 1, c);
+    end
+    repeat (2000) @(posedge clk_i);
+    if (!be_cmd_valid) fail("no command offered on be_cmd before the reset");
+    offered = be_cmd;
+    tags_before[offered.tag] = 1;
+
+    // CC.EN clear, be_cmd stays closed for a while, then the FTL takes the offer
+    step("CC.EN clear with be_cmd held");
+    resetting = 1;
+    wr32(RegCc, cc_value(0));
+    clear_cycle = cycle;
+    repeat (600) @(posedge clk_i);
+    if (flushed) fail("CtlFlushAll sent with the be_cmd offer not taken");
+    if (!be_cmd_valid) fail("be_cmd offer withdrawn during the reset");
+    ftl_block = 0;
+    wait_csts(32'h1, 32'h0, csts, 20000);
+    host_run = 0;
+    repeat (20) @(posedge clk_i);
+    host_clear();
+    if (csts[0]) begin
+      note($sformatf("CC.EN clear at %0d, offer tag %0d taken at %0d, CtlFlushAll at %0d, firmware reset ACKs %0d",
+                     clear_cycle, offered.tag, take_cycle, flush_cycle, fw_rst_acks));
+      watch = 0;
+      return;
+    end
+    if (!flushed) fail("controller reset finished without CtlFlushAll");
+    if (takes != 1) fail($sformatf("%0d commands taken on be_cmd during the reset, expected the one offered", takes));
+    else if (!(take_cycle < flush_cycle))
+      fail($sformatf("offer taken at %0d, CtlFlushAll at %0d", take_cycle, flush_cycle));
+    note($sformatf("CC.EN clear at %0d, offer tag %0d taken at %0d, CtlFlushAll at %0d", clear_cycle, offered.tag,
+                   take_cycle, flush_cycle));
+    repeat (300) @(posedge clk_i);
+    resetting = 0;
+
+    // Same queues and tags after the enable
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+    pair(2, 64, 1);
+    fork
+      while (watch) begin
+        @(posedge clk_i);
+        if (be_cmd_valid && be_cmd_ready) tags_after[be_cmd.tag] = 1;
+      end
+    join_none
+    traffic(80, qids);
+    wait_idle();
+    watch = 0;
+    reused = 0;
+    foreach (tags_after[t]) if (tags_before.exists(t)) reused++;
+    if (tags_after.exists(offered.tag)) cover_hit("reset_offer_tag_reused");
+    note($sformatf("%0d tags from before the reset used again", reused));
+    if (reused == 0) fail("no tag from before the reset used again");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -1152,6 +1540,10 @@
       "buf_undefined": t_buf_undefined();
       "delete_sq_held": t_delete_sq_held();
       "sgl": t_sgl();
+      "be_done_hold": t_be_done_hold();
+      "delete_sq_reserve": t_delete_sq_reserve();
+      "list_cq_wake": t_list_cq_wake();
+      "reset_cmd_held": t_reset_cmd_held();
       default: $fatal(1, "FAIL unknown test %s", name);
     endcase
   endtask
