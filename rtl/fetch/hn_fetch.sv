@@ -484,9 +484,14 @@ module hn_fetch
 
   logic unused_bits;
   assign unused_bits = ^{ar_level, beat_claim};
-  assign idle_o = claim_idle && disp_idle && (io_rob_used == '0) && (adm_rob_used == '0) &&
-      !io_out_valid && !adm_out_valid && (id_busy_q == '0) && (id_live_q == '0) && !ar_valid_o &&
-      !r_valid_q;
+  // During a reset I/O entries are parked (dispatch holds them back) and only
+  // the clear drops them, so only reads in flight and admin entries count.
+  logic io_parked;
+
+  assign io_parked = ctrl_i.data_abort;
+  assign idle_o = claim_idle && disp_idle && ((io_rob_used == '0) || io_parked) &&
+      (adm_rob_used == '0) && (!io_out_valid || io_parked) && !adm_out_valid &&
+      (id_busy_q == '0) && ((id_live_q == '0) || io_parked) && !ar_valid_o && !r_valid_q;
 
   // ---------------------------------------------------------------------------
   // CHECKS

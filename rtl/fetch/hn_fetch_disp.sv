@@ -108,10 +108,11 @@ module hn_fetch_disp
   logic [CmdLevelW-1:0] cmd_level;
 
   // An I/O entry is taken only with a slot in the command queue, so a stalled
-  // FTL holds back I/O entries and never an admin entry.
+  // FTL holds back I/O entries and never an admin entry. During a controller
+  // reset be_cmd takes nothing, so I/O entries stay parked until the clear.
   assign fire_cmd = fire && (disp_q.dest == DestFtl);
   assign take_adm = adm_valid_i && (!disp_valid_q || fire);
-  assign take_io = !take_adm && io_valid_i && (!disp_valid_q || fire) &&
+  assign take_io = !take_adm && io_valid_i && (!disp_valid_q || fire) && !ctrl_i.data_abort &&
       ((32'(cmd_level) + 32'(fire_cmd)) < CmdDepth);
   assign load_adm = take_adm && !ctrl_i.clear;
   assign load_io = take_io && !ctrl_i.clear;
@@ -356,8 +357,9 @@ module hn_fetch_disp
       .level_o     (cpl_level)
   );
 
-  assign idle_o = !disp_valid_q && !cmd_queued && !adm_queued && !mbx_queued && !cpl_queued &&
-      !order_valid;
+  // Commands parked for be_cmd during a reset are dropped by the clear
+  assign idle_o = !disp_valid_q && (!cmd_queued || ctrl_i.data_abort) && !adm_queued &&
+      !mbx_queued && !cpl_queued && !order_valid;
 
   logic unused_bits;
   assign unused_bits = ^{ctrl_i, order_level, disp_q.entry.cqid};
@@ -389,6 +391,7 @@ module hn_fetch_disp
   `HN_ASSERT(adm_stable_a, adm_held |=> ctrl_i.clear || (adm_valid_o && $stable(adm_o)))
   `HN_ASSERT(mbx_stable_a, mbx_held |=> ctrl_i.clear || (mbx_valid_o && $stable(mbx_o)))
   `HN_ASSERT(cpl_stable_a, cpl_held |=> ctrl_i.clear || (cpl_valid_o && $stable(cpl_o)))
+  `HN_ASSERT(no_io_take_in_reset_a, ctrl_i.data_abort |-> !io_ready_o)
   `HN_ASSERT(order_room_a, sent |-> order_room)
   `HN_ASSERT(consume_owed_a, order_pop |-> order_valid)
   `HN_ASSERT(cmd_open_in_queue_a, cmd_open_q <= cmd_level)
