@@ -327,6 +327,20 @@ module tb_hn_cmb;
       model[qw*2+1] = d[63:32];
     end
 
+    // Window bounds: the last qword is inside, offset 32 KiB and just above are outside
+    win_access(1'b0, CmbBytes - 8, '0, '0, rdata, err);
+    if (err) fail("window read of the last qword refused");
+    if (rdata !== {model[CmbDws-1], model[CmbDws-2]}) fail("window read of the last qword");
+    win_access(1'b1, CmbBytes, 64'hDEAD_BEEF_0BAD_F00D, 8'hFF, rdata, err);
+    if (!err) fail("window write at offset 32 KiB not refused");
+    win_access(1'b0, CmbBytes, '0, '0, rdata, err);
+    if (!err) fail("window read at offset 32 KiB not refused");
+    if (rdata != 0) fail("window read at offset 32 KiB returned data");
+    win_access(1'b0, CmbBytes + 8, '0, '0, rdata, err);
+    if (!err) fail("window read above 32 KiB not refused");
+    win_access(1'b0, 0, '0, '0, rdata, err);
+    if (err || rdata !== {model[1], model[0]}) fail("refused window write changed offset 0");
+
     for (int op = 0; op < Ops; op++) begin
       automatic int unsigned kind = $urandom_range(5, 0);
       if ($urandom_range(199, 0) == 0) begin

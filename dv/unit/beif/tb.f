@@ -1,0 +1,7 @@
++incdir+../../../rtl/common
+../../../rtl/hn_pkg.sv
+../../../rtl/common/hn_fifo.sv
+../../../rtl/common/hn_ram_1r1w.sv
+../../../rtl/common/hn_rr_pick.sv
+-F ../../../rtl/beif/beif.f
+tb_hn_beif.sv

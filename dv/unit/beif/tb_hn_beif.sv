@@ -1,0 +1,484 @@
+// Self-checking testbench of the backend interface, firmware APB side.
+`timescale 1ns / 1ps
+
+module tb_hn_beif;
+  import hn_pkg::*;
+
+  localparam int unsigned Responses = 400;
+  localparam longint unsigned Watchdog = 500000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int unsigned errors = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  hn_ctrl_t ctrl = '0;
+  logic be_cmd_valid;
+  hn_be_cmd_t be_cmd;
+  logic be_rsp_ready;
+  logic be_done_valid;
+  hn_be_done_t be_done;
+  logic be_ctl_valid;
+  hn_be_ctl_t be_ctl;
+  logic be_buf_req_ready;
+  logic be_buf_rsp_valid;
+  hn_buf_rsp_t be_buf_rsp;
+
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [ApbAddrW-1:0] paddr = '0;
+  logic [ApbDataW-1:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [ApbDataW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic fw_irq;
+
+  logic cmd_ready;
+  logic cmd_drained;
+  logic mbx_valid = 1'b0;
+  logic mbx_ready;
+  hn_be_cmd_t mbx = '0;
+
+  logic data_valid;
+  logic data_ready = 1'b1;
+  hn_data_req_t data;
+  logic complete_valid;
+  logic complete_ready = 1'b1;
+  hn_complete_t complete;
+  logic complete_fw;
+  logic done_valid = 1'b0;
+  logic done_ready;
+  hn_be_done_t done = '0;
+  logic done_fw = 1'b0;
+
+  logic qm_ctl_ready;
+  logic rst_ctl_ready;
+  logic ack_valid;
+  hn_be_rsp_t ack;
+  logic buf_req_valid;
+  hn_buf_req_t buf_req;
+
+  logic [NumEvtSrc-1:0] evt_valid = '0;
+  logic [NumEvtSrc-1:0] evt_ready;
+  hn_event_t [NumEvtSrc-1:0] evt = '0;
+  hn_fw_cfg_t fw_cfg;
+  logic vec_cfg_valid;
+  hn_vec_cfg_t vec_cfg;
+  logic fw_rst_event = 1'b0;
+  logic fw_rst_ack;
+  logic idle;
+
+  hn_beif u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .ctrl_i            (ctrl),
+      .be_cmd_valid_o    (be_cmd_valid),
+      .be_cmd_ready_i    (1'b1),
+      .be_cmd_o          (be_cmd),
+      .be_rsp_valid_i    (1'b0),
+      .be_rsp_ready_o    (be_rsp_ready),
+      .be_rsp_i          ('0),
+      .be_done_valid_o   (be_done_valid),
+      .be_done_ready_i   (1'b1),
+      .be_done_o         (be_done),
+      .be_ctl_valid_o    (be_ctl_valid),
+      .be_ctl_ready_i    (1'b1),
+      .be_ctl_o          (be_ctl),
+      .be_buf_req_valid_i(1'b0),
+      .be_buf_req_ready_o(be_buf_req_ready),
+      .be_buf_req_i      ('0),
+      .be_buf_rsp_valid_o(be_buf_rsp_valid),
+      .be_buf_rsp_o      (be_buf_rsp),
+      .fw_apb_psel_i     (psel),
+      .fw_apb_penable_i  (penable),
+      .fw_apb_pwrite_i   (pwrite),
+      .fw_apb_paddr_i    (paddr),
+      .fw_apb_pwdata_i   (pwdata),
+      .fw_apb_pstrb_i    (pstrb),
+      .fw_apb_prdata_o   (prdata),
+      .fw_apb_pready_o   (pready),
+      .fw_apb_pslverr_o  (pslverr),
+      .fw_irq_o          (fw_irq),
+      .cmd_valid_i       (1'b0),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             ('0),
+      .cmd_drained_o     (cmd_drained),
+      .mbx_valid_i       (mbx_valid),
+      .mbx_ready_o       (mbx_ready),
+      .mbx_i             (mbx),
+      .data_valid_o      (data_valid),
+      .data_ready_i      (data_ready),
+      .data_o            (data),
+      .complete_valid_o  (complete_valid),
+      .complete_ready_i  (complete_ready),
+      .complete_o        (complete),
+      .complete_fw_o     (complete_fw),
+      .done_valid_i      (done_valid),
+      .done_ready_o      (done_ready),
+      .done_i            (done),
+      .done_fw_i         (done_fw),
+      .qm_ctl_valid_i    (1'b0),
+      .qm_ctl_ready_o    (qm_ctl_ready),
+      .qm_ctl_i          ('0),
+      .rst_ctl_valid_i   (1'b0),
+      .rst_ctl_ready_o   (rst_ctl_ready),
+      .rst_ctl_i         ('0),
+      .ack_valid_o       (ack_valid),
+      .ack_o             (ack),
+      .buf_req_valid_o   (buf_req_valid),
+      .buf_req_ready_i   (1'b1),
+      .buf_req_o         (buf_req),
+      .buf_rsp_valid_i   (1'b0),
+      .buf_rsp_i         ('0),
+      .evt_valid_i       (evt_valid),
+      .evt_ready_o       (evt_ready),
+      .evt_i             (evt),
+      .fw_cfg_o          (fw_cfg),
+      .vec_cfg_valid_o   (vec_cfg_valid),
+      .vec_cfg_o         (vec_cfg),
+      .fw_rst_event_i    (fw_rst_event),
+      .fw_rst_ack_o      (fw_rst_ack),
+      .idle_o            (idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // APB
+  // ---------------------------------------------------------------------------
+  int unsigned rst_acks = 0;
+
+  task automatic apb(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int unsigned waited = 0;
+    // drive at the falling edge, check pready before the rising edge that completes
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    pstrb = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    forever begin
+      #0.5;
+      if (pready) break;
+      waited++;
+      if (waited > 2000) $fatal(1, "APB access to %h got no pready", addr);
+      @(negedge clk);
+    end
+    rdata = prdata;
+    err = pslverr;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic apb_wr(input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
+                        input bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, addr, wdata, 4'hF, rdata, err);
+    if (err != expect_err) fail($sformatf("APB write %h: pslverr %0d", addr, err));
+  endtask
+
+  task automatic apb_rd(input logic [ApbAddrW-1:0] addr, output logic [31:0] rdata,
+                        input bit expect_err = 1'b0);
+    bit err;
+    apb(1'b0, addr, '0, '0, rdata, err);
+    if (err != expect_err) fail($sformatf("APB read %h: pslverr %0d", addr, err));
+  endtask
+
+  task automatic apb_expect(input logic [ApbAddrW-1:0] addr, input logic [31:0] expected,
+                            input string what);
+    logic [31:0] rdata;
+    apb_rd(addr, rdata);
+    if (rdata !== expected) fail($sformatf("%s: read %h, expected %h", what, rdata, expected));
+  endtask
+
+  always @(posedge clk) if (fw_rst_ack) rst_acks++;
+
+  // ---------------------------------------------------------------------------
+  // TRACKER SIDE
+  // ---------------------------------------------------------------------------
+  // Ready low for stretches while stall is set
+  bit stall = 1'b0;
+  int unsigned data_left = 0;
+  int unsigned cpl_left = 0;
+
+  always @(posedge clk) begin
+    if (!stall) begin
+      data_ready <= 1'b1;
+      complete_ready <= 1'b1;
+    end else begin
+      if (data_left == 0) begin
+        data_ready <= !data_ready;
+        data_left  <= $urandom_range(data_ready ? 40 : 6, 1);
+      end else data_left <= data_left - 1;
+      if (cpl_left == 0) begin
+        complete_ready <= !complete_ready;
+        cpl_left <= $urandom_range(complete_ready ? 40 : 6, 1);
+      end else cpl_left <= cpl_left - 1;
+    end
+  end
+
+  hn_data_req_t exp_data[$];
+  hn_complete_t exp_cpl[$];
+  int unsigned data_seen = 0;
+  int unsigned cpl_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && data_valid && data_ready) begin
+      if (!data.fw) fail("DATA to the tracker without fw");
+      if (exp_data.size() == 0) fail("DATA to the tracker that firmware did not send");
+      else begin
+        if (data !== exp_data[0]) begin
+          fail($sformatf("DATA to the tracker: got %p, expected %p", data, exp_data[0]));
+        end
+        void'(exp_data.pop_front());
+      end
+      data_seen++;
+    end
+    if (rst_n && complete_valid && complete_ready) begin
+      if (!complete_fw) fail("COMPLETE to the tracker without fw");
+      if (exp_cpl.size() == 0) fail("COMPLETE to the tracker that firmware did not send");
+      else begin
+        if (complete !== exp_cpl[0]) begin
+          fail($sformatf("COMPLETE to the tracker: got %p, expected %p", complete, exp_cpl[0]));
+        end
+        void'(exp_cpl.pop_front());
+      end
+      cpl_seen++;
+    end
+  end
+
+  // One firmware response through the response registers
+  task automatic fw_response(input bit is_cpl);
+    logic [TagW-1:0] tag = TagW'($urandom());
+    logic [3:0] gen = 4'($urandom());
+    logic [31:0] dw0 = $urandom();
+    logic [31:0] dw1 = $urandom();
+    logic [14:0] status = 15'($urandom());
+    logic [18:0] total = 19'($urandom_range(65536, 1) * 4);
+    logic [18:0] offset = 19'($urandom_range(1000, 0) * 4);
+    logic [18:0] length = 19'($urandom_range(1000, 1) * 4);
+    logic [15:0] buf_addr = 16'($urandom_range(16383, 0) * 4);
+    logic [7:0] reqid = 8'($urandom());
+    apb_wr(ApbRspTag, {12'd0, gen, 16'(tag)});
+    if (is_cpl) begin
+      apb_wr(ApbRspDw0, dw0);
+      apb_wr(ApbRspDw1, dw1);
+      apb_wr(ApbRspStatus, 32'(status));
+      exp_cpl.push_back('{tag: tag, gen: gen, status: hn_status_t'(status), dw0: dw0, dw1: dw1});
+    end else begin
+      apb_wr(ApbRspTotal, 32'(total));
+      apb_wr(ApbRspOffset, 32'(offset));
+      apb_wr(ApbRspLength, 32'(length));
+      apb_wr(ApbRspBuf, 32'(buf_addr));
+      apb_wr(ApbRspReqId, 32'(reqid));
+      exp_data.push_back('{
+          tag: tag,
+          gen: gen,
+          reqid: reqid,
+          fw: 1'b1,
+          total: total,
+          offset: offset,
+          length: length,
+          buf_addr: buf_addr
+      });
+    end
+    apb_wr(ApbRspKind, {31'd0, is_cpl});
+  endtask
+
+  task automatic drain(input string what);
+    int unsigned waited = 0;
+    while (exp_data.size() != 0 || exp_cpl.size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 500) begin
+        fail($sformatf("%s: %0d DATA and %0d COMPLETE never reached the tracker", what,
+                       exp_data.size(), exp_cpl.size()));
+        exp_data.delete();
+        exp_cpl.delete();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    logic [31:0] rdata;
+    hn_be_cmd_t cmds[$];
+    hn_be_done_t dones[$];
+    hn_event_t evts[$];
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    fw_rst_event <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Reset values and the reset event
+    apb_expect(ApbId, {16'h484E, 15'd0, Enterprise}, "ApbId");
+    apb_expect(ApbIrqStatus, 32'h8, "ApbIrqStatus after reset");
+    apb_expect(ApbIrqEnable, 32'h0, "ApbIrqEnable after reset");
+    apb_expect(ApbRstStatus, 32'h1, "ApbRstStatus with a reset event");
+    apb_expect(ApbArb, 32'h3, "ApbArb after reset");
+    apb_expect(ApbTimerPrescale, 32'd53300, "ApbTimerPrescale after reset");
+    if (fw_irq) fail("fw_irq with every enable clear");
+    apb_wr(ApbIrqEnable, 32'h8);
+    @(posedge clk);
+    if (!fw_irq) fail("no fw_irq for the reset event");
+    apb_wr(ApbRstAck, 32'h0);
+    @(posedge clk);
+    if (rst_acks != 1) fail($sformatf("ApbRstAck gave %0d acknowledgements", rst_acks));
+    fw_rst_event <= 1'b0;
+    apb_wr(ApbIrqStatus, 32'h8);
+    apb_expect(ApbIrqStatus, 32'h0, "ApbIrqStatus after W1C");
+    @(posedge clk);
+    if (fw_irq) fail("fw_irq after the status was cleared");
+    apb_expect(ApbRstStatus, 32'h0, "ApbRstStatus after the acknowledgement");
+    apb_wr(ApbRstAck, 32'h0);
+    @(posedge clk);
+    if (rst_acks != 1) fail("ApbRstAck acknowledged with no reset event");
+    begin
+      logic [31:0] unmapped;
+      apb_rd(12'h0FC, unmapped, 1'b1);
+      if (unmapped != 0) fail("unmapped address read non-zero");
+    end
+
+    // Mailbox
+    apb_expect(ApbMbxStatus, 32'h0, "ApbMbxStatus empty");
+    apb_expect(ApbMbxTag, 32'h0, "ApbMbxTag empty");
+    for (int i = 0; i < MbxDepth; i++) begin
+      hn_be_cmd_t c;
+      for (int d = 0; d < 16; d++) c.sqe[32*d+:32] = $urandom();
+      c.tag = TagW'($urandom());
+      c.gen = 4'($urandom());
+      c.sqid = '0;
+      c.nvmset = '0;
+      cmds.push_back(c);
+      mbx_valid <= 1'b1;
+      mbx <= c;
+      @(posedge clk);
+      while (!mbx_ready) @(posedge clk);
+    end
+    mbx_valid <= 1'b0;
+    @(posedge clk);
+    if (mbx_ready) fail("mailbox ready with 8 commands waiting");
+    apb_expect(ApbIrqStatus, 32'h1, "ApbIrqStatus after mailbox pushes");
+    while (cmds.size() != 0) begin
+      apb_expect(ApbMbxStatus, 32'(cmds.size()), "ApbMbxStatus");
+      apb_expect(ApbMbxTag, {12'd0, cmds[0].gen, 16'(cmds[0].tag)}, "ApbMbxTag");
+      for (int d = 0; d < 16; d++) begin
+        apb_expect(ApbMbxSqe + 12'(4 * d), cmds[0].sqe[32*d+:32], $sformatf("ApbMbxSqe %0d", d));
+      end
+      apb_wr(ApbMbxPop, 32'h0);
+      void'(cmds.pop_front());
+    end
+    apb_expect(ApbMbxStatus, 32'h0, "ApbMbxStatus drained");
+    apb_expect(ApbMbxSqe, 32'h0, "ApbMbxSqe empty");
+    apb_wr(ApbMbxPop, 32'h0);
+    apb_expect(ApbMbxStatus, 32'h0, "ApbMbxStatus after a pop of an empty mailbox");
+    apb_wr(ApbIrqStatus, 32'hF);
+
+    // Firmware responses, the tracker always ready
+    for (int i = 0; i < 20; i++) fw_response($urandom_range(1, 0));
+    drain("ready tracker");
+    if (exp_data.size() != 0) fail("lost DATA");
+
+    // A bad kind is refused and sends nothing
+    begin
+      int unsigned sent;
+      sent = data_seen + cpl_seen;
+      apb_wr(ApbRspKind, 32'h2, 1'b1);
+      apb_wr(ApbRspKind, 32'h3, 1'b1);
+      repeat (10) @(posedge clk);
+      if (data_seen + cpl_seen != sent) fail("a bad kind sent a request");
+    end
+
+    // Firmware responses with the tracker ready low for stretches
+    stall = 1'b1;
+    for (int i = 0; i < Responses; i++) fw_response($urandom_range(2, 0) == 0);
+    stall = 1'b0;
+    drain("stalled tracker");
+    $display("DATA %0d, COMPLETE %0d", data_seen, cpl_seen);
+
+    // DATA done queue
+    apb_expect(ApbDoneStatus, 32'h0, "ApbDoneStatus empty");
+    apb_wr(ApbIrqStatus, 32'hF);
+    for (int i = 0; i < 5; i++) begin
+      hn_be_done_t d;
+      d.tag = TagW'($urandom());
+      d.gen = 4'($urandom());
+      d.reqid = 8'($urandom());
+      d.status = hn_done_e'($urandom_range(3, 0));
+      dones.push_back(d);
+      done_valid <= 1'b1;
+      done_fw <= 1'b1;
+      done <= d;
+      @(posedge clk);
+      while (!done_ready) @(posedge clk);
+    end
+    done_valid <= 1'b0;
+    done_fw <= 1'b0;
+    @(posedge clk);
+    if (be_done_valid) fail("firmware done reached be_done");
+    apb_expect(ApbIrqStatus, 32'h2, "ApbIrqStatus after done pushes");
+    while (dones.size() != 0) begin
+      apb_expect(ApbDoneStatus, {1'b1, 4'd0, 11'(dones[0].tag), dones[0].gen, 2'd0,
+                                 dones[0].status, dones[0].reqid}, "ApbDoneStatus");
+      apb_wr(ApbDonePop, 32'h0);
+      void'(dones.pop_front());
+    end
+    apb_expect(ApbDoneStatus, 32'h0, "ApbDoneStatus drained");
+    apb_wr(ApbIrqStatus, 32'hF);
+
+    // Event queue
+    apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus empty");
+    for (int i = 0; i < 3; i++) begin
+      hn_event_t e;
+      e.code = EvtFatalAxi;
+      e.arg = $urandom();
+      evts.push_back(e);
+      evt_valid[EvtSrcQctx] <= 1'b1;
+      evt[EvtSrcQctx] <= e;
+      @(posedge clk);
+      evt_valid[EvtSrcQctx] <= 1'b0;
+      repeat (3) @(posedge clk);
+    end
+    apb_expect(ApbIrqStatus, 32'h4, "ApbIrqStatus after events");
+    while (evts.size() != 0) begin
+      apb_expect(ApbEvtStatus, 32'(evts.size()), "ApbEvtStatus");
+      apb_expect(ApbEvtCode, 32'(evts[0].code), "ApbEvtCode");
+      apb_expect(ApbEvtArg, evts[0].arg, "ApbEvtArg");
+      apb_wr(ApbEvtPop, 32'h0);
+      void'(evts.pop_front());
+    end
+    apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus drained");
+    apb_expect(ApbEvtCode, 32'h0, "ApbEvtCode empty");
+
+    repeat (10) @(posedge clk);
+    if (!idle) fail("not idle at the end");
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "FAIL with %0d errors", errors);
+    $finish;
+  end
+
+  always @(posedge clk) if (cycle > Watchdog) $fatal(1, "watchdog");
+
+endmodule
