@@ -294,16 +294,26 @@ module tb_hn_prp;
   int cov_sgl_sc[byte];
   int cov_bucket;
   int cov_followed;
+  int cov_edge;  // segment reads past a 2 MiB boundary of their segment
+  int cov_rising;  // walks continued by requests in rising offset order
+  bit count_reads = 1'b0;
+  int read_chunk[longint unsigned];  // descriptors read in the current walk
 
   function automatic longint unsigned sgl_word(int kind, int subtype, longint unsigned len);
     return {4'(kind), 4'(subtype), 24'h0, 32'(len)};
   endfunction
 
   // Segments sit 16-byte aligned, mostly not 32-byte aligned, sometimes at
-  // the end of a 4 KiB page
+  // the end of a 4 KiB page, sometimes across a 2 MiB boundary
   function automatic longint unsigned new_segment(int descs);
     longint unsigned base = new_page();
     bit odd = ($urandom_range(0, 3) != 0);
+    if (descs >= 3 && $urandom_range(0, 5) == 0) begin
+      // Straddle: one or two descriptors below the boundary, the rest above
+      longint unsigned boundary = ((base >> 21) + 1) << 21;
+      next_page = boundary;
+      return boundary - 64'(16 * $urandom_range(1, 2));
+    end
     if ($urandom_range(0, 2) == 0 && descs < 200) begin
       return base + 4096 - 64'(16 * descs) - ((odd != descs[0]) ? 64'd16 : 64'd0);
     end
@@ -859,9 +869,19 @@ module tb_hn_prp;
       longint unsigned first = a.addr >> 4;
       longint unsigned last = (line0 + longint'(a.len)) << 1;
       if (a.addr[3:0] != 0) fail($sformatf("segment read at %h not on a descriptor", a.addr));
+      // Rising offsets continue the kept walk: no descriptor is read twice
+      if (count_reads) begin
+        for (longint unsigned k = first; k <= last + 1; k++) begin
+          if (read_chunk.exists(k)) begin
+            fail($sformatf("descriptor at %h read again by a walk in rising offset order", k << 4));
+          end
+          read_chunk[k] = 1;
+        end
+      end
       if (!seg_of.exists(first)) begin
         fail($sformatf("segment read at %h starts outside any segment", a.addr));
       end else begin
+        if ((seg_of[first] >> 21) != (a.addr >> 21)) cov_edge++;
         for (longint unsigned k = first + 1; k <= last; k++) begin
           if (!seg_of.exists(k) || seg_of[k] != seg_of[first]) begin
             fail($sformatf(
@@ -1072,6 +1092,36 @@ module tb_hn_prp;
     while (sb.size() != 0) @(negedge clk_i);
   endtask
 
+  // Good SGL commands one at a time, each in requests of rising offset sent
+  // one after another; the walk position is kept, so no descriptor is read twice
+  task automatic rising_walks(int ncmds);
+    int made = 0;
+    while (made < ncmds) begin
+      prp_cmd c;
+      int off = 0;
+      int parts;
+      int sent = 0;
+      c = new_sgl_cmd(tag_base % NumTags, epoch_gen % 16, SglGood);
+      tag_base++;
+      if (c.planted_sc != 0 || c.followed == 0) continue;
+      parts = $urandom_range(2, 6);
+      read_chunk.delete();
+      count_reads = 1'b1;
+      while (off < c.total) begin
+        int len;
+        len = 4 * $urandom_range(1, (c.total / parts + 3) / 4);
+        if (off + len > c.total) len = c.total - off;
+        send(c, off, len);
+        wait_drained();
+        off += len;
+        sent++;
+      end
+      count_reads = 1'b0;
+      if (sent > 1) cov_rising++;
+      made++;
+    end
+  endtask
+
   // Controller reset of the unit: abort, drain, clear, new page size
   task automatic controller_reset(int mps);
     ctrl.data_abort = 1'b1;
@@ -1165,6 +1215,7 @@ module tb_hn_prp;
         timed_next = 1'b0;
         hold_ready = 1'b0;
       end
+      if (SglEn && i == 2) rising_walks(30);
       if (i == 3) begin
         // More list commands at once than contexts, one request each
         force_list = 1'b1;
@@ -1207,6 +1258,9 @@ module tb_hn_prp;
       foreach (cov_sgl_sc[sc])
       $display("tb_hn_prp: SGL status %h seen %0d times", sc, cov_sgl_sc[sc]);
       if (cov_bucket == 0) fail("no bit bucket piece");
+      if (cov_edge == 0) fail("no segment read across a 2 MiB boundary");
+      if (cov_rising == 0) fail("no walk continued in rising offset order");
+      $display("tb_hn_prp: %0d reads across 2 MiB, %0d rising walks", cov_edge, cov_rising);
       foreach (sgl_want[i]) begin
         if (!cov_sgl_sc.exists(sgl_want[i]))
           fail($sformatf("SGL status %h never seen", sgl_want[i]));
