@@ -32,7 +32,7 @@ First round
      - A PRP-list CQ (PC 0, 256 entries a page) refuses entry 256 because the next page address has not arrived, and parks it. The host consumes everything and writes the head once, then the address arrives and nothing wakes the parked entry. The CQ hangs.
      - high
      - The arriving page address is written by an operation in the queue's own pipeline, which wakes the CQ (or marks the SQ eligible) in the same order as a head doorbell.
-     - ``make test``: ``unit_qctx_ent`` (PRP-list SQs and CQs with reordered page pointer reads), and ``make model`` (CQ pipeline model). A top-level test with PRP-list queues under traffic is not yet written.
+     - ``make test``: ``unit_qctx_ent`` (PRP-list SQs and CQs with reordered page pointer reads), ``top_list_cq_wake_enterprise`` (a PRP-list CQ and SQ with 2,000-cycle host reads), and ``make model`` (CQ pipeline model)
    * - 3
      - Seventeen commands with PRP lists ask for data within 100 cycles. The seventeenth evicts a cache context whose list read is still in flight, the old fill lands in the new owner's context, and data goes to another command's pages.
      - high
@@ -47,7 +47,7 @@ First round
      - An abort for tag 7 waits on ``be_ctl`` while tag 7 completes and is handed out again, so the FTL aborts the new command. A late flush of an SQ kills commands of a recreated SQ with the same number.
      - high
      - Every message that names a tag carries its generation, and stale ones are dropped. Delete SQ waits for the FTL's ACK of the flush.
-     - ``make test``: ``top_abort_*`` (aborts racing completions). Delete and recreate of one SQID under traffic is not yet written.
+     - ``make test``: ``top_abort_*`` (aborts racing completions) and ``top_delete_sq_reserve_*`` (Delete SQ and CQ under traffic, then the same QIDs created again)
    * - 6
      - A controller reset clears valid bits and the free list but keeps outstanding counts, data counts, the abort index and the PRP cache. After an enable with another page size a reissued tag hits a stale cache entry, and a later Delete SQ waits forever.
      - high
@@ -90,7 +90,7 @@ Second round
      - CC.EN clears while commands sit in the block's queue towards ``be_cmd``. Flush-all goes out first, then a queued command is offered, and the FTL runs a command from before the reset whose responses later meet a reissued tag.
      - high
      - Before flush-all the block stops filling its ``be_cmd`` queue, drops the commands not yet offered (no CQ entry is needed during a reset), waits until an offer in progress is taken, and only then sends flush-all. A flush covers every command accepted before it.
-     - ``make test``: ``top_en_clear_*`` (the FTL holds commands at the reset). A test with ``be_cmd_ready_i`` held low across the reset is not yet written.
+     - ``make test``: ``top_en_clear_*`` (the FTL holds commands at the reset). ``top_reset_cmd_held_*`` holds ``be_cmd_ready_i`` low across the reset.
    * - 2
      - ``rst_ni`` resets the block but not the FTL or firmware. Generations restart at 0, so an old response for tag 5 generation 0 matches the new command on tag 5.
      - high

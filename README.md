@@ -74,7 +74,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
 - Layout (`make pnr`), equivalence of the routed netlist, the gate-level test from X and the fast-corner hold check have not been run. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
 - The proofs of `make formal` are bounded at 17 cycles, which does not reach a tag's second hand-out or the first post after a CQ wraps. Simulation of the same properties covers those.
-- No top-level test runs traffic on PRP-list queues (PC 0) or on queues in the CMB; the queue context unit test covers both. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
+- No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
 - An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
 - A reservation given back for a deleted SQ could meet a Delete and re-create of its CQ within a few cycles. No test reaches this window.
 - The `EvtFatalAxi` event does not carry the AXI response code that the specification puts in bits 9:8, and an FTL response of an unknown kind is logged but cannot set CSTS.CFS.
