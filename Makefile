@@ -14,6 +14,9 @@ RTL_F_enterprise := rtl/hn_enterprise.f
 #  SYNCASYNCNET  rst_ni also appears in assertion disable clauses, which counts as a synchronous use
 LINT_WAIVE := -Wno-SYNCASYNCNET
 
+# Simulator command handed to the test, mutant and formal scripts
+SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)"
+
 .PHONY: all lint elab test model synth formal mutants clean
 
 all: lint elab test
@@ -45,19 +48,16 @@ synth-%:
 	@cat $(BUILD)/syn/$*/units.txt
 
 test:
-	SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
-	  BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
+	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
 MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif rst
 
 mutants:
-	SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
-	  BUILD="$(abspath $(BUILD))/mutants" dv/mutants/run.sh $(MUTANT_UNITS)
+	$(SIM_ENV) BUILD="$(abspath $(BUILD))/mutants" dv/mutants/run.sh $(MUTANT_UNITS)
 
 formal:
-	SIM="$(SIM_RUN)" SIM_TOP_OPT="$(SIM_TOP_OPT)" SIM_SEED_OPT="$(SIM_SEED_OPT)" \
-	  BUILD="$(abspath $(BUILD))/formal" formal/run.sh
+	$(SIM_ENV) BUILD="$(abspath $(BUILD))/formal" formal/run.sh
 
 model:
 	model/run.sh $(abspath $(BUILD))/model

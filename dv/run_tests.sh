@@ -14,7 +14,7 @@ while read -r name flist top seed known plusargs; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   log="$BUILD/$name.log"
   start=$SECONDS
-  if (cd "$BUILD" && timeout 900 $SIM -F "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-}) >"$log" 2>&1 \
+  if (cd "$BUILD" && timeout 900 $SIM -F "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-} </dev/null) >"$log" 2>&1 \
     && grep -q '^PASS' "$log"; then
     result=pass
   else

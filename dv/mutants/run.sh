@@ -33,7 +33,7 @@ open(path, 'w').write('\n'.join(lines))
 PY
   if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -DHN_ENTERPRISE -I"$copy/rtl/common" \
     "$copy/rtl/hn_pkg.sv" "$copy"/rtl/common/*.sv -F "$copy/rtl/$unit/$unit.f" --top-module "hn_$unit" \
-    >"$copy/build.log" 2>&1; then
+    </dev/null >"$copy/build.log" 2>&1; then
     echo "NOBUILD  $id $file:$line"
     bad=$((bad + 1))
     continue
@@ -45,7 +45,7 @@ PY
     continue
   fi
   read -r _ flist top seed _ plusargs <<<"$spec"
-  (cd "$copy" && timeout 600 $SIM -F "$copy/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-}) \
+  (cd "$copy" && timeout 600 $SIM -F "$copy/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-} </dev/null) \
     >"$copy/test.log" 2>&1
   rc=$?
   if [[ $rc -eq 124 ]]; then
