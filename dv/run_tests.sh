@@ -6,7 +6,7 @@ set -u
 list=$1
 : "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
 mkdir -p "$BUILD"
-root=$(cd "$(dirname "$list")/.." && pwd)
+root=$(cd "$(dirname "$0")/.." && pwd)
 passed=0
 failed=0
 known_failed=0

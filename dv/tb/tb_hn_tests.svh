@@ -1544,6 +1544,11 @@
       "delete_sq_reserve": t_delete_sq_reserve();
       "list_cq_wake": t_list_cq_wake();
       "reset_cmd_held": t_reset_cmd_held();
-      default: $fatal(1, "FAIL unknown test %s", name);
+      default: begin
+        bit found;
+        run_test_queue(name, found);
+        if (!found) run_test_periph(name, found);
+        if (!found) $fatal(1, "FAIL unknown test %s", name);
+      end
     endcase
   endtask

@@ -311,6 +311,8 @@ module tb_hn_top;
   end
 
 `include "tb_hn_host.svh"
+`include "tb_hn_tests_queue.svh"
+`include "tb_hn_tests_periph.svh"
 `include "tb_hn_tests.svh"
 
   // ---------------------------------------------------------------------------
