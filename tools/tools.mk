@@ -14,3 +14,9 @@ ELAB_LINT = gatesyn lint --rules chip --no-latches
 SYNTH = gatesyn
 SYNTH_RUN = $(SYNTH) tools/synth.tcl
 SYNTH_TIMING = $(SYNTH) tools/timing.tcl
+
+# A simulation failed at run time, not at compile time, when its log has one of these
+SIM_RUNTIME_FAIL = ^(ERROR|FATAL):
+
+# Commands every CI target needs
+TEAM_TOOLS = poppy gatesyn
