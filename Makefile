@@ -15,11 +15,19 @@ RTL_F_enterprise := rtl/hn_enterprise.f
 LINT_WAIVE := -Wno-SYNCASYNCNET
 
 # Simulator command handed to the test, mutant and formal scripts
-SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)"
+SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
+          SIM_RUNTIME_FAIL="$(SIM_RUNTIME_FAIL)"
 
-.PHONY: all lint elab test model synth formal mutants clean
+OPEN_TOOLS = $(VERILATOR) verilator_coverage $(SLANG) yosys sby eqy python3
+
+.PHONY: all tools-check lint elab test coverage model synth formal mutants clean
 
 all: lint elab test
+
+tools-check:
+	@for tool in $(TEAM_TOOLS) $(OPEN_TOOLS); do \
+	  command -v $$tool >/dev/null 2>&1 || { echo "missing tool: $$tool"; exit 1; }; \
+	done
 
 lint: $(addprefix lint-,$(BUILDS))
 

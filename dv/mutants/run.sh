@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Applies each mutant of table.tsv to a copy of the tree and runs its test.
-# Arguments: the units whose rows run. A mutant is killed only when its test fails;
-# a mutant that does not build, a time-out and a survivor each fail this run.
+# Arguments: the units whose rows run. A mutant is killed only when its test fails at run time;
+# a mutant that does not build, a time-out, a test that stops without a
+# run-time failure and a survivor each fail this run.
 set -u
 cd "$(dirname "$0")/../.."
-: "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
+: "${SIM:?simulator command not set}" "${BUILD:?build folder not set}" "${SIM_RUNTIME_FAIL:?run-time failure pattern not set}"
 table=dv/mutants/table.tsv
 known=dv/mutants/known.tsv
 root=$(pwd)
@@ -51,9 +52,12 @@ PY
   if [[ $rc -eq 124 ]]; then
     echo "TIMEOUT  $id $file:$line ($test)"
     bad=$((bad + 1))
-  elif [[ $rc -ne 0 ]] || ! grep -q '^PASS' "$copy/test.log"; then
+  elif [[ $rc -ne 0 ]] && grep -qE "$SIM_RUNTIME_FAIL" "$copy/test.log"; then
     echo "KILLED   $id $file:$line by $test"
     killed=$((killed + 1))
+  elif [[ $rc -ne 0 ]] || ! grep -q '^PASS' "$copy/test.log"; then
+    echo "NORUN    $id $file:$line ($test) ended without a run-time failure or a PASS line"
+    bad=$((bad + 1))
   elif [[ -f $known ]] && reason=$(awk -F'\t' -v m="$id" '$1 == m { print $2 }' "$known") && [[ -n $reason ]]; then
     echo "KNOWN    $id $file:$line survives ($test), listed: $reason"
   else
