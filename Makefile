@@ -14,8 +14,12 @@ RTL_F_enterprise := rtl/hn_enterprise.f
 #  SYNCASYNCNET  rst_ni also appears in assertion disable clauses, which counts as a synchronous use
 LINT_WAIVE := -Wno-SYNCASYNCNET
 
-# Simulator command handed to the test, mutant and formal scripts
-SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)"
+# Simulator command handed to the test, mutant and formal scripts. The test runner puts the
+# seed of a +RANDOM_INIT=N row in place of @INIT_SEED@.
+SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
+  SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)"
+
+test: SIM_INIT_SEED = @INIT_SEED@
 
 .PHONY: all lint elab test model synth formal mutants clean
 

@@ -8,7 +8,25 @@ module tb_hn_top;
   // CLOCK AND RESET
   // ---------------------------------------------------------------------------
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b1;  // falls at time 0, so the design sees an asynchronous reset edge
+  logic rst_ni = 1'b1;
+  logic model_rst_ni;
+  bit powered;  // rst_ni has been asserted once
+
+  localparam int unsigned PowerUpCycles = 3;
+
+  // Power-on: rst_ni stays high for a few cycles before the test asserts it, so both
+  // simulators see a falling edge on the asynchronous reset. The design's state is undefined
+  // until then, so assertions are off and the device models are held in reset.
+  assign model_rst_ni = rst_ni && powered;
+
+  initial $assertoff;
+
+  always @(negedge rst_ni) begin
+    if (!powered) begin
+      powered = 1'b1;
+      $asserton;
+    end
+  end
 
   always #1 clk_i = ~clk_i;
 
@@ -192,7 +210,7 @@ module tb_hn_top;
   // ---------------------------------------------------------------------------
   tb_hn_host_mem u_mem (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (model_rst_ni),
       .awid_i   (m_awid),
       .awaddr_i (m_awaddr),
       .awlen_i  (m_awlen),
@@ -226,7 +244,7 @@ module tb_hn_top;
 
   tb_hn_ftl u_ftl (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (model_rst_ni),
       .cmd_valid_i    (be_cmd_valid),
       .cmd_ready_o    (be_cmd_ready),
       .cmd_i          (be_cmd),
@@ -248,7 +266,7 @@ module tb_hn_top;
 
   tb_hn_fw u_fw (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (model_rst_ni),
       .psel_o   (psel),
       .penable_o(penable),
       .pwrite_o (pwrite),
@@ -263,7 +281,7 @@ module tb_hn_top;
 
   tb_hn_msix u_msix (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (model_rst_ni),
       .valid_i (msix_valid),
       .ready_o (msix_ready),
       .addr_i  (msix_addr),
@@ -276,12 +294,8 @@ module tb_hn_top;
   // PORT RULES
   // ---------------------------------------------------------------------------
   // No ready or valid leaves the block while rst_ni is low
-  int unsigned rst_check_from = 0;
-  int unsigned rst_low_edges;
-
   always @(posedge clk_i) begin
-    rst_low_edges = rst_ni ? 0 : rst_low_edges + 1;
-    if (!rst_ni && rst_low_edges > rst_check_from && (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || m_awvalid || m_wvalid ||
+    if (!rst_ni && (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || m_awvalid || m_wvalid ||
                     m_arvalid || m_bready || m_rready || msix_valid || be_cmd_valid || be_rsp_ready ||
                     be_done_valid || be_ctl_valid || be_buf_req_ready || be_buf_rsp_valid || pready || fw_irq))
       fail($sformatf("ready or valid high while rst_ni is low: s_axi %b%b%b%b%b m_axi %b%b%b%b%b msix %b be %b%b%b%b%b%b apb %b%b",
@@ -342,8 +356,8 @@ module tb_hn_top;
     test_name = name;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     void'($value$plusargs("SQHD_CHECK=%d", sqhd_check));
-    void'($value$plusargs("RST_CHECK_FROM=%d", rst_check_from));
     note($sformatf("test %s, %s build", name, Enterprise ? "enterprise" : "boot"));
+    repeat (PowerUpCycles) @(posedge clk_i);
     run_test(name);
     finish_test();
   end
