@@ -479,6 +479,14 @@ module tb_hn_ftl
   endtask
 
   // ---------------------------------------------------------------------------
+  // TEST HOOKS
+  // ---------------------------------------------------------------------------
+  // Queues a response that the model would never build, such as an unknown kind
+  function automatic void inject_rsp(hn_be_rsp_t r);
+    rsp_q.push_back(r);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // PROTOCOL
   // ---------------------------------------------------------------------------
   `HN_ASSERT_STABLE(be_cmd_stable, cmd_valid_i, cmd_ready_o, cmd_i)

@@ -47,6 +47,7 @@ module tb_hn_host_mem
   int unsigned stall_pct = 20;  // ready low on a channel this often
   bit interleave = 1;
   bit reorder = 1;
+  logic [1:0] err_resp = AxiSlvErr;  // answer on a line marked with mem.set_err
 
   // ---------------------------------------------------------------------------
   // OUTSTANDING TRANSACTIONS
@@ -299,7 +300,7 @@ module tb_hn_host_mem
           rvalid_o <= 1;
           rid_o <= r.id;
           rdata_o <= mem.get_line(a >> 5);
-          rresp_o <= mem.is_err(a) ? AxiSlvErr : AxiOkay;
+          rresp_o <= mem.is_err(a) ? err_resp : AxiOkay;
           if (mem.is_err(a)) cover_hit("axi_read_error");
           if (r_busy && pick != cur_rd) cover_hit("r_interleaved");
           rlast_o <= (r.next + 1 == r.beats);
@@ -377,7 +378,7 @@ module tb_hn_host_mem
           if (aw_q[0].next == aw_q[0].beats) begin
             b_t b;
             b.id = aw_q[0].id;
-            b.resp = aw_q[0].err ? AxiSlvErr : AxiOkay;
+            b.resp = aw_q[0].err ? err_resp : AxiOkay;
             b.due = cycle + urange(b_lat_min, b_lat_max);
             b.owner = aw_q[0].owner;
             b.is_data = aw_q[0].owner != -1;
