@@ -62,7 +62,7 @@ First round
      - Weights 8:4:2 with AB 3. Every batch takes 8 entries, so each class gets 8 a round (a third each), and the pipelined pick acts on stale counters.
      - high
      - A class is charged min(remaining weight, 2^AB, 8) when it is picked, which caps the batch. The unused part is refunded and an overdraft is carried into the next round.
-     - ``make test``: ``top_wrr_enterprise`` and ``unit_arb_ent`` (six weight and burst settings)
+     - ``make test``: ``top_wrr_enterprise``, ``top_wrr_classes_enterprise`` (weights up to 255 with AB 0, 2 and 7, several SQs a class, behind urgent SQs) and ``unit_arb_ent`` (six weight and burst settings)
    * - 9
      - With 8 one-port buffer banks and an FTL port that cannot be held, the DMA fill loses every conflict and reaches at most B/(B+1) = 88.9% of the host read port.
      - high

@@ -38,14 +38,15 @@ Testbench
        scattered page allocator above and below 4 GiB, random read and B
        latency (``+RD_LAT_MIN``, ``+RD_LAT_MAX``), reordered and interleaved
        returns by ID, back-pressure on every channel (``+MEM_STALL``), SLVERR
-       injection by line, and the address guard
+       or DECERR injection by line (``err_resp``), and the address guard
    * - FTL model (``tb_hn_ftl``)
      - takes ``be_cmd`` with back-pressure, splits each command into DATA
        requests of random size that run at once in random order, fills the
        buffer with the LBA pattern before a read's DATA and reads it back after
        a write's ``DoneOk``, completes out of order after random latency,
        answers abort, flush SQ, flush-all and shutdown with the ACK behind its
-       earlier responses
+       earlier responses, and queues a response built by a test
+       (``inject_rsp``)
    * - firmware model (``tb_hn_fw``)
      - APB mailbox service (Identify with a 4 KiB transfer in two DATA requests,
        Set Features 01h, 08h and 09h into the settings registers, AERs held),
@@ -53,6 +54,9 @@ Testbench
    * - MSI-X capture (``tb_hn_msix``)
      - records every message with its cycle and checks it against the table
        and the rules
+   * - interrupt monitor (``tb_hn_tests_periph.svh``)
+     - records the cycle of every CQ entry's OKAY write response by vector and
+       the first cycle of every MSI-X offer, for the interrupt tests' windows
    * - reference model (``tb_ref`` in ``tb_hn_pkg``)
      - predicts the status, DW0 and DW1 of every command, the data each
        command moves, and the queue and allocation state of the admin engine
@@ -68,6 +72,16 @@ completion carrying another command's values is caught too.
 Buffer contents are undefined after ``rst_ni``, so the FTL model clears the
 64 KiB buffer once after every ``rst_ni`` and takes no command before that.
 The ``buf_undefined`` test reads lines that were never written.
+
+At power-on ``rst_ni`` is high for three cycles before the test asserts it,
+so both simulators see a falling edge on the asynchronous reset. The design's
+state is undefined until then, so assertions are switched off and the device
+models are held in reset until ``rst_ni`` first falls. A row of the test list
+asks for a random initial state of ``hn_top`` with the plusarg
+``+RANDOM_INIT=N``. The test runner replaces it with the simulator's option
+for a random two-state start with seed *N*, which the Makefile passes in
+``SIM_RANDOM_INIT``, and a row that asks for it fails when that option is
+not set.
 
 Reference model
 ---------------
@@ -207,7 +221,9 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``shutdown``
      - normal shutdown with traffic and an Asynchronous Event Request
        outstanding
-     - SHST only after every dispatched command's entry, AER not waited for
+     - SHST only after every dispatched command's entry, AER not waited for.
+       Known issue (boot, seed 1): SHST reads complete before the entry of a
+       command whose COMPLETE came just before ``CtlShutdown``.
    * - ``delete_sq_load``
      - Delete I/O SQ while two SQs on one CQ are busy
      - SQ deletion, flush SQ, no fetched command lost
@@ -281,6 +297,62 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        tags in use before the reset run again (Resets and mode changes,
        Resource and reset rules). Known issue: CSTS.RDY stays 1 after both
        reset handshakes.
+   * - ``intr_coalesce``
+     - Set Features 08h with the timer stopped (THR 3, entries one at a time
+       and four at once), THR 255 with TIME 3 (one entry, then five inside one
+       time), THR 3 with TIME 20, TIME 0, four admin commands with THR 3, Set
+       Features 09h with CD set and cleared on vector 2, and a CQ with IEN 0.
+       Prescale 400 clocks (boot) or 2,000 (enterprise).
+     - Interrupts: exactly the predicted messages per vector, each inside its
+       window. A count makes a message due at the entry's write response, a
+       time between TIME - 1 and TIME ticks after the first entry plus the
+       sweep of 4/3 x ``NumVectors`` clocks. We allow 100 cycles from due to
+       offer, because the specification gives no bound.
+   * - ``intr_mask``
+     - vector 1 masked with three entries, its table entry rewritten while
+       masked, then function mask and MSI-X Enable low with entries on two
+       vectors
+     - no message while held, PBA bits set and no PBA bits at or above
+       ``NumVectors``, exactly one message per held vector after the unmask
+       (within the sweep plus 100 cycles) carrying the table entry of that
+       time, PBA clear after it, an unmasked vector unaffected
+   * - ``bad_doorbell``
+     - Number of Queues 4/4, doorbells for missing queues (above the
+       allocation and the highest doorbell included), tails and heads at or
+       above the size, CQ heads beyond the posted tail with 0 and 3 entries
+       posted, partial strobes, doorbells past the last queue and before the
+       enable, all beside traffic on another queue pair
+     - each invalid write gives exactly one ``EvtBadDoorbell`` with its value,
+       queue, cause and CQ bit, read over APB. A wrongly taken write would show
+       as a fetch past the doorbell or a CQ overrun, and a held CQ of 16 must
+       hold exactly 15 entries. Partial strobes and doorbells past the last
+       queue give no event and no effect, and strobes of bytes 0 and 1 alone
+       take effect.
+   * - ``wrr_classes``
+     - enterprise, 2 urgent, 3 high, 2 medium and 3 low SQs, weights 7/3/1
+       with AB 0, 31/15/0 with AB 2 and 255/63/7 with AB 7 by Set Features
+       01h, urgent SQs filled before the weighted ones
+     - no weighted fetch while the urgent SQs hold more than 16 entries, and
+       each weighted class within 3% of (weight + 1) / (HPW + MPW + LPW + 3)
+       over a whole number of rounds of at least 1,000 fetched commands
+   * - ``axi_err_kinds``
+     - SLVERR, then DECERR, on data reads, data writes, data PRP list reads,
+       SGL segment reads (enterprise), an SQ fetch and a CQ entry write
+     - Data Transfer Error on the command for the data, list and segment
+       errors with no event. CSTS.CFS, ``EvtFatalAxi`` with the access in
+       bits 1:0 and the response in bits 9:8, no fetch and no CQ entry in the
+       fatal state, CFS clear after the controller reset. Known issue: no
+       ``EvtFatalAxi`` is queued.
+   * - ``ftl_bad_kind``
+     - one ``be_rsp`` of kind 3 after traffic
+     - ``EvtProtocol`` with cause 7, CSTS.CFS, no fetch in the fatal state,
+       traffic after the controller reset. Known issue: CFS is not set.
+   * - ``random_init``
+     - from a random initial state of ``hn_top`` (``+RANDOM_INIT=1``),
+       enable, Identify, a read and a write, three SQs with 100 commands, every
+       queue deleted
+     - all invariants and design assertions. Known issue in the enterprise
+       build: a completion engine assertion fails.
 
 Cover points
 ------------
@@ -359,6 +431,12 @@ failing and listed as a known issue.
      - ``wrr``
      - within 3%
      - 0.576, 0.285, 0.139 against 0.571, 0.286, 0.143
+   * - weighted class shares (7/3/1 AB 0, 31/15/0 AB 2, 255/63/7 AB 7)
+     - ``wrr_classes``
+     - within 3%
+     - 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143. 0.653, 0.326, 0.020
+       against 0.653, 0.327, 0.020. 0.777, 0.195, 0.028 against 0.780,
+       0.195, 0.024 (enterprise)
 
 The list runs ``perf_rand_read`` on 3,000 commands to keep ``make test``
 short. The same test with ``+COUNT=20000`` is the full measurement. All
@@ -409,10 +487,9 @@ Known limits
   second COMPLETE and DATA after COMPLETE for one tag, as if concurrent
   command processes of the FTL model shared their local variables there. This
   is not resolved, and the simulator's results are the reference.
-- From a random initial state (the simulator's two-state random option on
-  ``hn_top``), some valid outputs are still high at the first clock edge after
-  ``rst_ni`` falls at time 0, and low from the second edge on. Such runs use
-  ``+RST_CHECK_FROM=1``, and ``rand_mix`` passes that way.
+- Only one random initial state is run per build (seed 1). The enterprise
+  build fails there, and with seeds 2 and 3, on a completion engine
+  assertion, so it is a listed known issue.
 - The 65,536-entry queue is created and used but not wrapped, because that
   takes 65,536 commands.
 - Abort Command Limit Exceeded is not provoked, because the number of Aborts
