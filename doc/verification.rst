@@ -337,11 +337,13 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        over a whole number of rounds of at least 1,000 fetched commands
    * - ``axi_err_kinds``
      - SLVERR, then DECERR, on data reads, data writes, data PRP list reads,
-       SGL segment reads (enterprise), an SQ fetch and a CQ entry write
+       SGL segment reads (enterprise), an SQ fetch, a CQ entry write and the
+       queue page walk of a PRP-list SQ (enterprise)
      - Data Transfer Error on the command for the data, list and segment
        errors with no event. CSTS.CFS, ``EvtFatalAxi`` with the access in
        bits 1:0 and the response in bits 9:8, no fetch and no CQ entry in the
-       fatal state, CFS clear after the controller reset. Known issue: no
+       fatal state (the PRP-list SQ never reaches its second page), CFS clear
+       after the controller reset. Known issue: no
        ``EvtFatalAxi`` is queued.
    * - ``ftl_bad_kind``
      - one ``be_rsp`` of kind 3 after traffic

@@ -40,10 +40,6 @@
     return s;
   endfunction
 
-  task automatic csts_read(output logic [31:0] csts);
-    rd32(RegCsts, csts);
-  endtask
-
   // Waits for CSTS.CFS, then checks that the fatal state fetches nothing
   task automatic expect_fatal(input string what, input tb_sq probe);
     logic [31:0] csts;
@@ -62,7 +58,7 @@
   task automatic recover(input string what);
     logic [31:0] csts;
     ctrl_disable();
-    csts_read(csts);
+    rd32(RegCsts, csts);
     if (csts[1] || csts[0]) fail($sformatf("%s: CSTS %h after the controller reset", what, csts));
   endtask
 
@@ -681,6 +677,31 @@
       expect_no_event(e + 1, "CQ entry write error");
       mem.set_err(a, 16, 0);
       recover("CQ entry write error");
+
+      // Queue page walk of a PRP-list SQ, whose list pages fail once the Create has walked them.
+      // The walk must read the pointer of page 1 before entry 64 is fetched.
+      if (!CapCqr) begin
+        ctrl_enable(0, 6, 4, 8);
+        pair(2, 64);
+        create_cq(1, 256, 1, 1, 1, c);
+        expect_status(c, StOk, "Create CQ 1");
+        create_sq(1, 256, 1, 0, 0, 0, c);
+        expect_status(c, StOk, "Create PRP-list SQ 1");
+        step("AXI error on a queue page walk");
+        e = evt_code.size();
+        foreach (sqs[1].list_base[i]) mem.set_err(sqs[1].list_base[i], page_bytes(), 1);
+        for (int i = 0; i < 70; i++) begin
+          c = flush_cmd();
+          submit(sqs[1], c, i == 69);
+        end
+        expect_fatal("queue page walk error", sqs[2]);
+        expect_event(e, EvtFatalAxi, {22'h0, resp, 8'h02}, 32'h0000_0303, "queue page walk error");
+        expect_no_event(e + 1, "queue page walk error");
+        if (sqs[1].fetched_total >= 64)
+          fail($sformatf("%0d entries of the PRP-list SQ fetched with its list failing", sqs[1].fetched_total));
+        foreach (sqs[1].list_base[i]) mem.set_err(sqs[1].list_base[i], page_bytes(), 0);
+        recover("queue page walk error");
+      end
     end
 
     // Normal traffic after both fatal errors
