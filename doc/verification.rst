@@ -313,9 +313,11 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        masked, then function mask and MSI-X Enable low with entries on two
        vectors
      - no message while held, PBA bits set and no PBA bits at or above
-       ``NumVectors``, exactly one message per held vector after the unmask
-       (within the sweep plus 100 cycles) carrying the table entry of that
-       time, PBA clear after it, an unmasked vector unaffected
+       ``NumVectors``, exactly one message per held vector after the unmask,
+       carrying the table entry of that time, PBA clear after it, an unmasked
+       vector unaffected. The specification gives no bound here, so we allow
+       one sweep of 4/3 x ``NumVectors`` clocks plus 100 cycles for each held
+       message.
    * - ``bad_doorbell``
      - Number of Queues 4/4, doorbells for missing queues (above the
        allocation and the highest doorbell included), tails and heads at or

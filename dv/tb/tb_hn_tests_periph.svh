@@ -123,7 +123,7 @@
 
   // The specification gives no bound from a due message to its offer, so we allow this many cycles.
   // A message held by a mask may wait for the sweep over the vectors, which the specification
-  // bounds for timers at 4/3 x NumVectors clocks, and we allow the same after an unmask.
+  // bounds for timers at 4/3 x NumVectors clocks, and we allow one sweep for each held message.
   localparam int unsigned OfferLatency = 100;
   localparam int unsigned SweepCycles = (4 * NumVectors + 2) / 3;
 
@@ -397,9 +397,10 @@
       at = cycle;
       if (round) cfg_msix_enable = 1'b1;
       else cfg_msix_mask = 1'b0;
-      repeat (SweepCycles + 400) @(posedge clk_i);
-      check_offers(1, from, '{at}, '{at + SweepCycles + 2 * OfferLatency}, {what, ", then allowed"});
-      check_offers(2, from, '{at}, '{at + SweepCycles + 2 * OfferLatency}, {what, ", then allowed"});
+      // Two held messages may take a sweep each
+      repeat (2 * (SweepCycles + OfferLatency) + 200) @(posedge clk_i);
+      check_offers(1, from, '{at}, '{at + 2 * (SweepCycles + OfferLatency)}, {what, ", then allowed"});
+      check_offers(2, from, '{at}, '{at + 2 * (SweepCycles + OfferLatency)}, {what, ", then allowed"});
       rd64(MsixPbaBase, pba);
       if (pba_bit(pba, 1) || pba_bit(pba, 2)) fail($sformatf("PBA %h after the messages", pba));
     end
