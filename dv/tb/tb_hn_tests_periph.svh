@@ -857,7 +857,7 @@
         weighted_prev = fetched_sum(weighted);
         urgent_prev = waiting_sum(urgent);
       end
-      note($sformatf("urgent SQs drained at cycle %0d, %0d weighted commands fetched in their last 16 entries", cycle,
+      note($sformatf("urgent SQs drained at cycle %0d, %0d weighted commands fetched meanwhile", cycle,
                      weighted_prev - total0));
       if (waiting_sum(urgent) != 0) fail("urgent SQs not drained");
       if (violations != 0)
