@@ -345,8 +345,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        errors with no event. CSTS.CFS, ``EvtFatalAxi`` with the access in
        bits 1:0 and the response in bits 9:8, no fetch and no CQ entry in the
        fatal state (the PRP-list SQ never reaches its second page), CFS clear
-       after the controller reset. Known issue: no
-       ``EvtFatalAxi`` is queued.
+       after the controller reset. Known issue: no ``EvtFatalAxi`` is queued.
    * - ``ftl_bad_kind``
      - one ``be_rsp`` of kind 3 after traffic
      - ``EvtProtocol`` with cause 7, CSTS.CFS, no fetch in the fatal state,
