@@ -348,7 +348,8 @@
     repeat (100) @(posedge clk_i);
     rd64(MsixPbaBase, pba);
     if (!pba_bit(pba, 1) || pba_bit(pba, 2)) fail($sformatf("PBA %h with vector 1 masked and one entry", pba));
-    if (!Enterprise && pba[63:NumVectors] != 0) fail($sformatf("PBA %h has bits at or above NumVectors", pba));
+    for (int v = NumVectors; v < 64; v++)
+      if (pba[v]) fail($sformatf("PBA %h has bit %0d set, at or above NumVectors", pba, v));
     if (pba_bit(pba, 1)) cover_hit("pba_set");
     entry_burst(1, 2, 1, b);
     entry_burst(2, 1, 2, b);
