@@ -27,7 +27,7 @@ First round
      - An SQ of 100 entries has its fetch pointer at 96 and its tail at 4. A batch of 8 reads entries 96 to 103, so four entries come from memory past the queue, and the pointer ends at 104.
      - high
      - A batch stops at the end of the queue and the fetch pointer wraps to 0.
-     - ``make test``: ``top_qwrap_boot`` and ``top_qwrap_enterprise`` (queues of 2, 3, 100 and 65,536 entries with batches that meet the queue end) and ``unit_qctx``
+     - ``make test``: ``top_qwrap_boot`` and ``top_qwrap_enterprise`` (queues of 2, 3, 100 and 65,536 entries with batches that meet the queue end), ``top_qwrap_max_*`` (65,536-entry SQ and CQ wrapped twice) and ``unit_qctx``
    * - 2
      - A PRP-list CQ (PC 0, 256 entries a page) refuses entry 256 because the next page address has not arrived, and parks it. The host consumes everything and writes the head once, then the address arrives and nothing wakes the parked entry. The CQ hangs.
      - high
@@ -42,22 +42,22 @@ First round
      - A fetched command of SQ 7 waits in the reorder buffer behind a slow fetch of SQ 3 and holds no tag yet. Delete SQ sees nothing outstanding and completes, the host deletes the CQ, and the command is later completed to a deleted queue.
      - high
      - Each SQ counts its commands from the claim to the write response of the CQ entry, in the SQ pipeline. Delete SQ waits for the count to reach zero.
-     - ``make test``: ``top_delete_sq_load_*`` and ``top_delete_sq_held_*``. Commands parked behind a full CQ cannot occur with slot reservation.
+     - ``make test``: ``top_delete_sq_load_*``, ``top_delete_sq_held_*`` and ``top_delete_sq_window_*`` (fetches still out when the SQ is marked, a listed known issue). Commands parked behind a full CQ cannot occur with slot reservation.
    * - 5
      - An abort for tag 7 waits on ``be_ctl`` while tag 7 completes and is handed out again, so the FTL aborts the new command. A late flush of an SQ kills commands of a recreated SQ with the same number.
      - high
      - Every message that names a tag carries its generation, and stale ones are dropped. Delete SQ waits for the FTL's ACK of the flush.
-     - ``make test``: ``top_abort_*`` (aborts racing completions) and ``top_delete_sq_reserve_*`` (Delete SQ and CQ under traffic, then the same QIDs created again)
+     - ``make test``: ``top_abort_*`` (aborts racing completions), ``top_abort_states_*``, ``top_delete_sq_reserve_*`` (Delete SQ and CQ under traffic, then the same QIDs created again) and ``top_cq_recreate_*`` (Delete SQ, Delete CQ and Create CQ of one QID back to back)
    * - 6
      - A controller reset clears valid bits and the free list but keeps outstanding counts, data counts, the abort index and the PRP cache. After an enable with another page size a reissued tag hits a stale cache entry, and a later Delete SQ waits forever.
      - high
      - The reset returns every per-queue, per-tag and per-vector table to its reset state, by sequential initializer where large, and advances every generation.
-     - ``make test``: ``top_en_clear_*`` (CC.EN cleared with up to 300 commands in flight, then a 16 KiB page and lists across a list page). The figure of 1,000 commands is not yet reached.
+     - ``make test``: ``top_en_clear_*`` (CC.EN cleared with up to 300 commands in flight, then a 16 KiB page and lists across a list page) and ``top_reset_full_*`` (every tag in use in the boot build, 1,080 commands fetched and open in the enterprise build, then another page size)
    * - 7
      - CC.EN clears with a DATA request half issued, a COMPLETE queued on ``be_rsp`` and an Identify at firmware. Queued bursts write after the next enable or never get their ``be_done``, and late responses hit reissued tags.
      - high
      - Unissued DATA requests end with an aborted ``be_done``. The FTL's ACK follows its earlier responses on ``be_rsp``, firmware acknowledges a reset event over APB, and generations drop anything late.
-     - ``make test``: ``top_en_clear_*`` and ``top_rst_pulse_*`` (accesses in the first cycle after reset)
+     - ``make test``: ``top_en_clear_*``, ``top_reset_full_*`` (DATA requests open at the clear, one ``be_done`` each) and ``top_rst_pulse_*`` (accesses in the first cycle after reset)
    * - 8
      - Weights 8:4:2 with AB 3. Every batch takes 8 entries, so each class gets 8 a round (a third each), and the pipelined pick acts on stale counters.
      - high
@@ -90,7 +90,7 @@ Second round
      - CC.EN clears while commands sit in the block's queue towards ``be_cmd``. Flush-all goes out first, then a queued command is offered, and the FTL runs a command from before the reset whose responses later meet a reissued tag.
      - high
      - Before flush-all the block stops filling its ``be_cmd`` queue, drops the commands not yet offered (no CQ entry is needed during a reset), waits until an offer in progress is taken, and only then sends flush-all. A flush covers every command accepted before it.
-     - ``make test``: ``top_en_clear_*`` (the FTL holds commands at the reset). ``top_reset_cmd_held_*`` holds ``be_cmd_ready_i`` low across the reset.
+     - ``make test``: ``top_en_clear_*`` (the FTL holds commands at the reset). ``top_reset_cmd_held_*`` and ``top_reset_full_enterprise`` hold ``be_cmd_ready_i`` low across the reset.
    * - 2
      - ``rst_ni`` resets the block but not the FTL or firmware. Generations restart at 0, so an old response for tag 5 generation 0 matches the new command on tag 5.
      - high
@@ -105,7 +105,7 @@ Second round
      - The host stops consuming one CQ. Commands bound to it are fetched, hold tags and wait for room, until every tag is held. Other SQs stop, and admin commands (among them the Delete that would fix it) cannot get a tag.
      - high
      - A CQ slot is reserved when a batch is claimed, so a command never waits for room while holding a tag, and the admin SQ has 16 tags of its own.
-     - ``make test``: ``top_cq_full_*`` (four SQs on a CQ of 3 entries), ``unit_qctx``, and ``make formal`` (CQ reservation property, bounded)
+     - ``make test``: ``top_cq_full_*`` (four SQs on a CQ of 3 entries), ``top_sq_sleep_*`` (an SQ stalled on a full CQ of 2 entries while other SQs and admin commands run), ``unit_qctx``, and ``make formal`` (CQ reservation property, bounded)
    * - 5
      - A host builds an SGL whose Segment descriptor points to a segment holding only a Segment descriptor that points back. The walk never ends, its context stays pinned, and other DATA requests starve.
      - high

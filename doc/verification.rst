@@ -281,6 +281,73 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        tags in use before the reset run again (Resets and mode changes,
        Resource and reset rules). Known issue: CSTS.RDY stays 1 after both
        reset handshakes.
+   * - ``reset_full``
+     - CC.EN cleared with the FTL holding commands. Boot: every I/O tag at the
+       FTL, every admin tag held by an Asynchronous Event Request at the
+       firmware, and 104 entries left in the SQs. Enterprise: 1,080 commands
+       fetched and open, 1,010 of them at the FTL, the rest behind a closed
+       ``be_cmd``, and 32 KiB writes moving data with 3,000-cycle host reads.
+       Then an enable with another CC.MPS, PRP lists chained across a list
+       page, and traffic
+     - no fetch AR, CQ entry AW, MSI-X offer or ``be_cmd`` offer starting
+       more than 16 cycles after the clearing write, no AR or AW after
+       ``CtlFlushAll`` is offered and no ``be_cmd`` take after it, exactly one
+       ``CtlFlushAll``, no manager port transaction open or started and no
+       ``be_cmd`` or MSI-X offer once CSTS.RDY reads 0, a ``be_done`` for
+       every DATA request (Controller reset, Ports during and after a reset)
+   * - ``qwrap_max``
+     - SQ and CQ of 65,536 entries, 131,172 flush commands with the FTL
+       answering at once, so both queues wrap twice
+     - every slot fetched once in order, the phase of slots 0 and 65,535 at
+       each pass (1, 0, 1), one entry per command
+   * - ``cmb_queues``
+     - enterprise, CMB enabled above the host pages. Create I/O CQ and SQ
+       past the CMB end by one entry, with PC 0, with a PRP1 offset, on a
+       missing CQ, and an SQ from a PRP list with a page in the CMB. Then two
+       CQs and three SQs in the CMB (one CQ ending exactly at the CMB end),
+       beside host-memory queues, SQ entries written and CQ entries read
+       through BAR0, 400 reads, writes and flushes
+     - CMB placement statuses, no manager port access to CMB queues, all
+       invariants on CQ entries read through BAR0. CMB CQs have IEN 0
+       because the MSI-X checks count entries from manager port responses.
+   * - ``abort_states``
+     - Abort of a command held at the FTL, of one fetched behind a closed
+       ``be_cmd``, of a completed one, of an unknown CID, SQID 0 and a missing
+       SQ. Then a Delete I/O SQ held by a closed ``be_cmd`` with six Aborts
+       queued behind it
+     - ``CtlAbort`` with the target's tag and generation before the Abort's
+       entry and none for Aborts without a target, the target's status by
+       state, Success with DW0 1 for the first four queued Aborts and Abort
+       Command Limit Exceeded with DW0 0 for the fifth and sixth, before the
+       Delete completes (Abort)
+   * - ``delete_sq_window``
+     - SQ entries written, Delete I/O SQ rung, the SQ's doorbell rung 0 to
+       4,000 cycles later, every host read taking 1,500 to 3,000 cycles, so
+       fetches of the SQ are still out when it is marked
+     - per command, the FTL's status if ``be_cmd`` took it and Command Aborted
+       due to SQ Deletion otherwise. A command whose entry data came back
+       after ``CtlFlushSq`` was offered must end aborted. No fetch from a
+       doorbell rung after ``CtlFlushSq``. Known issue: such commands reach
+       the FTL.
+   * - ``sq_sleep``
+     - SQ 1 (4,096 entries, boot 1,024) on a CQ of 2 entries that the host
+       stops reading, 3,000 flushes (boot 800) with a doorbell every 10,
+       1,600 flushes on two other SQs timed with SQ 1 idle and stalled, an
+       Abort of an unfetched SQ 1 command, an Abort on SQ 2 and Delete I/O SQ
+       of SQ 4 while SQ 1 waits, then the host reads CQ 1 again
+     - entries fetched and not released by head doorbell never above *N* - 1
+       at any fetch AR of any CQ, exactly one SQ 1 command fetched while
+       stalled, the other SQs at 90% or more of their idle completion rate,
+       admin commands complete while SQ 1 waits, every SQ 1 command completes
+       with Success (CQ slot reservation)
+   * - ``cq_recreate``
+     - four rounds of Delete I/O SQ, Delete I/O CQ and Create I/O CQ of the
+       same QID queued back to back while the SQ is busy (host still reading
+       the CQ in two rounds, stopped in the other two), then a new SQ filling
+       the new CQ of 8, 2, 3 or 16 entries with the host reading nothing
+     - the three complete with Success, every fetched command has its entry,
+       the new CQ takes exactly *N* - 1 entries, the room check at every
+       fetch AR, then everything completes (CQ slot reservation)
 
 Cover points
 ------------
@@ -324,6 +391,24 @@ test.
      - a command completed with Command Aborted due to SQ Deletion
    * - ``sgl_chain``
      - an SGL command with three segments
+   * - ``cq_room_taken``
+     - a fetch AR that leaves exactly *N* - 1 entries fetched and not
+       released on its CQ
+   * - ``cq_recreated_full``
+     - a re-created CQ holding exactly *N* - 1 entries
+   * - ``reset_every_tag``, ``reset_data_open``
+     - a controller reset with every tag in use, or with DATA requests open
+   * - ``cmb_sq_entry``, ``cmb_cq_entry``
+     - an SQ entry written to the CMB, a CQ entry read from it
+   * - ``abort_limit``
+     - Abort Command Limit Exceeded
+   * - ``abort_before_dispatch``, ``abort_before_dispatch_reached_ftl``
+     - an Abort of a fetched command that the FTL had not taken, by outcome
+   * - ``sq_deletion_window``, ``doorbell_after_delete``
+     - a command aborted by SQ deletion in ``delete_sq_window``, a doorbell
+       rung after the Delete completed
+   * - ``sq_wrapped_twice``, ``cq_wrapped_twice``
+     - both 65,536-entry queues on their third pass
 
 Targets
 -------
@@ -396,9 +481,9 @@ a time and ran the tests on it (boot build, seed 1).
 Known limits
 ------------
 
-- Queues that are created in the CMB are not driven by the top-level tests
-  yet. Only the failing CMB placement checks are. SGLs are driven by ``sgl``
-  only, with fixed shapes.
+- Queues in the CMB are driven by ``cmb_queues`` with IEN 0 only, so MSI-X
+  messages for a CMB CQ are not checked. SGLs are driven by ``sgl`` only, with
+  fixed shapes.
 - In a task that waits on the clock, Verilator was seen to keep the earlier
   of two nonblocking writes to one signal in one time step (``psel`` dropped
   between back-to-back APB accesses). The APB and BAR0 drivers now never write
@@ -413,7 +498,10 @@ Known limits
   ``hn_top``), some valid outputs are still high at the first clock edge after
   ``rst_ni`` falls at time 0, and low from the second edge on. Such runs use
   ``+RST_CHECK_FROM=1``, and ``rand_mix`` passes that way.
-- The 65,536-entry queue is created and used but not wrapped, because that
-  takes 65,536 commands.
-- Abort Command Limit Exceeded is not provoked, because the number of Aborts
-  waiting at the engine depends on timing.
+- Whether an Abort of a command fetched and not yet taken by the FTL ends
+  with Command Abort Requested or reaches the FTL depends on timing. In
+  ``abort_states`` the target always reached the FTL, so the other outcome is
+  not seen.
+- The CMB test reads the phase dword of a CQ entry through BAR0 before the
+  other dwords. The specification does not say whether an entry written to
+  the CMB can be seen half written.

@@ -924,6 +924,7 @@
   // Fetch ARs of the SQ under deletion and the end of their R data, by command key
   longint unsigned win_ret[int];
   longint unsigned win_ar[int];
+  int unsigned win_beat[int];  // beats of each fetch ID so far
   int unsigned win_sq;
   tb_cmd win_ids[int][$];  // commands of each fetch ID in flight
 
@@ -934,6 +935,7 @@
         tb_perm_t p;
         p = mem.perm[m_araddr>>5];
         win_ids[m_arid] = {};
+        win_beat.delete(m_arid);
         if (p.kind == RgnSq && p.owner == win_sq && sqs.exists(win_sq)) begin
           tb_sq q;
           int unsigned first, n;
@@ -947,11 +949,19 @@
             end
         end
       end
-      if (m_rvalid && m_rready && m_rlast && win_ids.exists(m_rid)) begin
+      // An entry is in once its own last beat is, and may leave before the burst ends
+      if (m_rvalid && m_rready && win_ids.exists(m_rid)) begin
         tb_cmd batch[$];
+        int unsigned beat, per;
         batch = win_ids[m_rid];
-        foreach (batch[i]) win_ret[batch[i].key()] = cycle;
-        win_ids.delete(m_rid);
+        beat = win_beat.exists(m_rid) ? win_beat[m_rid] : 0;
+        per = sqs.exists(win_sq) ? sqs[win_sq].es / 32 : 2;
+        if ((beat + 1) % per == 0 && (beat + 1) / per <= batch.size()) win_ret[batch[(beat+1)/per-1].key()] = cycle;
+        win_beat[m_rid] = beat + 1;
+        if (m_rlast) begin
+          win_ids.delete(m_rid);
+          win_beat.delete(m_rid);
+        end
       end
     end
   endtask
@@ -1059,8 +1069,10 @@
         end
       end
       if (late_taken != 0)
-        fail($sformatf("%0d SQ 1 commands reached the FTL with fetch data back after CtlFlushSq at %0d (first CID %0d, data at %0d)",
-                       late_taken, flush_at, late_cid, win_ret[(1 << 16) | late_cid]));
+        fail($sformatf({"%0d SQ 1 commands reached the FTL with their fetch data back after CtlFlushSq at %0d ",
+                        "(first CID %0d: AR at %0d, data at %0d, be_cmd at %0d, Delete entry at %0d)"}, late_taken,
+                       flush_at, late_cid, win_ar[(1<<16)|late_cid], win_ret[(1<<16)|late_cid],
+                       watch_take[(1<<16)|late_cid], del.post_cycle));
       note($sformatf("gap %0d: %0d fetched, %0d taken by the FTL, %0d aborted, %0d with data back after CtlFlushSq",
                      gaps[r], taken + aborted, taken, aborted, late));
       total_late += late;
