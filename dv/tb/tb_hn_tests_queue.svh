@@ -143,8 +143,8 @@
     if (open > mon_peak[cq]) mon_peak[cq] = open;
     if (open == cqs[cq].size - 1) cover_hit("cq_room_taken");
     if (open > cqs[cq].size - 1)
-      fail($sformatf("fetch of %0d entries of SQ %0d leaves %0d entries fetched and not released on CQ %0d of %0d slots",
-                     n, s.qid, open, cq, cqs[cq].size));
+      fail($sformatf("fetch of %0d entries of SQ %0d leaves %0d fetched and not released on CQ %0d of %0d slots", n,
+                     s.qid, open, cq, cqs[cq].size));
   endfunction
 
   function automatic void mon_post(longint unsigned addr, logic [255:0] data);
@@ -427,7 +427,8 @@
     end
     note($sformatf("at the clear: %0d commands fetched and open, %0d waiting in SQs, FTL holds %0d, %0d DATA open",
                    open_fetched, waiting, u_ftl.held.size(), watch_data_open));
-    if (Enterprise && open_fetched < 1000) fail($sformatf("only %0d commands fetched and open at the clear", open_fetched));
+    if (Enterprise && open_fetched < 1000)
+      fail($sformatf("only %0d commands fetched and open at the clear", open_fetched));
     if (waiting == 0) fail("no entry waiting in the SQs at the clear");
 
     // Clear, then open be_cmd so the offer can be taken before CtlFlushAll
@@ -903,7 +904,8 @@
       expect_abort_dw0(lim[i], 0, $sformatf("Abort %0d", i + 1));
     end
     if (watch_abort_tag.size() != aborts0)
-      fail($sformatf("%0d CtlAbort sent for Aborts with no target or over the limit", watch_abort_tag.size() - aborts0));
+      fail($sformatf("%0d CtlAbort sent for Aborts with no target or over the limit",
+                     watch_abort_tag.size() - aborts0));
     k = 0;
     foreach (sq2[i]) if (sq2[i].done && sq2[i].status == st(SctGeneric, ScAbortRequested)) k++;
     if (k != 0) fail($sformatf("%0d commands of SQ 2 ended Command Abort Requested after Aborts over the limit", k));
@@ -1193,7 +1195,8 @@
     end
     if (n != 0) fail($sformatf("%0d SQ 1 commands never completed", n));
     note($sformatf("CQ 1 peak of entries fetched and not released: %0d", mon_peak[1]));
-    if (cqs[1].consumed != sq1_count) fail($sformatf("CQ 1 took %0d entries for %0d commands", cqs[1].consumed, sq1_count));
+    if (cqs[1].consumed != sq1_count)
+      fail($sformatf("CQ 1 took %0d entries for %0d commands", cqs[1].consumed, sq1_count));
   endtask
 
   // ---------------------------------------------------------------------------
