@@ -226,6 +226,7 @@
   // FTL AND CONTROL PORT WATCH
   // ---------------------------------------------------------------------------
   int unsigned watch_data_open;  // DATA requests taken and their be_done not yet taken
+  bit watch_ftl_open[int];  // tags taken on be_cmd and not completed on be_rsp
   int watch_tag[int];  // be_cmd tag by command key
   int watch_gen[int];
   longint unsigned watch_take[int];
@@ -241,9 +242,13 @@
       @(posedge clk_i);
       if (!rst_ni) begin
         watch_data_open = 0;
+        watch_ftl_open.delete();
         continue;
       end
       if (be_rsp_valid && be_rsp_ready && be_rsp.kind == RspData) watch_data_open++;
+      if (be_rsp_valid && be_rsp_ready && be_rsp.kind == RspComplete) watch_ftl_open.delete(be_rsp.tag);
+      if (be_rsp_valid && be_rsp_ready && be_rsp.kind == RspAck && be_rsp.ack_kind == CtlFlushAll)
+        watch_ftl_open.delete();
       if (be_done_valid && be_done_ready && watch_data_open != 0) watch_data_open--;
       if (be_cmd_valid && be_cmd_ready) begin
         int k;
@@ -251,6 +256,7 @@
         watch_tag[k] = be_cmd.tag;
         watch_gen[k] = be_cmd.gen;
         watch_take[k] = cycle;
+        watch_ftl_open[be_cmd.tag] = 1;
       end
       if (be_ctl_valid && !ctl_wait && be_ctl.kind == CtlFlushSq && !watch_flush_sq_offer.exists(be_ctl.sqid))
         watch_flush_sq_offer[be_ctl.sqid] = cycle;
@@ -280,6 +286,8 @@
   longint unsigned rst_flush_at;  // CtlFlushAll first offered
   longint unsigned rst_rdy0_at;  // CSTS read showing RDY 0 returned
   int unsigned rst_flush_alls;
+  int rst_reads_open;  // manager port transactions without their last R or B
+  int rst_writes_open;
 
   // Offers that start after each reset step, from the ports alone
   task automatic reset_watch();
@@ -314,6 +322,10 @@
           fail($sformatf("be_cmd %0d or MSI-X %0d offered after CSTS.RDY cleared", be_cmd_valid, msix_valid));
       end
       if (be_ctl_valid && be_ctl_ready && be_ctl.kind == CtlFlushAll) rst_flush_alls++;
+      if (m_arvalid && m_arready) rst_reads_open++;
+      if (m_rvalid && m_rready && m_rlast) rst_reads_open--;
+      if (m_awvalid && m_awready) rst_writes_open++;
+      if (m_bvalid && m_bready) rst_writes_open--;
       ar_wait = m_arvalid && !m_arready;
       aw_wait = m_awvalid && !m_awready;
       cmd_wait = be_cmd_valid && !be_cmd_ready;
@@ -324,7 +336,7 @@
 
   task automatic t_reset_full();
     tb_cmd c;
-    int unsigned open_fetched, waiting, flush_before, n;
+    int unsigned open_fetched, waiting, flush_before;
     logic [31:0] csts;
     power_on();
     fork
@@ -368,12 +380,12 @@
       begin
         longint unsigned t0;
         t0 = cycle;
-        while ((u_ftl.held.size() < NumIoTags || fw_aer_held < NumAdminTags) && cycle - t0 < 60000)
+        while ((watch_ftl_open.size() < NumIoTags || fw_aer_held < NumAdminTags) && cycle - t0 < 60000)
           @(posedge clk_i);
         repeat (2000) @(posedge clk_i);
       end
-      if (u_ftl.held.size() != NumIoTags)
-        fail($sformatf("FTL holds %0d commands, expected every I/O tag (%0d)", u_ftl.held.size(), NumIoTags));
+      if (watch_ftl_open.size() != NumIoTags)
+        fail($sformatf("FTL holds %0d commands, expected every I/O tag (%0d)", watch_ftl_open.size(), NumIoTags));
       if (fw_aer_held != NumAdminTags)
         fail($sformatf("firmware holds %0d AERs, expected every admin tag (%0d)", fw_aer_held, NumAdminTags));
       else cover_hit("reset_every_tag");
@@ -426,7 +438,7 @@
       else waiting++;
     end
     note($sformatf("at the clear: %0d commands fetched and open, %0d waiting in SQs, FTL holds %0d, %0d DATA open",
-                   open_fetched, waiting, u_ftl.held.size(), watch_data_open));
+                   open_fetched, waiting, watch_ftl_open.size(), watch_data_open));
     if (Enterprise && open_fetched < 1000)
       fail($sformatf("only %0d commands fetched and open at the clear", open_fetched));
     if (waiting == 0) fail("no entry waiting in the SQs at the clear");
@@ -449,18 +461,15 @@
     ftl_hold = 0;
     note($sformatf("clear at %0d, CtlFlushAll offered at %0d, RDY 0 read at %0d", rst_clear_at, rst_flush_at,
                    rst_rdy0_at));
-    if (u_mem.rd_q.size() != 0 || u_mem.aw_q.size() != 0 || u_mem.b_q.size() != 0)
-      fail($sformatf("manager port has %0d reads, %0d writes and %0d responses open after CSTS.RDY cleared",
-                     u_mem.rd_q.size(), u_mem.aw_q.size(), u_mem.b_q.size()));
+    if (rst_reads_open != 0 || rst_writes_open != 0)
+      fail($sformatf("manager port has %0d reads and %0d writes open after CSTS.RDY cleared", rst_reads_open,
+                     rst_writes_open));
 
     // Quiet until the next enable
     repeat (3000) @(posedge clk_i);
     if (ftl_flush_all_acks != flush_before + 1 || rst_flush_alls != 1)
       fail($sformatf("%0d CtlFlushAll taken for one controller reset", rst_flush_alls));
     if (watch_data_open != 0) fail($sformatf("%0d DATA requests without be_done after the reset", watch_data_open));
-    n = 0;
-    foreach (u_ftl.done_seen[k]) if (u_ftl.done_seen[k] == -1) n++;
-    if (n != 0) fail($sformatf("FTL waits for %0d be_done after the reset", n));
     host_clear();
     rst_clear_at = 0;
     rst_rdy0_at = 0;
