@@ -777,7 +777,8 @@
   // ---------------------------------------------------------------------------
   // ABORT IN EVERY STATE AND THE ABORT LIMIT
   // ---------------------------------------------------------------------------
-  task automatic expect_abort_dw0(tb_cmd ab, bit limit, string what);
+  // DW0 is checked with the entry against the prediction
+  task automatic expect_abort_status(tb_cmd ab, bit limit, string what);
     tb_status_t want;
     want = limit ? st(SctCmdSpecific, ScAbortLimit) : StOk;
     if (!ab.done) fail($sformatf("%s did not complete", what));
@@ -900,7 +901,8 @@
       t0 = cycle;
       while (!(lim[4].done && lim[5].done) && cycle - t0 < 4000) @(posedge clk_i);
     end
-    for (int i = MaxAbortCmds; i < 6; i++) expect_abort_dw0(lim[i], 1, $sformatf("Abort %0d behind the Delete", i + 1));
+    for (int i = MaxAbortCmds; i < 6; i++)
+      expect_abort_status(lim[i], 1, $sformatf("Abort %0d behind the Delete", i + 1));
     if (del.done) fail("Delete SQ 2 completed with be_cmd closed");
     for (int i = 0; i < MaxAbortCmds; i++)
       if (lim[i].done) fail($sformatf("Abort %0d completed while the Delete SQ in front of it waits", i + 1));
@@ -910,7 +912,7 @@
     expect_status(del, StOk, "Delete SQ 2 behind a closed be_cmd");
     for (int i = 0; i < MaxAbortCmds; i++) begin
       wait_cmd(lim[i]);
-      expect_abort_dw0(lim[i], 0, $sformatf("Abort %0d", i + 1));
+      expect_abort_status(lim[i], 0, $sformatf("Abort %0d", i + 1));
     end
     if (watch_abort_tag.size() != aborts0)
       fail($sformatf("%0d CtlAbort sent for Aborts with no target or over the limit",
@@ -1118,7 +1120,7 @@
   task automatic t_sq_sleep();
     int unsigned sq1_size, sq1_count, n;
     real free_rate, stalled_rate;
-    tb_cmd c, ab1, ab2, del, target, sq1[$], sq4[$];
+    tb_cmd c, ab1, ab2, del, target, sq1[$];
     power_on();
     fork
       port_monitor();
@@ -1172,7 +1174,6 @@
       tb_shape_t s;
       s = shape_random();
       submit_io(sqs[4], chance(50), urange(0, 7), s, 1, c);
-      sq4.push_back(c);
       submit_io(sqs[2], chance(50), urange(0, 7), s, 1, c);
     end
     target = c;
