@@ -493,7 +493,10 @@ Known limits
   ``prp_contexts``) still fail under Verilator only. The design reports a
   second COMPLETE and DATA after COMPLETE for one tag, as if concurrent
   command processes of the FTL model shared their local variables there. This
-  is not resolved, and the simulator's results are the reference.
+  is not resolved, and the simulator's results are the reference. Of the
+  queue, reset and abort tests, ``abort_states``, ``cq_recreate`` and
+  ``cmb_queues`` were run under Verilator and fail the same way (the others
+  were not run there).
 - From a random initial state (the simulator's two-state random option on
   ``hn_top``), some valid outputs are still high at the first clock edge after
   ``rst_ni`` falls at time 0, and low from the second edge on. Such runs use
