@@ -496,7 +496,10 @@ Known limits
   is not resolved, and the simulator's results are the reference. Of the
   queue, reset and abort tests, ``abort_states``, ``cq_recreate`` and
   ``cmb_queues`` were run under Verilator and fail the same way (the others
-  were not run there).
+  were not run there). That build left out ``delete_sq_held`` and
+  ``reset_cmd_held``, because their forked blocks write associative arrays
+  of the enclosing task, and Verilator's C++ for those writes does not
+  compile.
 - From a random initial state (the simulator's two-state random option on
   ``hn_top``), some valid outputs are still high at the first clock edge after
   ``rst_ni`` falls at time 0, and low from the second edge on. Such runs use
