@@ -298,8 +298,9 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``qwrap_max``
      - SQ and CQ of 65,536 entries, 131,172 flush commands with the FTL
        answering at once, so both queues wrap twice
-     - every slot fetched once in order, the phase of slots 0 and 65,535 at
-       each pass (1, 0, 1), one entry per command
+     - every slot fetched once in order, phase 1, 0 and 1 in the three
+       writes of CQ slot 0 and 1 and 0 in the two writes of slot 65,535, one
+       entry per command
    * - ``cmb_queues``
      - enterprise, CMB enabled above the host pages. Create I/O CQ and SQ
        past the CMB end by one entry, with PC 0, with a PRP1 offset, on a
