@@ -658,10 +658,10 @@ values only with ``rst_ni``. Firmware writes them when it runs Set Features
      - [15:0] tag, [19:16] generation in the request, [20] 1 for COMPLETE, 0 for DATA, [22] from firmware
    * - ``EvtProtocol``
      - 03h
-     - as ``EvtStaleGen``, and [27:24] cause: 1 tag not in flight, 2 DATA after COMPLETE, 3 second COMPLETE, 4 bad range (zero length, not a multiple of 4, beyond ``total``, beyond the buffer), 5 ``total`` above 256 KiB or different from an earlier DATA, 6 DATA on a command without data, 7 bad ``kind``
+     - as ``EvtStaleGen``, and [27:24] cause: 1 tag not in flight, 2 DATA after COMPLETE, 3 second COMPLETE, 4 bad range (zero length, not a multiple of 4, beyond ``total``, beyond the buffer), 5 ``total`` above 256 KiB or different from an earlier DATA, 6 DATA on a command without data, 7 ``kind`` 3 on ``be_rsp``. With cause 7, [15:0] and [19:16] hold the ``tag`` and ``gen`` fields as received, and [20] and [22] are 0.
    * - ``EvtFatalAxi``
      - 04h
-     - [1:0] 0 SQ fetch, 1 CQ entry write, 2 queue page walk, [9:8] AXI response
+     - [1:0] source: 0 SQ fetch, 1 CQ entry write, 2 queue page walk. [9:8] AXI response of the error: 10b SLVERR, 11b DECERR. Other bits are 0.
    * - ``EvtBadEnable``
      - 05h
      - bits set for each failed check at CC.EN 0 to 1: [0] MPS, [1] CSS, [2] AMS, [3] ASQS 0, [4] ACQS 0
@@ -669,8 +669,14 @@ values only with ``rst_ni``. Firmware writes them when it runs Set Features
      - 06h
      - [14:0] CMB offset of an internal queue access that fell outside the CMB
 
-The queue holds 16 events. Sources are never held back by it. An event that
-finds the queue full is dropped and sets the overflow flag.
+The queue holds 16 events. Sources are never held back by it. There are four
+sources (doorbell checks, the tracker, the reset and error controller, and the
+``be_rsp`` kind check), each with a staging slot that holds one event. The
+slots enter the queue one event a cycle, in round-robin order. An event is
+dropped and sets the overflow flag when the queue is full as it enters, or when
+it is raised while its source's slot still holds an earlier event. The latter
+needs two sources raising events at full rate together. Events of one source
+enter in the order they were raised, and the order between sources is free.
 
 BAR0
 ----
@@ -1588,13 +1594,15 @@ Errors
    * - AXI error on the queue list read at Create
      - that Create completes with Data Transfer Error (0h/04h)
    * - AXI error on an SQ fetch, a queue page walk or a CQ entry write
-     - CSTS.CFS, ``EvtFatalAxi``, fatal state
+     - CSTS.CFS, ``EvtFatalAxi`` for the first one, fatal state
    * - internal CMB queue access outside the CMB
      - ``EvtCmbError``, then as an AXI error of that access
    * - FTL or firmware request with a stale generation
      - dropped (DATA gets ``DoneAborted``), ``EvtStaleGen``
    * - FTL or firmware request with the current generation that breaks the protocol (causes under ``EvtProtocol``), including a request for a tag held by the other source or by the admin engine
      - dropped (DATA gets ``DoneReject``), ``EvtProtocol``, CSTS.CFS, fatal state
+   * - FTL response with ``kind`` 3
+     - dropped with no ``be_done``, ``EvtProtocol`` with cause 7, CSTS.CFS, fatal state
    * - CC.EN 0 to 1 with unsupported CC values or ASQS or ACQS of 0
      - CSTS.CFS, ``EvtBadEnable``, CSTS.RDY stays 0
 
@@ -1602,6 +1610,22 @@ In the fatal state no SQ is fetched, no CQ entry is written and no MSI-X
 message is offered, until the host clears CC.EN. DATA requests are still
 served and COMPLETEs accepted, so the FTL can drain. The controller reset
 that follows clears CSTS.CFS.
+
+CSTS.CFS and the fatal state are set by these errors only while the
+controller runs, that is while CSTS.RDY is 1 and CC.EN has not been cleared.
+An error whose response or request is accepted at the port before CSTS.RDY
+reads 1, or after the B of the write that clears CC.EN, leaves CSTS.CFS and
+the fatal state alone and queues no ``EvtFatalAxi``. For one accepted in the
+last cycles before that B either outcome is allowed. The other events of the
+table are queued whenever their error is found. A ``kind`` 3 response, for
+example, queues its ``EvtProtocol`` also while a controller reset runs.
+
+``EvtFatalAxi`` is queued once per run. The first AXI error of the three
+kinds while the controller runs queues it, also when the fatal state was
+already entered for another cause, and further AXI errors queue none until
+the controller reset has ended. When several such errors are outstanding
+together, the event names one of them with that error's own response, and
+which one is free.
 
 Resets and mode changes
 -----------------------

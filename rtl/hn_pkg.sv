@@ -392,11 +392,11 @@ package hn_pkg;
     logic [31:0]  arg;
   } hn_event_t;
 
-  localparam int unsigned NumEvtSrc = 4;  // qctx, trk, beif, rst
+  // Event inputs of hn_beif, which also queues events of its own
+  localparam int unsigned NumEvtSrc = 3;
   localparam int unsigned EvtSrcQctx = 0;
   localparam int unsigned EvtSrcTrk = 1;
-  localparam int unsigned EvtSrcBeif = 2;
-  localparam int unsigned EvtSrcRst = 3;
+  localparam int unsigned EvtSrcRst = 2;
 
   // ---------------------------------------------------------------------------
   // REGISTER WINDOWS
@@ -796,11 +796,14 @@ package hn_pkg;
   localparam int unsigned CqClQm = 2;
   localparam int unsigned CqClRst = 3;
 
-  localparam int unsigned NumFatal = 4;
-  localparam int unsigned FatalFetch = 0;
-  localparam int unsigned FatalCpl = 1;
-  localparam int unsigned FatalQctx = 2;
-  localparam int unsigned FatalTrk = 3;
+  // Fatal causes. The AXI sources come first, numbered as in the EvtFatalAxi argument.
+  localparam int unsigned NumAxiFatal = 3;
+  localparam int unsigned NumFatal = 5;
+  localparam int unsigned FatalFetch = 0;  // SQ fetch
+  localparam int unsigned FatalCpl = 1;  // CQ entry write
+  localparam int unsigned FatalQctx = 2;  // queue page walk
+  localparam int unsigned FatalTrk = 3;  // protocol violation
+  localparam int unsigned FatalBeif = 4;  // FTL response of an unknown kind
 
   // Units that report idle: drained, initializer finished
   localparam int unsigned NumIdle = 9;

@@ -310,11 +310,8 @@ module hn_top
   logic [NumEvtSrc-1:0] evt_ready;
   hn_event_t [NumEvtSrc-1:0] evt;
   logic [NumFatal-1:0] fatal;
+  logic [NumAxiFatal-1:0][1:0] fatal_resp;
   logic [NumIdle-1:0] idle;
-
-  // hn_beif queues its own events, so its slot of the event inputs is idle
-  assign evt_valid[EvtSrcBeif] = 1'b0;
-  assign evt[EvtSrcBeif] = '0;
 
   // ---------------------------------------------------------------------------
   // REGISTERS AND RESET CONTROL
@@ -404,6 +401,7 @@ module hn_top
       .active_cmds_i(active_cmds),
       .idle_i       (idle),
       .fatal_i      (fatal),
+      .fatal_resp_i (fatal_resp),
       .evt_valid_o  (evt_valid[EvtSrcRst]),
       .evt_ready_i  (evt_ready[EvtSrcRst]),
       .evt_o        (evt[EvtSrcRst])
@@ -441,6 +439,7 @@ module hn_top
       .evt_ready_i  (evt_ready[EvtSrcQctx]),
       .evt_o        (evt[EvtSrcQctx]),
       .fatal_o      (fatal[FatalQctx]),
+      .fatal_resp_o (fatal_resp[FatalQctx]),
       .idle_o       (idle[IdleQctx])
   );
 
@@ -507,6 +506,7 @@ module hn_top
       .cpl_ready_i   (disp_cpl_ready),
       .cpl_o         (disp_cpl),
       .fatal_o       (fatal[FatalFetch]),
+      .fatal_resp_o  (fatal_resp[FatalFetch]),
       .idle_o        (idle[IdleFetch])
   );
 
@@ -838,6 +838,7 @@ module hn_top
       .irq_ready_i   (irq_ready),
       .irq_o         (irq),
       .fatal_o       (fatal[FatalCpl]),
+      .fatal_resp_o  (fatal_resp[FatalCpl]),
       .idle_o        (idle[IdleCpl])
   );
 
@@ -938,6 +939,7 @@ module hn_top
       .vec_cfg_o          (vec_cfg),
       .fw_rst_event_i     (fw_rst_event),
       .fw_rst_ack_o       (fw_rst_ack),
+      .fatal_o            (fatal[FatalBeif]),
       .idle_o             (idle[IdleBeif])
   );
 

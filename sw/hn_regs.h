@@ -321,6 +321,13 @@
 #define HN_EVT_REQ_FW            (1u << 22)
 #define HN_EVT_PROTO_CAUSE_SHIFT 24u
 #define HN_EVT_PROTO_CAUSE_MASK  0xFu
+#define HN_EVT_PROTO_NOT_HELD    0x1u
+#define HN_EVT_PROTO_AFTER_CPL   0x2u
+#define HN_EVT_PROTO_SECOND_CPL  0x3u
+#define HN_EVT_PROTO_RANGE       0x4u
+#define HN_EVT_PROTO_TOTAL       0x5u
+#define HN_EVT_PROTO_NO_DATA     0x6u
+#define HN_EVT_PROTO_BAD_KIND    0x7u
 
 #define HN_EVT_AXI_UNIT_MASK     0x3u
 #define HN_EVT_AXI_FETCH         0x0u
@@ -328,6 +335,8 @@
 #define HN_EVT_AXI_PAGE_WALK     0x2u
 #define HN_EVT_AXI_RESP_SHIFT    8u
 #define HN_EVT_AXI_RESP_MASK     0x3u
+#define HN_EVT_AXI_SLVERR        0x2u
+#define HN_EVT_AXI_DECERR        0x3u
 
 #define HN_EVT_ENABLE_MPS        0x01u
 #define HN_EVT_ENABLE_CSS        0x02u

@@ -86,6 +86,7 @@ module hn_beif
     output hn_vec_cfg_t                 vec_cfg_o,
     input  logic                        fw_rst_event_i,
     output logic                        fw_rst_ack_o,
+    output logic                        fatal_o,
     output logic                        idle_o
 );
   `include "hn_assert.svh"
@@ -370,21 +371,24 @@ module hn_beif
   logic ack_q;
   hn_be_rsp_t ack_data_q;
   logic ack_go;
-  logic bad_evt;
 
   assign ack_go = head_ack && !data_q && !cpl_q;
-  assign bad_evt = head_bad;
   assign rsp_pop = data_take_ftl || cpl_take_ftl || done_take_abort || (head_cpl && abort) ||
       ack_go || head_bad;
   assign fw_rsp_ready = data_take_fw || cpl_take_fw || fw_abort_take || (fw_cpl && abort);
+
+  // A response of an unknown kind is dropped at the head, with its event and a fatal pulse
+  logic bad_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_q <= 1'b0;
       ack_data_q <= '0;
+      bad_q <= 1'b0;
     end else begin
       ack_q <= ack_go;
       if (ack_go) ack_data_q <= rsp_head;
+      bad_q <= head_bad;
     end
   end
 
@@ -475,22 +479,20 @@ module hn_beif
   // ---------------------------------------------------------------------------
   // FIRMWARE REGISTERS
   // ---------------------------------------------------------------------------
-  logic [NumEvtSrc-1:0] evt_valid;
-  logic [NumEvtSrc-1:0] evt_ready;
-  hn_event_t [NumEvtSrc-1:0] evt;
+  logic [NumEvtSlots-1:0] evt_valid;
+  logic [NumEvtSlots-1:0] evt_ready;
+  hn_event_t [NumEvtSlots-1:0] evt;
   hn_event_t bad_kind_evt;
   logic apb_idle;
 
   always_comb begin
     bad_kind_evt.code = EvtProtocol;
-    bad_kind_evt.arg = {4'd0, ProtoBadKind, 3'd0, 1'b0, rsp_head.gen, 16'(rsp_head.tag)};
-    evt_valid = evt_valid_i;
-    evt = evt_i;
-    evt_valid[EvtSrcBeif] = bad_evt;
-    evt[EvtSrcBeif] = bad_kind_evt;
-    evt_ready_o = evt_ready;
-    evt_ready_o[EvtSrcBeif] = rst_ni;
+    bad_kind_evt.arg  = {4'd0, ProtoBadKind, 3'd0, 1'b0, rsp_head.gen, 16'(rsp_head.tag)};
   end
+
+  assign evt_valid = {head_bad, evt_valid_i};
+  assign evt = {bad_kind_evt, evt_i};
+  assign evt_ready_o = evt_ready[NumEvtSrc-1:0];
 
   hn_beif_apb u_apb (
       .clk_i           (clk_i),
@@ -526,11 +528,13 @@ module hn_beif
       .idle_o          (apb_idle)
   );
 
+  assign fatal_o = bad_q;
   assign idle_o = cmd_drained_o && !rsp_head_valid && !data_q && !cpl_q && !done_q && !ack_q &&
       !ctl_q && apb_idle;
 
   logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl_i, rsp_head.ack_kind, rsp_head.ack_sqid, cmd_level, rsp_level};
+  assign unused_ctrl = ^{ctrl_i, rsp_head.ack_kind, rsp_head.ack_sqid, cmd_level, rsp_level,
+                        evt_ready[EvtSlotBeif]};
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -550,6 +554,8 @@ module hn_beif
   `HN_ASSERT_KNOWN(buf_req_valid_known_a, buf_req_valid_o)
   `HN_ASSERT(buf_req_known_a, buf_req_valid_o |-> !$isunknown(buf_req_o))
   `HN_ASSERT(buf_skid_behind_out_a, buf_skid_valid_q |-> buf_out_valid_q)
+  `HN_ASSERT(bad_kind_popped_a, head_bad |-> rsp_pop)
+  `HN_ASSERT(fatal_follows_bad_kind_a, head_bad |=> fatal_o)
   `HN_COVER(abort_data_c, done_take_abort)
   `HN_COVER(buf_skid_used_c, buf_skid_valid_q)
   `HN_COVER(bad_kind_c, head_bad)

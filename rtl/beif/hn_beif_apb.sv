@@ -33,10 +33,10 @@ module hn_beif_apb
     output logic        done_ready_o,
     input  hn_be_done_t done_i,
 
-    // events, the backend slot is filled by the caller
-    input  logic      [NumEvtSrc-1:0] evt_valid_i,
-    output logic      [NumEvtSrc-1:0] evt_ready_o,
-    input  hn_event_t [NumEvtSrc-1:0] evt_i,
+    // events, the last slot is hn_beif's own
+    input  logic      [NumEvtSlots-1:0] evt_valid_i,
+    output logic      [NumEvtSlots-1:0] evt_ready_o,
+    input  hn_event_t [NumEvtSlots-1:0] evt_i,
 
     output hn_fw_cfg_t  fw_cfg_o,
     output logic        vec_cfg_valid_o,
@@ -159,11 +159,11 @@ module hn_beif_apb
   // ---------------------------------------------------------------------------
   // Each source has one staging slot drained round robin, so no source is held back.
   // An event that finds its slot or the queue full is dropped and sets the overflow flag.
-  logic [NumEvtSrc-1:0] stage_valid_q;
-  hn_event_t [NumEvtSrc-1:0] stage_q;
-  logic [EvtSrcW-1:0] evt_last_q;
+  logic [NumEvtSlots-1:0] stage_valid_q;
+  hn_event_t [NumEvtSlots-1:0] stage_q;
+  logic [EvtSlotW-1:0] evt_last_q;
   logic pick_valid;
-  logic [EvtSrcW-1:0] pick_idx;
+  logic [EvtSlotW-1:0] pick_idx;
   logic evt_push;
   logic evt_push_ready;
   logic evt_head_valid;
@@ -174,7 +174,7 @@ module hn_beif_apb
   logic evt_drop;
 
   hn_rr_pick #(
-      .N(NumEvtSrc)
+      .N(NumEvtSlots)
   ) u_evt_pick (
       .req_i  (stage_valid_q),
       .last_i (evt_last_q),
@@ -182,14 +182,14 @@ module hn_beif_apb
       .idx_o  (pick_idx)
   );
 
-  assign evt_ready_o = {NumEvtSrc{rst_ni}};
+  assign evt_ready_o = {NumEvtSlots{rst_ni}};
   assign evt_push = pick_valid && evt_push_ready;
   assign evt_pop = done_access && wr && (addr == ApbEvtPop) && evt_head_valid;
 
   always_comb begin
     evt_drop = pick_valid && !evt_push_ready;
-    for (int s = 0; s < NumEvtSrc; s++) begin
-      if (evt_valid_i[s] && stage_valid_q[s] && !(pick_valid && (pick_idx == EvtSrcW'(s)))) begin
+    for (int s = 0; s < NumEvtSlots; s++) begin
+      if (evt_valid_i[s] && stage_valid_q[s] && !(pick_valid && (pick_idx == EvtSlotW'(s)))) begin
         evt_drop = 1'b1;
       end
     end
@@ -206,8 +206,8 @@ module hn_beif_apb
         stage_valid_q[pick_idx] <= 1'b0;
         evt_last_q <= pick_idx;
       end
-      for (int s = 0; s < NumEvtSrc; s++) begin
-        if (evt_valid_i[s] && (!stage_valid_q[s] || (pick_valid && (pick_idx == EvtSrcW'(s)))))
+      for (int s = 0; s < NumEvtSlots; s++) begin
+        if (evt_valid_i[s] && (!stage_valid_q[s] || (pick_valid && (pick_idx == EvtSlotW'(s)))))
         begin
           stage_valid_q[s] <= 1'b1;
           stage_q[s] <= evt_i[s];

@@ -9,7 +9,9 @@ package hn_beif_pkg;
   localparam int unsigned MbxCntW = $clog2(MbxDepth + 1);
   localparam int unsigned EvtCntW = $clog2(EvtDepth + 1);
   localparam int unsigned DoneCntW = $clog2(DoneDepth + 1);
-  localparam int unsigned EvtSrcW = $clog2(NumEvtSrc);
+  localparam int unsigned NumEvtSlots = NumEvtSrc + 1;  // the inputs and hn_beif's own
+  localparam int unsigned EvtSlotBeif = NumEvtSrc;
+  localparam int unsigned EvtSlotW = $clog2(NumEvtSlots);
 
   localparam logic [15:0] ApbIdValue = 16'h484E;
   localparam logic [15:0] PrescaleReset = 16'd53300;

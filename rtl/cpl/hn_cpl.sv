@@ -43,8 +43,9 @@ module hn_cpl
     input  logic                   irq_ready_i,
     output hn_irq_req_t            irq_o,
 
-    output logic fatal_o,
-    output logic idle_o
+    output logic       fatal_o,
+    output logic [1:0] fatal_resp_o,  // AXI response of the first error
+    output logic       idle_o
 );
   `include "hn_assert.svh"
 
@@ -519,13 +520,22 @@ module hn_cpl
     end
   end
 
+  logic [1:0] fatal_resp_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fatal_q <= 1'b0;
-    else if (clear) fatal_q <= 1'b0;
-    else if (b_take && (b_i.resp != AxiOkay) && !wr_stale_q[b_slot]) fatal_q <= 1'b1;
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+      fatal_resp_q <= AxiOkay;
+    end else if (clear) begin
+      fatal_q <= 1'b0;
+    end else if (b_take && (b_i.resp != AxiOkay) && !wr_stale_q[b_slot]) begin
+      fatal_q <= 1'b1;
+      if (!fatal_q) fatal_resp_q <= b_i.resp;
+    end
   end
 
   assign fatal_o = fatal_q;
+  assign fatal_resp_o = fatal_resp_q;
 
   // ---------------------------------------------------------------------------
   // TAG FREE, RETIRE AND INTERRUPT

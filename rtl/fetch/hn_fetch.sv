@@ -56,8 +56,9 @@ module hn_fetch
     input  logic         cpl_ready_i,
     output hn_complete_t cpl_o,
 
-    output logic fatal_o,
-    output logic idle_o
+    output logic       fatal_o,
+    output logic [1:0] fatal_resp_o,  // AXI response of the error
+    output logic       idle_o
 );
   `include "hn_assert.svh"
 
@@ -297,6 +298,7 @@ module hn_fetch
   // ID TABLE
   // ---------------------------------------------------------------------------
   logic fatal_q;
+  logic [1:0] fatal_resp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,8 +309,10 @@ module hn_fetch
       id_beat_q <= '0;
       id_claim_q <= '0;
       fatal_q <= 1'b0;
+      fatal_resp_q <= AxiOkay;
     end else begin
       fatal_q <= beat_live && beat_err && !ctrl_i.clear;
+      if (beat_live && beat_err) fatal_resp_q <= r_q.resp;
       if (ar_valid_o && ar_ready_i) begin
         id_busy_q[ar_o.id[IdW-1:0]] <= 1'b1;
       end
@@ -481,6 +485,7 @@ module hn_fetch
   );
 
   assign fatal_o = fatal_q;
+  assign fatal_resp_o = fatal_resp_q;
 
   logic unused_bits;
   assign unused_bits = ^{ar_level, beat_claim};

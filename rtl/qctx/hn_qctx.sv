@@ -31,6 +31,7 @@ module hn_qctx
     input  logic                               evt_ready_i,
     output hn_event_t                          evt_o,
     output logic                               fatal_o,
+    output logic       [             1:0]      fatal_resp_o,    // AXI response of the first error
     output logic                               idle_o
 );
   `include "hn_assert.svh"
@@ -249,6 +250,7 @@ module hn_qctx
         .cq_page_ready_i(cq_page_ready),
         .cq_page_o      (cq_page_op),
         .fatal_o        (fatal_o),
+        .fatal_resp_o   (fatal_resp_o),
         .idle_o         (walk_idle)
     );
   end else begin : g_no_walk
@@ -258,6 +260,7 @@ module hn_qctx
     assign ar_o = '0;
     assign r_ready_o = rst_ni;
     assign fatal_o = 1'b0;
+    assign fatal_resp_o = AxiOkay;
     assign sq_page_valid = 1'b0;
     assign sq_page_op = '0;
     assign cq_page_valid = 1'b0;

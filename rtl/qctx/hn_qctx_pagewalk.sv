@@ -3,29 +3,30 @@ module hn_qctx_pagewalk
   import hn_pkg::*;
   import hn_qctx_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  hn_ctrl_t     ctrl_i,
-    input  logic         sq_req_valid_i,
-    input  hn_walk_req_t sq_req_i,
-    input  logic         sq_clear_i,
-    input  logic         cq_req_valid_i,
-    input  hn_walk_req_t cq_req_i,
-    input  logic         cq_clear_i,
-    output logic         ar_valid_o,
-    input  logic         ar_ready_i,
-    output hn_ax_t       ar_o,
-    input  logic         r_valid_i,
-    output logic         r_ready_o,
-    input  hn_r_t        r_i,
-    output logic         sq_page_valid_o,
-    input  logic         sq_page_ready_i,
-    output hn_sq_op_t    sq_page_o,
-    output logic         cq_page_valid_o,
-    input  logic         cq_page_ready_i,
-    output hn_cq_op_t    cq_page_o,
-    output logic         fatal_o,
-    output logic         idle_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  hn_ctrl_t           ctrl_i,
+    input  logic               sq_req_valid_i,
+    input  hn_walk_req_t       sq_req_i,
+    input  logic               sq_clear_i,
+    input  logic               cq_req_valid_i,
+    input  hn_walk_req_t       cq_req_i,
+    input  logic               cq_clear_i,
+    output logic               ar_valid_o,
+    input  logic               ar_ready_i,
+    output hn_ax_t             ar_o,
+    input  logic               r_valid_i,
+    output logic               r_ready_o,
+    input  hn_r_t              r_i,
+    output logic               sq_page_valid_o,
+    input  logic               sq_page_ready_i,
+    output hn_sq_op_t          sq_page_o,
+    output logic               cq_page_valid_o,
+    input  logic               cq_page_ready_i,
+    output hn_cq_op_t          cq_page_o,
+    output logic               fatal_o,
+    output logic         [1:0] fatal_resp_o,     // AXI response of the first error
+    output logic               idle_o
 );
   `include "hn_assert.svh"
 
@@ -227,10 +228,18 @@ module hn_qctx_pagewalk
   logic fatal_q;
   logic [NumPipes-1:0] slots_busy;
 
+  logic [1:0] fatal_resp_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) fatal_q <= 1'b0;
-    else if (ctrl_i.clear) fatal_q <= 1'b0;
-    else if (r_take && r_slot.valid && r_err) fatal_q <= 1'b1;
+    if (!rst_ni) begin
+      fatal_q <= 1'b0;
+      fatal_resp_q <= AxiOkay;
+    end else if (ctrl_i.clear) begin
+      fatal_q <= 1'b0;
+    end else if (r_take && r_slot.valid && r_err) begin
+      fatal_q <= 1'b1;
+      if (!fatal_q) fatal_resp_q <= r_i.resp;
+    end
   end
 
   always_comb begin
@@ -241,7 +250,8 @@ module hn_qctx_pagewalk
   end
 
   assign fatal_o = fatal_q;
-  assign idle_o  = !ar_valid_q && (req_valid == '0) && (rsp_valid == '0) && (slots_busy == '0);
+  assign fatal_resp_o = fatal_resp_q;
+  assign idle_o = !ar_valid_q && (req_valid == '0) && (rsp_valid == '0) && (slots_busy == '0);
 
   logic unused_levels;
   assign unused_levels = ^{req_level, rsp_level, r_i.last, ctrl_i};

@@ -36,10 +36,11 @@ module hn_rst
     input  logic       fw_rst_ack_i,
 
     // drain and status of the units
-    input logic                cmd_drained_i,
-    input logic [      TagW:0] active_cmds_i,
-    input logic [ NumIdle-1:0] idle_i,
-    input logic [NumFatal-1:0] fatal_i,
+    input logic                        cmd_drained_i,
+    input logic [         TagW:0]      active_cmds_i,
+    input logic [    NumIdle-1:0]      idle_i,
+    input logic [   NumFatal-1:0]      fatal_i,
+    input logic [NumAxiFatal-1:0][1:0] fatal_resp_i,   // AXI response of each AXI source
 
     output logic      evt_valid_o,
     input  logic      evt_ready_i,
@@ -356,19 +357,75 @@ module hn_rst
   assign fw_rst_event_o = fw_event_q;
 
   // ---------------------------------------------------------------------------
+  // FATAL AXI ERROR
+  // ---------------------------------------------------------------------------
+  // Only the first AXI error while running is reported until the controller reset
+  // ends. Of sources that report in one cycle the lowest number wins.
+  logic axi_err;
+  logic [1:0] axi_unit;
+  logic [1:0] axi_resp;
+  logic axi_seen_q;
+  logic axi_wait_q;  // event not yet in the event register
+  logic [1:0] axi_unit_q;
+  logic [1:0] axi_resp_q;
+  logic axi_load;
+
+  always_comb begin
+    axi_err  = 1'b0;
+    axi_unit = '0;
+    axi_resp = '0;
+    for (int s = NumAxiFatal - 1; s >= 0; s--) begin
+      if (fatal_i[s]) begin
+        axi_err  = 1'b1;
+        axi_unit = 2'(s);
+        axi_resp = fatal_resp_i[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      axi_seen_q <= 1'b0;
+      axi_wait_q <= 1'b0;
+      axi_unit_q <= '0;
+      axi_resp_q <= '0;
+    end else begin
+      if (running && axi_err && !axi_seen_q) begin
+        axi_seen_q <= 1'b1;
+        axi_wait_q <= 1'b1;
+        axi_unit_q <= axi_unit;
+        axi_resp_q <= axi_resp;
+      end else if (axi_load) begin
+        axi_wait_q <= 1'b0;
+      end
+      if ((state_q == RstIdle2) && (state_d == RstOff)) axi_seen_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // EVENTS
   // ---------------------------------------------------------------------------
   logic evt_valid_q;
   hn_event_t evt_q;
+  logic evt_free;
+  logic enable_load;
+
+  assign evt_free = !evt_valid_q || evt_ready_i;
+  assign enable_load = (state_q == RstOff) && cc_i.en && bad_enable && evt_free;
+  assign axi_load = axi_wait_q && evt_free && !enable_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
       evt_q <= '{code: EvtBadEnable, arg: '0};
-    end else if (state_q == RstOff && cc_i.en && bad_enable && !evt_valid_q) begin
+    end else if (enable_load) begin
       evt_valid_q <= 1'b1;
       evt_q.code  <= EvtBadEnable;
       evt_q.arg   <= {27'd0, bad_acqs, bad_asqs, bad_ams, bad_css, bad_mps};
+    end else if (axi_load) begin
+      evt_valid_q <= 1'b1;
+      evt_q.code  <= EvtFatalAxi;
+      evt_q.arg   <= {22'd0, axi_resp_q, 6'd0, axi_unit_q};
     end else if (evt_ready_i) begin
       evt_valid_q <= 1'b0;
     end
@@ -400,7 +457,10 @@ module hn_rst
   `HN_ASSERT(flush_after_drain_a, (state_q == RstFlush) |-> cmd_drained_i)
   `HN_ASSERT_KNOWN(ctrl_known_a, ctrl_o)
   `HN_ASSERT_KNOWN(csts_known_a, csts_o)
+  `HN_ASSERT(axi_event_once_a, axi_load |=> !axi_wait_q)
+  `HN_ASSERT(fatal_from_axi_a, running && axi_err |=> fatal_q && cfs_q)
   `HN_COVER(shutdown_done_c, (sh_q == ShAck) && ack_shut)
+  `HN_COVER(fatal_axi_event_c, axi_load)
   `HN_COVER(reset_from_fatal_c, fatal_q && (state_q == RstDrain))
 
 endmodule

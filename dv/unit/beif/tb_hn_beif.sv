@@ -81,7 +81,11 @@ module tb_hn_beif;
   hn_vec_cfg_t vec_cfg;
   logic fw_rst_event = 1'b0;
   logic fw_rst_ack;
+  logic fatal;
   logic idle;
+
+  logic be_rsp_valid = 1'b0;
+  hn_be_rsp_t be_rsp = '0;
 
   hn_beif u_dut (
       .clk_i             (clk),
@@ -90,9 +94,9 @@ module tb_hn_beif;
       .be_cmd_valid_o    (be_cmd_valid),
       .be_cmd_ready_i    (1'b1),
       .be_cmd_o          (be_cmd),
-      .be_rsp_valid_i    (1'b0),
+      .be_rsp_valid_i    (be_rsp_valid),
       .be_rsp_ready_o    (be_rsp_ready),
-      .be_rsp_i          ('0),
+      .be_rsp_i          (be_rsp),
       .be_done_valid_o   (be_done_valid),
       .be_done_ready_i   (1'b1),
       .be_done_o         (be_done),
@@ -153,6 +157,7 @@ module tb_hn_beif;
       .vec_cfg_o         (vec_cfg),
       .fw_rst_event_i    (fw_rst_event),
       .fw_rst_ack_o      (fw_rst_ack),
+      .fatal_o           (fatal),
       .idle_o            (idle)
   );
 
@@ -211,6 +216,32 @@ module tb_hn_beif;
   endtask
 
   always @(posedge clk) if (fw_rst_ack) rst_acks++;
+
+  // ---------------------------------------------------------------------------
+  // FTL SIDE
+  // ---------------------------------------------------------------------------
+  int unsigned fatal_pulses = 0;
+  int unsigned acks_seen = 0;
+  int unsigned ftl_done_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && fatal) fatal_pulses++;
+    if (rst_n && ack_valid) acks_seen++;
+    if (rst_n && be_done_valid) ftl_done_seen++;
+  end
+
+  task automatic ftl_send(input hn_be_rsp_t r);
+    be_rsp_valid <= 1'b1;
+    be_rsp <= r;
+    @(posedge clk);
+    while (!be_rsp_ready) @(posedge clk);
+    be_rsp_valid <= 1'b0;
+  endtask
+
+  // Argument of EvtProtocol for a response of kind 3: tag, generation and cause 7
+  function automatic logic [31:0] bad_kind_arg(input hn_be_rsp_t r);
+    return {4'd0, 4'd7, 4'd0, r.gen, 16'(r.tag)};
+  endfunction
 
   // ---------------------------------------------------------------------------
   // TRACKER SIDE
@@ -447,6 +478,94 @@ module tb_hn_beif;
     end
     apb_expect(ApbDoneStatus, 32'h0, "ApbDoneStatus drained");
     apb_wr(ApbIrqStatus, 32'hF);
+
+    // FTL responses of kind 3: dropped, one event and one fatal pulse each, the ACK
+    // behind them still delivered. The last two arrive back to back.
+    apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus empty before bad kinds");
+    begin
+      hn_be_rsp_t bad[$];
+      hn_be_rsp_t r;
+      int unsigned sent;
+      sent = data_seen + cpl_seen;
+      for (int i = 0; i < 3; i++) begin
+        r = '0;
+        r.kind = hn_rsp_kind_e'(2'd3);
+        r.tag = TagW'($urandom());
+        r.gen = 4'($urandom());
+        r.reqid = 8'($urandom());
+        r.status = hn_status_t'(15'($urandom()));
+        bad.push_back(r);
+        if (i < 2) begin
+          ftl_send(r);
+          repeat (4) @(posedge clk);
+        end else begin
+          be_rsp_valid <= 1'b1;
+          be_rsp <= bad[1];
+          @(posedge clk);
+          while (!be_rsp_ready) @(posedge clk);
+          be_rsp <= r;
+          @(posedge clk);
+          while (!be_rsp_ready) @(posedge clk);
+          be_rsp_valid <= 1'b0;
+          bad.insert(2, bad[1]);
+        end
+      end
+      r = '0;
+      r.kind = RspAck;
+      r.ack_kind = CtlFlushAll;
+      ftl_send(r);
+      repeat (10) @(posedge clk);
+      if (fatal_pulses != bad.size()) begin
+        fail($sformatf("%0d fatal pulses for %0d responses of kind 3", fatal_pulses, bad.size()));
+      end
+      if (acks_seen != 1) fail($sformatf("%0d ACKs behind the bad kinds, expected 1", acks_seen));
+      if (ack.ack_kind != CtlFlushAll) fail("ACK kind changed");
+      if (data_seen + cpl_seen != sent) fail("a response of kind 3 reached the tracker");
+      if (ftl_done_seen != 0) fail("a response of kind 3 got a be_done");
+      apb_expect(ApbIrqStatus, 32'h4, "ApbIrqStatus after bad kinds");
+      while (bad.size() != 0) begin
+        apb_expect(ApbEvtStatus, 32'(bad.size()), "ApbEvtStatus with bad kinds");
+        apb_expect(ApbEvtCode, 32'(EvtProtocol), "ApbEvtCode of a bad kind");
+        apb_expect(ApbEvtArg, bad_kind_arg(bad[0]), "ApbEvtArg of a bad kind");
+        apb_wr(ApbEvtPop, 32'h0);
+        void'(bad.pop_front());
+      end
+      apb_wr(ApbIrqStatus, 32'hF);
+    end
+
+    // Every event input at once, each queued
+    begin
+      hn_event_t want[NumEvtSrc];
+      bit got[NumEvtSrc];
+      logic [31:0] code;
+      logic [31:0] arg;
+      for (int s = 0; s < NumEvtSrc; s++) begin
+        want[s].code = hn_evt_code_e'(8'($urandom_range(6, 1)));
+        want[s].arg = $urandom();
+        got[s] = 1'b0;
+        evt_valid[s] <= 1'b1;
+        evt[s] <= want[s];
+      end
+      @(posedge clk);
+      evt_valid <= '0;
+      repeat (NumEvtSrc + 2) @(posedge clk);
+      apb_expect(ApbEvtStatus, 32'(NumEvtSrc), "ApbEvtStatus after simultaneous events");
+      for (int i = 0; i < NumEvtSrc; i++) begin
+        bit found;
+        apb_rd(ApbEvtCode, code);
+        apb_rd(ApbEvtArg, arg);
+        apb_wr(ApbEvtPop, 32'h0);
+        found = 1'b0;
+        for (int s = 0; s < NumEvtSrc; s++) begin
+          if (!found && !got[s] && (code == 32'(want[s].code)) && (arg == want[s].arg)) begin
+            got[s] = 1'b1;
+            found  = 1'b1;
+          end
+        end
+        if (!found) fail($sformatf("event %h %h was not raised", code, arg));
+      end
+      apb_wr(ApbIrqStatus, 32'hF);
+    end
 
     // Event queue
     apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus empty");
