@@ -1,0 +1,330 @@
+// Self-checking testbench of the reset and error controller: fatal causes and their events.
+`timescale 1ns / 1ps
+
+module tb_hn_rst;
+  import hn_pkg::*;
+
+  localparam longint unsigned Watchdog = 200000;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  int unsigned errors = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  hn_cc_t cc = '0;
+  hn_aqa_t aqa = '0;
+  hn_csts_t csts;
+  hn_ctrl_t ctrl;
+
+  logic sq_op_valid;
+  hn_sq_op_t sq_op;
+  logic sq_rsp_valid = 1'b0;
+  hn_sq_rsp_t sq_rsp = '0;
+  logic cq_op_valid;
+  hn_cq_op_t cq_op;
+  logic cq_rsp_valid = 1'b0;
+  hn_cq_rsp_t cq_rsp = '0;
+
+  logic ctl_valid;
+  hn_be_ctl_t ctl;
+  logic ack_valid = 1'b0;
+  hn_be_rsp_t ack = '0;
+  logic fw_rst_event;
+  logic fw_rst_ack = 1'b0;
+
+  logic [NumFatal-1:0] fatal = '0;
+  logic [NumAxiFatal-1:0][1:0] fatal_resp = '0;
+  logic evt_valid;
+  hn_event_t evt;
+
+  hn_rst u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cc_i          (cc),
+      .cc_write_i    (1'b0),
+      .aqa_i         (aqa),
+      .asq_i         (64'h1000),
+      .acq_i         (64'h2000),
+      .csts_o        (csts),
+      .ctrl_o        (ctrl),
+      .sq_op_valid_o (sq_op_valid),
+      .sq_op_ready_i (1'b1),
+      .sq_op_o       (sq_op),
+      .sq_rsp_valid_i(sq_rsp_valid),
+      .sq_rsp_i      (sq_rsp),
+      .cq_op_valid_o (cq_op_valid),
+      .cq_op_ready_i (1'b1),
+      .cq_op_o       (cq_op),
+      .cq_rsp_valid_i(cq_rsp_valid),
+      .cq_rsp_i      (cq_rsp),
+      .ctl_valid_o   (ctl_valid),
+      .ctl_ready_i   (1'b1),
+      .ctl_o         (ctl),
+      .ack_valid_i   (ack_valid),
+      .ack_i         (ack),
+      .fw_rst_event_o(fw_rst_event),
+      .fw_rst_ack_i  (fw_rst_ack),
+      .cmd_drained_i (1'b1),
+      .active_cmds_i ('0),
+      .idle_i        ('1),
+      .fatal_i       (fatal),
+      .fatal_resp_i  (fatal_resp),
+      .evt_valid_o   (evt_valid),
+      .evt_ready_i   (1'b1),
+      .evt_o         (evt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // MODELS
+  // ---------------------------------------------------------------------------
+  // Admin queue creation answered two cycles after each op
+  always @(posedge clk) begin
+    sq_rsp_valid <= 1'b0;
+    cq_rsp_valid <= 1'b0;
+    if (sq_op_valid) begin
+      repeat (2) @(posedge clk);
+      sq_rsp_valid <= 1'b1;
+      sq_rsp.kind <= SqOpCreate;
+      sq_rsp.src <= SrcRst;
+      sq_rsp.ok <= 1'b1;
+    end
+    if (cq_op_valid) begin
+      repeat (2) @(posedge clk);
+      cq_rsp_valid <= 1'b1;
+      cq_rsp.kind <= CqOpCreate;
+      cq_rsp.src <= SrcRst;
+      cq_rsp.ok <= 1'b1;
+    end
+  end
+
+  // Flush-all answered by the FTL, the reset event by firmware
+  bit hold_ack = 1'b0;
+  int unsigned flushes = 0;
+  int unsigned ack_wait = 0;
+
+  always @(posedge clk) begin
+    ack_valid  <= 1'b0;
+    fw_rst_ack <= 1'b0;
+    if (rst_n && ctl_valid && (ctl.kind == CtlFlushAll)) begin
+      flushes++;
+      ack_wait = 6;
+    end else if (ack_wait > 1) begin
+      ack_wait--;
+    end else if ((ack_wait == 1) && !hold_ack) begin
+      ack_wait = 0;
+      ack_valid <= 1'b1;
+      ack.kind <= RspAck;
+      ack.ack_kind <= CtlFlushAll;
+    end
+    if (rst_n && fw_rst_event && !fw_rst_ack && !hold_ack) fw_rst_ack <= 1'b1;
+  end
+
+  hn_event_t events[$];
+
+  always @(posedge clk) if (rst_n && evt_valid) events.push_back(evt);
+
+  // ---------------------------------------------------------------------------
+  // STEPS
+  // ---------------------------------------------------------------------------
+  task automatic enable();
+    int unsigned n = 0;
+    cc.mps = 4'd0;
+    cc.css = 3'd0;
+    cc.ams = 3'd0;
+    cc.iosqes = 4'd6;
+    cc.iocqes = 4'd4;
+    aqa.asqs = 12'd31;
+    aqa.acqs = 12'd31;
+    cc.en = 1'b1;
+    while (csts.rdy !== 1'b1) begin
+      @(posedge clk);
+      n++;
+      if (n > 200) begin
+        fail("CSTS.RDY not set by the enable");
+        return;
+      end
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic clear_enable();
+    int unsigned n = 0;
+    cc.en = 1'b0;
+    @(posedge clk);
+    while (csts.rdy || csts.cfs || fw_rst_event) begin
+      @(posedge clk);
+      n++;
+      if (n > 500) begin
+        fail("controller reset did not finish");
+        return;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic pulse(input int unsigned source, input logic [1:0] resp);
+    fatal[source] <= 1'b1;
+    if (source < NumAxiFatal) fatal_resp[source] <= resp;
+    @(posedge clk);
+    fatal[source] <= 1'b0;
+  endtask
+
+  function automatic hn_event_t axi_evt(input int unsigned source, input logic [1:0] resp);
+    hn_event_t e;
+    e.code = EvtFatalAxi;
+    e.arg  = {22'd0, resp, 6'd0, 2'(source)};
+    return e;
+  endfunction
+
+  task automatic expect_events(input hn_event_t want[$], input string what);
+    repeat (6) @(posedge clk);
+    if (events.size() != want.size()) begin
+      fail($sformatf("%s: %0d events, expected %0d", what, events.size(), want.size()));
+    end else begin
+      foreach (want[i]) begin
+        if (events[i] !== want[i]) begin
+          fail($sformatf("%s: event %0d is %p, expected %p", what, i, events[i], want[i]));
+        end
+      end
+    end
+    events.delete();
+  endtask
+
+  task automatic expect_fatal(input bit on, input string what);
+    if (csts.cfs !== on) fail($sformatf("%s: CSTS.CFS %b", what, csts.cfs));
+    if (ctrl.fetch_en === on) fail($sformatf("%s: fetch_en %b", what, ctrl.fetch_en));
+    if (ctrl.post_en === on) fail($sformatf("%s: post_en %b", what, ctrl.post_en));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // MAIN
+  // ---------------------------------------------------------------------------
+  initial begin
+    hn_event_t want[$];
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (40) @(posedge clk);
+    if (flushes != 1) fail($sformatf("%0d flush-all messages after rst_ni", flushes));
+    if (csts !== '0) fail("CSTS not 0 after the power-on handshake");
+
+    // Each AXI source with each response: CFS, fatal state and one event
+    for (int source = 0; source < NumAxiFatal; source++) begin
+      for (int r = 0; r < 2; r++) begin
+        logic [1:0] resp;
+        resp = (r == 0) ? RespSlvErr : RespDecErr;
+        enable();
+        expect_fatal(1'b0, "running");
+        pulse(source, resp);
+        repeat (3) @(posedge clk);
+        expect_fatal(1'b1, $sformatf("after an AXI error of source %0d", source));
+        want.delete();
+        want.push_back(axi_evt(source, resp));
+        expect_events(want, $sformatf("first AXI error of source %0d", source));
+
+        // later errors of any source queue no event
+        for (int other = 0; other < NumAxiFatal; other++) pulse(other, RespDecErr);
+        want.delete();
+        expect_events(want, "AXI errors in the fatal state");
+        clear_enable();
+        if (csts.cfs !== 1'b0) fail("CSTS.CFS kept by the controller reset");
+      end
+    end
+
+    // Errors of several sources in one cycle: one event, naming one of them
+    enable();
+    fatal_resp[FatalFetch] <= RespDecErr;
+    fatal_resp[FatalCpl] <= RespSlvErr;
+    fatal_resp[FatalQctx] <= RespDecErr;
+    fatal <= '1;
+    @(posedge clk);
+    fatal <= '0;
+    repeat (6) @(posedge clk);
+    if (events.size() != 1) begin
+      fail($sformatf("%0d events for simultaneous AXI errors", events.size()));
+    end else if (!((events[0] == axi_evt(
+            FatalFetch, RespDecErr
+        )) || (events[0] == axi_evt(
+            FatalCpl, RespSlvErr
+        )) || (events[0] == axi_evt(
+            FatalQctx, RespDecErr
+        )))) begin
+      fail($sformatf("simultaneous AXI errors gave %p", events[0]));
+    end
+    events.delete();
+    expect_fatal(1'b1, "simultaneous AXI errors");
+    clear_enable();
+
+    // A protocol violation and an unknown kind set the fatal state with no event here,
+    // and a later AXI error still queues its event
+    for (int source = FatalTrk; source < NumFatal; source++) begin
+      enable();
+      pulse(source, '0);
+      repeat (3) @(posedge clk);
+      expect_fatal(1'b1, $sformatf("after fatal cause %0d", source));
+      want.delete();
+      expect_events(want, $sformatf("fatal cause %0d", source));
+      pulse(FatalCpl, RespSlvErr);
+      want.push_back(axi_evt(FatalCpl, RespSlvErr));
+      expect_events(want, "AXI error after another fatal cause");
+      clear_enable();
+    end
+
+    // Errors while the controller reset runs change nothing
+    enable();
+    hold_ack = 1'b1;
+    cc.en = 1'b0;
+    repeat (10) @(posedge clk);
+    if (csts.rdy !== 1'b1) fail("CSTS.RDY cleared before the handshakes");
+    for (int source = 0; source < NumFatal; source++) pulse(source, RespDecErr);
+    repeat (3) @(posedge clk);
+    if (csts.cfs !== 1'b0) fail("an error during the controller reset set CSTS.CFS");
+    want.delete();
+    expect_events(want, "errors during the controller reset");
+    hold_ack = 1'b0;
+    clear_enable();
+
+    // Unsupported enable values queue EvtBadEnable with the failed checks
+    cc.mps = 4'd15;
+    cc.ams = 3'd7;
+    aqa.asqs = 12'd0;
+    aqa.acqs = 12'd31;
+    cc.en = 1'b1;
+    repeat (10) @(posedge clk);
+    if (csts.cfs !== 1'b1 || csts.rdy !== 1'b0) fail("bad enable: CSTS.CFS or CSTS.RDY wrong");
+    want.delete();
+    want.push_back('{code: EvtBadEnable, arg: 32'b01101});
+    expect_events(want, "bad enable");
+    clear_enable();
+
+    // After a full run the one-shot is armed again
+    enable();
+    pulse(FatalQctx, RespSlvErr);
+    want.delete();
+    want.push_back(axi_evt(FatalQctx, RespSlvErr));
+    expect_events(want, "AXI error after a bad enable and a reset");
+    clear_enable();
+
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "FAIL with %0d errors", errors);
+    $finish;
+  end
+
+  always @(posedge clk) if (cycle > Watchdog) $fatal(1, "watchdog");
+
+endmodule
