@@ -10,6 +10,8 @@
 ../rtl/trk/hn_trk_free.sv
 ../rtl/trk/hn_trk_out.sv
 ../rtl/trk/hn_trk_abort_index.sv
+../rtl/trk/hn_trk_admit.sv
+../rtl/trk/hn_trk_update.sv
 ../rtl/trk/hn_trk.sv
 hn_fv_pkg.sv
 hn_fv_trk.sv

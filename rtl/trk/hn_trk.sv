@@ -73,7 +73,6 @@ module hn_trk
 
   localparam int unsigned RecW = $bits(hn_trk_rec_t);
   localparam int unsigned StateW = $bits(hn_trk_tag_t);
-  localparam logic [CountW-1:0] CountMax = '1;
 
   // ---------------------------------------------------------------------------
   // INITIALIZER
@@ -108,8 +107,6 @@ module hn_trk
   // One operation enters the pipe a cycle. An operation is admitted only when
   // every output queue it might push to has a slot left after the operation
   // already in the second stage, so the pipe never stalls.
-  // Records go ahead of frees and data-done ops, so the dispatch handshake
-  // does not wait on the free offer of the completion engine.
   logic s1_valid_q;
   hn_trk_op_e s1_kind_q;
   logic [TagW-1:0] s1_tag_q;
@@ -208,99 +205,51 @@ module hn_trk
   logic [GenW-1:0] admit_gen;
   hn_complete_t admit_cpl;
 
-  always_comb begin
-    admit = 1'b0;
-    admit_kind = OpInit;
-    sent_pop = 1'b0;
-    free_ready_o = 1'b0;
-    ddone_ready_o = 1'b0;
-    rec_wr_ready_o = 1'b0;
-    disp_cpl_ready_o = 1'b0;
-    qm_cpl_ready_o = 1'b0;
-    ftl_cpl_ready_o = 1'b0;
-    data_ready_o = 1'b0;
-    abort_ready_o = 1'b0;
-    if (init_busy_q) begin
-      admit = 1'b1;
-      admit_kind = OpInit;
-    end else if (ctrl_i.clear) begin
-      admit = 1'b0;
-    end else if (mark_pending_q) begin
-      admit = 1'b1;
-      admit_kind = OpAbortMark;
-    end else if (sent_valid && cpl_room) begin
-      admit = 1'b1;
-      admit_kind = OpSent;
-      sent_pop = 1'b1;
-    end else if (rec_wr_valid_i) begin
-      admit = 1'b1;
-      admit_kind = OpRecord;
-      rec_wr_ready_o = 1'b1;
-    end else if (free_valid_i) begin
-      admit = 1'b1;
-      admit_kind = OpFree;
-      free_ready_o = 1'b1;
-    end else if (ddone_valid_i && done_room && cpl_room) begin
-      admit = 1'b1;
-      admit_kind = OpDone;
-      ddone_ready_o = 1'b1;
-    end else if (disp_cpl_valid_i && cpl_room) begin
-      admit = 1'b1;
-      admit_kind = OpDispCpl;
-      disp_cpl_ready_o = 1'b1;
-    end else if (qm_cpl_valid_i && cpl_room) begin
-      admit = 1'b1;
-      admit_kind = OpQmCpl;
-      qm_cpl_ready_o = 1'b1;
-    end else if (ftl_cpl_valid_i && cpl_room && evt_room) begin
-      admit = 1'b1;
-      admit_kind = OpFtlCpl;
-      ftl_cpl_ready_o = 1'b1;
-    end else if (data_valid_i && xfer_room && done_room && evt_room) begin
-      admit = 1'b1;
-      admit_kind = OpData;
-      data_ready_o = 1'b1;
-    end else if (abort_valid_i && !abort_busy) begin
-      admit = 1'b1;
-      admit_kind = OpAbortLook;
-      abort_ready_o = 1'b1;
-    end
-  end
-
-  always_comb begin
-    admit_tag = '0;
-    admit_gen = '0;
-    admit_cpl = disp_cpl_i;
-    unique case (admit_kind)
-      OpInit: admit_tag = init_tag_q;
-      OpAbortMark: admit_tag = mark_tag_q;
-      OpFree: admit_tag = free_tag_i;
-      OpSent: begin
-        admit_tag = sent_tag.tag;
-        admit_gen = sent_tag.gen;
-      end
-      OpDone: begin
-        admit_tag = ddone_i.tag;
-        admit_gen = ddone_i.gen;
-      end
-      OpRecord: begin
-        admit_tag = rec_wr_i.tag;
-        admit_gen = rec_wr_i.gen;
-      end
-      OpDispCpl: admit_cpl = disp_cpl_i;
-      OpQmCpl: admit_cpl = qm_cpl_i;
-      OpFtlCpl: admit_cpl = ftl_cpl_i;
-      OpData: begin
-        admit_tag = data_i.tag;
-        admit_gen = data_i.gen;
-      end
-      default: ;
-    endcase
-    if ((admit_kind == OpDispCpl) || (admit_kind == OpQmCpl) || (admit_kind == OpFtlCpl)) begin
-      admit_tag = admit_cpl.tag;
-      admit_gen = admit_cpl.gen;
-    end
-  end
+  hn_trk_admit u_admit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_busy_i     (init_busy_q),
+      .init_tag_i      (init_tag_q),
+      .clear_i         (ctrl_i.clear),
+      .mark_pending_i  (mark_pending_q),
+      .mark_tag_i      (mark_tag_q),
+      .sent_valid_i    (sent_valid),
+      .sent_tag_i      (sent_tag),
+      .xfer_room_i     (xfer_room),
+      .done_room_i     (done_room),
+      .cpl_room_i      (cpl_room),
+      .evt_room_i      (evt_room),
+      .abort_busy_i    (abort_busy),
+      .rec_wr_valid_i  (rec_wr_valid_i),
+      .rec_wr_ready_o  (rec_wr_ready_o),
+      .rec_wr_i        (rec_wr_i),
+      .free_valid_i    (free_valid_i),
+      .free_ready_o    (free_ready_o),
+      .free_tag_i      (free_tag_i),
+      .ddone_valid_i   (ddone_valid_i),
+      .ddone_ready_o   (ddone_ready_o),
+      .ddone_i         (ddone_i),
+      .disp_cpl_valid_i(disp_cpl_valid_i),
+      .disp_cpl_ready_o(disp_cpl_ready_o),
+      .disp_cpl_i      (disp_cpl_i),
+      .qm_cpl_valid_i  (qm_cpl_valid_i),
+      .qm_cpl_ready_o  (qm_cpl_ready_o),
+      .qm_cpl_i        (qm_cpl_i),
+      .ftl_cpl_valid_i (ftl_cpl_valid_i),
+      .ftl_cpl_ready_o (ftl_cpl_ready_o),
+      .ftl_cpl_i       (ftl_cpl_i),
+      .data_valid_i    (data_valid_i),
+      .data_ready_o    (data_ready_o),
+      .data_i          (data_i),
+      .abort_valid_i   (abort_valid_i),
+      .abort_ready_o   (abort_ready_o),
+      .admit_o         (admit),
+      .kind_o          (admit_kind),
+      .tag_o           (admit_tag),
+      .gen_o           (admit_gen),
+      .cpl_o           (admit_cpl),
+      .sent_pop_o      (sent_pop)
+  );
 
   // ---------------------------------------------------------------------------
   // FIRST STAGE: RAM READS
@@ -452,34 +401,6 @@ module hn_trk
     end
   end
 
-  // A transfer error recorded for the tag replaces the status, with DW0 and DW1
-  // cleared.
-  function automatic hn_cpl_req_t make_cpl(
-      input logic [TagW-1:0] tag, input logic [QidW-1:0] sqid, input logic [QidW-1:0] cqid,
-      input logic [15:0] cid, input logic err, input hn_status_t err_status,
-      input hn_status_t status, input logic [31:0] dw0, input logic [31:0] dw1);
-    hn_cpl_req_t req;
-    req.tag = tag;
-    req.sqid = sqid;
-    req.cqid = cqid;
-    req.cid = cid;
-    req.status = status;
-    req.dw0 = dw0;
-    req.dw1 = dw1;
-    if (err) begin
-      req.status = err_status;
-      req.status.dnr = 1'b1;
-      req.dw0 = '0;
-      req.dw1 = '0;
-    end
-    return req;
-  endfunction
-
-  hn_dest_e holder;
-  logic gen_match;
-  logic [3:0] reason;
-  logic violation;
-  logic stale;
   logic active_inc;
   logic active_dec;
   logic free_push;
@@ -487,231 +408,56 @@ module hn_trk
   logic mark_set;
   logic rsp_valid;
   hn_abort_rsp_t rsp_d;
+  logic violation;
+  logic stale;
 
-  assign holder = s1_fw_q ? DestMbx : DestFtl;
-
-  always_comb begin
-    state_we = 1'b0;
-    state_wdata = state_cur;
-    gen_match = (s1_gen_q == state_cur.gen);
-    reason = '0;
-    violation = 1'b0;
-    stale = 1'b0;
-    xfer_push = 1'b0;
-    xfer_d = '{
-        req: s1_data_q,
-        to_host: (rec_rdata.opcode[1:0] == XferCtrlToHost),
-        psdt: rec_rdata.psdt,
-        dptr1: rec_rdata.dptr1,
-        dptr2: rec_rdata.dptr2
-    };
-    done_push = 1'b0;
-    done_d = '{tag: s1_tag_q, gen: s1_gen_q, reqid: s1_data_q.reqid, status: DoneOk};
-    done_fw_d = s1_fw_q;
-    done_counted = 1'b0;
-    cpl_push = 1'b0;
-    cpl_d = make_cpl(
-      s1_tag_q,
-      rec_rdata.sqid,
-      rec_rdata.cqid,
-      rec_rdata.cid,
-      state_cur.err,
-      state_cur.err_status,
-      s1_cpl_q.status,
-      s1_cpl_q.dw0,
-      s1_cpl_q.dw1
-    );
-    evt_push = 1'b0;
-    evt_d = '{code: EvtStaleGen, arg: '0};
-    active_inc = 1'b0;
-    active_dec = 1'b0;
-    free_push = 1'b0;
-    free_d = '{tag: s1_tag_q, gen: state_cur.gen + 1'b1};
-    index_insert = 1'b0;
-    index_remove = 1'b0;
-    index_wipe = 1'b0;
-    mark_set = 1'b0;
-    rsp_valid = 1'b0;
-    rsp_d = '0;
-
-    if (s1_valid_q) begin
-      unique case (s1_kind_q)
-        OpInit: begin
-          state_we = 1'b1;
-          state_wdata = '0;
-          state_wdata.state = TagFree;
-          state_wdata.gen = s1_first_q ? '0 : state_cur.gen + 1'b1;
-          free_push = 1'b1;
-          free_d.gen = state_wdata.gen;
-          index_wipe = (32'(s1_tag_q) < IndexSets);
-        end
-
-        OpRecord: begin
-          state_we = 1'b1;
-          state_wdata.state = TagActive;
-          state_wdata.count = '0;
-          state_wdata.err = 1'b0;
-          state_wdata.total_valid = 1'b0;
-          state_wdata.indexed = index_room;
-          state_wdata.way = index_room_way;
-          index_insert = index_room;
-          active_inc = s1_counted_q;
-        end
-
-        OpFree: begin
-          if (state_cur.state != TagFree) begin
-            state_we = 1'b1;
-            state_wdata.state = TagFree;
-            state_wdata.gen = state_cur.gen + 1'b1;
-            state_wdata.indexed = 1'b0;
-            index_remove = state_cur.indexed;
-            free_push = 1'b1;
-          end
-        end
-
-        OpDone: begin
-          done_push = 1'b1;
-          done_d.gen = s1_ddone_q.gen;
-          done_d.reqid = s1_ddone_q.reqid;
-          done_d.status = s1_ddone_q.done;
-          done_fw_d = s1_ddone_q.fw;
-          if (gen_match && (state_cur.state != TagFree) && (state_cur.count != '0)) begin
-            done_counted = 1'b1;
-            if ((s1_ddone_q.done == DoneXferErr) && !state_cur.err) begin
-              state_we = 1'b1;
-              state_wdata.err = 1'b1;
-              state_wdata.err_status = s1_ddone_q.status;
-            end
-          end
-        end
-
-        // The data count drops only when the be_done has been taken, so a held
-        // COMPLETE is never posted ahead of a be_done of its tag.
-        OpSent: begin
-          if (gen_match && (state_cur.state != TagFree) && (state_cur.count != '0)) begin
-            state_we = 1'b1;
-            state_wdata.count = state_cur.count - 1'b1;
-            if ((state_cur.state == TagHeld) && (state_cur.count == CountW'(1))) begin
-              state_wdata.state = TagPosting;
-              cpl_push = 1'b1;
-              cpl_d = make_cpl(
-                s1_tag_q,
-                rec_rdata.sqid,
-                rec_rdata.cqid,
-                rec_rdata.cid,
-                state_cur.err,
-                state_cur.err_status,
-                state_cur.status,
-                state_cur.dw0,
-                state_cur.dw1
-              );
-            end
-          end
-        end
-
-        OpDispCpl, OpQmCpl, OpFtlCpl: begin
-          // A COMPLETE from the FTL or firmware is dropped while the controller
-          // reset runs.
-          if (!gen_match || ((s1_kind_q == OpFtlCpl) && s1_abort_q)) begin
-            stale = (s1_kind_q == OpFtlCpl) && !s1_abort_q;
-          end else if ((s1_kind_q == OpFtlCpl) &&
-                       ((state_cur.state == TagFree) || (rec_rdata.dest != holder))) begin
-            violation = 1'b1;
-            reason = ReasonNotHeld;
-          end else if ((s1_kind_q == OpFtlCpl) && (state_cur.state != TagActive)) begin
-            violation = 1'b1;
-            reason = ReasonSecondComplete;
-          end else if (state_cur.state == TagActive) begin
-            state_we   = 1'b1;
-            active_dec = (rec_rdata.dest == DestFtl) || (rec_rdata.dest == DestQm);
-            if (state_cur.count == '0) begin
-              state_wdata.state = TagPosting;
-              cpl_push = 1'b1;
-            end else begin
-              state_wdata.state = TagHeld;
-              state_wdata.status = s1_cpl_q.status;
-              state_wdata.dw0 = s1_cpl_q.dw0;
-              state_wdata.dw1 = s1_cpl_q.dw1;
-            end
-          end
-          evt_d.arg = hn_trk_evt_arg(reason, s1_gen_q, 1'b1, s1_fw_q, s1_tag_q);
-        end
-
-        // Every be_done of a tag not yet posted holds a count until it has been
-        // taken, also one answered here without a transfer.
-        OpData: begin
-          done_push = 1'b1;
-          if (gen_match && ((state_cur.state == TagActive) || (state_cur.state == TagHeld))) begin
-            state_we = 1'b1;
-            state_wdata.count = state_cur.count + 1'b1;
-            done_counted = 1'b1;
-          end
-          if (s1_abort_q) begin
-            done_d.status = DoneAborted;
-          end else if (!gen_match) begin
-            done_d.status = DoneAborted;
-            stale = 1'b1;
-          end else begin
-            if ((state_cur.state == TagFree) || (rec_rdata.dest != holder)) begin
-              reason = ReasonNotHeld;
-            end else if (state_cur.state != TagActive) begin
-              reason = ReasonAfterComplete;
-            end else if ((s1_data_q.length == '0) || (s1_data_q.length[1:0] != 2'b00) ||
-                         (s1_data_q.offset[1:0] != 2'b00) || (s1_data_q.buf_addr[1:0] != 2'b00) ||
-                         (s1_end_q > (XferLenW + 1)'(s1_data_q.total)) || s1_buf_over_q) begin
-              reason = ReasonRange;
-            end else if ((32'(s1_data_q.total) > MaxXferBytes) ||
-                         (state_cur.total_valid && (state_cur.total != s1_data_q.total))) begin
-              reason = ReasonTotal;
-            end else if ((rec_rdata.opcode[1:0] == 2'b00) || (rec_rdata.opcode[1:0] == 2'b11)) begin
-              reason = ReasonNoData;
-            end
-            violation = (reason != '0);
-            if (violation) begin
-              done_d.status = DoneReject;
-            end else if (state_cur.err) begin
-              done_d.status = DoneXferErr;
-            end else begin
-              done_push = 1'b0;
-              done_counted = 1'b0;
-              xfer_push = 1'b1;
-              state_wdata.total_valid = 1'b1;
-              state_wdata.total = s1_data_q.total;
-            end
-          end
-          evt_d.arg = hn_trk_evt_arg(reason, s1_gen_q, 1'b0, s1_fw_q, s1_tag_q);
-        end
-
-        OpAbortLook: begin
-          if (index_hit) mark_set = 1'b1;
-          else rsp_valid = 1'b1;
-        end
-
-        OpAbortMark: begin
-          rsp_valid = 1'b1;
-          // Admin commands are never abort targets.
-          if ((state_cur.state == TagActive) && (rec_rdata.sqid == s1_key_q.sqid) &&
-              (rec_rdata.cid == s1_key_q.cid) && (s1_key_q.sqid != '0)) begin
-            rsp_d.found = 1'b1;
-            rsp_d.tag = s1_tag_q;
-            rsp_d.gen = state_cur.gen;
-            rsp_d.at_ftl = (rec_rdata.dest == DestFtl);
-          end
-        end
-
-        default: ;
-      endcase
-    end
-
-    if (stale) begin
-      evt_push   = 1'b1;
-      evt_d.code = EvtStaleGen;
-    end
-    if (violation) begin
-      evt_push   = 1'b1;
-      evt_d.code = EvtProtocol;
-    end
-  end
+  hn_trk_update u_update (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .valid_i         (s1_valid_q),
+      .kind_i          (s1_kind_q),
+      .tag_i           (s1_tag_q),
+      .gen_i           (s1_gen_q),
+      .data_i          (s1_data_q),
+      .data_end_i      (s1_end_q),
+      .cpl_i           (s1_cpl_q),
+      .fw_i            (s1_fw_q),
+      .counted_i       (s1_counted_q),
+      .buf_over_i      (s1_buf_over_q),
+      .abort_i         (s1_abort_q),
+      .first_i         (s1_first_q),
+      .ddone_i         (s1_ddone_q),
+      .key_i           (s1_key_q),
+      .state_i         (state_cur),
+      .rec_i           (rec_rdata),
+      .index_hit_i     (index_hit),
+      .index_room_i    (index_room),
+      .index_room_way_i(index_room_way),
+      .state_we_o      (state_we),
+      .state_wdata_o   (state_wdata),
+      .xfer_push_o     (xfer_push),
+      .xfer_o          (xfer_d),
+      .done_push_o     (done_push),
+      .done_o          (done_d),
+      .done_fw_o       (done_fw_d),
+      .done_counted_o  (done_counted),
+      .cpl_push_o      (cpl_push),
+      .cpl_o           (cpl_d),
+      .evt_push_o      (evt_push),
+      .evt_o           (evt_d),
+      .active_inc_o    (active_inc),
+      .active_dec_o    (active_dec),
+      .free_push_o     (free_push),
+      .free_o          (free_d),
+      .index_insert_o  (index_insert),
+      .index_remove_o  (index_remove),
+      .index_wipe_o    (index_wipe),
+      .mark_set_o      (mark_set),
+      .rsp_valid_o     (rsp_valid),
+      .rsp_o           (rsp_d),
+      .violation_o     (violation),
+      .stale_o         (stale)
+  );
 
   // ---------------------------------------------------------------------------
   // FREE TAGS
@@ -772,7 +518,7 @@ module hn_trk
   assign active_cmds_o = active_q;
 
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, s1_cpl_q.tag, s1_cpl_q.gen, s1_ddone_q.tag};
+  assign unused_bits = ^{ctrl_i, stale};
   assign abort_rsp_valid_o = rsp_valid_q;
   assign abort_rsp_o = rsp_q;
   assign fatal_o = fatal_q;
@@ -781,24 +527,8 @@ module hn_trk
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
-  `HN_ASSERT(record_on_free_tag_a,
-             s1_valid_q && (s1_kind_q == OpRecord) |-> (state_cur.state == TagFree) && gen_match)
-  `HN_ASSERT(free_of_posting_tag_a,
-             s1_valid_q && (s1_kind_q == OpFree) |-> (state_cur.state == TagPosting))
-  `HN_ASSERT(count_no_overflow_a,
-             s1_valid_q && (s1_kind_q == OpData) && state_we |-> (state_cur.count != CountMax))
-  `HN_ASSERT(
-      done_has_count_a,
-      s1_valid_q && (s1_kind_q == OpDone) && gen_match && (state_cur.state != TagFree) |-> (state_cur.count != '0))
-  `HN_ASSERT(
-      sent_has_count_a,
-      s1_valid_q && (s1_kind_q == OpSent) && gen_match && (state_cur.state != TagFree) |-> (state_cur.count != '0))
   `HN_ASSERT(active_no_underflow_a, active_dec |-> (active_q != '0))
   `HN_ASSERT(active_in_range_a, active_q <= (TagW + 1)'(NumTags))
-  `HN_ASSERT(one_admit_a, $onehot0({free_ready_o, ddone_ready_o, rec_wr_ready_o, disp_cpl_ready_o,
-                                    qm_cpl_ready_o, ftl_cpl_ready_o, data_ready_o, abort_ready_o}))
-  `HN_ASSERT_KNOWN(admit_known_a, admit)
-  `HN_ASSERT_KNOWN(ready_known_a, {free_ready_o, ddone_ready_o, rec_wr_ready_o, data_ready_o})
 
   // No completion of a tag leaves while a be_done of its current generation
   // is owed: sent to the PRP engine, answered at once, or waiting in the queue.
@@ -808,7 +538,7 @@ module hn_trk
   logic owed_inc;
   logic owed_dec;
 
-  assign owed_inc = s1_valid_q && (s1_kind_q == OpData) && gen_match &&
+  assign owed_inc = s1_valid_q && (s1_kind_q == OpData) && (s1_gen_q == state_cur.gen) &&
       ((state_cur.state == TagActive) || (state_cur.state == TagHeld));
   assign owed_dec = done_valid_o && done_ready_i && (done_o.gen == owed_gen_q[done_o.tag]) &&
       (owed_q[done_o.tag] != '0);
@@ -838,6 +568,5 @@ module hn_trk
   `HN_ASSERT(cpl_after_done_a, cpl_valid_o |-> (owed_q[cpl_o.tag] == '0))
   `HN_COVER(data_gate_cover_c, cpl_push && s1_valid_q && (s1_kind_q == OpDone))
   `HN_COVER(abort_found_cover_c, rsp_valid && rsp_d.found)
-  `HN_COVER(stale_cover_c, stale)
 
 endmodule
