@@ -73,7 +73,7 @@ module hn_mport
   `include "hn_assert.svh"
 
   localparam int unsigned ArClW = $clog2(NumArClients);
-  localparam int unsigned ArSlots = 1 << ArClW;  // client picks index a full power of two
+  localparam int unsigned ArSlots = 1 << ArClW;  // the R route indexes a full power of two
   localparam int unsigned AwClW = (NumAwClients > 1) ? $clog2(NumAwClients) : 1;
   localparam int unsigned WOrderDepth = 16;
   localparam logic [2:0] AxSize32 = 3'd5;
@@ -124,60 +124,30 @@ module hn_mport
   // ---------------------------------------------------------------------------
   // AR
   // ---------------------------------------------------------------------------
-  logic host_ar_ready;
-  logic cmb_ar_slice_ready;
-  logic [ArSlots-1:0] ar_cmb;
-  hn_ax_t [ArSlots-1:0] ar_slot;
-  logic [ArSlots-1:0] r_ready_slot;
-  logic [NumArClients-1:0] ar_want;
-  logic ar_any;
-  logic [ArClW-1:0] ar_pick;
-  logic [ArClW-1:0] ar_last_q;
   hn_ax_t host_ar;
   logic host_ar_valid;
+  logic ar_grant;
+  logic [ArClW-1:0] ar_grant_idx;
+  logic ar_grant_cmb;
 
-  always_comb begin
-    ar_cmb = '0;
-    ar_slot = '0;
-    r_ready_slot = '0;
-    for (int client = 0; client < NumArClients; client++) begin
-      ar_slot[client] = ar_i[client];
-      r_ready_slot[client] = r_ready_i[client];
-      ar_cmb[client] = CmbEn && ar_i[client].cmb;
-      ar_want[client] = ar_valid_i[client] && (ar_cmb[client] ? cmb_ar_slice_ready : host_ar_ready);
-    end
-  end
-
-  hn_rr_pick #(
-      .N(NumArClients)
-  ) u_ar_pick (
-      .req_i  (ar_want),
-      .last_i (ar_last_q),
-      .valid_o(ar_any),
-      .idx_o  (ar_pick)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) ar_last_q <= '0;
-    else if (ar_any) ar_last_q <= ar_pick;
-  end
-
-  always_comb begin
-    ar_ready_o = '0;
-    if (ar_any) ar_ready_o[ar_pick] = 1'b1;
-  end
-
-  hn_mport_slice #(
-      .Width($bits(hn_ax_t))
-  ) u_ar_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_any && !ar_cmb[ar_pick]),
-      .in_ready_o (host_ar_ready),
-      .in_data_i  (ar_slot[ar_pick]),
-      .out_valid_o(host_ar_valid),
-      .out_ready_i(m_axi_arready_i),
-      .out_data_o (host_ar)
+  hn_mport_arb #(
+      .NumClients(NumArClients)
+  ) u_ar_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .gate_i      (1'b1),
+      .valid_i     (ar_valid_i),
+      .ready_o     (ar_ready_o),
+      .req_i       (ar_i),
+      .grant_o     (ar_grant),
+      .grant_idx_o (ar_grant_idx),
+      .grant_cmb_o (ar_grant_cmb),
+      .host_valid_o(host_ar_valid),
+      .host_ready_i(m_axi_arready_i),
+      .host_o      (host_ar),
+      .cmb_valid_o (cmb_ar_valid_o),
+      .cmb_ready_i (cmb_ar_ready_i),
+      .cmb_o       (cmb_ar_o)
   );
 
   assign m_axi_arvalid_o = host_ar_valid;
@@ -187,17 +157,16 @@ module hn_mport
   assign m_axi_arsize_o = AxSize32;
   assign m_axi_arburst_o = AxBurstIncr;
 
+  logic unused_ar_grant;
+  assign unused_ar_grant = ^{ar_grant, ar_grant_idx, ar_grant_cmb};
+
   // ---------------------------------------------------------------------------
   // AW AND W ORDER
   // ---------------------------------------------------------------------------
-  logic host_aw_ready;
-  logic cmb_aw_slice_ready;
   logic order_ready;
-  logic [NumAwClients-1:0] aw_cmb;
-  logic [NumAwClients-1:0] aw_want;
   logic aw_any;
   logic [AwClW-1:0] aw_pick;
-  logic [AwClW-1:0] aw_last_q;
+  logic aw_pick_cmb;
   hn_ax_t host_aw;
   logic host_aw_valid;
   w_order_t order_push;
@@ -206,44 +175,24 @@ module hn_mport
   logic order_pop;
   logic [$clog2(WOrderDepth + 1)-1:0] order_level;
 
-  always_comb begin
-    for (int client = 0; client < NumAwClients; client++) begin
-      aw_cmb[client] = CmbEn && aw_i[client].cmb;
-      aw_want[client] = aw_valid_i[client] && order_ready &&
-          (aw_cmb[client] ? cmb_aw_slice_ready : host_aw_ready);
-    end
-  end
-
-  hn_rr_pick #(
-      .N(NumAwClients)
-  ) u_aw_pick (
-      .req_i  (aw_want),
-      .last_i (aw_last_q),
-      .valid_o(aw_any),
-      .idx_o  (aw_pick)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) aw_last_q <= '0;
-    else if (aw_any) aw_last_q <= aw_pick;
-  end
-
-  always_comb begin
-    aw_ready_o = '0;
-    if (aw_any) aw_ready_o[aw_pick] = 1'b1;
-  end
-
-  hn_mport_slice #(
-      .Width($bits(hn_ax_t))
-  ) u_aw_slice (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (aw_any && !aw_cmb[aw_pick]),
-      .in_ready_o (host_aw_ready),
-      .in_data_i  (aw_i[aw_pick]),
-      .out_valid_o(host_aw_valid),
-      .out_ready_i(m_axi_awready_i),
-      .out_data_o (host_aw)
+  hn_mport_arb #(
+      .NumClients(NumAwClients)
+  ) u_aw_arb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .gate_i      (order_ready),
+      .valid_i     (aw_valid_i),
+      .ready_o     (aw_ready_o),
+      .req_i       (aw_i),
+      .grant_o     (aw_any),
+      .grant_idx_o (aw_pick),
+      .grant_cmb_o (aw_pick_cmb),
+      .host_valid_o(host_aw_valid),
+      .host_ready_i(m_axi_awready_i),
+      .host_o      (host_aw),
+      .cmb_valid_o (cmb_aw_valid_o),
+      .cmb_ready_i (cmb_aw_ready_i),
+      .cmb_o       (cmb_aw_o)
   );
 
   assign m_axi_awvalid_o = host_aw_valid;
@@ -254,7 +203,7 @@ module hn_mport
   assign m_axi_awburst_o = AxBurstIncr;
 
   // W beats leave in AW grant order, one granted writer at a time.
-  assign order_push = '{client: aw_pick, cmb: aw_cmb[aw_pick]};
+  assign order_push = '{client: aw_pick, cmb: aw_pick_cmb};
 
   hn_fifo #(
       .Width($bits(w_order_t)),
@@ -314,6 +263,7 @@ module hn_mport
   // ---------------------------------------------------------------------------
   // R ROUTING
   // ---------------------------------------------------------------------------
+  logic [ArSlots-1:0] r_ready_slot;
   hn_r_t host_r_in;
   hn_r_t host_r;
   logic host_r_valid;
@@ -388,6 +338,11 @@ module hn_mport
       .out_ready_i(r_ready_slot[r_out.client]),
       .out_data_o (r_out)
   );
+
+  always_comb begin
+    r_ready_slot = '0;
+    r_ready_slot[NumArClients-1:0] = r_ready_i;
+  end
 
   always_comb begin
     r_valid_o = '0;
@@ -477,32 +432,6 @@ module hn_mport
   // ---------------------------------------------------------------------------
   if (CmbEn) begin : g_cmb
     hn_mport_slice #(
-        .Width($bits(hn_ax_t))
-    ) u_cmb_ar_slice (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (ar_any && ar_cmb[ar_pick]),
-        .in_ready_o (cmb_ar_slice_ready),
-        .in_data_i  (ar_slot[ar_pick]),
-        .out_valid_o(cmb_ar_valid_o),
-        .out_ready_i(cmb_ar_ready_i),
-        .out_data_o (cmb_ar_o)
-    );
-
-    hn_mport_slice #(
-        .Width($bits(hn_ax_t))
-    ) u_cmb_aw_slice (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (aw_any && aw_cmb[aw_pick]),
-        .in_ready_o (cmb_aw_slice_ready),
-        .in_data_i  (aw_i[aw_pick]),
-        .out_valid_o(cmb_aw_valid_o),
-        .out_ready_i(cmb_aw_ready_i),
-        .out_data_o (cmb_aw_o)
-    );
-
-    hn_mport_slice #(
         .Width($bits(hn_w_t))
     ) u_cmb_w_slice (
         .clk_i      (clk_i),
@@ -518,21 +447,14 @@ module hn_mport
     assign cmb_r_ready_o = cmb_r_take;
     assign cmb_b_ready_o = cmb_b_take;
   end else begin : g_no_cmb
-    assign cmb_ar_slice_ready = 1'b0;
-    assign cmb_aw_slice_ready = 1'b0;
     assign cmb_w_slice_ready = 1'b0;
-    assign cmb_ar_valid_o = 1'b0;
-    assign cmb_ar_o = '0;
-    assign cmb_aw_valid_o = 1'b0;
-    assign cmb_aw_o = '0;
     assign cmb_w_valid_o = 1'b0;
     assign cmb_w_o = '0;
     assign cmb_r_ready_o = 1'b0;
     assign cmb_b_ready_o = 1'b0;
 
     logic unused_cmb;
-    assign unused_cmb = ^{cmb_ar_ready_i, cmb_aw_ready_i, cmb_w_ready_i, cmb_r_i, cmb_b_i,
-                          cmb_r_take, cmb_b_take};
+    assign unused_cmb = ^{cmb_w_ready_i, cmb_r_i, cmb_b_i, cmb_r_take, cmb_b_take};
   end
 
   // ---------------------------------------------------------------------------
@@ -556,8 +478,6 @@ module hn_mport
     end
   end
 
-  `HN_ASSERT(ar_one_grant_a, $onehot0(ar_ready_o))
-  `HN_ASSERT(aw_one_grant_a, $onehot0(aw_ready_o))
   `HN_ASSERT(w_one_grant_a, $onehot0(w_ready_o))
   `HN_ASSERT(r_route_known_a, r_sel_valid |-> r_route_hit)
   `HN_ASSERT(b_route_known_a, b_sel_valid |-> b_route_hit)
@@ -566,6 +486,7 @@ module hn_mport
   `HN_ASSERT_STABLE(m_w_stable_a, m_axi_wvalid_o, m_axi_wready_i, host_w)
   `HN_ASSERT_KNOWN(m_arvalid_known_a, m_axi_arvalid_o)
   `HN_ASSERT_KNOWN(m_awvalid_known_a, m_axi_awvalid_o)
+  `HN_ASSERT(w_order_grant_a, aw_any |-> order_ready)
   `HN_ASSERT_KNOWN(m_wvalid_known_a, m_axi_wvalid_o)
   `HN_COVER(r_backpressure_c, |(r_valid_o & ~r_ready_i))
 

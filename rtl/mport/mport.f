@@ -1,2 +1,3 @@
 hn_mport_slice.sv
+hn_mport_arb.sv
 hn_mport.sv
