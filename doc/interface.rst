@@ -1611,14 +1611,15 @@ message is offered, until the host clears CC.EN. DATA requests are still
 served and COMPLETEs accepted, so the FTL can drain. The controller reset
 that follows clears CSTS.CFS.
 
-CSTS.CFS and the fatal state are set by these errors only while the
-controller runs, that is while CSTS.RDY is 1 and CC.EN has not been cleared.
-An error whose response or request is accepted at the port before CSTS.RDY
-reads 1, or after the B of the write that clears CC.EN, leaves CSTS.CFS and
-the fatal state alone and queues no ``EvtFatalAxi``. For one accepted in the
-last cycles before that B either outcome is allowed. The other events of the
-table are queued whenever their error is found. A ``kind`` 3 response, for
-example, queues its ``EvtProtocol`` also while a controller reset runs.
+Apart from the enable check, the errors above set CSTS.CFS and the fatal
+state only while the controller runs, that is while CSTS.RDY is 1 and CC.EN
+has not been cleared. An error whose response or request is accepted at the
+port before CSTS.RDY reads 1, or after the B of the write that clears CC.EN,
+leaves CSTS.CFS and the fatal state alone and queues no ``EvtFatalAxi``. For
+one accepted in the last cycles before that B either outcome is allowed. Its
+other event is still queued, unless the reset rules drop the request without
+events. A ``kind`` 3 response taken on ``be_rsp`` always queues its
+``EvtProtocol``, also while a controller reset runs.
 
 ``EvtFatalAxi`` is queued once per run. The first AXI error of the three
 kinds while the controller runs queues it, also when the fatal state was
