@@ -409,7 +409,6 @@ module hn_trk
   logic rsp_valid;
   hn_abort_rsp_t rsp_d;
   logic violation;
-  logic stale;
 
   hn_trk_update u_update (
       .clk_i           (clk_i),
@@ -455,8 +454,7 @@ module hn_trk
       .mark_set_o      (mark_set),
       .rsp_valid_o     (rsp_valid),
       .rsp_o           (rsp_d),
-      .violation_o     (violation),
-      .stale_o         (stale)
+      .violation_o     (violation)
   );
 
   // ---------------------------------------------------------------------------
@@ -518,7 +516,7 @@ module hn_trk
   assign active_cmds_o = active_q;
 
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, stale};
+  assign unused_bits = ^ctrl_i;
   assign abort_rsp_valid_o = rsp_valid_q;
   assign abort_rsp_o = rsp_q;
   assign fatal_o = fatal_q;

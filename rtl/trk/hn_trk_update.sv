@@ -56,8 +56,7 @@ module hn_trk_update
     output logic          mark_set_o,
     output logic          rsp_valid_o,
     output hn_abort_rsp_t rsp_o,
-    output logic          violation_o,
-    output logic          stale_o
+    output logic          violation_o
 );
   `include "hn_assert.svh"
 
@@ -87,6 +86,7 @@ module hn_trk_update
   endfunction
 
   hn_dest_e holder;
+  logic stale;
   logic gen_match;
   logic [3:0] reason;
 
@@ -98,7 +98,7 @@ module hn_trk_update
     gen_match = (gen_i == state_i.gen);
     reason = '0;
     violation_o = 1'b0;
-    stale_o = 1'b0;
+    stale = 1'b0;
     xfer_push_o = 1'b0;
     xfer_o = '{
         req: data_i,
@@ -215,7 +215,7 @@ module hn_trk_update
           // A COMPLETE from the FTL or firmware is dropped while the controller
           // reset runs.
           if (!gen_match || ((kind_i == OpFtlCpl) && abort_i)) begin
-            stale_o = (kind_i == OpFtlCpl) && !abort_i;
+            stale = (kind_i == OpFtlCpl) && !abort_i;
           end else if ((kind_i == OpFtlCpl) &&
                        ((state_i.state == TagFree) || (rec_i.dest != holder))) begin
             violation_o = 1'b1;
@@ -252,7 +252,7 @@ module hn_trk_update
             done_o.status = DoneAborted;
           end else if (!gen_match) begin
             done_o.status = DoneAborted;
-            stale_o = 1'b1;
+            stale = 1'b1;
           end else begin
             if ((state_i.state == TagFree) || (rec_i.dest != holder)) begin
               reason = ReasonNotHeld;
@@ -305,7 +305,7 @@ module hn_trk_update
       endcase
     end
 
-    if (stale_o) begin
+    if (stale) begin
       evt_push_o = 1'b1;
       evt_o.code = EvtStaleGen;
     end
@@ -332,6 +332,6 @@ module hn_trk_update
   `HN_ASSERT(
       sent_has_count_a,
       valid_i && (kind_i == OpSent) && gen_match && (state_i.state != TagFree) |-> (state_i.count != '0))
-  `HN_COVER(stale_cover_c, stale_o)
+  `HN_COVER(stale_cover_c, stale)
 
 endmodule
