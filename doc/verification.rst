@@ -345,11 +345,11 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        errors with no event. CSTS.CFS, ``EvtFatalAxi`` with the access in
        bits 1:0 and the response in bits 9:8, no fetch and no CQ entry in the
        fatal state (the PRP-list SQ never reaches its second page), CFS clear
-       after the controller reset. Known issue: no ``EvtFatalAxi`` is queued.
+       after the controller reset.
    * - ``ftl_bad_kind``
      - one ``be_rsp`` of kind 3 after traffic
      - ``EvtProtocol`` with cause 7, CSTS.CFS, no fetch in the fatal state,
-       traffic after the controller reset. Known issue: CFS is not set.
+       traffic after the controller reset.
    * - ``random_init``
      - from a random initial state of ``hn_top`` (``+RANDOM_INIT=1``),
        enable, Identify, a read and a write, three SQs with 100 commands, every
