@@ -4,7 +4,7 @@ const
   CQ_SIZE   : 3;
   PAGE_SLOTS: 2;
   PAGE_COUNT: 2;
-  TAG_COUNT : 2;
+  TAG_COUNT : 3;
   STAGES    : 4;
   READ_DATA : 1;                          -- stage that holds the RAM data
   MODIFY    : 2;
@@ -51,8 +51,17 @@ type
     parked: 0 .. TAG_COUNT;
   end;
 
-  tag_state_t: enum { T_IDLE, T_RESERVING, T_BLOCKED, T_HOLDING,
-                      T_UNRESERVING, T_POSTING, T_WAIT, T_POSTED };
+  tag_state_t: enum { T_IDLE, T_RESERVING, T_HOLDING, T_UNRESERVING,
+                      T_POSTING, T_WAIT, T_POSTED };
+
+  -- Refusals and room events on their way from the result register to the
+  -- sleep bits of the arbiter, one register stage, in pipe order
+  sleep_kind_t: enum { SL_SLEEP, SL_WAKE };
+  sleep_event_t: record
+    valid: boolean;
+    kind : sleep_kind_t;
+    tag  : tag_t;
+  end;
 
   cq_entry_t: record
     phase: boolean;
@@ -65,6 +74,8 @@ var
   stage      : array [stage_t] of stage_record_t;
   result     : result_t;                  -- registered pipe output
   tag        : array [tag_t] of tag_state_t;
+  asleep     : array [tag_t] of boolean;  -- claim held back by a refusal
+  sleep_event: sleep_event_t;
   wait_list  : array [0 .. TAG_COUNT - 1] of tag_t;
   wait_count : 0 .. TAG_COUNT;
   wake       : boolean;
@@ -160,12 +171,36 @@ end;
 
 -- COMPLETION ENGINE SIDE
 
-procedure wake_all();
+procedure wake_list();
 begin
   if wait_count > 0 then wake := true; endif;
-  for t: tag_t do
-    if tag[t] = T_BLOCKED then tag[t] := T_IDLE; endif;
-  endfor;
+end;
+
+procedure send_sleep(k: sleep_kind_t; t: tag_t);
+begin
+  sleep_event.valid := true;
+  sleep_event.kind := k;
+  if k = SL_SLEEP then sleep_event.tag := t; endif;
+end;
+
+procedure send_wake();
+begin
+  sleep_event.valid := true;
+  sleep_event.kind := SL_WAKE;
+end;
+
+-- The arbiter's sleep bits take last cycle's event
+procedure apply_sleep();
+begin
+  if sleep_event.valid then
+    if sleep_event.kind = SL_SLEEP then
+      asleep[sleep_event.tag] := true;
+    else
+      for t: tag_t do asleep[t] := false; endfor;
+    endif;
+  endif;
+  undefine sleep_event;
+  sleep_event.valid := false;
 end;
 
 procedure write_entry(t: tag_t; s: cq_slot_t; p: boolean);
@@ -190,7 +225,8 @@ begin
     tag[t] := T_HOLDING;
   case RS_REFUSED:
     if tag[t] != T_RESERVING then error "refusal nobody asked for"; endif;
-    tag[t] := T_BLOCKED;
+    tag[t] := T_IDLE;
+    send_sleep(SL_SLEEP, t);
   case RS_POSTED:
     if tag[t] = T_POSTING then
       write_entry(t, result.slot, result.phase);
@@ -219,9 +255,14 @@ begin
   case RS_ROOM:
     if tag[t] != T_UNRESERVING then error "room nobody returned"; endif;
     tag[t] := T_IDLE;
-    wake_all();
-  case RS_HEAD_MOVED, RS_PAGE_ARRIVED:
-    wake_all();
+    wake_list();
+    send_wake();
+  case RS_HEAD_MOVED:
+    wake_list();
+    send_wake();
+  case RS_PAGE_ARRIVED:
+    -- a page pointer gives no room, so it wakes the wait list only
+    wake_list();
   endswitch;
 end;
 
@@ -234,7 +275,8 @@ procedure clock();
 var ahead: context_t;
 var written: boolean;
 begin
-  -- completion engine takes last cycle's result
+  -- sleep bits take last cycle's event, the engines last cycle's result
+  apply_sleep();
   if result.valid then handle_result(); endif;
   undefine result;
   result.valid := false;
@@ -317,7 +359,12 @@ begin
   for i: stage_t do clear_stage(i); endfor;
   undefine result;
   result.valid := false;
-  for t: tag_t do tag[t] := T_IDLE; endfor;
+  for t: tag_t do
+    tag[t] := T_IDLE;
+    asleep[t] := false;
+  endfor;
+  undefine sleep_event;
+  sleep_event.valid := false;
   undefine wait_list;
   wait_count := 0;
   wake := false;
@@ -338,7 +385,7 @@ end;
 
 ruleset t: tag_t do
   rule "cycle: reserve op"
-    tag[t] = T_IDLE
+    tag[t] = T_IDLE & !asleep[t]
   ==>
   begin
     tag[t] := T_RESERVING;
@@ -428,7 +475,7 @@ invariant "quiescent CQ has no parked entry it could post"
    & forall p: page_t do !page_read[p] endforall)
   -> (wait_count = 0 | post_blocked(ram));
 
-invariant "quiescent CQ has no blocked claim while it has room"
-  (pipe_empty() & !head_write)
+invariant "quiescent CQ has no sleeping claim while it has room"
+  (pipe_empty() & !sleep_event.valid & !head_write)
   -> (used(ram) + ram.reserved = CQ_SIZE - 1
-      | forall t: tag_t do tag[t] != T_BLOCKED endforall);
+      | forall t: tag_t do !asleep[t] endforall);

@@ -799,12 +799,20 @@ end;
 
 rule "CQ pipe result: wake"
   event_count > 0
-  & (event[0].kind = EV_HEAD_MOVED | event[0].kind = EV_ROOM_RETURNED
-     | event[0].kind = EV_PAGE_ARRIVED)
+  & (event[0].kind = EV_HEAD_MOVED | event[0].kind = EV_ROOM_RETURNED)
 ==>
 begin
   pop_event();
   wake_cq();
+end;
+
+-- A page pointer gives no room, so only the wait list is woken
+rule "CQ pipe result: page arrived"
+  event_count > 0 & event[0].kind = EV_PAGE_ARRIVED
+==>
+begin
+  pop_event();
+  if wait_count > 0 then wake := true; endif;
 end;
 
 -- DELETE SQ

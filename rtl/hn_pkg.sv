@@ -503,7 +503,7 @@ package hn_pkg;
     logic [QidW-1:0]      qid;
     logic [QCntW-1:0]     value;  // head, or slots to reserve
     logic [HostAddrW-1:0] page;  // CqOpPage pointer
-    logic [TagW-1:0]      tag;  // CqOpPost owner, echoed
+    logic [TagW-1:0]      tag;  // CqOpPost owner or CqOpReserve SQ, echoed
     hn_qcreate_t          create;
   } hn_cq_op_t;
 

@@ -164,6 +164,8 @@ module hn_top
   logic [NumQueues-1:0][1:0] sq_prio;
 
   // arbitration
+  logic [QidW-1:0] claim_probe_qid;
+  logic claim_probe_busy;
   logic pick_valid;
   logic pick_ready;
   hn_pick_t pick;
@@ -455,7 +457,11 @@ module hn_top
       .pick_ready_i  (pick_ready),
       .pick_o        (pick),
       .refund_valid_i(refund_valid),
-      .refund_i      (refund)
+      .refund_i      (refund),
+      .sq_rsp_valid_i(sq_rsp_valid),
+      .sq_rsp_i      (sq_rsp),
+      .cq_rsp_valid_i(cq_rsp_valid),
+      .cq_rsp_i      (cq_rsp)
   );
 
   hn_fetch u_fetch (
@@ -506,6 +512,8 @@ module hn_top
       .cpl_valid_o   (disp_cpl_valid),
       .cpl_ready_i   (disp_cpl_ready),
       .cpl_o         (disp_cpl),
+      .probe_qid_i   (claim_probe_qid),
+      .probe_busy_o  (claim_probe_busy),
       .fatal_o       (fatal[FatalFetch]),
       .idle_o        (idle[IdleFetch])
   );
@@ -605,6 +613,8 @@ module hn_top
       .ctl_o            (qm_ctl),
       .ack_valid_i      (ack_valid),
       .ack_i            (ack),
+      .claim_qid_o      (claim_probe_qid),
+      .claim_busy_i     (claim_probe_busy),
       .cpl_valid_o      (qm_cpl_valid),
       .cpl_ready_i      (qm_cpl_ready),
       .cpl_o            (qm_cpl),

@@ -1,2 +1,3 @@
 hn_arb_pkg.sv
+hn_arb_sleep.sv
 hn_arb.sv

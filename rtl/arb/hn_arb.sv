@@ -13,7 +13,11 @@ module hn_arb
     input  logic                            pick_ready_i,
     output hn_pick_t                        pick_o,
     input  logic                            refund_valid_i,
-    input  hn_refund_t                      refund_i
+    input  hn_refund_t                      refund_i,
+    input  logic                            sq_rsp_valid_i,
+    input  hn_sq_rsp_t                      sq_rsp_i,
+    input  logic                            cq_rsp_valid_i,
+    input  hn_cq_rsp_t                      cq_rsp_i
 );
   `include "hn_assert.svh"
 
@@ -23,6 +27,25 @@ module hn_arb
 
   logic wrr;
   assign wrr = WrrEn && (ctrl_i.ams == AmsWrrUrgent);
+
+  // ---------------------------------------------------------------------------
+  // SLEEP
+  // ---------------------------------------------------------------------------
+  logic [NumQueues-1:0] awake;
+  logic [NumQueues-1:0] elig;
+
+  hn_arb_sleep u_sleep (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctrl_i        (ctrl_i),
+      .sq_rsp_valid_i(sq_rsp_valid_i),
+      .sq_rsp_i      (sq_rsp_i),
+      .cq_rsp_valid_i(cq_rsp_valid_i),
+      .cq_rsp_i      (cq_rsp_i),
+      .awake_o       (awake)
+  );
+
+  assign elig = sq_elig_i & awake;
 
   // ---------------------------------------------------------------------------
   // POINTERS
@@ -59,9 +82,9 @@ module hn_arb
     slot_req = '0;
     for (int q = 0; q < int'(NumQueues); q++) begin
       if (wrr) begin
-        if (q != 0) slot_req[sq_prio_i[q]][q] = sq_elig_i[q];
+        if (q != 0) slot_req[sq_prio_i[q]][q] = elig[q];
       end else begin
-        slot_req[0][q] = sq_elig_i[q];
+        slot_req[0][q] = elig[q];
       end
     end
   end
@@ -128,7 +151,7 @@ module hn_arb
       s1_above_second_q <= above_second;
       s1_above_group_q <= above_group;
       s1_last_q <= last_qid;
-      s1_admin_q <= wrr && sq_elig_i[0];
+      s1_admin_q <= wrr && elig[0];
     end
   end
 

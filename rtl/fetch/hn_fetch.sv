@@ -56,6 +56,9 @@ module hn_fetch
     input  logic         cpl_ready_i,
     output hn_complete_t cpl_o,
 
+    input  logic [QidW-1:0] probe_qid_i,
+    output logic            probe_busy_o,
+
     output logic fatal_o,
     output logic idle_o
 );
@@ -114,6 +117,8 @@ module hn_fetch
       .alloc_valid_o    (alloc_valid),
       .alloc_ready_i    (alloc_ready),
       .alloc_o          (alloc),
+      .probe_qid_i      (probe_qid_i),
+      .probe_busy_o     (probe_busy_o),
       .consume_valid_i  (consume_valid),
       .consume_ready_o  (consume_ready),
       .consume_qid_i    (consume_qid),

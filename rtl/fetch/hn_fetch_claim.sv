@@ -39,6 +39,10 @@ module hn_fetch_claim
     input  logic            alloc_ready_i,
     output hn_fetch_alloc_t alloc_o,
 
+    // claims still open for an SQ being deleted
+    input  logic [QidW-1:0] probe_qid_i,
+    output logic            probe_busy_o,
+
     // entries leaving the engine
     input  logic            consume_valid_i,
     output logic            consume_ready_o,
@@ -89,13 +93,17 @@ module hn_fetch_claim
   // ---------------------------------------------------------------------------
   // The table is read with the offered pick one cycle before the pick is taken.
   // An SQ keeps the entry size of CC.IOSQES at its Create, so the size is
-  // taken with the binding.
+  // taken with the binding. The live bit drops when the SQ is marked deleting,
+  // and a later pick of it is refused before it sends any op, so Delete SQ
+  // only has to wait for the claims already in the table.
   typedef struct packed {
+    logic            live;
     logic            wide;  // 128-byte entries
     logic [QidW-1:0] cqid;
   } binding_t;
 
   logic create_seen;
+  logic table_we;
   binding_t table_wdata;
   binding_t table_rdata;
   logic table_rd_valid_q;
@@ -105,9 +113,16 @@ module hn_fetch_claim
   logic cqid_ok;
   logic [QidW-1:0] pick_cqid;
   logic pick_wide;
+  logic pick_live;
 
   assign create_seen = sq_rsp_valid_i && (sq_rsp_i.kind == SqOpCreate) && sq_rsp_i.ok;
-  assign table_wdata = '{wide: (ctrl_i.iosqes == SqesMax), cqid: sq_rsp_i.cqid};
+  assign table_we = create_seen || (sq_rsp_valid_i && ((sq_rsp_i.kind == SqOpMarkDel) ||
+                                                       (sq_rsp_i.kind == SqOpDelete)));
+  assign table_wdata = '{
+          live: create_seen,
+          wide: (ctrl_i.iosqes == SqesMax),
+          cqid: sq_rsp_i.cqid
+      };
 
   hn_ram_1r1w #(
       .Words(NumQueues),
@@ -116,7 +131,7 @@ module hn_fetch_claim
   ) u_cqid_table (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (create_seen),
+      .we_i   (table_we),
       .waddr_i(sq_rsp_i.qid),
       .wdata_i(table_wdata),
       .wmask_i(1'b1),
@@ -134,7 +149,7 @@ module hn_fetch_claim
     end else begin
       table_rd_valid_q <= pick_valid_i;
       table_rd_qid_q <= pick_i.qid;
-      table_wr_q <= create_seen;
+      table_wr_q <= table_we;
       table_wr_qid_q <= sq_rsp_i.qid;
     end
   end
@@ -143,6 +158,7 @@ module hn_fetch_claim
       !(table_wr_q && (table_wr_qid_q == pick_i.qid));
   assign pick_cqid = (pick_i.qid == '0) ? '0 : table_rdata.cqid;
   assign pick_wide = (pick_i.qid != '0) && table_rdata.wide;
+  assign pick_live = (pick_i.qid == '0) || table_rdata.live;
 
   // ---------------------------------------------------------------------------
   // ROOM FOR A CLAIM
@@ -290,7 +306,7 @@ module hn_fetch_claim
   assign pick_ready_o = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
       cq_slot_free && !refuse_held && order_ready;
   assign pick_take = pick_valid_i && pick_ready_o;
-  assign pick_refuse = pick_take && (busy_hit || (limit == '0));
+  assign pick_refuse = pick_take && (busy_hit || (limit == '0) || !pick_live);
   assign pick_issue = pick_take && !pick_refuse;
 
   // ---------------------------------------------------------------------------
@@ -423,9 +439,11 @@ module hn_fetch_claim
       cq_op_d.value = QCntW'(unreserve_head.count);
       cq_entry_d = unreserve_head.entry;
     end else begin
+      // The SQ rides in the echoed tag, so a refusal can put it to sleep
       cq_op_d.kind = CqOpReserve;
       cq_op_d.qid = pick_cqid;
       cq_op_d.value = QCntW'(limit);
+      cq_op_d.tag = TagW'(pick_i.qid);
       cq_entry_d = free_entry;
     end
     cq_open = !cq_op_valid_q || cq_op_ready_i;
@@ -725,6 +743,24 @@ module hn_fetch_claim
     end
   end
 
+  // A claim holds its entry until its last fix-up has been answered, so an
+  // entry of the probed SQ covers a reservation on its way in or back.
+  logic [MaxClaims-1:0] probe_hit;
+  logic probe_busy_q;
+
+  always_comb begin
+    for (int e = 0; e < MaxClaims; e++) begin
+      probe_hit[e] = claim_q[e].valid && !claim_q[e].admin && (claim_q[e].qid == probe_qid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) probe_busy_q <= 1'b0;
+    else probe_busy_q <= |probe_hit;
+  end
+
+  assign probe_busy_o = probe_busy_q;
+
   // ---------------------------------------------------------------------------
   // PROMISES AND REFUNDS
   // ---------------------------------------------------------------------------
@@ -922,6 +958,9 @@ module hn_fetch_claim
   `HN_ASSERT(
       reserve_within_limit_a,
       reserve_wait_pop && cq_rsp_i.ok |-> (cq_rsp_i.count <= QCntW'(claim_q[reserve_wait_head].limit)))
+  `HN_ASSERT(no_issue_after_mark_a, pick_issue |-> pick_live)
+  `HN_ASSERT(reserve_names_sq_a,
+             cq_load && (cq_op_d.kind == CqOpReserve) |-> (QidW'(cq_op_d.tag) == pick_i.qid))
   `HN_ASSERT(pick_issue_loads_both_a, pick_issue |-> sq_load && (cq_load || pick_admin))
   `HN_ASSERT(no_promise_underflow_a,
              (prom_io_tags_q < PromW'(NumTags)) && (prom_adm_tags_q < PromW'(NumTags)))

@@ -656,6 +656,12 @@ module hn_qctx_cqpipe
   `HN_ASSERT(
       reserved_in_room_a,
       c_valid_q && c_qvalid_q |-> DiffW'(c_occupied_q) + DiffW'(c_ptr_q.reserved) <= DiffW'(c_cfg_q.qsize))
+  `HN_ASSERT(reserved_below_size_a,
+             c_valid_q && c_qvalid_q |-> DiffW'(c_ptr_q.reserved) <= DiffW'(c_cfg_q.qsize))
+  // A give-back that lands on the wrong incarnation of a CQ shows here first
+  `HN_ASSERT(
+      reserved_after_in_room_a,
+      c_valid_q && c_qvalid_q && c_ptr_we && (c_op_q.kind == CqOpReserve || c_op_q.kind == CqOpUnreserve) |-> (DiffW'(c_occupied_q) + DiffW'(c_ptr_new.reserved) <= DiffW'(c_cfg_q.qsize)))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
 

@@ -48,6 +48,10 @@ module hn_qm
     input  logic       ack_valid_i,
     input  hn_be_rsp_t ack_i,
 
+    // open claims of the SQ being deleted, in the fetch engine
+    output logic [QidW-1:0] claim_qid_o,
+    input  logic            claim_busy_i,
+
     // completions to the tracker
     output logic         cpl_valid_o,
     input  logic         cpl_ready_i,
@@ -574,7 +578,7 @@ module hn_qm
         if (!sq_busy) begin
           if (stop) begin
             state_d = StHalt;
-          end else if (sq_res_q.outstanding == '0) begin
+          end else if ((sq_res_q.outstanding == '0) && !claim_busy_i) begin
             sq_launch = 1'b1;
             sq_kind   = SqOpDelete;
             state_d   = StDeleteSq;
@@ -733,6 +737,7 @@ module hn_qm
 
   assign abort_valid_o = abort_valid_q;
   assign abort_o.sqid = QidW'(f_qid);
+  assign claim_qid_o = QidW'(f_qid);
   assign abort_o.cid = cmd.cdw10[31:16];
   assign ctl_valid_o = ctl_valid_q;
   assign ctl_o = ctl_q;
@@ -770,6 +775,10 @@ module hn_qm
   `HN_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
   `HN_ASSERT(cpl_known_a, cpl_valid_o |-> !$isunknown(cpl_o))
   `HN_COVER(abort_limit_cover_c, adm_valid_i && adm_ready_o && in_limit)
+  `HN_ASSERT(delete_without_claims_a,
+             (state_q == StPoll) && (state_d == StDeleteSq) |-> !claim_busy_i)
+  `HN_COVER(delete_claim_wait_c,
+            (state_q == StPoll) && !sq_busy && (sq_res_q.outstanding == '0) && claim_busy_i)
   `HN_COVER(delete_poll_cover_c, (state_q == StPoll) && !sq_busy && (sq_res_q.outstanding != '0))
 
 endmodule

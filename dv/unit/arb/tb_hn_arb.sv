@@ -1,4 +1,4 @@
-// Unit testbench of the SQ arbiter: round-robin order, strict classes and WRR shares.
+// Unit testbench of the SQ arbiter: round-robin order, strict classes, WRR shares and sleep.
 module tb_hn_arb;
   import hn_pkg::*;
 
@@ -20,6 +20,10 @@ module tb_hn_arb;
   hn_pick_t pick;
   logic refund_valid;
   hn_refund_t refund;
+  logic sq_rsp_valid;
+  hn_sq_rsp_t sq_rsp;
+  logic cq_rsp_valid;
+  hn_cq_rsp_t cq_rsp;
 
   hn_arb u_dut (
       .clk_i         (clk),
@@ -32,7 +36,11 @@ module tb_hn_arb;
       .pick_ready_i  (pick_ready),
       .pick_o        (pick),
       .refund_valid_i(refund_valid),
-      .refund_i      (refund)
+      .refund_i      (refund),
+      .sq_rsp_valid_i(sq_rsp_valid),
+      .sq_rsp_i      (sq_rsp),
+      .cq_rsp_valid_i(cq_rsp_valid),
+      .cq_rsp_i      (cq_rsp)
   );
 
   initial clk = 1'b0;
@@ -66,10 +74,81 @@ module tb_hn_arb;
   longint rate_cycles;
   longint rate_picks;
 
+  // Sleep model: an SQ whose reservation was refused is left out until a
+  // room event of its CQ, in the order the CQ pipe results arrive.
+  localparam int unsigned ResultDelay = 3;  // result on the port to the pick that sees it
+  typedef struct {
+    longint due;
+    bit     is_cq;
+    hn_sq_rsp_t sq;
+    hn_cq_rsp_t cq;
+  } result_t;
+
+  result_t results[$];
+  bit drv_bound[NumQueues];  // bindings as driven, ahead of the model
+  int drv_cqid[NumQueues];
+  bit model_asleep[NumQueues];
+  bit model_bound[NumQueues];
+  int model_cqid[NumQueues];
+  logic [NumQueues-1:0] elig_eff;
+  longint sleeps;
+  longint wakes;
+  longint sleeper_wakes;
+
   task automatic fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
   endtask
+
+  function automatic void apply_result(result_t r);
+    if (r.is_cq) begin
+      hn_cq_rsp_t c;
+      c = r.cq;
+      if (c.kind == CqOpReserve && c.src == SrcFetch && !c.ok) begin
+        int q;
+        q = int'(c.tag);
+        if (model_bound[q]) begin
+          model_asleep[q] = 1'b1;
+          sleeps++;
+        end
+      end else if ((c.kind == CqOpHead && c.ok) || (c.kind == CqOpUnreserve && c.ok) ||
+                   c.kind == CqOpCreate || c.kind == CqOpDelete) begin
+        wakes++;
+        for (int q = 1; q < int'(NumQueues); q++) begin
+          if (model_bound[q] && model_cqid[q] == int'(c.qid)) begin
+            if (model_asleep[q]) sleeper_wakes++;
+            model_asleep[q] = 1'b0;
+          end
+        end
+      end
+    end else begin
+      hn_sq_rsp_t a;
+      int q;
+      a = r.sq;
+      q = int'(a.qid);
+      if (a.kind == SqOpCreate && a.ok) begin
+        model_bound[q] = 1'b1;
+        model_cqid[q] = int'(a.cqid);
+        model_asleep[q] = 1'b0;
+      end else if (a.kind == SqOpMarkDel) begin
+        model_asleep[q] = 1'b0;
+      end else if (a.kind == SqOpDelete) begin
+        model_asleep[q] = 1'b0;
+        model_bound[q]  = 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void model_clear();
+    results.delete();
+    for (int q = 0; q < int'(NumQueues); q++) begin
+      model_asleep[q] = 1'b0;
+      model_bound[q] = 1'b0;
+      model_cqid[q] = 0;
+      drv_bound[q] = 1'b0;
+      drv_cqid[q] = 0;
+    end
+  endfunction
 
   function automatic int class_of(int q);
     if (ctrl.ams != AmsWrrUrgent) return -1;
@@ -84,7 +163,7 @@ module tb_hn_arb;
     first = -1;
     after = -1;
     for (int q = 0; q < int'(NumQueues); q++) begin
-      if (sq_elig[q] && class_of(q) == cls) begin
+      if (elig_eff[q] && class_of(q) == cls) begin
         if (first < 0) first = q;
         if (after < 0 && q > last) after = q;
       end
@@ -100,14 +179,19 @@ module tb_hn_arb;
     cycle <= cycle + 1;
     if (!rst_n) begin
       refunds.delete();
+      model_clear();
       offer_seen = 1'b0;
       refund_valid <= 1'b0;
       pick_ready   <= 1'b0;
     end else begin
-      if (sq_elig != elig_prev) stable_since = cycle;
-      elig_prev = sq_elig;
+      // results the pick stage sees from this cycle on
+      while (results.size() != 0 && results[0].due <= cycle) apply_result(results.pop_front());
+      for (int q = 0; q < int'(NumQueues); q++) elig_eff[q] = sq_elig[q] && !model_asleep[q];
+
+      if (elig_eff != elig_prev) stable_since = cycle;
+      elig_prev = elig_eff;
       for (int i = 3; i > 0; i--) elig_hist[i] = elig_hist[i-1];
-      elig_hist[0] = sq_elig;
+      elig_hist[0] = elig_eff;
 
       // A new offer is judged against the eligibility it was picked from
       if (pick_valid && !offer_seen) begin
@@ -140,7 +224,7 @@ module tb_hn_arb;
         last_qid[cls] = q;
       end
 
-      if (rate_window && cycle - stable_since > 4 && sq_elig != '0) begin
+      if (rate_window && cycle - stable_since > 4 && elig_eff != '0) begin
         rate_cycles++;
         if (pick_valid && pick_ready) rate_picks++;
       end
@@ -285,6 +369,188 @@ module tb_hn_arb;
     wait_cycles(10);
   endtask
 
+  // One cycle of pipe results on the ports, seen by the model after the
+  // register stages of the sleep logic
+  task automatic drive(bit do_sq, hn_sq_rsp_t a, bit do_cq, hn_cq_rsp_t c);
+    result_t r;
+    @(posedge clk);
+    sq_rsp_valid <= do_sq;
+    sq_rsp <= a;
+    cq_rsp_valid <= do_cq;
+    cq_rsp <= c;
+    r.due = cycle + longint'(ResultDelay);
+    if (do_cq) begin
+      r.is_cq = 1'b1;
+      r.cq = c;
+      results.push_back(r);
+    end
+    if (do_sq) begin
+      r.is_cq = 1'b0;
+      r.sq = a;
+      results.push_back(r);
+      if (a.kind == SqOpCreate) begin
+        drv_bound[a.qid] = 1'b1;
+        drv_cqid[a.qid]  = int'(a.cqid);
+      end
+      if (a.kind == SqOpDelete) drv_bound[a.qid] = 1'b0;
+    end
+  endtask
+
+  task automatic idle_ports();
+    @(posedge clk);
+    sq_rsp_valid <= 1'b0;
+    cq_rsp_valid <= 1'b0;
+  endtask
+
+  function automatic hn_sq_rsp_t sq_result(hn_sq_op_e kind, int q, int cq);
+    hn_sq_rsp_t a;
+    a = '0;
+    a.kind = kind;
+    a.src = SrcQm;
+    a.qid = QidW'(q);
+    a.ok = 1'b1;
+    a.cqid = QidW'(cq);
+    return a;
+  endfunction
+
+  function automatic hn_cq_rsp_t cq_result(hn_cq_op_e kind, hn_src_e src, int cq, bit ok, int sq);
+    hn_cq_rsp_t c;
+    c = '0;
+    c.kind = kind;
+    c.src = src;
+    c.qid = QidW'(cq);
+    c.ok = ok;
+    c.tag = TagW'(sq);
+    c.count = ok ? QCntW'(1) : '0;
+    return c;
+  endfunction
+
+  function automatic int bound_sq_on(int cq);
+    int pick_q;
+    pick_q = -1;
+    for (int n = 0; n < 50 && pick_q < 0; n++) begin
+      int q;
+      q = $urandom_range(NumQueues - 1, 1);
+      if (drv_bound[q] && (cq < 0 || drv_cqid[q] == cq)) pick_q = q;
+    end
+    return pick_q;
+  endfunction
+
+  // Sleep and wake under round robin. Every check of the pick monitor runs
+  // against the eligibility with the model's sleepers taken out.
+  task automatic run_sleep(int cycles);
+    int cqs;
+    int q;
+    int c;
+    hn_sq_rsp_t none_sq;
+    hn_cq_rsp_t none_cq;
+    longint sleeps_before;
+    none_sq = '0;
+    none_cq = '0;
+    quiesce();
+    ctrl.ams = AmsRoundRobin;
+    restart();
+    cqs = (NumIoQueues > 8) ? 5 : 3;
+
+    // every I/O SQ bound to one of a few CQs
+    for (q = 1; q < int'(NumQueues); q++) begin
+      drive(1'b1, sq_result(SqOpCreate, q, 1 + (q % cqs)), 1'b0, none_cq);
+    end
+    idle_ports();
+    sq_elig <= '1;
+    wait_cycles(20);
+
+    // A refusal followed at once by a room event of its CQ leaves the SQ
+    // awake, and the other order leaves it asleep
+    q = 2;
+    c = model_cqid[q];
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpReserve, SrcFetch, c, 1'b0, q));
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpHead, SrcRegs, c, 1'b1, 0));
+    q = 3;
+    c = model_cqid[q];
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpUnreserve, SrcFetch, c, 1'b1, 0));
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpReserve, SrcFetch, c, 1'b0, q));
+    idle_ports();
+    wait_cycles(3 * int'(NumQueues));
+    if (model_asleep[2] || !model_asleep[3]) fail("sleep order case not set up");
+
+    // Results that must not put an SQ to sleep or wake one
+    q = 3;
+    c = model_cqid[q];
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpHead, SrcRegs, c, 1'b0, 0));
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpReserve, SrcQm, model_cqid[4], 1'b0, 4));
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpReserve, SrcFetch, model_cqid[5], 1'b1, 5));
+    drive(1'b0, none_sq, 1'b1, cq_result(CqOpPost, SrcCpl, c, 1'b1, 0));
+    idle_ports();
+    wait_cycles(3 * int'(NumQueues));
+    if (!model_asleep[3] || model_asleep[4] || model_asleep[5])
+      fail("model disagrees with the results it was given");
+
+    // random refusals and room events, a few SQs deleted and created again
+    sleeps_before = sleeps;
+    for (int t = 0; t < cycles; t += 4) begin
+      int r;
+      bit do_sq;
+      bit do_cq;
+      hn_sq_rsp_t a;
+      hn_cq_rsp_t b;
+      do_sq = 1'b0;
+      do_cq = 1'b0;
+      a = '0;
+      b = '0;
+      r = $urandom_range(0, 99);
+      if (r < 45) begin
+        q = bound_sq_on(-1);
+        if (q > 0) begin
+          do_cq = 1'b1;
+          b = cq_result(CqOpReserve, SrcFetch, drv_cqid[q], 1'b0, q);
+        end
+      end else if (r < 52) begin
+        do_cq = 1'b1;
+        b = cq_result(CqOpHead, SrcRegs, $urandom_range(cqs, 1), 1'b1, 0);
+      end else if (r < 56) begin
+        do_cq = 1'b1;
+        b = cq_result(CqOpUnreserve, SrcFetch, $urandom_range(cqs, 1), 1'b1, 0);
+      end else if (r < 62) begin
+        do_cq = 1'b1;
+        b = cq_result(CqOpHead, SrcRegs, $urandom_range(cqs, 1), 1'b0, 0);
+      end else if (r < 64) begin
+        q = $urandom_range(NumQueues - 1, 1);
+        do_sq = 1'b1;
+        a = sq_result(SqOpMarkDel, q, 0);
+      end else if (r < 66) begin
+        q = $urandom_range(NumQueues - 1, 1);
+        do_sq = 1'b1;
+        a = sq_result(SqOpDelete, q, 0);
+      end else if (r < 70) begin
+        q = $urandom_range(NumQueues - 1, 1);
+        do_sq = 1'b1;
+        a = sq_result(SqOpCreate, q, $urandom_range(cqs, 1));
+      end
+      // an SQ event never shares a cycle with a refusal of the same SQ
+      if (do_sq && do_cq && b.kind == CqOpReserve && int'(b.tag) == int'(a.qid)) do_sq = 1'b0;
+      // a refusal never follows the deletion of its SQ
+      if (do_sq && a.kind == SqOpDelete) do_cq = 1'b0;
+      drive(do_sq, a, do_cq, b);
+      idle_ports();
+      if ($urandom_range(0, 3) == 0) wait_cycles($urandom_range(60, 2));
+      if ($urandom_range(0, 999) == 0) begin
+        logic [NumQueues-1:0] e;
+        for (int i = 0; i < int'(NumQueues); i++) e[i] = ($urandom_range(0, 4) != 0);
+        sq_elig <= e;
+      end
+    end
+    if (sleeps - sleeps_before < 100) fail("too few SQs put to sleep");
+
+    // A controller reset wakes every SQ
+    wait_cycles(10);
+    ctrl.clear <= 1'b1;
+    @(posedge clk);
+    ctrl.clear <= 1'b0;
+    model_clear();
+    wait_cycles(3 * int'(NumQueues));
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -311,6 +577,14 @@ module tb_hn_arb;
     sq_prio = '0;
     refund_valid = 1'b0;
     refund = '0;
+    sq_rsp_valid = 1'b0;
+    sq_rsp = '0;
+    cq_rsp_valid = 1'b0;
+    cq_rsp = '0;
+    sleeps = 0;
+    wakes = 0;
+    sleeper_wakes = 0;
+    model_clear();
     pick_ready = 1'b0;
     restart();
     rst_n = 1'b0;
@@ -334,6 +608,12 @@ module tb_hn_arb;
     wait_cycles(2);
     rst_n <= 1'b1;
     run_round_robin(3000);
+
+    ready_pct = 70;
+    run_sleep(20000);
+    $display("sleep: %0d sleeps, %0d room events, %0d sleepers woken", sleeps, wakes,
+             sleeper_wakes);
+    if (sleeper_wakes < 50) fail("too few sleepers woken");
 
     if (WrrEn) begin
       ready_pct = 100;

@@ -59,6 +59,8 @@ module tb_hn_fetch;
   logic cpl_valid;
   logic cpl_ready;
   hn_complete_t cpl;
+  logic [QidW-1:0] probe_qid;
+  logic probe_busy;
   logic fatal;
   logic idle;
 
@@ -110,6 +112,8 @@ module tb_hn_fetch;
       .cpl_valid_o    (cpl_valid),
       .cpl_ready_i    (cpl_ready),
       .cpl_o          (cpl),
+      .probe_qid_i    (probe_qid),
+      .probe_busy_o   (probe_busy),
       .fatal_o        (fatal),
       .idle_o         (idle)
   );
@@ -233,6 +237,10 @@ module tb_hn_fetch;
   bit host_on;
   bit ftl_stall;
   bit fast;
+  bit hold_cq;  // CQ pipe takes no op
+  int n_reserve;
+  int n_unreserve_ans;
+  longint marked_at[NumSq];  // cycle a deleting mark reached the port, -1 for none
 
   task automatic fail(input string msg);
     errors++;
@@ -455,6 +463,7 @@ module tb_hn_fetch;
     rsp.qid = op.qid;
     case (op.kind)
       CqOpReserve: begin
+        n_reserve++;
         ci = -1;
         for (int i = 0; i < claims.size(); i++) begin
           if (!claims[i].j_valid) begin
@@ -470,6 +479,8 @@ module tb_hn_fetch;
             fail($sformatf("reserve on CQ %0d, SQ bound to CQ %0d", op.qid, sq_cqid[claims[ci].sq]
                  ));
           if (int'(op.value) != claims[ci].value) fail("reserve and claim sizes differ");
+          if (int'(op.tag) != int'(claims[ci].pick.qid))
+            fail($sformatf("reserve names SQ %0d for a pick of SQ %0d", op.tag, claims[ci].pick.qid));
           claims[ci].j_valid = 1;
           claims[ci].j = j;
         end
@@ -522,6 +533,7 @@ module tb_hn_fetch;
 
   // The admin SQ reserves no CQ slot, so its claims need no CQ answer.
   task automatic cq_answered(input hn_cq_rsp_t rsp);
+    if (rsp.kind == CqOpUnreserve) n_unreserve_ans++;
     if (rsp.kind == CqOpReserve) begin
       for (int i = 0; i < claims.size(); i++) begin
         if (!claims[i].cq_ans) begin
@@ -614,8 +626,12 @@ module tb_hn_fetch;
       if (pick_taken_q) begin
         if (sq_op_valid && sq_op.kind == SqOpClaim) begin
           claim_rec_t c;
+          int ms;
           c = '{default: 0};
           if (sq_op.qid != pick_taken.qid) fail("claim for another SQ than the pick");
+          ms = sq_of(int'(pick_taken.qid));
+          if (ms >= 0 && marked_at[ms] >= 0 && cycle > marked_at[ms] + 2)
+            fail($sformatf("claim of SQ %0d after its deleting mark", pick_taken.qid));
           c.pick = pick_taken;
           c.sq = sq_of(int'(pick_taken.qid));
           c.value = int'(sq_op.value);
@@ -743,7 +759,12 @@ module tb_hn_fetch;
         if (sq_stale > 0) sq_stale--;
         else sq_answered(rsp);
       end else if (create_q.size() != 0) begin
-        sq_rsp <= create_q.pop_front();
+        hn_sq_rsp_t own;
+        int ms;
+        own = create_q.pop_front();
+        ms  = sq_of(int'(own.qid));
+        if (ms >= 0) marked_at[ms] = (own.kind == SqOpMarkDel) ? longint'(cycle) : -1;
+        sq_rsp <= own;
         sq_rsp_valid <= 1'b1;
       end else if (chance(10)) begin
         hn_sq_rsp_t other;
@@ -862,7 +883,7 @@ module tb_hn_fetch;
       end
 
       sq_op_ready <= fast || chance(70);
-      cq_op_ready <= fast || chance(70);
+      cq_op_ready <= !hold_cq && (fast || chance(70));
       ar_ready <= fast || chance(60);
       trk_wr_ready <= fast || chance(70);
       cmd_ready <= !ftl_stall && (fast || chance(50));
@@ -950,6 +971,96 @@ module tb_hn_fetch;
 
   int adm_before;
 
+  task automatic offer_pick(input int s, input int charge);
+    pick.qid = QidW'(sq_qid[s]);
+    pick.cls = ClassHigh;
+    pick.charge = 4'(charge);
+    pick_valid = 1'b1;
+    while (pick_valid) @(negedge clk);
+  endtask
+
+  task automatic hold_probe(input int cycles, input string what);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (!probe_busy) fail($sformatf("probe idle %s", what));
+    end
+  endtask
+
+  // A claim of an SQ being deleted keeps the probe busy until its unused
+  // reservation has been answered, with the CQ pipe holding the give-back
+  // back, and a pick after the deleting mark sends no op at all.
+  task automatic delete_race();
+    int s;
+    int reserves;
+    int answers;
+    int refused;
+    int n;
+    hn_sq_rsp_t mark;
+    s = 2;
+    quiesce("before the delete race");
+    probe_qid = QidW'(sq_qid[s]);
+    repeat (3) @(negedge clk);
+    if (probe_busy) fail("probe busy with no claim open");
+
+    // the SQ is empty, so the claim takes nothing and the reservation goes back
+    sq_tail[s] = sq_fp[s];
+    cq_room[sq_cqid[s]] = 12;
+    hold_cq = 1;
+    reserves = n_reserve;
+    answers = n_unreserve_ans;
+    offer_pick(s, 4);
+    repeat (2) @(negedge clk);
+    hold_probe(200, "while the reservation waits for the CQ pipe");
+    hold_cq = 0;
+    while (n_reserve == reserves) begin
+      @(negedge clk);
+      if (!probe_busy) fail("probe idle while the reservation is taken");
+    end
+    hold_cq = 1;
+    hold_probe(300, "while the give-back waits for the CQ pipe");
+    hold_cq = 0;
+    n = 0;
+    while (n_unreserve_ans == answers) begin
+      @(negedge clk);
+      if (++n > 200) begin
+        fail("give-back never answered");
+        break;
+      end
+    end
+    repeat (2) @(negedge clk);
+    if (probe_busy) fail("probe busy after the give-back was answered");
+
+    // deleting mark, then picks of the SQ are refused without an op
+    mark = '0;
+    mark.kind = SqOpMarkDel;
+    mark.src = SrcQm;
+    mark.qid = QidW'(sq_qid[s]);
+    mark.ok = 1'b1;
+    mark.cqid = QidW'(sq_cqid[s]);
+    mark.deleting = 1'b1;
+    create_q.push_back(mark);
+    while (create_q.size() != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    mem[s][sq_fp[s]] = new_entry(s);
+    sq_tail[s] = (sq_fp[s] + 1) % sq_size[s];
+    refused = n_refused;
+    for (int i = 0; i < 10; i++) begin
+      offer_pick(s, 2);
+      repeat (3) @(negedge clk);
+      if (probe_busy) fail("probe busy for a refused pick");
+    end
+    if (n_refused != refused + 10) fail("pick after the deleting mark not refused");
+
+    // created again, the SQ is fetched as before
+    mark.kind = SqOpCreate;
+    mark.deleting = 1'b0;
+    create_q.push_back(mark);
+    while (create_q.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+    sq_tail[s] = sq_fp[s];
+    quiesce("delete race");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -979,6 +1090,11 @@ module tb_hn_fetch;
     inject_err = 0;
     ftl_stall = 0;
     fast = 1;
+    hold_cq = 0;
+    n_reserve = 0;
+    n_unreserve_ans = 0;
+    probe_qid = '0;
+    for (int i = 0; i < NumSq; i++) marked_at[i] = -1;
     rst_n = 1'b0;
     clear_model();
     repeat (4) @(negedge clk);
@@ -1001,6 +1117,10 @@ module tb_hn_fetch;
 
     traffic(30000);
     quiesce("random traffic");
+
+    delete_race();
+    traffic(5000);
+    quiesce("after the delete race");
 
     // a stalled FTL must not hold back admin commands
     ftl_stall = 1;

@@ -47,6 +47,8 @@ module tb_hn_qm;
   logic cpl_valid;
   logic cpl_ready;
   hn_complete_t cpl;
+  logic [QidW-1:0] claim_qid;
+  logic claim_busy;
   logic idle;
 
   always #1 clk_i = !clk_i;
@@ -86,6 +88,8 @@ module tb_hn_qm;
       .ctl_o            (ctl),
       .ack_valid_i      (ack_valid),
       .ack_i            (ack),
+      .claim_qid_o      (claim_qid),
+      .claim_busy_i     (claim_busy),
       .cpl_valid_o      (cpl_valid),
       .cpl_ready_i      (cpl_ready),
       .cpl_o            (cpl),
@@ -152,6 +156,7 @@ module tb_hn_qm;
   int walks_bad = 0;
   int limit_hits = 0;
   int polls_waited = 0;
+  int claim_waits = 0;
   int busy_resets = 0;  // resets that found commands in the engine
   int seen_status[int];  // completions by {SCT, SC}
   bit in_reset = 0;  // controller reset window, completions may be dropped
@@ -179,6 +184,7 @@ module tb_hn_qm;
   bit m_sq_del[NumQueues];
   int m_sq_cqid[NumQueues];
   int m_sq_out[NumQueues];
+  int m_sq_claims[NumQueues];  // claims of the fetch engine still open, in cycles
   bit m_sq_acked[NumQueues];
   bit m_cq_valid[NumQueues];
   int m_cq_bound[NumQueues];
@@ -476,6 +482,7 @@ module tb_hn_qm;
       m_sq_del[q] = 0;
       m_sq_cqid[q] = 0;
       m_sq_out[q] = 0;
+      m_sq_claims[q] = 0;
       m_sq_acked[q] = 0;
       m_cq_valid[q] = 0;
       m_cq_bound[q] = 0;
@@ -565,13 +572,17 @@ module tb_hn_qm;
       SqOpMarkDel: begin
         m_sq_del[q]   = m_sq_valid[q];
         m_sq_acked[q] = 0;
-        // commands fetched before the mark are still on their way
+        // commands fetched before the mark are still on their way, and a
+        // claim picked before it may still be giving its reservation back
         if (rnd(0, 1) == 0) m_sq_out[q] += rnd(1, 3);
+        if (rnd(0, 2) != 0) m_sq_claims[q] = rnd(1, 400);
       end
       SqOpDelete: begin
         if (!m_sq_acked[q]) fail($sformatf("SQ %0d deleted before the flush ACK", q));
         if (m_sq_out[q] != 0)
           fail($sformatf("SQ %0d deleted with %0d outstanding", q, m_sq_out[q]));
+        if (m_sq_claims[q] != 0)
+          fail($sformatf("SQ %0d deleted with a claim open in the fetch engine", q));
         m_sq_valid[q] = 0;
         m_sq_del[q]   = 0;
       end
@@ -700,6 +711,10 @@ module tb_hn_qm;
         sq_due_q.push_back(cycle + longint'(rnd(1, 6)));
         if (sq_op.kind == SqOpQuery && m_sq_del[sq_op.qid] && m_sq_out[sq_op.qid] != 0) begin
           polls_waited++;
+        end
+        if (sq_op.kind == SqOpQuery && m_sq_del[sq_op.qid] && m_sq_out[sq_op.qid] == 0 &&
+            m_sq_claims[sq_op.qid] != 0) begin
+          claim_waits++;
         end
       end
       if (cq_op_valid && cq_op_ready) begin
@@ -874,6 +889,11 @@ module tb_hn_qm;
       end
 
       // commands of deleting SQs retire, others are claimed and retired at random
+      // open claims close after their time, and the busy flag follows a cycle late
+      claim_busy <= (m_sq_claims[claim_qid] != 0);
+      for (int q = 1; q < NumQueues; q++) begin
+        if (m_sq_claims[q] != 0) m_sq_claims[q]--;
+      end
       for (int q = 1; q < NumQueues; q++) begin
         if (m_sq_valid[q] && m_sq_out[q] != 0 && rnd(0, 99) < 3) m_sq_out[q]--;
         else if (m_sq_valid[q] && !m_sq_del[q] && rnd(0, 999) < 2) m_sq_out[q]++;
@@ -1424,6 +1444,7 @@ module tb_hn_qm;
     abort_ready = 0;
     ctl_ready = 0;
     cpl_ready = 0;
+    claim_busy = 0;
     ar_ready = 0;
     ref_clear();
     repeat (5) @(posedge clk_i);
@@ -1452,6 +1473,7 @@ module tb_hn_qm;
     $display("tb_hn_qm: %0d Aborts over the limit, %0d polls with commands outstanding",
              limit_hits, polls_waited);
     $display("tb_hn_qm: %0d resets with commands in flight", busy_resets);
+    $display("tb_hn_qm: %0d polls with only a claim open", claim_waits);
     check_seen(SctCmdSpecific, ScInvalidQSize, 1);
     check_seen(SctCmdSpecific, ScInvalidQid, 1);
     check_seen(SctCmdSpecific, ScCqInvalid, 1);
@@ -1468,6 +1490,7 @@ module tb_hn_qm;
     if (limit_hits == 0) fail("no Abort reached the limit");
     if (busy_resets < 2) fail("resets did not meet traffic");
     if (polls_waited == 0) fail("no Delete I/O SQ waited for outstanding commands");
+    if (claim_waits == 0) fail("no Delete I/O SQ waited for an open claim");
     if (!CapCqr && (walks_ok == 0 || walks_bad == 0)) fail("list walks not covered");
     if (errors != 0) $fatal(1, "tb_hn_qm: %0d errors", errors);
     $display("PASS");
