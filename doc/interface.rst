@@ -1175,8 +1175,10 @@ completes with Command Aborted due to SQ Deletion (0h/08h). A command already
 in the queue in front of ``be_cmd`` is still offered to the FTL, possibly after
 ``CtlFlushSq``, and the FTL handles it normally. ``CtlFlushSq`` goes to the
 FTL. The command completes
-with Success once the FTL's ACK for that SQ has arrived and every command
-fetched from the SQ has had its CQ entry written (write response returned).
+with Success once the FTL's ACK for that SQ has arrived, every command
+fetched from the SQ has had its CQ entry written (write response returned),
+and every CQ slot reserved for a claim of the SQ has been used or given back
+to the CQ (see CQ slot reservation).
 The SQ is then removed and its CQ counts one bound SQ less. The admin engine
 waits for this before it starts its next command.
 
@@ -1285,8 +1287,9 @@ Arbitration and fetch
 ~~~~~~~~~~~~~~~~~~~~~
 
 An SQ takes part in arbitration while it exists, is not being deleted, has
-entries between its fetch pointer and its tail, and (for a PRP-list SQ) knows
-the address of the page it fetches from. A tail doorbell is never lost. Every
+entries between its fetch pointer and its tail, is not asleep on a full CQ (see
+CQ slot reservation), and (for a PRP-list SQ) knows the address of the page it
+fetches from. A tail doorbell is never lost. Every
 entry that a tail doorbell makes visible is fetched once, unless the SQ is
 deleted, a controller reset runs or a shutdown stops fetching first.
 
@@ -1534,6 +1537,49 @@ address has not arrived. They wait in order in the CQ's wait list, later
 entries for that CQ queue behind them, and they are posted when the address
 arrives.
 
+A claim of an I/O SQ reserves up to its batch size in slots of the bound CQ
+and takes entries from the SQ at the same time. The batch is the smaller of
+the two grants. Slots reserved and not used are given back to the CQ, and
+entries claimed and not used are returned to the SQ, so neither is lost.
+
+Sleep on a full CQ
+^^^^^^^^^^^^^^^^^^
+
+A claim whose reservation is refused because the CQ has no free slot
+(posted and not consumed plus reserved equals *N* - 1) fetches nothing, and
+its SQ falls asleep. A sleeping SQ takes no part in arbitration. It keeps its
+tail and every entry a tail doorbell made visible, before or during the
+sleep, so no doorbell is lost.
+
+Every SQ asleep on a CQ wakes, and takes part in arbitration again, on any of
+these:
+
+- a head doorbell of that CQ that is accepted (one that is dropped as invalid
+  wakes nothing, and one that frees no slot still wakes)
+- an unused reservation on that CQ given back
+- Create I/O CQ or Delete I/O CQ of that CQ number
+- Create I/O SQ, the deleting mark of Delete I/O SQ and the removal of the
+  SQ, for that SQ alone
+- a controller reset, which wakes every SQ
+
+A post to the CQ and the arrival of a page address of a PRP-list CQ wake
+nothing, because they free no slot. The refusal and the wake events take
+effect in the order the CQ handles its requests. A head doorbell handled
+after the refused reservation wakes the SQ. A head doorbell handled before it
+was already counted in the room that the reservation saw. A sleep has no
+status and no effect at the ports other than the fetches it holds back.
+
+Give-back against Delete and Create
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A claim that is picked before its SQ is marked deleting may still reserve a
+slot after the mark and give it back later. Delete I/O SQ completes only after
+every claim of the SQ has used or given back its reservation, and a pick of
+the SQ after the mark reserves nothing. The give-back therefore always
+reaches the CQ before Delete I/O SQ completes, so before a Delete I/O CQ of
+that CQ can run. A CQ created again with the same number starts with no
+reservation and takes exactly *N* - 1 reservations.
+
 Interrupts
 ----------
 
@@ -1756,6 +1802,9 @@ The model check of the queue protocol (``make model``, described in
 - The SQ head of an entry is read when the entry takes its CQ slot, in the
   order of the CQ's slots, so for one SQ the SQ head never moves backwards
   along a CQ.
+- A refused reservation puts its SQ to sleep, and head doorbells and unused
+  reservations given back wake every SQ of the CQ, in the CQ's order (see
+  Sleep on a full CQ).
 - A PRP-list CQ drops the pointer of a page when its tail leaves the page
   and reads the pointer of the next page when the tail enters a page. At
   wrap the first list entry is read again.
@@ -1777,6 +1826,10 @@ Requests that meet
      - If the COMPLETE reaches the tracker first, the Abort finds nothing. Otherwise ``CtlAbort`` may reach the FTL after it completed the command. The FTL ignores an abort for a tag and generation it no longer holds. The target gets exactly one CQ entry either way.
    * - Delete I/O SQ and fetch of that SQ
      - Claims ordered after the deleting mark get nothing. Commands claimed before it that have not left the reorder buffer complete with Command Aborted due to SQ Deletion. Commands already queued for ``be_cmd`` reach the FTL and complete with the FTL's status. The Delete's CQ entry is written after the entries of every command fetched from the SQ.
+   * - refused reservation and a head doorbell or give-back on one CQ
+     - They are ordered in the CQ's pipeline. A doorbell or give-back after the refusal wakes the SQ, and one before it was counted in the refused room. The SQ's entries are fetched once either way.
+   * - Delete I/O SQ, then Delete I/O CQ and Create I/O CQ of its CQ, while a claim of the SQ gives back its reservation
+     - Delete I/O SQ completes after the give-back has reached the CQ, and the commands run one at a time, so the give-back never reaches the new CQ. All three complete with Success and the new CQ takes *N* - 1 entries.
    * - MSI-X table write and a message on that vector
      - A message first offered after the write's B carries the new value. A message offered before the B may carry either value. A Mask set by a write whose B has returned holds every message not yet offered.
    * - two DATA requests on one buffer line

@@ -94,12 +94,20 @@ The checks are:
 CQ pipe model
 -------------
 
-The CQ pipe is modelled on one CQ of 3 entries with 2 pages and 2 tags. Its
+The CQ pipe is modelled on one CQ of 3 entries with 2 pages and 3 tags. Its
 4 stages are read, read data, modify and write back. The ops are reserve,
 unreserve, post, re-post, head doorbell and page pointer arrival. One op can
 enter per cycle, and in each cycle the completion engine takes the result
 that left the write stage in the cycle before. Host memory, the page pointer read
 and the host's reads and head doorbells run between cycles.
+
+A tag stands for one SQ with one claim at a time. A refused reservation
+returns the tag to idle at once, as the fetch engine does, and sends a sleep
+event through one more register to the tag's sleep bit. Head-moved and
+room-returned results send a wake event through the same register, which
+clears every sleep bit. A sleeping tag cannot reserve. This is the path of the
+RTL, where the arbiter keeps the sleep bits behind one register on the CQ pipe
+results.
 
 The plan states only forwarding between ops on the same CQ, so the model has
 no stall. The modify stage takes the context from the op directly ahead of it,
@@ -108,15 +116,18 @@ data takes the write port when both fall in the same cycle.
 
 The checks are the slot ownership and phase checks of the message model, the
 CQ overcommit invariant, rumur's deadlock check (an idle cycle is always
-enabled, so a hang shows as stuttering) and the two quiescence invariants. A
+enabled, so a hang shows as stuttering) and the two quiescence invariants. The
+second one says that with the pipe, the result register and the sleep register
+empty and no head doorbell waiting, no tag sleeps while the CQ has room. With
+2 tags a refusal only happens while a head doorbell is on its way, so the
+model uses 3 tags, at which a missing wake is found. A
 refusal in cycle t followed by a head doorbell in cycle t+1 is reached
 directly, because any op can enter in any cycle.
 
 Results
 -------
 
-Runs are on 8 threads of a shared machine (load average about 45 during the
-message model run), so the times are upper bounds.
+Runs are on 8 threads of a shared machine, so the times are upper bounds.
 
 .. list-table:: Measured runs
    :header-rows: 1
@@ -127,14 +138,14 @@ message model run), so the times are upper bounds.
      - Time
      - Result
    * - ``hn_queue.m``
-     - 6,038,470
-     - 26,323,714
-     - 119 s
+     - 6,046,234
+     - 26,352,968
+     - 219 s
      - no error
    * - ``hn_cqpipe.m``
-     - 115,362
-     - 258,756
-     - 1 s
+     - 934,558
+     - 2,411,630
+     - 19 s
      - no error
 
 What the models leave out
@@ -160,7 +171,11 @@ by tests, not by the model:
   write order with the I/O doorbells and its completion reaches the host at
   once.
 - The pipe model has one CQ, so the forwarding compare on the CQ number is
-  always true.
+  always true, and a wake clears every sleep bit.
+- Delete CQ and Create CQ are not modelled, so the rule that a reservation is
+  given back before Delete SQ completes is not checked here. The unit test
+  ``unit_giveback`` runs Delete SQ, Delete CQ and Create CQ against a
+  give-back held back by the CQ pipe.
 
 Decisions for the specification
 -------------------------------
@@ -169,10 +184,20 @@ Decisions for the specification
   the claim. A refused reservation, or one the claim does not use, lowers it
   when its result is handled. Delete SQ completes only after the flush-SQ ACK
   and with the count at zero.
+- The RTL sends the claim and the reservation at the same time and raises the
+  count at the claim. To get the same effect, Delete SQ also waits until the
+  fetch engine holds no claim of the SQ. A claim keeps its entry until its
+  unused reservation has been given back, and a pick of an SQ marked deleting
+  is dropped before it sends any op.
 - A refused reservation marks the SQ blocked. A blocked SQ keeps its pending
-  bit and is not picked until a head-moved, room-returned or page-arrived
-  event of its CQ wakes it. The refusal and the events are handled in CQ pipe
-  order.
+  bit and is not picked until a head-moved or room-returned event of its CQ
+  wakes it. A page-arrived event frees no slot, so it wakes only the wait
+  list. The refusal and the events are handled in CQ pipe order.
+- The RTL keeps the blocked bit, called the sleep bit, and the bound CQ of
+  every SQ in the arbiter. A reservation carries its SQ in the tag field, and
+  the arbiter takes every CQ pipe result through one register, so a refusal
+  and a later wake land in pipe order. A wake compares the CQ number with the
+  bound CQ of every SQ in one cycle.
 - An unreserve op (reservation not used by the claim) emits a room-returned
   event. Without it an SQ blocked by a reservation that was never used
   sleeps for good.
@@ -293,13 +318,24 @@ a model and ran it. Each bug was reported.
      - command for a busy FTL tag
      - 2,433
    * - ``hn_cqpipe.m``
-     - no forwarding from the op directly ahead
+     - no forwarding from the op directly ahead (2 tags, before the sleep
+       register)
      - CQ slot posted while the host owns it
      - 433
    * - ``hn_cqpipe.m``
-     - head-moved result bypasses the result register
+     - head-moved result bypasses the result register (2 tags, before the
+       sleep register)
      - quiescent CQ has no blocked claim while it has room
      - 981
+   * - ``hn_cqpipe.m``
+     - unreserve without a wake
+     - quiescent CQ has no sleeping claim while it has room
+     - 1,304
+   * - ``hn_cqpipe.m``
+     - refusal one register later than the wakes, and a wake applied first
+       when both land in one cycle
+     - quiescent CQ has no sleeping claim while it has room
+     - 4,644
 
 The state count at which a bug is reported changes from run to run with the
 order in which the threads explore. In an earlier run the missing forward

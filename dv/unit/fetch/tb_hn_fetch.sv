@@ -199,6 +199,8 @@ module tb_hn_fetch;
     bit          cq_ans;
   } claim_rec_t;
   claim_rec_t claims[$];
+  int exp_unres_cq[$];  // give-backs due, in resolve order
+  int exp_unres_n[$];
   bit sq_wide[NumSq];  // 128-byte entries, fixed at Create
   int refund_exp[8];
   int refund_got[8];
@@ -326,6 +328,8 @@ module tb_hn_fetch;
     end
     for (int q = 0; q < NumQueues; q++) cq_room[q] = $urandom_range(12, 2);
     claims.delete();
+    exp_unres_cq.delete();
+    exp_unres_n.delete();
     ar_exp.delete();
     exp_cmd.delete();
     exp_adm.delete();
@@ -490,6 +494,15 @@ module tb_hn_fetch;
       end
       CqOpUnreserve: begin
         n_unreserve++;
+        if (exp_unres_cq.size() == 0) begin
+          fail($sformatf("give-back of %0d slots on CQ %0d that no claim owes", op.value, op.qid));
+        end else begin
+          if (int'(op.qid) != exp_unres_cq[0] || int'(op.value) != exp_unres_n[0])
+            fail($sformatf("give-back of %0d slots on CQ %0d, expected %0d on CQ %0d", op.value,
+                           op.qid, exp_unres_n[0], exp_unres_cq[0]));
+          void'(exp_unres_cq.pop_front());
+          void'(exp_unres_n.pop_front());
+        end
         cq_room[op.qid] += int'(op.value);
         rsp.ok = 1'b1;
       end
@@ -508,6 +521,11 @@ module tb_hn_fetch;
       c = claims.pop_front();
       n = (c.k < c.j) ? c.k : c.j;
       refund_exp[c.pick.cls] += int'(c.pick.charge) - n;
+      // an I/O claim gives back the slots it reserved and does not use
+      if (sq_qid[c.sq] != 0 && c.j > n) begin
+        exp_unres_cq.push_back(sq_cqid[c.sq]);
+        exp_unres_n.push_back(c.j - n);
+      end
       if (n > 0) begin
         ar_exp.push_back('{sq: c.sq, serial: c.serial, count: n, addr: c.addr,
                          cmb: sq_cmb[c.sq]});
