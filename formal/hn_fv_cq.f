@@ -10,6 +10,7 @@
 ../rtl/qctx/hn_qctx_walk_view.sv
 ../rtl/qctx/hn_qctx_walk_step.sv
 ../rtl/qctx/hn_qctx_walk_ctl.sv
+../rtl/qctx/hn_qctx_pick.sv
 ../rtl/qctx/hn_qctx_cqpipe.sv
 hn_fv_pkg.sv
 hn_fv_cq.sv

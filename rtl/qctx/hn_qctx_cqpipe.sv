@@ -21,7 +21,6 @@ module hn_qctx_cqpipe
 );
   `include "hn_assert.svh"
 
-  localparam int unsigned PickW = $clog2(CqInputs);
   localparam int unsigned SizeW = QCntW;
   localparam int unsigned DiffW = QCntW + 1;
 
@@ -43,81 +42,32 @@ module hn_qctx_cqpipe
   // ---------------------------------------------------------------------------
   // STAGE A: PICK
   // ---------------------------------------------------------------------------
-  logic [CqInputs-1:0] pick_req;
-  logic [PickW-1:0] last_q;
-  logic pick_valid;
-  logic [PickW-1:0] pick_idx;
-  hn_cq_op_t pick_op;
-  logic conflict;
   logic accept;
-
+  logic [QidW-1:0] pick_qid;
   logic b_valid_q;
   hn_cq_op_t b_op_q;
   logic b_wide_q;
 
-  // Page ops always pass, so a walk in progress always finishes
-  always_comb begin
-    pick_req = op_valid_i & ~hold_i;
-    if (walks_full) begin
-      for (int i = 0; i < int'(CqInputs); i++) begin
-        if (i != int'(InPage)) pick_req[i] = 1'b0;
-      end
-    end
-  end
-
-  hn_rr_pick #(
-      .N(CqInputs)
+  hn_qctx_pick #(
+      .Inputs   (CqInputs),
+      .PageInput(InPage),
+      .op_t     (hn_cq_op_t)
   ) u_pick (
-      .req_i  (pick_req),
-      .last_i (last_q),
-      .valid_o(pick_valid),
-      .idx_o  (pick_idx)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .op_valid_i  (op_valid_i),
+      .op_ready_o  (op_ready_o),
+      .op_i        (op_i),
+      .hold_i      (hold_i),
+      .walks_full_i(walks_full),
+      .stall_i     (init_waiting || init_busy),
+      .wide_i      (ctrl_i.iocqes == 4'd5),
+      .accept_o    (accept),
+      .pick_qid_o  (pick_qid),
+      .b_valid_o   (b_valid_q),
+      .b_op_o      (b_op_q),
+      .b_wide_o    (b_wide_q)
   );
-
-  // Muxes are written out so that an index past the last entry reads zero
-  always_comb begin
-    pick_op = '0;
-    for (int i = 0; i < int'(CqInputs); i++) begin
-      if (pick_idx == PickW'(i)) pick_op = op_i[i];
-    end
-  end
-
-  // Same-queue ops are spaced by one cycle, so stage B forwards only from stage D
-  // The queue compare is made on every input ahead of the pick, so a ready
-  // only waits for the grant.
-  logic [CqInputs-1:0] conflict_in;
-
-  always_comb begin
-    for (int i = 0; i < int'(CqInputs); i++) begin
-      conflict_in[i] = b_valid_q && (b_op_q.qid == op_i[i].qid);
-    end
-  end
-
-  assign conflict = b_valid_q && (b_op_q.qid == pick_op.qid);
-  assign accept   = pick_valid && !conflict && !init_waiting && !init_busy;
-
-  always_comb begin
-    for (int i = 0; i < int'(CqInputs); i++) begin
-      op_ready_o[i] = pick_valid && (pick_idx == PickW'(i)) && !conflict_in[i] && !init_waiting &&
-          !init_busy;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_q <= PickW'(CqInputs - 1);
-      b_valid_q <= 1'b0;
-      b_op_q <= '0;
-      b_wide_q <= 1'b0;
-    end else begin
-      b_valid_q <= accept;
-      if (accept) begin
-        last_q   <= pick_idx;
-        b_op_q   <= pick_op;
-        b_wide_q <= (pick_op.qid != '0) && (ctrl_i.iocqes == 4'd5);
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // CONTEXT RAMS
@@ -141,7 +91,7 @@ module hn_qctx_cqpipe
       .wdata_i(cfg_wdata),
       .wmask_i(1'b1),
       .re_i   (accept),
-      .raddr_i(pick_op.qid),
+      .raddr_i(pick_qid),
       .rdata_o(cfg_rdata)
   );
 
@@ -156,7 +106,7 @@ module hn_qctx_cqpipe
       .wdata_i(ptr_wdata),
       .wmask_i(1'b1),
       .re_i   (accept),
-      .raddr_i(pick_op.qid),
+      .raddr_i(pick_qid),
       .rdata_o(ptr_rdata)
   );
 
@@ -303,7 +253,7 @@ module hn_qctx_cqpipe
     if (!rst_ni) begin
       b_fwd_q <= 1'b0;
     end else begin
-      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_op.qid);
+      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_qid);
     end
   end
 
@@ -572,7 +522,7 @@ module hn_qctx_cqpipe
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .re_i        (accept),
-        .raddr_i     (pick_op.qid),
+        .raddr_i     (pick_qid),
         .fwd_i       (b_fwd),
         .walk_o      (b_walk),
         .flags_o     (b_wflags),
@@ -636,13 +586,7 @@ module hn_qctx_cqpipe
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  for (genvar i = 0; i < CqInputs; i++) begin : g_in_check
-    `HN_ASSERT_STABLE(op_stable_a, op_valid_i[i], op_ready_o[i], op_i[i])
-  end
-
   `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd == (d_valid_q && (d_qid_q == b_op_q.qid))))
-  `HN_ASSERT(one_accept_a, $onehot0(op_ready_o))
-  `HN_ASSERT(ready_only_valid_a, (op_ready_o & ~op_valid_i) == '0)
   `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && c_valid_q |-> b_op_q.qid != c_op_q.qid)
   `HN_ASSERT(no_op_in_init_a, init_busy |-> !b_valid_q && !c_valid_q)
   `HN_ASSERT(

@@ -23,7 +23,6 @@ module hn_qctx_sqpipe
 );
   `include "hn_assert.svh"
 
-  localparam int unsigned PickW = $clog2(SqInputs);
   localparam int unsigned SizeW = QCntW;  // queue size, up to 65536
   localparam int unsigned DiffW = QCntW + 1;  // signed position difference
 
@@ -50,82 +49,32 @@ module hn_qctx_sqpipe
   // ---------------------------------------------------------------------------
   // STAGE A: PICK
   // ---------------------------------------------------------------------------
-  logic [SqInputs-1:0] pick_req;
-  logic [PickW-1:0] last_q;
-  logic pick_valid;
-  logic [PickW-1:0] pick_idx;
-  hn_sq_op_t pick_op;
-  logic conflict;
   logic accept;
-
+  logic [QidW-1:0] pick_qid;
   logic b_valid_q;
   hn_sq_op_t b_op_q;
   logic b_wide_q;
 
-  // Page ops always pass, so a walk in progress always finishes
-  always_comb begin
-    pick_req = op_valid_i & ~hold_i;
-    if (walks_full) begin
-      for (int i = 0; i < int'(SqInputs); i++) begin
-        if (i != int'(InPage)) pick_req[i] = 1'b0;
-      end
-    end
-  end
-
-  hn_rr_pick #(
-      .N(SqInputs)
+  hn_qctx_pick #(
+      .Inputs   (SqInputs),
+      .PageInput(InPage),
+      .op_t     (hn_sq_op_t)
   ) u_pick (
-      .req_i  (pick_req),
-      .last_i (last_q),
-      .valid_o(pick_valid),
-      .idx_o  (pick_idx)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .op_valid_i  (op_valid_i),
+      .op_ready_o  (op_ready_o),
+      .op_i        (op_i),
+      .hold_i      (hold_i),
+      .walks_full_i(walks_full),
+      .stall_i     (init_waiting || init_busy),
+      .wide_i      (ctrl_i.iosqes == 4'd7),
+      .accept_o    (accept),
+      .pick_qid_o  (pick_qid),
+      .b_valid_o   (b_valid_q),
+      .b_op_o      (b_op_q),
+      .b_wide_o    (b_wide_q)
   );
-
-  // Muxes are written out so that an index past the last entry reads zero
-  always_comb begin
-    pick_op = '0;
-    for (int i = 0; i < int'(SqInputs); i++) begin
-      if (pick_idx == PickW'(i)) pick_op = op_i[i];
-    end
-  end
-
-  // Two ops of one queue are kept a cycle apart, so stage B only ever needs the
-  // registered result of stage D and never the claim arithmetic of stage C.
-  // The queue compare is made on every input ahead of the pick, so a ready
-  // only waits for the grant.
-  logic [SqInputs-1:0] conflict_in;
-
-  always_comb begin
-    for (int i = 0; i < int'(SqInputs); i++) begin
-      conflict_in[i] = b_valid_q && (b_op_q.qid == op_i[i].qid);
-    end
-  end
-
-  assign conflict = b_valid_q && (b_op_q.qid == pick_op.qid);
-  assign accept   = pick_valid && !conflict && !init_waiting && !init_busy;
-
-  always_comb begin
-    for (int i = 0; i < int'(SqInputs); i++) begin
-      op_ready_o[i] = pick_valid && (pick_idx == PickW'(i)) && !conflict_in[i] && !init_waiting &&
-          !init_busy;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_q <= PickW'(SqInputs - 1);
-      b_valid_q <= 1'b0;
-      b_op_q <= '0;
-      b_wide_q <= 1'b0;
-    end else begin
-      b_valid_q <= accept;
-      if (accept) begin
-        last_q   <= pick_idx;
-        b_op_q   <= pick_op;
-        b_wide_q <= (pick_op.qid != '0) && (ctrl_i.iosqes == 4'd7);
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // CONTEXT RAMS
@@ -149,7 +98,7 @@ module hn_qctx_sqpipe
       .wdata_i(cfg_wdata),
       .wmask_i(1'b1),
       .re_i   (accept),
-      .raddr_i(pick_op.qid),
+      .raddr_i(pick_qid),
       .rdata_o(cfg_rdata)
   );
 
@@ -164,7 +113,7 @@ module hn_qctx_sqpipe
       .wdata_i(ptr_wdata),
       .wmask_i(1'b1),
       .re_i   (accept),
-      .raddr_i(pick_op.qid),
+      .raddr_i(pick_qid),
       .rdata_o(ptr_rdata)
   );
 
@@ -341,7 +290,7 @@ module hn_qctx_sqpipe
     if (!rst_ni) begin
       b_fwd_q <= 1'b0;
     end else begin
-      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_op.qid);
+      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_qid);
     end
   end
 
@@ -671,7 +620,7 @@ module hn_qctx_sqpipe
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .re_i        (accept),
-        .raddr_i     (pick_op.qid),
+        .raddr_i     (pick_qid),
         .fwd_i       (b_fwd),
         .walk_o      (b_walk),
         .flags_o     (b_wflags),
@@ -758,13 +707,7 @@ module hn_qctx_sqpipe
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  for (genvar i = 0; i < SqInputs; i++) begin : g_in_check
-    `HN_ASSERT_STABLE(op_stable_a, op_valid_i[i], op_ready_o[i], op_i[i])
-  end
-
   `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd == (d_valid_q && (d_qid_q == b_op_q.qid))))
-  `HN_ASSERT(one_accept_a, $onehot0(op_ready_o))
-  `HN_ASSERT(ready_only_valid_a, (op_ready_o & ~op_valid_i) == '0)
   `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && c_valid_q |-> b_op_q.qid != c_op_q.qid)
   `HN_ASSERT(no_op_in_init_a, init_busy |-> !b_valid_q && !c_valid_q)
   `HN_ASSERT(retire_owed_a,
