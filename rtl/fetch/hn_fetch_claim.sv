@@ -55,7 +55,6 @@ module hn_fetch_claim
 );
   `include "hn_assert.svh"
 
-  localparam int unsigned PromW = TagW + 2;
   localparam int unsigned OutW = 5;  // ops in the pipes, a few at most
 
   typedef struct packed {
@@ -91,180 +90,34 @@ module hn_fetch_claim
   // ---------------------------------------------------------------------------
   // BOUND CQ TABLE
   // ---------------------------------------------------------------------------
-  // The table is read with the offered pick one cycle before the pick is taken.
-  // An SQ keeps the entry size of CC.IOSQES at its Create, so the size is
-  // taken with the binding. The live bit drops when the SQ is marked deleting,
-  // and a later pick of it is refused before it sends any op, so Delete SQ
-  // only has to wait for the claims already in the table.
-  typedef struct packed {
-    logic            live;
-    logic            wide;  // 128-byte entries
-    logic [QidW-1:0] cqid;
-  } binding_t;
-
-  logic create_seen;
-  logic table_we;
-  binding_t table_wdata;
-  binding_t table_rdata;
-  logic table_rd_valid_q;
-  logic [QidW-1:0] table_rd_qid_q;
-  logic table_wr_q;
-  logic [QidW-1:0] table_wr_qid_q;
   logic cqid_ok;
   logic [QidW-1:0] pick_cqid;
   logic pick_wide;
   logic pick_live;
 
-  assign create_seen = sq_rsp_valid_i && (sq_rsp_i.kind == SqOpCreate) && sq_rsp_i.ok;
-  assign table_we = create_seen || (sq_rsp_valid_i && ((sq_rsp_i.kind == SqOpMarkDel) ||
-                                                       (sq_rsp_i.kind == SqOpDelete)));
-  assign table_wdata = '{
-          live: create_seen,
-          wide: (ctrl_i.iosqes == SqesMax),
-          cqid: sq_rsp_i.cqid
-      };
-
-  hn_ram_1r1w #(
-      .Words(NumQueues),
-      .Width($bits(binding_t)),
-      .Lanes(1)
-  ) u_cqid_table (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (table_we),
-      .waddr_i(sq_rsp_i.qid),
-      .wdata_i(table_wdata),
-      .wmask_i(1'b1),
-      .re_i   (pick_valid_i),
-      .raddr_i(pick_i.qid),
-      .rdata_o(table_rdata)
+  hn_fetch_bind u_bind (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ctrl_i        (ctrl_i),
+      .sq_rsp_valid_i(sq_rsp_valid_i),
+      .sq_rsp_i      (sq_rsp_i),
+      .pick_valid_i  (pick_valid_i),
+      .pick_qid_i    (pick_i.qid),
+      .ready_o       (cqid_ok),
+      .cqid_o        (pick_cqid),
+      .wide_o        (pick_wide),
+      .live_o        (pick_live)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_rd_valid_q <= 1'b0;
-      table_rd_qid_q <= '0;
-      table_wr_q <= 1'b0;
-      table_wr_qid_q <= '0;
-    end else begin
-      table_rd_valid_q <= pick_valid_i;
-      table_rd_qid_q <= pick_i.qid;
-      table_wr_q <= table_we;
-      table_wr_qid_q <= sq_rsp_i.qid;
-    end
-  end
-
-  assign cqid_ok = table_rd_valid_q && (table_rd_qid_q == pick_i.qid) &&
-      !(table_wr_q && (table_wr_qid_q == pick_i.qid));
-  assign pick_cqid = (pick_i.qid == '0) ? '0 : table_rdata.cqid;
-  assign pick_wide = (pick_i.qid != '0) && table_rdata.wide;
-  assign pick_live = (pick_i.qid == '0) || table_rdata.live;
 
   // ---------------------------------------------------------------------------
   // ROOM FOR A CLAIM
   // ---------------------------------------------------------------------------
-  logic [PromW-1:0] prom_io_tags_q;
-  logic [PromW-1:0] prom_adm_tags_q;
-  logic [PromW-1:0] prom_io_rob_q;
-  logic [PromW-1:0] prom_adm_rob_q;
-  logic [PromW-1:0] prom_adm_credit_q;
-  logic [ClaimW:0] pend_io_q;  // claims not yet given a read ID
-  logic [ClaimW:0] pend_adm_q;
   logic pick_admin;
-  logic id_room;
   logic [BatchW-1:0] limit;
-
-  function automatic logic [BatchW-1:0] min4(input logic [BatchW-1:0] a,
-                                             input logic [BatchW-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
+  logic refuse_held;
+  logic room_idle;
 
   assign pick_admin = (pick_i.qid == '0);
-
-  // The room of each pool is taken from the registered counters, and the
-  // amount of the pick made in that same cycle is subtracted here. A refund or
-  // release is seen a cycle later, which only shrinks the next claims. The
-  // room is held up to twice a batch, so a full batch after a full batch is
-  // still seen exactly.
-  localparam int unsigned RoomW = BatchW + 1;
-  localparam int unsigned RoomMax = 2 * MaxBatch - 1;
-
-  function automatic logic [RoomW-1:0] room_held(input logic [PromW:0] total,
-                                                 input logic [PromW:0] used);
-    logic [PromW:0] left;
-    left = total - used;
-    if (total < used) return '0;
-    if (left > (PromW + 1)'(RoomMax)) return RoomW'(RoomMax);
-    return RoomW'(left);
-  endfunction
-
-  function automatic logic [RoomW-1:0] min_room(input logic [RoomW-1:0] a,
-                                                input logic [RoomW-1:0] b);
-    return (a < b) ? a : b;
-  endfunction
-
-  logic [RoomW-1:0] io_room_d;
-  logic [RoomW-1:0] adm_room_d;
-  logic [RoomW-1:0] io_room_q;
-  logic [RoomW-1:0] adm_room_q;
-  logic io_id_room_q;  // one claim fits
-  logic adm_id_room_q;
-  logic io_id_room2_q;  // two claims fit
-  logic adm_id_room2_q;
-  logic [BatchW-1:0] last_io_amount_q;  // issued in the cycle the room was taken
-  logic [BatchW-1:0] last_adm_amount_q;
-  logic last_io_issue_q;
-  logic last_adm_issue_q;
-
-  // Room per pool
-  always_comb begin
-    io_room_d = min_room(
-      room_held(
-        (PromW + 1)'(io_tags_free_i), (PromW + 1)'(prom_io_tags_q)
-      ),
-      room_held(
-        (PromW + 1)'(IoRobSlots), (PromW + 1)'(io_rob_used_i) + (PromW + 1)'(prom_io_rob_q))
-    );
-    adm_room_d = min_room(
-      min_room(
-        room_held(
-          (PromW + 1)'(adm_tags_free_i), (PromW + 1)'(prom_adm_tags_q)
-        ),
-        room_held(
-          (PromW + 1)'(AdmRobSlots), (PromW + 1)'(adm_rob_used_i) + (PromW + 1)'(prom_adm_rob_q))
-      ),
-      min_room(
-        room_held(
-          (PromW + 1)'(AdmQueueDepth),
-          (PromW + 1)'(adm_queue_level_i) + (PromW + 1)'(prom_adm_credit_q)
-        ),
-        room_held(
-          (PromW + 1)'(MbxQueueDepth),
-          (PromW + 1)'(mbx_queue_level_i) + (PromW + 1)'(prom_adm_credit_q)))
-    );
-  end
-
-  // Every claim in flight may need a read ID, so a pick is refused when the IDs
-  // of its pool are spoken for. Otherwise I/O claims waiting for IDs behind a
-  // stalled FTL would hold up the admin claims resolved after them.
-  assign id_room = pick_admin ? (last_adm_issue_q ? adm_id_room2_q : adm_id_room_q) :
-      (last_io_issue_q ? io_id_room2_q : io_id_room_q);
-
-  always_comb begin
-    logic [ RoomW-1:0] held;
-    logic [ RoomW-1:0] spent;
-    logic [ RoomW-1:0] left;
-    logic [BatchW-1:0] pool;
-    logic [BatchW-1:0] cap;
-    held  = pick_admin ? adm_room_q : io_room_q;
-    spent = RoomW'(pick_admin ? last_adm_amount_q : last_io_amount_q);
-    left  = (held > spent) ? (held - spent) : '0;
-    pool  = (left > RoomW'(MaxBatch)) ? BatchW'(MaxBatch) : BatchW'(left);
-    // A burst carries at most 512 bytes, four entries of 128 bytes.
-    cap   = (!pick_admin && pick_wide) ? BatchW'(MaxBatch / 2) : BatchW'(MaxBatch);
-    limit = min4(min4(BatchW'(pick_i.charge), pool), cap);
-    if (!id_room) limit = '0;
-  end
 
   // ---------------------------------------------------------------------------
   // PICKS
@@ -277,8 +130,6 @@ module hn_fetch_claim
   logic unclaim_pending;
   logic unreserve_pending;
   logic consume_pending;
-  logic resolve_refund;
-  logic refuse_held;
   logic pick_take;
   logic pick_issue;
   logic pick_refuse;
@@ -616,7 +467,6 @@ module hn_fetch_claim
   logic resolve_ready;
   claim_t oldest;
   logic [BatchW-1:0] granted;
-  logic [3:0] refund_amount;
 
   hn_fifo #(
       .Width(ClaimW),
@@ -657,11 +507,9 @@ module hn_fetch_claim
 
   assign oldest = claim_q[order_head];
   assign granted = min4(oldest.claimed, oldest.reserved);
-  assign refund_amount = oldest.charge - 4'(granted);
   assign resolve_ready = |(head_hot & entry_done) && !ctrl_i.clear;
   assign alloc_valid_o = head_granted && !ctrl_i.clear;
   assign resolve_fire = resolve_ready && (!head_granted || alloc_ready_i);
-  assign resolve_refund = resolve_fire && (refund_amount != '0);
   assign alloc_o = '{
           admin: head_admin,
           count: granted,
@@ -764,174 +612,41 @@ module hn_fetch_claim
   // ---------------------------------------------------------------------------
   // PROMISES AND REFUNDS
   // ---------------------------------------------------------------------------
-  // The promises a claim no longer needs are handed back one cycle after it is
-  // resolved. Holding them a cycle longer only shrinks the next claims, and it
-  // keeps the resolve logic out of the counter adders.
-  logic refund_valid_q;
-  hn_refund_t refund_q;
-  logic refuse_valid_q;  // charge of a refused pick
-  hn_refund_t refuse_q;
+  hn_fetch_room u_room (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ctrl_i           (ctrl_i),
+      .io_tags_free_i   (io_tags_free_i),
+      .adm_tags_free_i  (adm_tags_free_i),
+      .io_rob_used_i    (io_rob_used_i),
+      .adm_rob_used_i   (adm_rob_used_i),
+      .adm_queue_level_i(adm_queue_level_i),
+      .mbx_queue_level_i(mbx_queue_level_i),
+      .io_ids_free_i    (io_ids_free_i),
+      .adm_ids_free_i   (adm_ids_free_i),
+      .pick_admin_i     (pick_admin),
+      .pick_wide_i      (pick_wide),
+      .pick_cls_i       (pick_i.cls),
+      .pick_charge_i    (pick_i.charge),
+      .limit_o          (limit),
+      .pick_issue_i     (pick_issue),
+      .pick_refuse_i    (pick_refuse),
+      .refuse_held_o    (refuse_held),
+      .resolve_fire_i   (resolve_fire),
+      .resolve_admin_i  (oldest.admin),
+      .resolve_cls_i    (oldest.cls),
+      .resolve_charge_i (oldest.charge),
+      .resolve_limit_i  (oldest.limit),
+      .resolve_granted_i(granted),
+      .release_i        (release_i),
+      .release_admin_i  (release_admin_i),
+      .refund_valid_o   (refund_valid_o),
+      .refund_o         (refund_o),
+      .idle_o           (room_idle)
+  );
 
-  // Picks wait while a refused charge cannot leave, so a resolve never holds
-  // up the pick handshake.
-  assign refuse_held = refuse_valid_q && refund_valid_q;
-  logic back_valid_q;
-  logic back_admin_q;
-  logic [PromW-1:0] back_unused_q;
-  logic [PromW-1:0] back_limit_q;
-  logic [PromW-1:0] back_io_unused;
-  logic [PromW-1:0] back_adm_unused;
-  logic [PromW-1:0] back_io_limit;
-  logic [PromW-1:0] back_adm_limit;
-
-  // The pick amount only reaches the low bits, so the upper bits are
-  // incremented ahead and selected by the low carry.
-  function automatic logic [PromW-1:0] add_pick(input logic [PromW-1:0] count,
-                                                input logic [BatchW-1:0] amount);
-    logic [BatchW:0] low;
-    logic [PromW-BatchW-1:0] high;
-    low  = {1'b0, count[BatchW-1:0]} + {1'b0, amount};
-    high = count[PromW-1:BatchW] + 1'b1;
-    return {low[BatchW] ? high : count[PromW-1:BatchW], low[BatchW-1:0]};
-  endfunction
-
-  // Promise counters with and without the pick, selected by the pick at the
-  // end, because the pick handshake arrives late in the cycle
-  logic pick_io_issue;
-  logic pick_adm_issue;
-  logic [PromW-1:0] io_tags_kept;
-  logic [PromW-1:0] adm_tags_kept;
-  logic [PromW-1:0] adm_credit_kept;
-  logic [PromW-1:0] io_rob_kept;
-  logic [PromW-1:0] adm_rob_kept;
-  logic [PromW-1:0] io_tags_took;
-  logic [PromW-1:0] adm_tags_took;
-  logic [PromW-1:0] adm_credit_took;
-  logic [PromW-1:0] io_rob_took;
-  logic [PromW-1:0] adm_rob_took;
-
-  // A release is counted a cycle late, which keeps the dispatch handshake out
-  // of the counters and only holds the promise a cycle longer
-  logic io_release_q;
-  logic adm_release_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_release_q  <= 1'b0;
-      adm_release_q <= 1'b0;
-    end else begin
-      io_release_q  <= release_i && !release_admin_i && !ctrl_i.clear;
-      adm_release_q <= release_i && release_admin_i && !ctrl_i.clear;
-    end
-  end
-
-  assign pick_io_issue = pick_issue && !pick_admin;
-  assign pick_adm_issue = pick_issue && pick_admin;
-
-  assign io_tags_kept = prom_io_tags_q - back_io_unused - PromW'(io_release_q);
-  assign adm_tags_kept = prom_adm_tags_q - back_adm_unused - PromW'(adm_release_q);
-  assign adm_credit_kept = prom_adm_credit_q - back_adm_unused - PromW'(adm_release_q);
-  assign io_rob_kept = prom_io_rob_q - back_io_limit;
-  assign adm_rob_kept = prom_adm_rob_q - back_adm_limit;
-  assign io_tags_took = add_pick(io_tags_kept, limit);
-  assign adm_tags_took = add_pick(adm_tags_kept, limit);
-  assign adm_credit_took = add_pick(adm_credit_kept, limit);
-  assign io_rob_took = add_pick(io_rob_kept, limit);
-  assign adm_rob_took = add_pick(adm_rob_kept, limit);
-  assign back_io_unused = (back_valid_q && !back_admin_q) ? back_unused_q : '0;
-  assign back_adm_unused = (back_valid_q && back_admin_q) ? back_unused_q : '0;
-  assign back_io_limit = (back_valid_q && !back_admin_q) ? back_limit_q : '0;
-  assign back_adm_limit = (back_valid_q && back_admin_q) ? back_limit_q : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prom_io_tags_q <= '0;
-      prom_adm_tags_q <= '0;
-      prom_io_rob_q <= '0;
-      prom_adm_rob_q <= '0;
-      prom_adm_credit_q <= '0;
-      pend_io_q <= '0;
-      pend_adm_q <= '0;
-      back_valid_q <= 1'b0;
-      back_admin_q <= 1'b0;
-      back_unused_q <= '0;
-      back_limit_q <= '0;
-      refund_valid_q <= 1'b0;
-      refund_q <= '0;
-      refuse_valid_q <= 1'b0;
-      refuse_q <= '0;
-    end else if (ctrl_i.clear) begin
-      pend_io_q <= '0;
-      pend_adm_q <= '0;
-      prom_io_tags_q <= '0;
-      prom_adm_tags_q <= '0;
-      prom_io_rob_q <= '0;
-      prom_adm_rob_q <= '0;
-      prom_adm_credit_q <= '0;
-      back_valid_q <= 1'b0;
-      refund_valid_q <= 1'b0;
-      refuse_valid_q <= 1'b0;
-    end else begin
-      back_valid_q <= resolve_fire;
-      back_admin_q <= oldest.admin;
-      back_unused_q <= PromW'(oldest.limit - granted);
-      back_limit_q <= PromW'(oldest.limit);
-
-      prom_io_tags_q <= pick_io_issue ? io_tags_took : io_tags_kept;
-      prom_adm_tags_q <= pick_adm_issue ? adm_tags_took : adm_tags_kept;
-      prom_adm_credit_q <= pick_adm_issue ? adm_credit_took : adm_credit_kept;
-      prom_io_rob_q <= pick_io_issue ? io_rob_took : io_rob_kept;
-      prom_adm_rob_q <= pick_adm_issue ? adm_rob_took : adm_rob_kept;
-
-      pend_io_q <= pend_io_q + (ClaimW + 1)'(pick_issue && !pick_admin) -
-          (ClaimW + 1)'(resolve_fire && !oldest.admin);
-      pend_adm_q <= pend_adm_q + (ClaimW + 1)'(pick_issue && pick_admin) -
-          (ClaimW + 1)'(resolve_fire && oldest.admin);
-      refund_valid_q <= resolve_refund;
-      if (resolve_refund) refund_q <= '{cls: oldest.cls, amount: refund_amount};
-      if (pick_refuse && (pick_i.charge != '0)) begin
-        refuse_valid_q <= 1'b1;
-        refuse_q <= '{cls: pick_i.cls, amount: pick_i.charge};
-      end else if (!refund_valid_q) begin
-        refuse_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Room taken for the next cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_room_q <= '0;
-      adm_room_q <= '0;
-      io_id_room_q <= 1'b0;
-      adm_id_room_q <= 1'b0;
-      io_id_room2_q <= 1'b0;
-      adm_id_room2_q <= 1'b0;
-      last_io_amount_q <= '0;
-      last_adm_amount_q <= '0;
-      last_io_issue_q <= 1'b0;
-      last_adm_issue_q <= 1'b0;
-    end else begin
-      io_room_q <= io_room_d;
-      adm_room_q <= adm_room_d;
-      io_id_room_q <= (32'(io_ids_free_i) > 32'(pend_io_q));
-      adm_id_room_q <= (32'(adm_ids_free_i) > 32'(pend_adm_q));
-      io_id_room2_q <= (32'(io_ids_free_i) > 32'(pend_io_q) + 32'd1);
-      adm_id_room2_q <= (32'(adm_ids_free_i) > 32'(pend_adm_q) + 32'd1);
-      last_io_issue_q <= pick_io_issue;
-      last_adm_issue_q <= pick_adm_issue;
-      last_io_amount_q <= pick_io_issue ? limit : '0;
-      last_adm_amount_q <= pick_adm_issue ? limit : '0;
-    end
-  end
-
-  // A resolve refund goes out first and a refused charge waits behind it
-  assign refund_valid_o = refund_valid_q || refuse_valid_q;
-  assign refund_o = refund_valid_q ? refund_q : refuse_q;
   assign idle_o = (claims_valid == '0) && !sq_op_valid_q && !cq_op_valid_q && !unclaim_pending &&
-      !unreserve_pending && !consume_pending && (sq_out_q == '0) && (cq_out_q == '0) &&
-      !refund_valid_q && !refuse_valid_q && !back_valid_q && !io_release_q &&
-      !adm_release_q;
+      !unreserve_pending && !consume_pending && (sq_out_q == '0) && (cq_out_q == '0) && room_idle;
 
   logic unused_bits;
   assign unused_bits = ^{ctrl_i, sq_rsp_i, cq_rsp_i, claim_wait_valid, unclaim_wait_valid,
@@ -962,8 +677,6 @@ module hn_fetch_claim
   `HN_ASSERT(reserve_names_sq_a,
              cq_load && (cq_op_d.kind == CqOpReserve) |-> (QidW'(cq_op_d.tag) == pick_i.qid))
   `HN_ASSERT(pick_issue_loads_both_a, pick_issue |-> sq_load && (cq_load || pick_admin))
-  `HN_ASSERT(no_promise_underflow_a,
-             (prom_io_tags_q < PromW'(NumTags)) && (prom_adm_tags_q < PromW'(NumTags)))
   `HN_ASSERT(refuse_room_a, pick_refuse |-> !refuse_held)
   `HN_ASSERT(unclaim_room_a, unclaim_push |-> unclaim_room)
   `HN_ASSERT(unreserve_room_a, unreserve_push |-> unreserve_room)

@@ -54,4 +54,9 @@ package hn_fetch_pkg;
     logic [IdW-1:0]     id;
   } hn_fetch_entry_t;
 
+  function automatic logic [BatchW-1:0] min4(input logic [BatchW-1:0] a,
+                                             input logic [BatchW-1:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
 endpackage
