@@ -3,14 +3,14 @@ module hn_arb_sleep
   import hn_pkg::*;
   import hn_arb_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  hn_ctrl_t             ctrl_i,
-    input  logic                 sq_rsp_valid_i,
-    input  hn_sq_rsp_t           sq_rsp_i,
-    input  logic                 cq_rsp_valid_i,
-    input  hn_cq_rsp_t           cq_rsp_i,
-    output logic [NumQueues-1:0] awake_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  hn_ctrl_t                   ctrl_i,
+    input  logic                       sq_rsp_valid_i,
+    input  hn_sq_rsp_t                 sq_rsp_i,
+    input  logic                       cq_rsp_valid_i,
+    input  hn_cq_rsp_t                 cq_rsp_i,
+    output logic       [NumQueues-1:0] awake_o
 );
   `include "hn_assert.svh"
 
@@ -61,10 +61,10 @@ module hn_arb_sleep
       sq_qid_q <= '0;
       bind_cqid_q <= '0;
     end else begin
-      sleep_q <= cq_sleep && !ctrl_i.clear;
-      wake_q  <= cq_wake && !ctrl_i.clear;
-      bind_q  <= sq_bind && !ctrl_i.clear;
-      mark_q  <= sq_mark && !ctrl_i.clear;
+      sleep_q  <= cq_sleep && !ctrl_i.clear;
+      wake_q   <= cq_wake && !ctrl_i.clear;
+      bind_q   <= sq_bind && !ctrl_i.clear;
+      mark_q   <= sq_mark && !ctrl_i.clear;
       unbind_q <= sq_unbind && !ctrl_i.clear;
       if (cq_sleep) begin
         sleep_sqid_q <= QidW'(cq_rsp_i.tag);
@@ -148,6 +148,21 @@ module hn_arb_sleep
     else if (bind_q) settled_q <= 1'b1;
   end
 
+  // a refusal of a bound SQ, and no event of that SQ in the same cycle
+  logic landed_q;
+  logic [QidW-1:0] landed_qid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= 1'b0;
+      landed_qid_q <= '0;
+    end else begin
+      landed_q <= sleep_q && sleeper_bound && !ctrl_i.clear &&
+          !((bind_q || mark_q || unbind_q) && (sq_qid_q == sleep_sqid_q));
+      landed_qid_q <= sleep_sqid_q;
+    end
+  end
+
   always_comb begin
     sleeper_cqid  = '0;
     sleeper_bound = 1'b0;
@@ -164,10 +179,7 @@ module hn_arb_sleep
              sleep_q |-> (32'(sleep_sqid_q) < NumQueues) && (sleep_sqid_q != '0))
   `HN_ASSERT(sleep_sq_bound_a, sleep_q && settled_q |-> sleeper_bound)
   `HN_ASSERT(sleep_on_own_cq_a, sleep_q && sleeper_bound |-> sleeper_cqid == sleep_cqid_q)
-  `HN_ASSERT(sleep_lands_a,
-             sleep_q && sleeper_bound && !ctrl_i.clear && !((bind_q || mark_q || unbind_q) && sq_qid_q == sleep_sqid_q) |=> !awake_o[$past(
-                 sleep_sqid_q
-             )])
+  `HN_ASSERT(sleep_lands_a, landed_q |-> !awake_o[landed_qid_q])
   `HN_ASSERT(wake_clears_a, wake_q && !ctrl_i.clear |=> (asleep_q & $past(woken)) == '0)
   `HN_ASSERT(admin_awake_a, awake_o[0])
   `HN_ASSERT(sleeper_is_bound_a, (asleep_q & ~bound_q) == '0)

@@ -78,8 +78,8 @@ module tb_hn_arb;
   // room event of its CQ, in the order the CQ pipe results arrive.
   localparam int unsigned ResultDelay = 3;  // result on the port to the pick that sees it
   typedef struct {
-    longint due;
-    bit     is_cq;
+    longint     due;
+    bit         is_cq;
     hn_sq_rsp_t sq;
     hn_cq_rsp_t cq;
   } result_t;
@@ -127,8 +127,8 @@ module tb_hn_arb;
       a = r.sq;
       q = int'(a.qid);
       if (a.kind == SqOpCreate && a.ok) begin
-        model_bound[q] = 1'b1;
-        model_cqid[q] = int'(a.cqid);
+        model_bound[q]  = 1'b1;
+        model_cqid[q]   = int'(a.cqid);
         model_asleep[q] = 1'b0;
       end else if (a.kind == SqOpMarkDel) begin
         model_asleep[q] = 1'b0;

@@ -484,7 +484,8 @@ module tb_hn_fetch;
                  ));
           if (int'(op.value) != claims[ci].value) fail("reserve and claim sizes differ");
           if (int'(op.tag) != int'(claims[ci].pick.qid))
-            fail($sformatf("reserve names SQ %0d for a pick of SQ %0d", op.tag, claims[ci].pick.qid));
+            fail($sformatf("reserve names SQ %0d for a pick of SQ %0d", op.tag, claims[ci].pick.qid
+                 ));
           claims[ci].j_valid = 1;
           claims[ci].j = j;
         end
@@ -498,8 +499,13 @@ module tb_hn_fetch;
           fail($sformatf("give-back of %0d slots on CQ %0d that no claim owes", op.value, op.qid));
         end else begin
           if (int'(op.qid) != exp_unres_cq[0] || int'(op.value) != exp_unres_n[0])
-            fail($sformatf("give-back of %0d slots on CQ %0d, expected %0d on CQ %0d", op.value,
-                           op.qid, exp_unres_n[0], exp_unres_cq[0]));
+            fail($sformatf(
+                 "give-back of %0d slots on CQ %0d, expected %0d on CQ %0d",
+                 op.value,
+                 op.qid,
+                 exp_unres_n[0],
+                 exp_unres_cq[0]
+                 ));
           void'(exp_unres_cq.pop_front());
           void'(exp_unres_n.pop_front());
         end

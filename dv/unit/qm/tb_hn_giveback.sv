@@ -295,7 +295,7 @@ module tb_hn_giveback;
 
   // Waits for the completion of the oldest command sent and checks its status
   task automatic expect_done(input string what, output longint at);
-    sent_t s;
+    sent_t  s;
     longint n;
     n = 0;
     while (done.size() == 0) begin
@@ -306,7 +306,7 @@ module tb_hn_giveback;
         return;
       end
     end
-    s = sent.pop_front();
+    s  = sent.pop_front();
     at = done_at.pop_front();
     if (done[0].tag != s.tag) fail($sformatf("%s completed out of order", what));
     if (done[0].status != hn_status(SctGeneric, ScSuccess))
@@ -381,8 +381,8 @@ module tb_hn_giveback;
     // CQ 1 of 8 entries and SQ 1 on it, with four entries waiting
     send(AdmCreateIoCq, QueueBase, {16'(CqSize - 1), 16'(Cq)}, {16'd0, 14'd0, 1'b0, 1'b1});
     expect_done("Create I/O CQ", t_unused);
-    send(AdmCreateIoSq, QueueBase + 64'h10_0000, {16'(SqSize - 1), 16'(Sq)},
-         {16'(Cq), 13'd0, 2'd0, 1'b1});
+    send(AdmCreateIoSq, QueueBase + 64'h10_0000, {16'(SqSize - 1), 16'(Sq)}, {
+         16'(Cq), 13'd0, 2'd0, 1'b1});
     expect_done("Create I/O SQ", t_unused);
     @(negedge clk_i);
     db = '{qid: QidW'(Sq), is_cq: 1'b0, value: 16'd4};
@@ -406,8 +406,8 @@ module tb_hn_giveback;
       begin
         send(AdmDeleteIoSq, 64'h0, 32'(Sq), 32'h0);
         send(AdmDeleteIoCq, 64'h0, 32'(Cq), 32'h0);
-        send(AdmCreateIoCq, QueueBase + 64'h20_0000, {16'(CqSize - 1), 16'(Cq)},
-             {16'd0, 14'd0, 1'b0, 1'b1});
+        send(AdmCreateIoCq, QueueBase + 64'h20_0000, {16'(CqSize - 1), 16'(Cq)}, {
+             16'd0, 14'd0, 1'b0, 1'b1});
       end
       begin
         // The claim reaches the SQ pipe behind the deleting mark and gets
@@ -433,7 +433,8 @@ module tb_hn_giveback;
     expect_done("Create I/O CQ again", t_create_cq);
     if (claim_at < mark_at) fail("claim reached the SQ pipe ahead of the deleting mark");
     if (unreserve_at < 0 || unreserved != 4) fail("reservation not given back in full");
-    if (unreserve_at >= t_delete_sq) fail("Delete SQ completed before the give-back reached the CQ pipe");
+    if (unreserve_at >= t_delete_sq)
+      fail("Delete SQ completed before the give-back reached the CQ pipe");
 
     // The new CQ takes exactly 7 reservations, one slot at a time, and posts
     // all of them in slots 0 to 6 with phase 1
