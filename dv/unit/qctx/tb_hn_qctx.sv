@@ -159,6 +159,11 @@ module tb_hn_qctx;
   int list_claims;
   int list_posts;
   int page_misses;
+  // A refused reservation and the next room event of its CQ, as they leave
+  // the pipe: the arbiter relies on the pipe order of the two
+  int refused_cq[int];
+  int refusals_seen;
+  int wakes_after_refusal;
   int page_rsps;
   int list_reads;
 
@@ -764,6 +769,13 @@ module tb_hn_qctx;
           end
           check_cq_rsp(cq_rsp, e, cq_exp[0].cycle);
           void'(cq_exp.pop_front());
+          if (cq_rsp.kind == CqOpReserve && cq_rsp.src == SrcFetch && !cq_rsp.ok) begin
+            refused_cq[q] = 1;
+            refusals_seen++;
+          end else if ((cq_rsp.kind == CqOpHead || cq_rsp.kind == CqOpUnreserve) && cq_rsp.ok) begin
+            if (refused_cq.exists(q)) wakes_after_refusal++;
+            refused_cq.delete(q);
+          end
           if (cq_rsp.src == SrcFetch && cq_rsp.kind == CqOpReserve)
             resv_free[cq_rsp.qid] += int'(cq_rsp.count);
         end
@@ -1232,6 +1244,8 @@ module tb_hn_qctx;
     list_claims = 0;
     list_posts = 0;
     page_misses = 0;
+    refusals_seen = 0;
+    wakes_after_refusal = 0;
     page_rsps = 0;
     list_reads = 0;
     err_next = 1'b0;
@@ -1296,6 +1310,10 @@ module tb_hn_qctx;
       fail("traffic too thin to trust the run");
     if (Enterprise && (list_claims < 3000 || list_posts < 50 || page_rsps < 500))
       fail("list queues too little used to trust the run");
+    $display("reservations refused %0d, room events after a refusal %0d", refusals_seen,
+             wakes_after_refusal);
+    if (refusals_seen < 10 || wakes_after_refusal < 10)
+      fail("refused reservations and the room events after them too rare");
     if (!Enterprise && list_reads != 0) fail("page read in the boot build");
     if (errors != 0) $fatal(1, "FAIL with %0d errors", errors);
     $display("PASS");
