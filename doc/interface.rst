@@ -1567,7 +1567,8 @@ nothing, because they free no slot. The refusal and the wake events take
 effect in the order the CQ handles its requests. A head doorbell handled
 after the refused reservation wakes the SQ. A head doorbell handled before it
 was already counted in the room that the reservation saw. A sleep has no
-status and no effect at the ports other than the fetches it holds back.
+status. While an SQ sleeps no fetch is issued for it, and after the wake its
+entries are fetched as if its tail doorbell had just been written.
 
 Give-back against Delete and Create
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -197,7 +197,9 @@ Decisions for the specification
   every SQ in the arbiter. A reservation carries its SQ in the tag field, and
   the arbiter takes every CQ pipe result through one register, so a refusal
   and a later wake land in pipe order. A wake compares the CQ number with the
-  bound CQ of every SQ in one cycle.
+  bound CQ of every SQ in one cycle. The RTL also wakes on Create and Delete
+  of the CQ, on Create, deleting mark and removal of the SQ itself and at
+  controller reset, events that the models do not contain.
 - An unreserve op (reservation not used by the claim) emits a room-returned
   event. Without it an SQ blocked by a reservation that was never used
   sleeps for good.
