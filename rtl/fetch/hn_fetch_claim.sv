@@ -110,18 +110,11 @@ module hn_fetch_claim
   );
 
   // ---------------------------------------------------------------------------
-  // ROOM FOR A CLAIM
-  // ---------------------------------------------------------------------------
-  logic pick_admin;
-  logic [BatchW-1:0] limit;
-  logic refuse_held;
-  logic room_idle;
-
-  assign pick_admin = (pick_i.qid == '0);
-
-  // ---------------------------------------------------------------------------
   // PICKS
   // ---------------------------------------------------------------------------
+  logic pick_admin;
+  logic [BatchW-1:0] limit;  // from the pool room, see below
+  logic refuse_held;
   logic busy_hit;
   logic free_found;
   logic [ClaimW-1:0] free_entry;
@@ -133,6 +126,8 @@ module hn_fetch_claim
   logic pick_take;
   logic pick_issue;
   logic pick_refuse;
+
+  assign pick_admin = (pick_i.qid == '0);
 
   always_comb begin
     busy_hit   = 1'b0;
@@ -610,8 +605,10 @@ module hn_fetch_claim
   assign probe_busy_o = probe_busy_q;
 
   // ---------------------------------------------------------------------------
-  // PROMISES AND REFUNDS
+  // ROOM, PROMISES AND REFUNDS
   // ---------------------------------------------------------------------------
+  logic room_idle;
+
   hn_fetch_room u_room (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
