@@ -79,3 +79,4 @@ Each line is a listed known issue or a part not built, with its reason.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - Of the 30 mutants of `make mutants`, 22 are killed, four are proved equivalent, and four survive without a finished proof. Two of these are waived (m19, m23) and two more (m09, m12), argued equivalent, exceed the limit of two waivers and stay here as known issues. Reasons are in `dv/mutants/known.tsv`.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin.
+- The synthesis figures above were taken before the SQ sleep logic was added to the arbiter. A later `make synth-enterprise` alone gave 281,182 cells and -18 ps worst slack (in `hn_prp`), with the arbiter at 50,954 cells against 21,866 before, because every SQ keeps its sleep bit and bound CQ in flops. The boot and 64-queue-pair runs were not repeated.
