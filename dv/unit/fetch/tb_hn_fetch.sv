@@ -244,10 +244,10 @@ module tb_hn_fetch;
   int n_unreserve_ans;
   longint marked_at[NumSq];  // cycle a deleting mark reached the port, -1 for none
 
-  task automatic fail(input string msg);
+  function automatic void fail(input string msg);
     errors++;
     $error("tb_hn_fetch: %s", msg);
-  endtask
+  endfunction
 
   function automatic bit chance(input int percent);
     return ($urandom_range(99) < percent);
