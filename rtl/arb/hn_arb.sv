@@ -317,8 +317,9 @@ module hn_arb
       pick_valid_o <= 1'b0;
       pick_o <= '0;
     end else if (ctrl_i.clear) begin
-      last_q   <= {NumSlots{QidW'(NumQueues - 1)}};
-      commit_q <= 1'b0;
+      last_q       <= {NumSlots{QidW'(NumQueues - 1)}};
+      commit_q     <= 1'b0;
+      pick_valid_o <= 1'b0;
     end else begin
       last_q   <= last_qid;
       commit_q <= pick_fire;
@@ -409,7 +410,10 @@ module hn_arb
   logic unused_bits;
   assign unused_bits = ^{ctrl_i, fw_cfg_i};
 
-  `HN_ASSERT_STABLE(pick_stable_a, pick_valid_o, pick_ready_i, pick_o)
+  // A pick still offered at a controller reset is dropped, because its SQ is gone after it
+  `HN_ASSERT(pick_stable_a,
+             pick_valid_o && !pick_ready_i && !ctrl_i.clear |=> pick_valid_o && $stable(pick_o))
+  `HN_ASSERT(pick_cleared_a, ctrl_i.clear |=> !pick_valid_o)
   `HN_ASSERT(charge_in_range_a, pick_valid_o |-> pick_o.charge != '0 && pick_o.charge <= 4'd8)
   `HN_ASSERT(pick_in_range_a, pick_valid_o |-> 32'(pick_o.qid) < NumQueues)
   `HN_ASSERT(refund_in_range_a, refund_valid_i |-> refund_i.amount <= 4'd8)
