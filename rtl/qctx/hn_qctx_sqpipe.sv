@@ -173,8 +173,6 @@ module hn_qctx_sqpipe
   // ---------------------------------------------------------------------------
   logic d_valid_q;
   logic [QidW-1:0] d_qid_q;
-  logic d_cfg_we_q;
-  logic d_ptr_we_q;
   hn_sq_cfg_t d_cfg_q;
   hn_sq_ptr_t d_ptr_q;
 
@@ -182,12 +180,20 @@ module hn_qctx_sqpipe
   hn_sq_ptr_t b_ptr;
   logic b_fwd;
   logic b_fwd_q;  // stage D will hold the queue of stage B
+  logic b_fwd_cfg_q;  // and has written its configuration
+  logic b_fwd_pos_q;  // or its tail or fetch pointer
+  logic b_fwd_cnt_q;  // or its head or outstanding count
   logic b_qvalid;
   logic b_deleting;
   logic [SizeW-1:0] b_size;
   logic [DiffW-1:0] b_fill;
+  logic [DiffW-1:0] b_wrap;  // fill plus size, less one
   logic [SizeW-1:0] b_avail;
-  logic [SizeW-1:0] b_to_end;
+  logic b_avail_big;
+  logic [BatchW-1:0] b_avail8;
+  logic [SizeW-1:0] b_left;  // entries after the fetch pointer
+  logic b_end_big;
+  logic [BatchW-1:0] b_to_end8;
   logic [QIdxW-1:0] b_page_mask;
   logic b_page_last8;
   logic [BatchW-1:0] b_to_page;
@@ -199,9 +205,21 @@ module hn_qctx_sqpipe
   logic [DiffW-1:0] b_fetch_back;
   logic b_tail_ok;
 
+  // An op that left a field alone carries the value the RAM holds, so each
+  // field group is forwarded under its own select, decoded a cycle early.
   assign b_fwd = b_fwd_q;
-  assign b_cfg = (b_fwd && d_cfg_we_q) ? d_cfg_q : cfg_rdata;
-  assign b_ptr = (b_fwd && d_ptr_we_q) ? d_ptr_q : ptr_rdata;
+  assign b_cfg = b_fwd_cfg_q ? d_cfg_q : cfg_rdata;
+  always_comb begin
+    b_ptr = ptr_rdata;
+    if (b_fwd_pos_q) begin
+      b_ptr.tail  = d_ptr_q.tail;
+      b_ptr.fetch = d_ptr_q.fetch;
+    end
+    if (b_fwd_cnt_q) begin
+      b_ptr.head        = d_ptr_q.head;
+      b_ptr.outstanding = d_ptr_q.outstanding;
+    end
+  end
   always_comb begin
     b_qvalid   = 1'b0;
     b_deleting = 1'b0;
@@ -213,10 +231,25 @@ module hn_qctx_sqpipe
     end
   end
 
-  assign b_size   = SizeW'(b_cfg.qsize) + 1'b1;
-  assign b_fill   = DiffW'(b_ptr.tail) - DiffW'(b_ptr.fetch);
-  assign b_avail  = b_fill[DiffW-1] ? SizeW'(b_fill) + b_size : SizeW'(b_fill);
-  assign b_to_end = b_size - SizeW'(b_ptr.fetch);
+  // Availability and room to the queue end, capped at a batch. Each cap tests
+  // the bits above the batch size, so no compare follows the subtracts.
+  assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
+  assign b_fill = DiffW'(b_ptr.tail) - DiffW'(b_ptr.fetch);
+  assign b_wrap = DiffW'(b_ptr.tail) + DiffW'(b_cfg.qsize) - DiffW'(b_ptr.fetch);
+  assign b_avail = b_fill[DiffW-1] ? SizeW'(b_wrap) + 1'b1 : SizeW'(b_fill);
+  assign b_left = SizeW'(b_cfg.qsize) - SizeW'(b_ptr.fetch);
+
+  always_comb begin
+    if (b_fill[DiffW-1]) begin
+      b_avail_big = |b_wrap[DiffW-2:BatchW-1];
+      b_avail8 = b_avail_big ? BatchW'(MaxBatch) : BatchW'(b_wrap[BatchW-2:0]) + 1'b1;
+    end else begin
+      b_avail_big = |b_fill[DiffW-2:BatchW] || (b_fill[BatchW-1:0] > BatchW'(MaxBatch));
+      b_avail8 = b_avail_big ? BatchW'(MaxBatch) : b_fill[BatchW-1:0];
+    end
+    b_end_big = |b_left[SizeW-1:BatchW-1];
+    b_to_end8 = b_end_big ? BatchW'(MaxBatch) : BatchW'(b_left[BatchW-2:0]) + 1'b1;
+  end
 
   // Entries per 4 KiB (contiguous) or per memory page (list), as a slot mask
   always_comb begin
@@ -268,9 +301,11 @@ module hn_qctx_sqpipe
   logic c_qvalid_q;
   logic c_deleting_q;
   logic [SizeW-1:0] c_size_q;
-  logic [SizeW-1:0] c_avail_q;
+  logic [SizeW-1:0] c_avail_q;  // for the check only
   logic [BatchW-1:0] c_avail8_q;
+  logic c_avail_big_q;
   logic [BatchW-1:0] c_to_end8_q;
+  logic c_end_big_q;
   logic [BatchW-1:0] c_to_page_q;
   logic [BatchW-1:0] c_limit8_q;
   logic [32:0] c_addr_lo_q;
@@ -295,7 +330,9 @@ module hn_qctx_sqpipe
       c_size_q <= '0;
       c_avail_q <= '0;
       c_avail8_q <= '0;
+      c_avail_big_q <= 1'b0;
       c_to_end8_q <= '0;
+      c_end_big_q <= 1'b0;
       c_to_page_q <= '0;
       c_limit8_q <= '0;
       c_addr_lo_q <= '0;
@@ -318,8 +355,10 @@ module hn_qctx_sqpipe
         c_deleting_q <= b_deleting;
         c_size_q <= b_size;
         c_avail_q <= b_avail;
-        c_avail8_q <= min8((QCntW + 1)'(b_avail));
-        c_to_end8_q <= min8((QCntW + 1)'(b_to_end));
+        c_avail8_q <= b_avail8;
+        c_avail_big_q <= b_avail_big;
+        c_to_end8_q <= b_to_end8;
+        c_end_big_q <= b_end_big;
         c_to_page_q <= b_to_page;
         c_limit8_q <= min8((QCntW + 1)'(b_op_q.value));
         c_addr_lo_q <= b_addr_lo;
@@ -337,11 +376,23 @@ module hn_qctx_sqpipe
 
   // The op in stage C moves to stage D as the picked op enters stage B, so the
   // forward select is compared a cycle early.
+  logic c_next_fwd;
+
+  assign c_next_fwd = accept && c_valid_q && (c_op_q.qid == pick_op.qid);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_fwd_q <= 1'b0;
+      b_fwd_cfg_q <= 1'b0;
+      b_fwd_pos_q <= 1'b0;
+      b_fwd_cnt_q <= 1'b0;
     end else begin
-      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_op.qid);
+      b_fwd_q <= c_next_fwd;
+      b_fwd_cfg_q <= c_next_fwd && (c_op_q.kind == SqOpCreate);
+      b_fwd_pos_q <= c_next_fwd &&
+          (c_op_q.kind inside {SqOpCreate, SqOpTail, SqOpClaim, SqOpUnclaim});
+      b_fwd_cnt_q <= c_next_fwd &&
+          (c_op_q.kind inside {SqOpCreate, SqOpClaim, SqOpUnclaim, SqOpConsume, SqOpRetire});
     end
   end
 
@@ -396,8 +447,10 @@ module hn_qctx_sqpipe
   assign c_page_stale = (c_op_q.kind == SqOpPage) && !c_page_live && (c_page_tag.epoch == epoch);
 
   // The claim stops at the page end, so the fetch pointer leaves the page only
-  // when the grant reaches that end or wraps the queue.
-  assign c_crossed = (c_fetch_fwd == '0) || (c_page_last8_q && (c_grant == c_to_page_q));
+  // when the grant reaches that end or wraps the queue. A grant that reaches
+  // the queue end equals the room to it, which is then within a batch.
+  assign c_crossed = (!c_end_big_q && (c_grant == c_to_end8_q)) ||
+      (c_page_last8_q && (c_grant == c_to_page_q));
 
   assign c_can_fetch = c_qvalid_q && !c_deleting_q &&
       (!c_list_q || c_view_q.in_cur || c_view_q.in_next);
@@ -464,7 +517,7 @@ module hn_qctx_sqpipe
         end
         if (c_can_fetch) begin
           c_pending_we  = 1'b1;
-          c_pending_new = (c_avail_q != SizeW'(c_grant));
+          c_pending_new = c_avail_big_q || (c_avail8_q != c_grant);
         end
         if (c_list_q && c_grant != '0) begin
           c_page_ok_we  = 1'b1;
@@ -626,8 +679,6 @@ module hn_qctx_sqpipe
     if (!rst_ni) begin
       d_valid_q <= 1'b0;
       d_qid_q <= '0;
-      d_cfg_we_q <= 1'b0;
-      d_ptr_we_q <= 1'b0;
       d_cfg_q <= '0;
       d_ptr_q <= '0;
       d_rsp_q <= '0;
@@ -639,8 +690,6 @@ module hn_qctx_sqpipe
       d_evt_q   <= c_valid_q && c_bad_db;
       if (c_valid_q) begin
         d_qid_q <= c_op_q.qid;
-        d_cfg_we_q <= c_cfg_we;
-        d_ptr_we_q <= c_ptr_we;
         d_cfg_q <= c_cfg_new;
         d_ptr_q <= c_ptr_new;
         d_rsp_q <= c_rsp;
@@ -740,7 +789,7 @@ module hn_qctx_sqpipe
   );
 
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, b_page_mask[2:0], c_fetch_wrap[DiffW-1:QIdxW],
+  assign unused_bits = ^{ctrl_i, b_page_mask[2:0], b_wrap[DiffW-1], c_fetch_wrap[DiffW-1:QIdxW],
                          c_head_wrap[DiffW-1:QIdxW], d_evt_value_q[QCntW-1:QIdxW]};
 
   assign idle_o = !init_waiting && !init_busy && !b_valid_q && !c_valid_q && !d_valid_q;
@@ -781,6 +830,18 @@ module hn_qctx_sqpipe
   `HN_ASSERT(consume_below_size_a,
              c_valid_q && c_qvalid_q && c_op_q.kind == SqOpConsume |-> c_op_q.value < c_size_q)
   `HN_ASSERT(grant_in_avail_a, c_valid_q |-> SizeW'(c_grant) <= c_avail_q)
+  `HN_ASSERT(avail_cap_a, c_valid_q && c_qvalid_q |-> (c_avail8_q == min8((QCntW + 1)'(c_avail_q)))
+                                                     && (c_avail_big_q == (c_avail_q > SizeW'(MaxBatch))))
+  `HN_ASSERT(end_cap_a, c_valid_q && c_qvalid_q |-> (c_to_end8_q == min8((QCntW + 1)'(c_size_q) -
+                                                      (QCntW + 1)'(c_ptr_q.fetch))))
+  `HN_ASSERT(crossed_wrap_a, c_valid_q && c_qvalid_q && (c_grant != '0)
+                             |-> (!c_end_big_q && (c_grant == c_to_end8_q)) == (c_fetch_fwd == '0))
+  `HN_ASSERT(fwd_pos_same_a, b_valid_q && b_fwd_q && !b_fwd_pos_q
+                             |-> (ptr_rdata.tail == d_ptr_q.tail) && (ptr_rdata.fetch == d_ptr_q.fetch))
+  `HN_ASSERT(fwd_cnt_same_a, b_valid_q && b_fwd_q && !b_fwd_cnt_q
+                             |-> (ptr_rdata.head == d_ptr_q.head)
+                                 && (ptr_rdata.outstanding == d_ptr_q.outstanding))
+  `HN_ASSERT(fwd_cfg_same_a, b_valid_q && b_fwd_q && !b_fwd_cfg_q |-> (cfg_rdata == d_cfg_q))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
   `HN_ASSERT_KNOWN(elig_known_a, elig_o)
