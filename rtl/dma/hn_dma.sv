@@ -56,6 +56,8 @@ module hn_dma
   } record_t;
 
   localparam int unsigned PtrW = SlotW + 1;
+  localparam int unsigned PageLoW = 6;  // page bits below the registered increment
+  localparam int unsigned PageHiW = PageNumW - PageLoW;
 
   logic abort;
   assign abort = ctrl_i.data_abort;
@@ -89,7 +91,10 @@ module hn_dma
 
   logic cur_valid_q;
   logic [SlotW-1:0] cur_slot_q;
-  logic [PageNumW-1:0] cur_page_q;
+  logic [PageHiW-1:0] cur_page_hi_q;
+  logic [PageLoW-1:0] cur_page_lo_q;
+  logic [PageHiW-1:0] page_hi_inc_q;  // cur_page_hi_q plus one, a cycle after it moves
+  logic page_hi_new_q;  // cur_page_hi_q moved last cycle
   logic [PageOffW-1:0] cur_off_q;
   logic [PageLenW-1:0] cur_rem_q;
   logic [BufDwW-1:0] cur_buf_dw_q;
@@ -143,6 +148,7 @@ module hn_dma
   logic [BurstLenW-1:0] split_bytes;
   logic split_final;
   logic [PageOffW:0] next_off;
+  logic page_hi_wait;
   hn_dma_burst_t split_burst;
 
   logic rd_burst_ready;
@@ -152,11 +158,14 @@ module hn_dma
   assign split_final = cur_noop_q || abort || ({{(PageLenW - BurstLenW) {1'b0}}, room} >= cur_rem_q);
   assign split_bytes = split_final ? cur_rem_q[BurstLenW-1:0] : room;
   assign next_off = {1'b0, cur_off_q} + {{(PageOffW + 1 - BurstLenW) {1'b0}}, split_bytes};
-  assign split_go = cur_valid_q && (!burst_valid_q || burst_go);
+  // The upper page bits step from a registered increment. A split that could
+  // carry into them waits one cycle after they were loaded, for that increment.
+  assign page_hi_wait = page_hi_new_q && (&cur_page_lo_q);
+  assign split_go = cur_valid_q && (!burst_valid_q || burst_go) && !page_hi_wait;
 
   always_comb begin
     split_burst.slot = cur_slot_q;
-    split_burst.host_addr = {cur_page_q, cur_off_q};
+    split_burst.host_addr = {cur_page_hi_q, cur_page_lo_q, cur_off_q};
     split_burst.bytes = split_bytes;
     split_burst.buf_dw = cur_buf_dw_q;
     split_burst.noop = cur_noop_q || abort;
@@ -168,7 +177,9 @@ module hn_dma
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
       cur_slot_q <= '0;
-      cur_page_q <= '0;
+      cur_page_hi_q <= '0;
+      cur_page_lo_q <= '0;
+      page_hi_new_q <= 1'b0;
       cur_off_q <= '0;
       cur_rem_q <= '0;
       cur_buf_dw_q <= '0;
@@ -178,7 +189,9 @@ module hn_dma
     end else if (desc_go) begin
       cur_valid_q <= 1'b1;
       cur_slot_q <= desc_slot;
-      cur_page_q <= desc_i.host_addr[HostAddrW-1:PageOffW];
+      cur_page_hi_q <= desc_i.host_addr[HostAddrW-1:PageOffW+PageLoW];
+      cur_page_lo_q <= desc_i.host_addr[PageOffW+:PageLoW];
+      page_hi_new_q <= 1'b1;
       cur_off_q <= desc_i.host_addr[PageOffW-1:0];
       cur_rem_q <= desc_i.length;
       cur_buf_dw_q <= desc_i.buf_addr[BufAddrW-1:2];
@@ -190,8 +203,36 @@ module hn_dma
       cur_off_q <= next_off[PageOffW-1:0];
       cur_rem_q <= cur_rem_q - {{(PageLenW - BurstLenW) {1'b0}}, split_bytes};
       cur_buf_dw_q <= cur_buf_dw_q + BufDwW'(split_bytes[BurstLenW-1:2]);
-      // The page increment runs beside the split arithmetic and only selects at the end.
-      if (next_off[PageOffW]) cur_page_q <= cur_page_q + 1'b1;
+      page_hi_new_q <= 1'b0;
+      if (next_off[PageOffW]) begin
+        cur_page_lo_q <= cur_page_lo_q + 1'b1;
+        if (&cur_page_lo_q) begin
+          cur_page_hi_q <= page_hi_inc_q;
+          page_hi_new_q <= 1'b1;
+        end
+      end
+    end else begin
+      page_hi_new_q <= 1'b0;
+    end
+  end
+
+  // Halves with a carry select
+  localparam int unsigned PageHalfW = PageHiW / 2;
+
+  logic [PageHalfW-1:0] page_low_inc;
+  logic [PageHiW-PageHalfW-1:0] page_up_inc;
+
+  assign page_low_inc = cur_page_hi_q[PageHalfW-1:0] + 1'b1;
+  assign page_up_inc  = cur_page_hi_q[PageHiW-1:PageHalfW] + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_hi_inc_q <= '0;
+    end else begin
+      page_hi_inc_q <= {
+        (&cur_page_hi_q[PageHalfW-1:0]) ? page_up_inc : cur_page_hi_q[PageHiW-1:PageHalfW],
+        page_low_inc
+      };
     end
   end
 
@@ -459,6 +500,8 @@ module hn_dma
   `HN_ASSERT(
       burst_in_page_a,
       burst_valid_q && !burst_q.noop |-> ({1'b0, burst_q.host_addr[8:0]} + burst_q.bytes <= BurstLenW'(MaxBurstBytes)))
+  `HN_ASSERT(page_hi_inc_ready_a, split_go && next_off[PageOffW] && (&cur_page_lo_q)
+                                  |-> (page_hi_inc_q == cur_page_hi_q + 1'b1))
   `HN_ASSERT(burst_not_empty_a, burst_valid_q && !burst_q.noop |-> (burst_q.bytes != '0))
   `HN_ASSERT(ring_not_overrun_a, desc_go && !open_q |-> !slot_valid_q[tail_q[SlotW-1:0]])
   `HN_ASSERT(retire_in_order_a, retire |-> slot_valid_q[head_slot])

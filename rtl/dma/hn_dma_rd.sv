@@ -448,13 +448,19 @@ module hn_dma_rd
     end
   end
 
+  // Every beat and flush is written into a free entry, and pool_valid_q alone
+  // says whether it stays, so the RAM enable waits on no lane or drop decision.
+  logic pool_ram_we;
+
+  assign pool_ram_we = (flush_valid_q || b_valid_q) && pool_has_free;
+
   hn_ram_1r1w #(
       .Words(PoolDepth),
       .Width(LineBits)
   ) u_pool (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (pool_we),
+      .we_i   (pool_ram_we),
       .waddr_i(pool_widx),
       .wdata_i(pool_wdata),
       .wmask_i(1'b1),
@@ -506,6 +512,7 @@ module hn_dma_rd
   `HN_ASSERT(id_free_no_overflow_a, id_release |-> id_free_ready)
   `HN_ASSERT(inflight_bound_a, inflight_q <= (IdW + 1)'(NumIds))
   `HN_ASSERT(pool_room_a, pool_we |-> pool_has_free)
+  `HN_ASSERT(pool_kept_written_a, pool_we |-> pool_ram_we)
   `HN_ASSERT(pool_count_a, pool_used_q <= PoolCntW'(PoolDepth))
   `HN_ASSERT(spill_matches_residue_a,
              b_valid_q && b_last_q && !b_drop |-> (residue_q[b_id_q] == (spill_den != '0)))
