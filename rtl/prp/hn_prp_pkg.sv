@@ -150,7 +150,8 @@ package hn_prp_pkg;
     SglErr    = 4'd11,
     SglDone   = 4'd12,
     SglAlign  = 4'd13,
-    SglCarry  = 4'd14
+    SglSize   = 4'd14,
+    SglPrep   = 4'd15
   } hn_sgl_state_e;
 
   typedef enum logic [1:0] {

@@ -165,8 +165,7 @@ module hn_prp_sgl
   /* verilator lint_off UNUSEDSIGNAL */
   hn_sgl_desc_t cur;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [PosW-1:0] into;  // cursor minus the block start
-  logic [PosW-1:0] into_q;
+  logic [PosW-1:0] into_q;  // cursor minus the block start, a cycle behind
   logic block_hit;
   logic is_data;
   logic is_bucket;
@@ -182,8 +181,7 @@ module hn_prp_sgl
 
   always_comb begin
     cur = walk_q.cur;
-    into = cursor_q - walk_q.pos;
-    block_hit = (32'(into) < cur.length);
+    block_hit = (32'(into_q) < cur.length);
     is_data = (cur.kind == SglDataBlock) && (cur.subtype == 4'h0);
     is_bucket = (cur.kind == SglBitBucket) && (cur.subtype == 4'h0);
     is_block = is_data || is_bucket;
@@ -230,17 +228,18 @@ module hn_prp_sgl
   logic request_ends_q;  // the request ends inside this block
   logic [PageLenW-1:0] room_q;  // bytes to the page end
   logic [InPageW-1:0] mask;
-  logic [PageLenW-1:0] piece_len;
   logic take_done;
+  logic take_done_q;  // the piece is the rest of the block
+  logic [PageLenW-1:0] piece_len_q;
+  logic [InPageW:0] host_lo_next_q;  // piece end, with the carry into host_hi_q
   logic piece_last;
   logic out_free;
   logic desc_valid_q;
   hn_desc_t desc_q;
-  logic [InPageW:0] host_lo_sum;
   logic [InPageW:0] host_lo_take;
   logic [InPageW:0] host_lo_room;
-  logic [31:0] block_skip_sum;
-  logic [32:0] host_entry_sum;
+  logic [31:0] block_skip_q;  // block bytes from the cursor on, summed in the step
+  logic [32:0] host_entry_q;  // low address of the cursor in the block, with carry
   logic [31:0] addr_hi_inc;
   logic [31:0] entry_hi;
 
@@ -249,20 +248,14 @@ module hn_prp_sgl
 
   assign host_hi_inc = {hi_low_full_q ? hi_up_inc_q : host_hi_q[HiW-1:HiHalfW], hi_low_inc_q};
 
-  always_comb begin
-    take_done  = ({1'b0, take_q} <= (XferLenW + 1)'(room_q));
-    piece_len  = take_done ? PageLenW'(take_q) : room_q;
-    piece_last = request_ends_q && take_done;
-  end
-
-  // Both piece lengths are added while the compare settles
+  // A piece is sized a cycle before it is emitted. Both ends are summed while
+  // the compare settles, and the page end needs no adder on room_q.
+  assign take_done = ({1'b0, take_q} <= (XferLenW + 1)'(room_q));
   assign host_lo_take = {1'b0, host_lo_q} + (InPageW + 1)'(PageLenW'(take_q));
-  assign host_lo_room = {1'b0, host_lo_q} + (InPageW + 1)'(room_q);
-  assign host_lo_sum = take_done ? host_lo_take : host_lo_room;
-  assign block_skip_sum = cur.length - 32'(into_q);
-  assign host_entry_sum = {1'b0, cur.addr[31:0]} + 33'(into_q);
+  assign host_lo_room = {1'b0, host_lo_q | mask} + 1'b1;
+  assign piece_last = request_ends_q && take_done_q;
   assign addr_hi_inc = cur.addr[63:32] + 1'b1;
-  assign entry_hi = host_entry_sum[32] ? addr_hi_inc : cur.addr[63:32];
+  assign entry_hi = host_entry_q[32] ? addr_hi_inc : cur.addr[63:32];
 
   // ---------------------------------------------------------------------------
   // STATE MACHINE
@@ -273,8 +266,9 @@ module hn_prp_sgl
       SglIdle: if (pick_valid) state_d = SglLoad;
       SglLoad: begin
         if (abort_i || failed_i[ctx_q]) state_d = SglErr;
-        else state_d = SglStep;
+        else state_d = SglPrep;
       end
+      SglPrep: state_d = SglStep;
       SglStep: begin
         if (abort_i) state_d = SglErr;
         else if (block_bad) state_d = SglErr;
@@ -295,13 +289,13 @@ module hn_prp_sgl
           state_d = (read_err_q || r_i.resp != AxiOkay) ? SglErr : SglLocate;
       end
       SglEnter: state_d = SglAlign;
-      SglAlign: state_d = SglPiece;
+      SglAlign: state_d = SglSize;
+      SglSize: state_d = SglPiece;
       SglPiece: begin
         if (out_free && piece_last) state_d = SglDone;
-        else if (out_free && take_done) state_d = SglNext;
-        else if (out_free && host_lo_sum[InPageW]) state_d = SglCarry;
+        else if (out_free && take_done_q) state_d = SglNext;
+        else if (out_free) state_d = SglSize;
       end
-      SglCarry: state_d = SglPiece;
       SglErr: if (out_free) state_d = SglIdle;
       SglDone: state_d = SglIdle;
       default: state_d = SglIdle;
@@ -345,8 +339,14 @@ module hn_prp_sgl
       take_q         <= '0;
       request_ends_q <= 1'b0;
       room_q         <= '0;
+      take_done_q    <= 1'b0;
+      piece_len_q    <= '0;
+      host_lo_next_q <= '0;
+      block_skip_q   <= '0;
+      host_entry_q   <= '0;
     end else begin
       state_q <= state_d;
+      into_q  <= cursor_q - walk_q.pos;
       unique case (state_q)
         SglIdle: begin
           if (pick_valid) begin
@@ -379,8 +379,9 @@ module hn_prp_sgl
         end
 
         SglStep: begin
-          into_q     <= into;
-          err_mark_q <= !abort_i;
+          block_skip_q <= cur.length - 32'(into_q);
+          host_entry_q <= {1'b0, cur.addr[31:0]} + 33'(into_q);
+          err_mark_q   <= !abort_i;
           if (abort_i) begin
             err_sc_q <= ScAbortRequested;
           end else if (is_block) begin
@@ -458,9 +459,9 @@ module hn_prp_sgl
         end
 
         SglEnter: begin
-          {host_hi_q, host_lo_q} <= is_bucket ? '0 : {entry_hi, host_entry_sum[31:0]};
+          {host_hi_q, host_lo_q} <= is_bucket ? '0 : {entry_hi, host_entry_q[31:0]};
           bucket_q               <= is_bucket;
-          block_left_q           <= block_skip_sum;
+          block_left_q           <= block_skip_q;
           walk_q.empty_run       <= '0;
         end
 
@@ -468,6 +469,12 @@ module hn_prp_sgl
           request_ends_q <= (32'(remain_q) <= block_left_q);
           take_q         <= (32'(remain_q) <= block_left_q) ? remain_q : XferLenW'(block_left_q);
           room_q         <= page_bytes(mps_i) - PageLenW'(host_lo_q & mask);
+        end
+
+        SglSize: begin
+          take_done_q    <= take_done;
+          piece_len_q    <= take_done ? PageLenW'(take_q) : room_q;
+          host_lo_next_q <= take_done ? host_lo_take : host_lo_room;
           hi_low_inc_q   <= host_hi_q[HiHalfW-1:0] + 1'b1;
           hi_up_inc_q    <= host_hi_q[HiW-1:HiHalfW] + 1'b1;
           hi_low_full_q  <= &host_hi_q[HiHalfW-1:0];
@@ -475,21 +482,15 @@ module hn_prp_sgl
 
         SglPiece: begin
           if (out_free) begin
-            cursor_q  <= cursor_q + PosW'(piece_len);
-            remain_q  <= remain_q - XferLenW'(piece_len);
-            buf_q     <= buf_q + BufAddrW'(piece_len);
-            take_q    <= take_q - XferLenW'(piece_len);
+            cursor_q  <= cursor_q + PosW'(piece_len_q);
+            remain_q  <= remain_q - XferLenW'(piece_len_q);
+            buf_q     <= buf_q + BufAddrW'(piece_len_q);
+            take_q    <= take_q - XferLenW'(piece_len_q);
             room_q    <= page_bytes(mps_i);
-            host_lo_q <= host_lo_sum[InPageW-1:0];
-            if (host_lo_sum[InPageW]) host_hi_q <= host_hi_inc;
-            if (take_done && !request_ends_q) walk_q.pos <= cursor_q + PosW'(piece_len);
+            host_lo_q <= host_lo_next_q[InPageW-1:0];
+            if (host_lo_next_q[InPageW]) host_hi_q <= host_hi_inc;
+            if (take_done_q && !request_ends_q) walk_q.pos <= cursor_q + PosW'(piece_len_q);
           end
-        end
-
-        SglCarry: begin
-          hi_low_inc_q  <= host_hi_q[HiHalfW-1:0] + 1'b1;
-          hi_up_inc_q   <= host_hi_q[HiW-1:HiHalfW] + 1'b1;
-          hi_low_full_q <= &host_hi_q[HiHalfW-1:0];
         end
 
         SglDone: walk_valid_q[ctx_q] <= 1'b1;
@@ -540,7 +541,7 @@ module hn_prp_sgl
           desc_q.err_status <= hn_status(SctGeneric, err_sc_q);
         end else begin
           desc_q.host_addr <= {host_hi_q, host_lo_q};
-          desc_q.length    <= piece_len;
+          desc_q.length    <= piece_len_q;
         end
       end else if (desc_ready_i) begin
         desc_valid_q <= 1'b0;
@@ -570,7 +571,11 @@ module hn_prp_sgl
   `HN_ASSERT(read_after_segment_start_a, ar_valid_o |-> (ar_o.addr >= walk_q.seg_base))
   `HN_ASSERT(read_before_segment_end_a,
              ar_valid_o |-> ((ar_o.addr - walk_q.seg_base) < HostAddrW'({walk_q.seg_count, 4'b0})))
-  `HN_ASSERT(piece_nonzero_a, emit_piece |-> (piece_len != '0))
+  `HN_ASSERT(piece_nonzero_a, emit_piece |-> (piece_len_q != '0))
+  `HN_ASSERT(room_is_page_end_a, state_q == SglSize
+                                 |-> (host_lo_room == {1'b0, host_lo_q} + (InPageW + 1)'(room_q)))
+  `HN_ASSERT(piece_sized_a, emit_piece |-> (take_done_q == take_done)
+                            && (piece_len_q == (take_done ? PageLenW'(take_q) : room_q)))
   `HN_COVER(segment_followed_c, state_q == SglStep && is_segment && !segment_bad)
   `HN_COVER(window_hit_c, state_q == SglLocate && in_window)
 
