@@ -147,6 +147,25 @@ module hn_cpl
     end
   end
 
+  // The wait-list query looks up the ring entries and both insert sources
+  // apart, so the insert and advance decisions only pick among the answers.
+  logic stay_at_insert;
+  logic adv_at_insert;
+  logic next_at_insert;
+  logic [QueryCands-1:0][QidW-1:0] query_qid;
+  logic [QueryCands-1:0] query_sel;
+
+  assign stay_at_insert = (ins_new || ins_repost) && (wr_ptr_q[RingW-1:0] == cq_idx);
+  assign adv_at_insert = (ins_new || ins_repost) && (wr_ptr_q[RingW-1:0] == cq_idx_nx);
+  assign next_at_insert = cq_advance ? adv_at_insert : stay_at_insert;
+  assign query_qid = {req_i.cqid, drain_qid, ring_q[cq_idx_nx].cqid, ring_q[cq_idx].cqid};
+  assign query_sel = {
+    ins_new && next_at_insert,
+    ins_repost && next_at_insert,
+    cq_advance && !adv_at_insert,
+    !cq_advance && !stay_at_insert
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cq_slot <= '0;
@@ -613,9 +632,8 @@ module hn_cpl
       .evt_valid_i     (evt_valid),
       .evt_qid_i       (cq_rsp_i.qid),
       .evt_block_i     (evt_block),
-      .query_stay_qid_i(stay_slot.cqid),
-      .query_adv_qid_i (adv_slot.cqid),
-      .query_adv_i     (cq_advance),
+      .query_qid_i     (query_qid),
+      .query_sel_i     (query_sel),
       .query_waiting_o (cq_waiting),
       .drain_valid_o   (drain_valid),
       .drain_ready_i   (drain_ready),

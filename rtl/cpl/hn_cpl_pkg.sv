@@ -4,6 +4,7 @@ package hn_cpl_pkg;
 
   localparam int unsigned RingDepth = 8;  // completions between accept and entry write
   localparam int unsigned RingW = $clog2(RingDepth);
+  localparam int unsigned QueryCands = 4;  // wait-list lookups for the next post issue head
 
   // Wait-list operations from the ring head
   typedef enum logic [1:0] {

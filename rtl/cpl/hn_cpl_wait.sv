@@ -20,11 +20,11 @@ module hn_cpl_wait
     input logic [QidW-1:0] evt_qid_i,
     input logic            evt_block_i,
 
-    // Park decision at post issue, registered for the head of the next cycle
-    input  logic [QidW-1:0] query_stay_qid_i,
-    input  logic [QidW-1:0] query_adv_qid_i,
-    input  logic            query_adv_i,
-    output logic            query_waiting_o,
+    // Park decision at post issue, registered for the head of the next cycle.
+    // Every candidate is looked up, and the late one-hot select picks one.
+    input  logic [QueryCands-1:0][QidW-1:0] query_qid_i,
+    input  logic [QueryCands-1:0]           query_sel_i,
+    output logic                            query_waiting_o,
 
     // Head entry to post again
     output logic            drain_valid_o,
@@ -255,16 +255,21 @@ module hn_cpl_wait
   // Set and clear never fall in the same cycle: the set needs StIdle.
   logic wait_set;
   logic wait_clr;
-  logic stay_waiting;
-  logic adv_waiting;
+  logic [QueryCands-1:0] cand_waiting;
+  logic [QidW-1:0] query_qid;
   logic query_waiting_q;
 
   assign wait_set = op_valid_i && op_ready_o && (op_kind_i == ListAppend);
   assign wait_clr = (state_q == StPopNext) && (head_q == tail_q);
-  assign stay_waiting = waiting_q[query_stay_qid_i] ?
-      !(wait_clr && (qid_q == query_stay_qid_i)) : (wait_set && (op_qid_i == query_stay_qid_i));
-  assign adv_waiting = waiting_q[query_adv_qid_i] ?
-      !(wait_clr && (qid_q == query_adv_qid_i)) : (wait_set && (op_qid_i == query_adv_qid_i));
+
+  always_comb begin
+    query_qid = '0;
+    for (int i = 0; i < int'(QueryCands); i++) begin
+      cand_waiting[i] = waiting_q[query_qid_i[i]] ? !(wait_clr && (qid_q == query_qid_i[i])) :
+          (wait_set && (op_qid_i == query_qid_i[i]));
+      if (query_sel_i[i]) query_qid = query_qid | query_qid_i[i];
+    end
+  end
 
   logic [QidW-1:0] query_qid_q;  // for the check only
 
@@ -276,8 +281,8 @@ module hn_cpl_wait
       query_waiting_q <= 1'b0;
       query_qid_q <= '0;
     end else begin
-      query_waiting_q <= query_adv_i ? adv_waiting : stay_waiting;
-      query_qid_q <= query_adv_i ? query_adv_qid_i : query_stay_qid_i;
+      query_waiting_q <= |(cand_waiting & query_sel_i);
+      query_qid_q <= query_qid;
     end
   end
 
@@ -372,6 +377,7 @@ module hn_cpl_wait
   `HN_ASSERT(release_only_draining_a, op_valid_i && (op_kind_i == ListRelease) |-> drain_busy_q)
   `HN_ASSERT(drain_has_list_a, drain_valid_o |-> waiting_q[drain_qid_o])
   `HN_ASSERT(qid_in_range_a, op_valid_i |-> (32'(op_qid_i) < NumQueues))
+  `HN_ASSERT(query_one_candidate_a, $onehot(query_sel_i))
   `HN_ASSERT(query_copy_a, !clear_i && !$past(clear_i) && !$isunknown(query_qid_q)
                            |-> (query_waiting_o == waiting_q[query_qid_q]))
   `HN_COVER(drain_cover_c, drain_valid_o && drain_ready_i)
