@@ -71,10 +71,13 @@ module hn_prp_cache
   logic [NumCtx-1:0] hit;
   logic hit_any;
   logic [CtxW-1:0] hit_idx;
+  logic [NumCtx-1:0] pinned_next;
   logic [NumCtx-1:0] lru_free;
   logic [NumCtx-1:0] empty_free;
+  logic [CtxW-1:0] victim_next;
+  logic victim_valid_q;
+  logic [CtxW-1:0] victim_q;
   logic victim_any;
-  logic [CtxW-1:0] victim_idx;
   logic park;
   logic alloc;
   logic [CtxW-1:0] park_idx;
@@ -94,31 +97,45 @@ module hn_prp_cache
   end
 
   // An empty context goes first, else the least recently used unpinned one.
+  // The victim is chosen a cycle ahead, with the context that a request may
+  // park on now counted as pinned, so the rank compare stays off the placement.
+  // A victim pinned since then is not taken, and the request tries again.
   always_comb begin
+    pinned_next = pinned;
+    if (place_valid_i && place_i.ctx) pinned_next[park_idx] = 1'b1;
     for (int i = 0; i < NumCtx; i++) begin
-      empty_free[i] = !valid_q[i] && !pinned[i];
-      lru_free[i]   = !pinned[i];
+      empty_free[i] = !valid_q[i] && !pinned_next[i];
+      lru_free[i]   = !pinned_next[i];
       for (int j = 0; j < NumCtx; j++) begin
-        if (j != i && !pinned[j] && rank_q[j] < rank_q[i]) lru_free[i] = 1'b0;
+        if (j != i && !pinned_next[j] && rank_q[j] < rank_q[i]) lru_free[i] = 1'b0;
       end
     end
-    // Ranks are unique, so some context is free whenever one is unpinned. This
-    // keeps the rank compare off the placement handshake.
-    victim_any = (pinned != '1);
-    victim_idx = '0;
+    victim_next = '0;
     for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (lru_free[i]) victim_idx = CtxW'(i);
+      if (lru_free[i]) victim_next = CtxW'(i);
     end
     for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (empty_free[i]) victim_idx = CtxW'(i);
+      if (empty_free[i]) victim_next = CtxW'(i);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_valid_q <= 1'b0;
+      victim_q <= '0;
+    end else begin
+      victim_valid_q <= (pinned_next != '1);
+      victim_q <= victim_next;
+    end
+  end
+
+  assign victim_any = victim_valid_q && !pinned[victim_q];
 
   // A request parks on its own context, or takes a victim
   always_comb begin
     park = 1'b0;
     alloc = 1'b0;
-    park_idx = hit_any ? hit_idx : victim_idx;
+    park_idx = hit_any ? hit_idx : victim_q;
     if (place_valid_i && place_i.ctx) begin
       if (hit_any) begin
         park = !parked_q[hit_idx];
@@ -253,7 +270,7 @@ module hn_prp_cache
              sgl_take_valid_i |-> parked_q[sgl_take_ctx_i] && !taken_q[sgl_take_ctx_i])
   `HN_ASSERT(clear_without_reads_a, clear_i |-> (busy_i == '0))
   `HN_ASSERT(fill_owner_kept_a, fill_done_valid_i |-> !fill_done_i.drop)
-  `HN_ASSERT(ranks_unique_a, $onehot(lru_free) || (pinned == '1))
+  `HN_ASSERT(ranks_unique_a, $onehot(lru_free) || (pinned_next == '1))
   `HN_COVER(all_pinned_c, place_valid_i && place_i.ctx && !hit_any && !victim_any)
   `HN_COVER(evict_c, alloc && valid_q[park_idx])
 
