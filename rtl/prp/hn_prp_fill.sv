@@ -108,13 +108,19 @@ module hn_prp_fill
   logic chain_here;
   logic [PageQwW-1:0] avail;
   logic jump;
-  logic [InPageW-1:0] skip_bytes;
+  logic [InPageW-1:0] skip_low;
+  logic [InPageW-1:0] jump_low;
+  logic [InPageW-4:0] page_qw_mask;
 
+  // The last qword of the page needs no adder, and the skip is summed while
+  // the jump compare settles.
   always_comb begin
     chain_here = PageQwW'(remain_q) > page_left_q;
     avail = chain_here ? page_left_q - 1'b1 : PageQwW'(remain_q);
     jump = (PageQwW'(skip_q) >= avail_q);
-    skip_bytes = jump ? InPageW'({page_left_q - 1'b1, 3'b000}) : InPageW'({skip_q, 3'b000});
+    skip_low = pos_addr_q[InPageW-1:0] + InPageW'({skip_q, 3'b000});
+    page_qw_mask = (InPageW - 3)'(page_mask(mps_i) >> 3);
+    jump_low = {pos_addr_q[InPageW-1:3] | page_qw_mask, 3'b000};
   end
 
   // Read limits at the start address
@@ -207,7 +213,7 @@ module hn_prp_fill
         end
         FillStart: begin
           jump_q        <= jump;
-          start_low_q   <= pos_addr_q[InPageW-1:0] + skip_bytes;
+          start_low_q   <= jump ? jump_low : skip_low;
           start_index_q <= jump ? pos_index_q + EntryCntW'(avail_q) : pos_index_q + skip_q;
           start_left_q  <= page_left_q - PageQwW'(skip_q);
           keep_lo_q     <= !restart_q && (skip_q == '0);
@@ -410,6 +416,8 @@ module hn_prp_fill
   // ---------------------------------------------------------------------------
   `HN_ASSERT_STABLE(ar_stable_a, ar_valid_o, ar_ready_i, ar_o)
   `HN_ASSERT_KNOWN(ar_valid_known_a, ar_valid_o)
+  `HN_ASSERT(jump_low_a, state_q == FillStart && jump
+                        |-> (jump_low == pos_addr_q[InPageW-1:0] + InPageW'({page_left_q - 1'b1, 3'b000})))
   `HN_ASSERT(ar_len_a, ar_valid_o |-> (ar_o.len < AxiLenW'(MaxReadBeats)) && (qwords_q != '0))
   `HN_ASSERT(ar_no_4k_cross_a,
              ar_valid_o |-> ({1'b0, start_low_q[11:0]} + 13'({qwords_q, 3'b000}) <= 13'h1000))
