@@ -44,10 +44,13 @@ module hn_cmb
 
   // Window bounds check over two cycles: the low half of the page difference and its
   // borrow first, the high half next, because a 52-bit subtract does not fit one cycle.
+  // The high half must be zero, so it is compared against the base and the base plus
+  // one, whichever the borrow names, and never subtracted.
   typedef struct packed {
     logic [LowPageW:0]    low;        // borrow in the top bit
     logic [HighPageW-1:0] addr_high;
     logic [HighPageW-1:0] base_high;
+    logic [HighPageW-1:0] base_high_inc;
     logic [11:5]          page_line;
   } chk_t;
 
@@ -57,16 +60,26 @@ module hn_cmb
     c.low = {1'b0, addr[12+:LowPageW]} - {1'b0, base[LowPageW-1:0]};
     c.addr_high = addr[MAxiAddrW-1-:HighPageW];
     c.base_high = base[PageW-1-:HighPageW];
+    c.base_high_inc = base[PageW-1-:HighPageW] + 1'b1;
     c.page_line = addr[11:5];
     return c;
   endfunction
 
   function automatic logic check_high(input logic [LowPageW:0] low,
                                       input logic [HighPageW-1:0] addr_high,
-                                      input logic [HighPageW-1:0] base_high);
-    logic [HighPageW-1:0] high;
-    high = addr_high - base_high - HighPageW'(low[LowPageW]);
-    return (high == '0) && (low[LowPageW-1:OffW-12] == '0);
+                                      input logic [HighPageW-1:0] base_high,
+                                      input logic [HighPageW-1:0] base_high_inc);
+    logic high_zero;
+    high_zero = low[LowPageW] ? (addr_high == base_high_inc) : (addr_high == base_high);
+    return high_zero && (low[LowPageW-1:OffW-12] == '0);
+  endfunction
+
+  // The same check by subtraction, for the assertions
+  function automatic logic subtract_check(input logic [LowPageW:0] low,
+                                          input logic [HighPageW-1:0] addr_high,
+                                          input logic [HighPageW-1:0] base_high);
+    return (addr_high - base_high - HighPageW'(low[LowPageW]) == '0) &&
+        (low[LowPageW-1:OffW-12] == '0);
   endfunction
 
   logic [PageW-1:0] base;
@@ -179,6 +192,7 @@ module hn_cmb
   logic [AxiLenW-1:0] rd_len_q;
   chk_t rd_chk_q;
   logic rd_err_q;
+  logic rd_err_d;
   logic [LineW-1:0] rd_line_q;
   logic [AxiLenW-1:0] rd_left_q;
   logic rd_issue;
@@ -199,6 +213,8 @@ module hn_cmb
   assign rd_issue = (rd_state_q == RdRun) && !win_busy && !wr_ram &&
       ((r_level + RCntW'(rd_pend_q)) < RCntW'(RDepth));
   assign rd_ram = rd_issue && !rd_err_q;
+  assign rd_err_d = !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high,
+                                rd_chk_q.base_high_inc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,7 +242,7 @@ module hn_cmb
         end
         RdCheck: begin
           rd_state_q <= RdRun;
-          rd_err_q   <= !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high);
+          rd_err_q   <= rd_err_d;
           rd_line_q  <= {rd_chk_q.low[OffW-13:0], rd_chk_q.page_line};
           rd_left_q  <= rd_len_q;
         end
@@ -287,6 +303,7 @@ module hn_cmb
   logic [AxiLenW-1:0] wr_len_q;
   chk_t wr_chk_q;
   logic wr_err_q;
+  logic wr_err_d;
   logic [LineW-1:0] wr_line_q;
   logic [AxiLenW-1:0] wr_beat_q;
   logic w_go;
@@ -298,6 +315,8 @@ module hn_cmb
   assign w_ready_o = rst_ni && (wr_state_q == WrRun) && !win_busy;
   assign w_go = w_valid_i && w_ready_o;
   assign wr_ram = w_go && !wr_err_q;
+  assign wr_err_d = !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high,
+                                wr_chk_q.base_high_inc);
 
   always_comb begin
     for (int lane = 0; lane < LineDws; lane++) w_den[lane] = &w_i.strb[lane*4+:4];
@@ -326,7 +345,7 @@ module hn_cmb
         end
         WrCheck: begin
           wr_state_q <= WrRun;
-          wr_err_q   <= !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high);
+          wr_err_q   <= wr_err_d;
           wr_line_q  <= {wr_chk_q.low[OffW-13:0], wr_chk_q.page_line};
           wr_beat_q  <= '0;
         end
@@ -390,6 +409,12 @@ module hn_cmb
   `HN_ASSERT_STABLE(r_stable_a, r_valid_o, r_ready_i, r_o)
   `HN_ASSERT_STABLE(b_stable_a, b_valid_o, b_ready_i, b_o)
   `HN_ASSERT(r_room_a, rd_pend_q |-> r_push_ready)
+  `HN_ASSERT(rd_high_check_a,
+             rd_state_q == RdCheck |-> (rd_err_d == !subtract_check(rd_chk_q.low, rd_chk_q.addr_high,
+                                                                   rd_chk_q.base_high)))
+  `HN_ASSERT(wr_high_check_a,
+             wr_state_q == WrCheck |-> (wr_err_d == !subtract_check(wr_chk_q.low, wr_chk_q.addr_high,
+                                                                   wr_chk_q.base_high)))
   `HN_ASSERT(one_ram_user_a, $onehot0({win_ram, wr_ram, rd_ram}))
   `HN_ASSERT(win_one_rsp_a, win_go |-> ##3 win_rsp_valid_o)
   `HN_ASSERT(w_last_matches_a, w_go |-> (w_i.last == (wr_beat_q == wr_len_q)))

@@ -178,6 +178,7 @@ module hn_prp_sgl
   logic [EmptyRunW-1:0] empty_next;
   logic [SegIdxW-1:0] next_index;
   logic seg_at_last;  // the current descriptor is the last of its segment
+  logic seg_at_last_q;  // the same, a cycle behind
 
   always_comb begin
     cur = walk_q.cur;
@@ -200,7 +201,7 @@ module hn_prp_sgl
 
     empty_next = walk_q.empty_run + 1'b1;
     next_index = walk_q.index + 1'b1;
-    seg_at_last = (next_index == walk_q.seg_count);
+    seg_at_last = seg_at_last_q;
     segment_misplaced = !walk_q.root && (walk_q.final_seg || !seg_at_last);
     segment_bad = segment_misplaced || (cur.length == '0) || (cur.length[3:0] != '0)
                 || (cur.addr[3:0] != '0) || (walk_q.empty_run == EmptyRunW'(SglMaxEmptySegments));
@@ -254,6 +255,17 @@ module hn_prp_sgl
   assign host_lo_take = {1'b0, host_lo_q} + (InPageW + 1)'(PageLenW'(take_q));
   assign host_lo_room = {1'b0, host_lo_q | mask} + 1'b1;
   assign piece_last = request_ends_q && take_done_q;
+  // Offsets into a block are below 2^PosW, so the block sums carry select
+  // their upper bits.
+  logic [PosW:0] skip_low;  // borrow in the top bit
+  logic [31-PosW:0] skip_high_dec;
+  logic [PosW:0] entry_low;  // carry in the top bit
+  logic [31-PosW:0] entry_high_inc;
+
+  assign skip_low = {1'b0, cur.length[PosW-1:0]} - {1'b0, into_q};
+  assign skip_high_dec = cur.length[31:PosW] - 1'b1;
+  assign entry_low = {1'b0, cur.addr[PosW-1:0]} + {1'b0, into_q};
+  assign entry_high_inc = cur.addr[31:PosW] + 1'b1;
   assign addr_hi_inc = cur.addr[63:32] + 1'b1;
   assign entry_hi = host_entry_q[32] ? addr_hi_inc : cur.addr[63:32];
 
@@ -339,14 +351,18 @@ module hn_prp_sgl
       take_q         <= '0;
       request_ends_q <= 1'b0;
       room_q         <= '0;
+      seg_at_last_q  <= 1'b0;
       take_done_q    <= 1'b0;
       piece_len_q    <= '0;
       host_lo_next_q <= '0;
       block_skip_q   <= '0;
       host_entry_q   <= '0;
     end else begin
-      state_q <= state_d;
-      into_q  <= cursor_q - walk_q.pos;
+      // Position and segment tests settle a cycle ahead. The walk never moves
+      // in the cycle before a step or a next, so they are current there.
+      state_q        <= state_d;
+      into_q         <= cursor_q - walk_q.pos;
+      seg_at_last_q  <= (next_index == walk_q.seg_count);
       unique case (state_q)
         SglIdle: begin
           if (pick_valid) begin
@@ -379,8 +395,12 @@ module hn_prp_sgl
         end
 
         SglStep: begin
-          block_skip_q <= cur.length - 32'(into_q);
-          host_entry_q <= {1'b0, cur.addr[31:0]} + 33'(into_q);
+          block_skip_q <= {skip_low[PosW] ? skip_high_dec : cur.length[31:PosW], skip_low[PosW-1:0]};
+          host_entry_q <= {
+            entry_low[PosW] && (&cur.addr[31:PosW]),
+            entry_low[PosW] ? entry_high_inc : cur.addr[31:PosW],
+            entry_low[PosW-1:0]
+          };
           err_mark_q   <= !abort_i;
           if (abort_i) begin
             err_sc_q <= ScAbortRequested;
@@ -572,6 +592,13 @@ module hn_prp_sgl
   `HN_ASSERT(read_before_segment_end_a,
              ar_valid_o |-> ((ar_o.addr - walk_q.seg_base) < HostAddrW'({walk_q.seg_count, 4'b0})))
   `HN_ASSERT(piece_nonzero_a, emit_piece |-> (piece_len_q != '0))
+  `HN_ASSERT(block_sums_a, state_q == SglStep
+                           |-> ({skip_low[PosW] ? skip_high_dec : cur.length[31:PosW], skip_low[PosW-1:0]}
+                                == cur.length - 32'(into_q)))
+  `HN_ASSERT(into_current_a, (state_q == SglStep) || (state_q == SglEnter)
+                             |-> (into_q == cursor_q - walk_q.pos))
+  `HN_ASSERT(seg_last_current_a, (state_q == SglStep) || (state_q == SglNext)
+                                 |-> (seg_at_last_q == (next_index == walk_q.seg_count)))
   `HN_ASSERT(room_is_page_end_a, state_q == SglSize
                                  |-> (host_lo_room == {1'b0, host_lo_q} + (InPageW + 1)'(room_q)))
   `HN_ASSERT(piece_sized_a, emit_piece |-> (take_done_q == take_done)

@@ -400,6 +400,10 @@ module hn_qctx_sqpipe
   // STAGE C: SECOND HALF AND WRITE
   // ---------------------------------------------------------------------------
   logic [BatchW-1:0] c_grant;
+  logic c_grant_any;
+  logic c_avail_bound;  // the grant takes every entry there is
+  logic c_end_bound;  // the grant reaches the queue end
+  logic c_page_bound;  // the grant reaches the page end
   logic c_can_fetch;
   logic [SizeW-1:0] c_fetch_inc;
   logic [SizeW-1:0] c_fetch_fwd;
@@ -440,17 +444,28 @@ module hn_qctx_sqpipe
       (c_page_tag.gen == c_wflags_q.gen);
   assign c_walk_create = c_valid_q && (c_op_q.kind == SqOpCreate) && Enterprise &&
       !c_op_q.create.pc;
-  assign c_walk_move = c_valid_q && (c_op_q.kind == SqOpClaim) && c_list_q && (c_grant != '0);
+  assign c_walk_move = c_valid_q && (c_op_q.kind == SqOpClaim) && c_list_q && c_grant_any;
   assign c_walk_page = c_valid_q && (c_op_q.kind == SqOpPage) && c_page_live;
 
   // A pointer for a deleted, recreated or reset queue is dropped
   assign c_page_stale = (c_op_q.kind == SqOpPage) && !c_page_live && (c_page_tag.epoch == epoch);
 
+  // Which bound sets the grant is found by compares of the bounds alone, so
+  // the pending and page bits, which fan out to every queue, never wait for
+  // the grant itself.
+  assign c_avail_bound = (c_avail8_q <= c_limit8_q) && (c_avail8_q <= c_to_end8_q) &&
+      (c_avail8_q <= c_to_page_q);
+  assign c_end_bound = (c_to_end8_q <= c_limit8_q) && (c_to_end8_q <= c_avail8_q) &&
+      (c_to_end8_q <= c_to_page_q);
+  assign c_page_bound = (c_to_page_q <= c_limit8_q) && (c_to_page_q <= c_avail8_q) &&
+      (c_to_page_q <= c_to_end8_q);
+  assign c_grant_any = c_can_fetch && (c_limit8_q != '0) && (c_avail8_q != '0) &&
+      (c_to_end8_q != '0) && (c_to_page_q != '0);
+
   // The claim stops at the page end, so the fetch pointer leaves the page only
   // when the grant reaches that end or wraps the queue. A grant that reaches
   // the queue end equals the room to it, which is then within a batch.
-  assign c_crossed = (!c_end_big_q && (c_grant == c_to_end8_q)) ||
-      (c_page_last8_q && (c_grant == c_to_page_q));
+  assign c_crossed = (!c_end_big_q && c_end_bound) || (c_page_last8_q && c_page_bound);
 
   assign c_can_fetch = c_qvalid_q && !c_deleting_q &&
       (!c_list_q || c_view_q.in_cur || c_view_q.in_next);
@@ -517,9 +532,9 @@ module hn_qctx_sqpipe
         end
         if (c_can_fetch) begin
           c_pending_we  = 1'b1;
-          c_pending_new = c_avail_big_q || (c_avail8_q != c_grant);
+          c_pending_new = c_avail_big_q || !c_avail_bound;
         end
-        if (c_list_q && c_grant != '0) begin
+        if (c_list_q && c_grant_any) begin
           c_page_ok_we  = 1'b1;
           c_page_ok_new = !c_crossed || c_view_q.single || c_wflags_new.next_ok;
         end
@@ -834,8 +849,13 @@ module hn_qctx_sqpipe
                                                      && (c_avail_big_q == (c_avail_q > SizeW'(MaxBatch))))
   `HN_ASSERT(end_cap_a, c_valid_q && c_qvalid_q |-> (c_to_end8_q == min8((QCntW + 1)'(c_size_q) -
                                                       (QCntW + 1)'(c_ptr_q.fetch))))
+  `HN_ASSERT(grant_any_a, c_valid_q |-> (c_grant_any == (c_grant != '0)))
   `HN_ASSERT(crossed_wrap_a, c_valid_q && c_qvalid_q && (c_grant != '0)
-                             |-> (!c_end_big_q && (c_grant == c_to_end8_q)) == (c_fetch_fwd == '0))
+                             |-> (!c_end_big_q && c_end_bound) == (c_fetch_fwd == '0))
+  `HN_ASSERT(crossed_page_a, c_valid_q && c_qvalid_q && (c_grant != '0)
+                             |-> c_page_bound == (c_grant == c_to_page_q))
+  `HN_ASSERT(pending_bound_a, c_valid_q && c_can_fetch
+                              |-> (c_avail_big_q || !c_avail_bound) == (c_avail_q != SizeW'(c_grant)))
   `HN_ASSERT(fwd_pos_same_a, b_valid_q && b_fwd_q && !b_fwd_pos_q
                              |-> (ptr_rdata.tail == d_ptr_q.tail) && (ptr_rdata.fetch == d_ptr_q.fetch))
   `HN_ASSERT(fwd_cnt_same_a, b_valid_q && b_fwd_q && !b_fwd_cnt_q
