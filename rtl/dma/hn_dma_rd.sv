@@ -191,8 +191,10 @@ module hn_dma_rd
     end
   end
 
+  // The data is taken on valid alone, to keep the ready off its enables. It is
+  // read only behind b_valid_q, which follows the ready.
   always_ff @(posedge clk_i) begin
-    if (a_go) b_data_q <= r_i.data;
+    if (r_valid_i) b_data_q <= r_i.data;
   end
 
   // ---------------------------------------------------------------------------
