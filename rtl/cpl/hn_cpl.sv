@@ -111,6 +111,7 @@ module hn_cpl
   hn_cpl_slot_t ring_d[RingDepth];
   hn_cpl_slot_t stay_slot;
   hn_cpl_slot_t adv_slot;
+  logic [QidW-1:0] cq_next_cqid_q;  // CQ of the ring entry after cq_slot
   logic [RingDepth-1:0] stay_match;
   logic [RingDepth-1:0] adv_match;
   logic [RingDepth-1:0] cq_match_q;  // ring entry has the CQ of cq_slot
@@ -158,7 +159,7 @@ module hn_cpl
   assign stay_at_insert = (ins_new || ins_repost) && (wr_ptr_q[RingW-1:0] == cq_idx);
   assign adv_at_insert = (ins_new || ins_repost) && (wr_ptr_q[RingW-1:0] == cq_idx_nx);
   assign next_at_insert = cq_advance ? adv_at_insert : stay_at_insert;
-  assign query_qid = {req_i.cqid, drain_qid, ring_q[cq_idx_nx].cqid, ring_q[cq_idx].cqid};
+  assign query_qid = {req_i.cqid, drain_qid, cq_next_cqid_q, cq_slot.cqid};
   assign query_sel = {
     ins_new && next_at_insert,
     ins_repost && next_at_insert,
@@ -169,9 +170,11 @@ module hn_cpl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cq_slot <= '0;
+      cq_next_cqid_q <= '0;
       cq_match_q <= '0;
     end else begin
       cq_slot <= cq_advance ? adv_slot : stay_slot;
+      cq_next_cqid_q <= cq_advance ? ring_d[cq_idx + 2'd2].cqid : adv_slot.cqid;
       cq_match_q <= cq_advance ? adv_match : stay_match;
     end
   end
@@ -685,6 +688,8 @@ module hn_cpl
   `HN_ASSERT(cq_match_copy_a,
              cq_pending && !clear |-> ((cq_match_q & valid_q) == (cq_match_chk & valid_q)))
   `HN_ASSERT(cq_slot_copy_a, cq_pending && !clear |-> (cq_slot == ring_q[cq_idx]))
+  `HN_ASSERT(cq_next_copy_a, cq_pending && (cq_ptr_q + 1'b1 != wr_ptr_q) && !clear
+                             |-> (cq_next_cqid_q == ring_q[cq_idx_nx].cqid))
   `HN_COVER(park_cover_c, cq_advance && park_now)
   `HN_COVER(refused_cover_c, cq_live && !cq_rsp_i.ok)
   `HN_COVER(repost_ok_cover_c, write_load && hd_slot.repost)
