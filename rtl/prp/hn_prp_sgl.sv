@@ -239,8 +239,8 @@ module hn_prp_sgl
   hn_desc_t desc_q;
   logic [InPageW:0] host_lo_take;
   logic [InPageW:0] host_lo_room;
-  logic [31:0] block_skip_q;  // block bytes from the cursor on, summed in the step
-  logic [32:0] host_entry_q;  // low address of the cursor in the block, with carry
+  logic [PosW:0] skip_low_q;  // low block bytes from the cursor on, borrow on top
+  logic [PosW:0] entry_low_q;  // low address bits of the cursor, carry on top
   logic [31:0] addr_hi_inc;
   logic [31:0] entry_hi;
 
@@ -255,19 +255,15 @@ module hn_prp_sgl
   assign host_lo_take = {1'b0, host_lo_q} + (InPageW + 1)'(PageLenW'(take_q));
   assign host_lo_room = {1'b0, host_lo_q | mask} + 1'b1;
   assign piece_last = request_ends_q && take_done_q;
-  // Offsets into a block are below 2^PosW, so the block sums carry select
-  // their upper bits.
-  logic [PosW:0] skip_low;  // borrow in the top bit
-  logic [31-PosW:0] skip_high_dec;
-  logic [PosW:0] entry_low;  // carry in the top bit
-  logic [31-PosW:0] entry_high_inc;
+  // Offsets into a block are below 2^PosW, so the block sums are taken in
+  // two steps: the low bits in the step, the carry into the upper ones on entry.
+  logic [31-PosW:0] skip_high;
+  logic [31-PosW:0] entry_high;
 
-  assign skip_low = {1'b0, cur.length[PosW-1:0]} - {1'b0, into_q};
-  assign skip_high_dec = cur.length[31:PosW] - 1'b1;
-  assign entry_low = {1'b0, cur.addr[PosW-1:0]} + {1'b0, into_q};
-  assign entry_high_inc = cur.addr[31:PosW] + 1'b1;
+  assign skip_high = skip_low_q[PosW] ? cur.length[31:PosW] - 1'b1 : cur.length[31:PosW];
+  assign entry_high = entry_low_q[PosW] ? cur.addr[31:PosW] + 1'b1 : cur.addr[31:PosW];
   assign addr_hi_inc = cur.addr[63:32] + 1'b1;
-  assign entry_hi = host_entry_q[32] ? addr_hi_inc : cur.addr[63:32];
+  assign entry_hi = (entry_low_q[PosW] && (&cur.addr[31:PosW])) ? addr_hi_inc : cur.addr[63:32];
 
   // ---------------------------------------------------------------------------
   // STATE MACHINE
@@ -355,8 +351,8 @@ module hn_prp_sgl
       take_done_q    <= 1'b0;
       piece_len_q    <= '0;
       host_lo_next_q <= '0;
-      block_skip_q   <= '0;
-      host_entry_q   <= '0;
+      skip_low_q     <= '0;
+      entry_low_q    <= '0;
     end else begin
       // Position and segment tests settle a cycle ahead. The walk never moves
       // in the cycle before a step or a next, so they are current there.
@@ -395,12 +391,8 @@ module hn_prp_sgl
         end
 
         SglStep: begin
-          block_skip_q <= {skip_low[PosW] ? skip_high_dec : cur.length[31:PosW], skip_low[PosW-1:0]};
-          host_entry_q <= {
-            entry_low[PosW] && (&cur.addr[31:PosW]),
-            entry_low[PosW] ? entry_high_inc : cur.addr[31:PosW],
-            entry_low[PosW-1:0]
-          };
+          skip_low_q   <= {1'b0, cur.length[PosW-1:0]} - {1'b0, into_q};
+          entry_low_q  <= {1'b0, cur.addr[PosW-1:0]} + {1'b0, into_q};
           err_mark_q   <= !abort_i;
           if (abort_i) begin
             err_sc_q <= ScAbortRequested;
@@ -479,9 +471,9 @@ module hn_prp_sgl
         end
 
         SglEnter: begin
-          {host_hi_q, host_lo_q} <= is_bucket ? '0 : {entry_hi, host_entry_q[31:0]};
+          {host_hi_q, host_lo_q} <= is_bucket ? '0 : {entry_hi, entry_high, entry_low_q[PosW-1:0]};
           bucket_q               <= is_bucket;
-          block_left_q           <= block_skip_q;
+          block_left_q           <= {skip_high, skip_low_q[PosW-1:0]};
           walk_q.empty_run       <= '0;
         end
 
@@ -592,9 +584,9 @@ module hn_prp_sgl
   `HN_ASSERT(read_before_segment_end_a,
              ar_valid_o |-> ((ar_o.addr - walk_q.seg_base) < HostAddrW'({walk_q.seg_count, 4'b0})))
   `HN_ASSERT(piece_nonzero_a, emit_piece |-> (piece_len_q != '0))
-  `HN_ASSERT(block_sums_a, state_q == SglStep
-                           |-> ({skip_low[PosW] ? skip_high_dec : cur.length[31:PosW], skip_low[PosW-1:0]}
-                                == cur.length - 32'(into_q)))
+  `HN_ASSERT(block_sums_a, state_q == SglEnter
+                           |-> ({skip_high, skip_low_q[PosW-1:0]} == cur.length - 32'(into_q))
+                               && ({entry_hi, entry_high, entry_low_q[PosW-1:0]} == cur.addr + 64'(into_q)))
   `HN_ASSERT(into_current_a, (state_q == SglStep) || (state_q == SglEnter)
                              |-> (into_q == cursor_q - walk_q.pos))
   `HN_ASSERT(seg_last_current_a, (state_q == SglStep) || (state_q == SglNext)
