@@ -95,6 +95,7 @@ module hn_dma
   logic [PageLoW-1:0] cur_page_lo_q;
   logic [PageHiW-1:0] page_hi_inc_q;  // cur_page_hi_q plus one, a cycle after it moves
   logic page_hi_new_q;  // cur_page_hi_q moved last cycle
+  logic page_hi_step_q;  // the last split carried into cur_page_hi_q
   logic [PageOffW-1:0] cur_off_q;
   logic [PageLenW-1:0] cur_rem_q;
   logic [BufDwW-1:0] cur_buf_dw_q;
@@ -158,9 +159,11 @@ module hn_dma
   assign split_final = cur_noop_q || abort || ({{(PageLenW - BurstLenW) {1'b0}}, room} >= cur_rem_q);
   assign split_bytes = split_final ? cur_rem_q[BurstLenW-1:0] : room;
   assign next_off = {1'b0, cur_off_q} + {{(PageOffW + 1 - BurstLenW) {1'b0}}, split_bytes};
-  // The upper page bits step from a registered increment. A split that could
-  // carry into them waits one cycle after they were loaded, for that increment.
-  assign page_hi_wait = page_hi_new_q && (&cur_page_lo_q);
+  // The upper page bits step from a registered increment, in the cycle after
+  // the split that carried into them, and the splits wait for that step. A
+  // split that could carry waits one cycle after they were loaded, for the
+  // increment.
+  assign page_hi_wait = page_hi_step_q || (page_hi_new_q && (&cur_page_lo_q));
   assign split_go = cur_valid_q && (!burst_valid_q || burst_go) && !page_hi_wait;
 
   always_comb begin
@@ -180,6 +183,7 @@ module hn_dma
       cur_page_hi_q <= '0;
       cur_page_lo_q <= '0;
       page_hi_new_q <= 1'b0;
+      page_hi_step_q <= 1'b0;
       cur_off_q <= '0;
       cur_rem_q <= '0;
       cur_buf_dw_q <= '0;
@@ -192,6 +196,7 @@ module hn_dma
       cur_page_hi_q <= desc_i.host_addr[HostAddrW-1:PageOffW+PageLoW];
       cur_page_lo_q <= desc_i.host_addr[PageOffW+:PageLoW];
       page_hi_new_q <= 1'b1;
+      page_hi_step_q <= 1'b0;
       cur_off_q <= desc_i.host_addr[PageOffW-1:0];
       cur_rem_q <= desc_i.length;
       cur_buf_dw_q <= desc_i.buf_addr[BufAddrW-1:2];
@@ -206,11 +211,12 @@ module hn_dma
       page_hi_new_q <= 1'b0;
       if (next_off[PageOffW]) begin
         cur_page_lo_q <= cur_page_lo_q + 1'b1;
-        if (&cur_page_lo_q) begin
-          cur_page_hi_q <= page_hi_inc_q;
-          page_hi_new_q <= 1'b1;
-        end
+        page_hi_step_q <= &cur_page_lo_q;
       end
+    end else if (page_hi_step_q) begin
+      cur_page_hi_q <= page_hi_inc_q;
+      page_hi_new_q <= 1'b1;
+      page_hi_step_q <= 1'b0;
     end else begin
       page_hi_new_q <= 1'b0;
     end
@@ -500,7 +506,7 @@ module hn_dma
   `HN_ASSERT(
       burst_in_page_a,
       burst_valid_q && !burst_q.noop |-> ({1'b0, burst_q.host_addr[8:0]} + burst_q.bytes <= BurstLenW'(MaxBurstBytes)))
-  `HN_ASSERT(page_hi_inc_ready_a, split_go && next_off[PageOffW] && (&cur_page_lo_q)
+  `HN_ASSERT(page_hi_inc_ready_a, page_hi_step_q && !desc_go
                                   |-> (page_hi_inc_q == cur_page_hi_q + 1'b1))
   `HN_ASSERT(burst_not_empty_a, burst_valid_q && !burst_q.noop |-> (burst_q.bytes != '0))
   `HN_ASSERT(ring_not_overrun_a, desc_go && !open_q |-> !slot_valid_q[tail_q[SlotW-1:0]])
