@@ -203,6 +203,7 @@ module hn_qctx_sqpipe
   logic [9:0] b_base_inc;
   logic [DiffW-1:0] b_head_sum;
   logic [DiffW-1:0] b_fetch_back;
+  logic [DiffW-1:0] b_tail_back;  // tail less the size, which a wrapped unclaim is compared to
   logic b_tail_ok;
 
   // An op that left a field alone carries the value the RAM holds, so each
@@ -290,6 +291,7 @@ module hn_qctx_sqpipe
 
   assign b_head_sum = DiffW'(b_ptr.head) + DiffW'(b_op_q.value);
   assign b_fetch_back = DiffW'(b_ptr.fetch) - DiffW'(b_op_q.value);
+  assign b_tail_back = DiffW'(b_ptr.tail) - DiffW'(b_size);
   assign b_tail_ok = (b_op_q.value < b_size);
 
   // Stage C registers
@@ -311,6 +313,7 @@ module hn_qctx_sqpipe
   logic [32:0] c_addr_lo_q;
   logic [DiffW-1:0] c_head_sum_q;
   logic [DiffW-1:0] c_fetch_back_q;
+  logic [DiffW-1:0] c_tail_back_q;
   logic c_tail_ok_q;
   logic c_page_last8_q;
   logic c_list_q;
@@ -338,6 +341,7 @@ module hn_qctx_sqpipe
       c_addr_lo_q <= '0;
       c_head_sum_q <= '0;
       c_fetch_back_q <= '0;
+      c_tail_back_q <= '0;
       c_tail_ok_q <= 1'b0;
       c_page_last8_q <= 1'b0;
       c_list_q <= 1'b0;
@@ -364,6 +368,7 @@ module hn_qctx_sqpipe
         c_addr_lo_q <= b_addr_lo;
         c_head_sum_q <= b_head_sum;
         c_fetch_back_q <= b_fetch_back;
+        c_tail_back_q <= b_tail_back;
         c_tail_ok_q <= b_tail_ok;
         c_page_last8_q <= b_page_last8;
         c_list_q <= b_list;
@@ -551,7 +556,10 @@ module hn_qctx_sqpipe
           c_ptr_new.outstanding = c_ptr_q.outstanding - c_op_q.value;
           c_ptr_we = 1'b1;
           c_pending_we = 1'b1;
-          c_pending_new = (c_fetch_new != c_ptr_q.tail);
+          // The wrapped pointer meets the tail where the unwrapped one meets
+          // the tail less the size, so no compare waits for the wrap.
+          c_pending_new = c_fetch_back_q[DiffW-1] ? (c_fetch_back_q != c_tail_back_q) :
+              (c_fetch_back_q != DiffW'(c_ptr_q.tail));
           // An unclaim returns the end of the last claim, which lies in cur
           c_page_ok_we = c_list_q;
           c_page_ok_new = 1'b1;
@@ -849,6 +857,8 @@ module hn_qctx_sqpipe
                                                      && (c_avail_big_q == (c_avail_q > SizeW'(MaxBatch))))
   `HN_ASSERT(end_cap_a, c_valid_q && c_qvalid_q |-> (c_to_end8_q == min8((QCntW + 1)'(c_size_q) -
                                                       (QCntW + 1)'(c_ptr_q.fetch))))
+  `HN_ASSERT(unclaim_pending_a, c_valid_q && c_qvalid_q && (c_op_q.kind == SqOpUnclaim)
+                                |-> (c_pending_new == (c_fetch_new != c_ptr_q.tail)))
   `HN_ASSERT(grant_any_a, c_valid_q |-> (c_grant_any == (c_grant != '0)))
   `HN_ASSERT(crossed_wrap_a, c_valid_q && c_qvalid_q && (c_grant != '0)
                              |-> (!c_end_big_q && c_end_bound) == (c_fetch_fwd == '0))
