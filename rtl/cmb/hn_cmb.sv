@@ -36,21 +36,21 @@ module hn_cmb
   localparam int unsigned LineW = $clog2(Lines);
   localparam int unsigned OffW = $clog2(CmbBytes);  // 15
   localparam int unsigned PageW = MAxiAddrW - 12;
-  localparam int unsigned LowPageW = 26;  // first half of the base subtraction
+  localparam int unsigned LowPageW = 16;  // page bits subtracted in the first cycle
   localparam int unsigned HighPageW = PageW - LowPageW;
   localparam int unsigned QwordSel = 2;  // 64-bit words in a line, as a select width
   localparam int unsigned RDepth = 2;
   localparam int unsigned RCntW = $clog2(RDepth + 1);
 
-  // Window bounds check over two cycles: the low half of the page difference and its
-  // borrow first, the high half next, because a 52-bit subtract does not fit one cycle.
-  // The high half must be zero, so it is compared against the base and the base plus
-  // one, whichever the borrow names, and never subtracted.
+  // Window bounds check over two cycles: the low bits of the page difference and
+  // their borrow first, the upper bits next, because a 52-bit subtract does not fit
+  // one cycle.
+  // The high half must be zero, so it is compared against the base, or with the
+  // borrow tested for being the base plus one, bit by bit, and never subtracted.
   typedef struct packed {
     logic [LowPageW:0]    low;        // borrow in the top bit
     logic [HighPageW-1:0] addr_high;
     logic [HighPageW-1:0] base_high;
-    logic [HighPageW-1:0] base_high_inc;
     logic [11:5]          page_line;
   } chk_t;
 
@@ -60,17 +60,25 @@ module hn_cmb
     c.low = {1'b0, addr[12+:LowPageW]} - {1'b0, base[LowPageW-1:0]};
     c.addr_high = addr[MAxiAddrW-1-:HighPageW];
     c.base_high = base[PageW-1-:HighPageW];
-    c.base_high_inc = base[PageW-1-:HighPageW] + 1'b1;
     c.page_line = addr[11:5];
     return c;
   endfunction
 
+  // a is b plus one where they differ in a run of low bits whose top bit is set
+  // in a and the rest in b, or where b wraps to zero.
+  function automatic logic is_next(input logic [HighPageW-1:0] a,
+                                   input logic [HighPageW-1:0] b);
+    logic [HighPageW-1:0] diff;
+    diff = a ^ b;
+    return diff[0] && ((diff[HighPageW-1:1] & ~diff[HighPageW-2:0]) == '0) &&
+        (((a & diff) == (diff & ~(diff >> 1))) || ((a == '0) && (b == '1)));
+  endfunction
+
   function automatic logic check_high(input logic [LowPageW:0] low,
                                       input logic [HighPageW-1:0] addr_high,
-                                      input logic [HighPageW-1:0] base_high,
-                                      input logic [HighPageW-1:0] base_high_inc);
+                                      input logic [HighPageW-1:0] base_high);
     logic high_zero;
-    high_zero = low[LowPageW] ? (addr_high == base_high_inc) : (addr_high == base_high);
+    high_zero = low[LowPageW] ? is_next(addr_high, base_high) : (addr_high == base_high);
     return high_zero && (low[LowPageW-1:OffW-12] == '0);
   endfunction
 
@@ -213,8 +221,7 @@ module hn_cmb
   assign rd_issue = (rd_state_q == RdRun) && !win_busy && !wr_ram &&
       ((r_level + RCntW'(rd_pend_q)) < RCntW'(RDepth));
   assign rd_ram = rd_issue && !rd_err_q;
-  assign rd_err_d = !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high,
-                                rd_chk_q.base_high_inc);
+  assign rd_err_d = !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,8 +322,7 @@ module hn_cmb
   assign w_ready_o = rst_ni && (wr_state_q == WrRun) && !win_busy;
   assign w_go = w_valid_i && w_ready_o;
   assign wr_ram = w_go && !wr_err_q;
-  assign wr_err_d = !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high,
-                                wr_chk_q.base_high_inc);
+  assign wr_err_d = !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high);
 
   always_comb begin
     for (int lane = 0; lane < LineDws; lane++) w_den[lane] = &w_i.strb[lane*4+:4];
