@@ -233,6 +233,8 @@ module hn_prp
       .abort_i            (ctrl_i.data_abort),
       .place_valid_i      (page_valid_q),
       .place_i            (page_q),
+      .place_load_i       (page_load),
+      .place_next_owner_i (take_retry ? retry_head.item.owner : pos_place.item.owner),
       .park_o             (park),
       .alloc_o            (alloc),
       .park_ctx_o         (park_idx),

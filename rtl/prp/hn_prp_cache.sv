@@ -9,6 +9,8 @@ module hn_prp_cache
     input  logic                                      abort_i,
     input  logic                                      place_valid_i,
     input  hn_prp_place_t                             place_i,
+    input  logic                                      place_load_i,
+    input  hn_prp_owner_t                             place_next_owner_i,
     output logic                                      park_o,
     output logic                                      alloc_o,
     output logic          [  CtxW-1:0]                park_ctx_o,
@@ -84,11 +86,25 @@ module hn_prp_cache
 
   assign pinned = parked_q | busy_i;
 
+  // Owners are matched as the request enters placement, against the table
+  // with the allocation of that cycle, so the compare stays off the placement.
+  logic [NumCtx-1:0] hit_next;
+  logic [NumCtx-1:0] owner_hit_q;
+
   always_comb begin
-    hit = '0;
     for (int i = 0; i < NumCtx; i++) begin
-      hit[i] = valid_q[i] && (owner_q[i] == place_i.item.owner);
+      hit_next[i] = (alloc && (park_idx == CtxW'(i))) ? (place_i.item.owner == place_next_owner_i) :
+          (owner_q[i] == place_next_owner_i);
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) owner_hit_q <= '0;
+    else if (place_load_i) owner_hit_q <= hit_next;
+  end
+
+  always_comb begin
+    hit = valid_q & owner_hit_q;
     hit_any = |hit;
     hit_idx = '0;
     for (int i = NumCtx - 1; i >= 0; i--) begin
@@ -257,6 +273,10 @@ module hn_prp_cache
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HN_ASSERT(one_context_per_owner_a, $onehot0(hit))
+  for (genvar i = 0; i < NumCtx; i++) begin : g_hit_check
+    `HN_ASSERT(owner_hit_current_a,
+               place_valid_i |-> (hit[i] == (valid_q[i] && (owner_q[i] == place_i.item.owner))))
+  end
   `HN_ASSERT(alloc_unpinned_a, alloc |-> !pinned[park_idx])
   `HN_ASSERT(park_free_slot_a, park |-> !parked_q[park_idx])
   `HN_ASSERT(release_parked_a,
