@@ -98,6 +98,9 @@ module hn_dma
   logic page_hi_step_q;  // the last split carried into cur_page_hi_q
   logic [PageOffW-1:0] cur_off_q;
   logic [PageLenW-1:0] cur_rem_q;
+  logic [BurstLenW-1:0] cur_room_q;  // bytes to the next burst boundary
+  logic cur_fits_q;  // the rest fits before that boundary
+  logic cur_cross_q;  // the next split ends on a 4 KiB boundary
   logic [BufDwW-1:0] cur_buf_dw_q;
   logic cur_noop_q;
   logic cur_last_q;
@@ -145,19 +148,25 @@ module hn_dma
   logic burst_go;
   logic burst_to_engine;
   logic split_go;
-  logic [BurstLenW-1:0] room;
   logic [BurstLenW-1:0] split_bytes;
   logic split_final;
   logic [PageOffW:0] next_off;
+  logic [BurstLenW-1:0] load_room;
+  logic load_fits;
+  logic [BurstLenW:0] room_after;  // to the boundary after the next one
   logic page_hi_wait;
   hn_dma_burst_t split_burst;
 
   logic rd_burst_ready;
   logic wr_burst_ready;
 
-  assign room = BurstLenW'(MaxBurstBytes) - {1'b0, cur_off_q[8:0]};
-  assign split_final = cur_noop_q || abort || ({{(PageLenW - BurstLenW) {1'b0}}, room} >= cur_rem_q);
-  assign split_bytes = split_final ? cur_rem_q[BurstLenW-1:0] : room;
+  // Whether the rest fits and whether the split ends a 4 KiB page are known a
+  // split ahead, from the descriptor or from the split before.
+  assign load_room = BurstLenW'(MaxBurstBytes) - {1'b0, desc_i.host_addr[8:0]};
+  assign load_fits = ({{(PageLenW - BurstLenW) {1'b0}}, load_room} >= desc_i.length);
+  assign room_after = (BurstLenW + 1)'(MaxBurstBytes) + (BurstLenW + 1)'(cur_room_q);
+  assign split_final = cur_noop_q || abort || cur_fits_q;
+  assign split_bytes = split_final ? cur_rem_q[BurstLenW-1:0] : cur_room_q;
   assign next_off = {1'b0, cur_off_q} + {{(PageOffW + 1 - BurstLenW) {1'b0}}, split_bytes};
   // The upper page bits step from a registered increment, in the cycle after
   // the split that carried into them, and the splits wait for that step. A
@@ -186,6 +195,9 @@ module hn_dma
       page_hi_step_q <= 1'b0;
       cur_off_q <= '0;
       cur_rem_q <= '0;
+      cur_room_q <= '0;
+      cur_fits_q <= 1'b0;
+      cur_cross_q <= 1'b0;
       cur_buf_dw_q <= '0;
       cur_noop_q <= 1'b0;
       cur_last_q <= 1'b0;
@@ -199,6 +211,10 @@ module hn_dma
       page_hi_step_q <= 1'b0;
       cur_off_q <= desc_i.host_addr[PageOffW-1:0];
       cur_rem_q <= desc_i.length;
+      cur_room_q <= load_room;
+      cur_fits_q <= load_fits;
+      cur_cross_q <= (desc_i.host_addr[11:9] == 3'b111) &&
+          (!load_fits || (desc_i.length == PageLenW'(load_room)));
       cur_buf_dw_q <= desc_i.buf_addr[BufAddrW-1:2];
       cur_noop_q <= desc_noop;
       cur_last_q <= desc_i.last;
@@ -207,9 +223,12 @@ module hn_dma
       cur_valid_q <= !split_final;
       cur_off_q <= next_off[PageOffW-1:0];
       cur_rem_q <= cur_rem_q - {{(PageLenW - BurstLenW) {1'b0}}, split_bytes};
+      cur_room_q <= BurstLenW'(MaxBurstBytes);
+      cur_fits_q <= (cur_rem_q <= PageLenW'(room_after));
+      cur_cross_q <= (cur_off_q[11:9] == 3'b110) && (cur_rem_q >= PageLenW'(room_after));
       cur_buf_dw_q <= cur_buf_dw_q + BufDwW'(split_bytes[BurstLenW-1:2]);
       page_hi_new_q <= 1'b0;
-      if (next_off[PageOffW]) begin
+      if (cur_cross_q) begin
         cur_page_lo_q <= cur_page_lo_q + 1'b1;
         page_hi_step_q <= &cur_page_lo_q;
       end
@@ -506,6 +525,13 @@ module hn_dma
   `HN_ASSERT(
       burst_in_page_a,
       burst_valid_q && !burst_q.noop |-> ({1'b0, burst_q.host_addr[8:0]} + burst_q.bytes <= BurstLenW'(MaxBurstBytes)))
+  `HN_ASSERT(split_room_a, cur_valid_q |-> (cur_room_q == BurstLenW'(MaxBurstBytes) -
+                                             {1'b0, cur_off_q[8:0]}))
+  `HN_ASSERT(split_fits_a, cur_valid_q |-> (cur_fits_q == ({{(PageLenW - BurstLenW) {1'b0}}, cur_room_q}
+                                                           >= cur_rem_q)))
+  `HN_ASSERT(split_cross_a, split_go && !split_final |-> (cur_cross_q == next_off[PageOffW]))
+  `HN_ASSERT(split_cross_final_a, split_go && cur_fits_q && !cur_noop_q && !abort
+                                  |-> (cur_cross_q == next_off[PageOffW]))
   `HN_ASSERT(page_hi_inc_ready_a, page_hi_step_q && !desc_go
                                   |-> (page_hi_inc_q == cur_page_hi_q + 1'b1))
   `HN_ASSERT(burst_not_empty_a, burst_valid_q && !burst_q.noop |-> (burst_q.bytes != '0))
