@@ -302,30 +302,49 @@ module hn_prp_fill
     end
   end
 
-  // Read finished
+  // Read finished. The result is registered before it reaches the context
+  // table, and the context stays busy, so pinned, until it is there.
+  logic done_valid;
+  hn_prp_fill_t done;
+  logic done_valid_q;
+  hn_prp_fill_t done_q;
+
   always_comb begin
-    done_valid_o = beat_valid_q && beat_last;
-    done_o = '0;
-    done_o.drop = !owner_ok;
-    done_o.ctx = beat_ctx;
-    done_o.fetched = beat_read.hi;
-    done_o.lo = beat_read.keep_lo ? lo_i[beat_ctx] : beat_read.lo;
+    done_valid = beat_valid_q && beat_last;
+    done = '0;
+    done.drop = !owner_ok;
+    done.ctx = beat_ctx;
+    done.fetched = beat_read.hi;
+    done.lo = beat_read.keep_lo ? lo_i[beat_ctx] : beat_read.lo;
     if (beat_err || beat_read.err) begin
-      done_o.fail = 1'b1;
-      done_o.fail_sc = ScDataXferError;
+      done.fail = 1'b1;
+      done.fail_sc = ScDataXferError;
     end else if (beat_read.chain && (chain_ptr[2:0] != 3'b000)) begin
-      done_o.fail = 1'b1;
-      done_o.fail_sc = ScPrpOffsetInvalid;
+      done.fail = 1'b1;
+      done.fail_sc = ScPrpOffsetInvalid;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      done_valid_q <= done_valid;
+      if (done_valid) done_q <= done;
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o = done_q;
 
   always_comb begin
     busy_d = busy_q;
     if (state_q == FillIdle && pick_valid) busy_d[pick_idx] = 1'b1;
-    if (done_valid_o) busy_d[beat_ctx] = 1'b0;
+    if (done_valid_q) busy_d[done_q.ctx] = 1'b0;
   end
 
-  assign chain_write = done_valid_o && beat_read.chain && !done_o.drop && !done_o.fail;
+  assign chain_write = done_valid && beat_read.chain && !done.drop && !done.fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,7 +372,7 @@ module hn_prp_fill
   end
 
   assign busy_o = busy_q;
-  assign idle_o = (state_q == FillIdle) && (busy_q == '0) && !beat_valid_q;
+  assign idle_o = (state_q == FillIdle) && (busy_q == '0) && !beat_valid_q && !done_valid_q;
 
   // ---------------------------------------------------------------------------
   // LIST POSITIONS
@@ -426,9 +445,10 @@ module hn_prp_fill
   `HN_ASSERT(r_only_when_open_a,
              beat_valid_q |-> busy_q[beat_ctx] && (state_q != FillIssue || ctx_q != beat_ctx))
   `HN_ASSERT(r_last_matches_a, beat_valid_q |-> (beat_q.last == beat_last))
-  `HN_ASSERT(fill_within_window_a, done_valid_o |-> (beat_read.hi <= EntryCntW'(MaxEntries)))
+  `HN_ASSERT(fill_within_window_a, done_valid |-> (beat_read.hi <= EntryCntW'(MaxEntries)))
+  `HN_ASSERT(done_while_busy_a, done_valid_q |-> busy_q[done_q.ctx])
   `HN_ASSERT(pick_not_busy_a, state_q == FillIdle && pick_valid |-> !busy_q[pick_idx])
-  `HN_COVER(chain_followed_c, done_valid_o && beat_read.chain)
-  `HN_COVER(read_error_c, done_valid_o && done_o.fail && done_o.fail_sc == ScDataXferError)
+  `HN_COVER(chain_followed_c, done_valid && beat_read.chain)
+  `HN_COVER(read_error_c, done_valid && done.fail && done.fail_sc == ScDataXferError)
 
 endmodule
