@@ -121,8 +121,9 @@ module hn_cpl
   logic park_now;
   logic cq_advance;
   logic cq_load;
-  logic cq_op_valid_q;
-  hn_cq_op_t cq_op_q;
+  logic cq_out_ready;
+  hn_cq_op_t cq_op_new;
+  logic [1:0] cq_out_level;
   logic cq_track_push;
   logic cq_track_ready;
   logic cq_track_valid;
@@ -185,28 +186,35 @@ module hn_cpl
 
   assign park_now = !cq_slot.repost && (cq_waiting || (|ahead_parked));
   assign cq_advance = cq_pending && run && !clear &&
-      (park_now || ((!cq_op_valid_q || cq_op_ready_i) && cq_track_ready));
+      (park_now || (cq_out_ready && cq_track_ready));
   assign cq_load = cq_advance && !park_now;
   assign cq_track_push = cq_load;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cq_op_valid_q <= 1'b0;
-      cq_op_q <= '0;
-    end else if (cq_load) begin
-      cq_op_valid_q <= 1'b1;
-      cq_op_q <= '0;
-      cq_op_q.kind <= CqOpPost;
-      cq_op_q.src <= SrcCpl;
-      cq_op_q.qid <= cq_slot.cqid;
-      cq_op_q.tag <= cq_slot.tag;
-    end else if (cq_op_ready_i) begin
-      cq_op_valid_q <= 1'b0;
-    end
+  // Posts leave through two registered slots, so the CQ pipe's ready only
+  // pops them and never reaches the post issue decision.
+  always_comb begin
+    cq_op_new = '0;
+    cq_op_new.kind = CqOpPost;
+    cq_op_new.src = SrcCpl;
+    cq_op_new.qid = cq_slot.cqid;
+    cq_op_new.tag = cq_slot.tag;
   end
 
-  assign cq_op_valid_o = cq_op_valid_q;
-  assign cq_op_o = cq_op_q;
+  hn_fifo #(
+      .Width($bits(hn_cq_op_t)),
+      .Depth(2)
+  ) u_cq_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(cq_load),
+      .push_ready_o(cq_out_ready),
+      .push_data_i (cq_op_new),
+      .pop_valid_o (cq_op_valid_o),
+      .pop_ready_i (cq_op_ready_i),
+      .pop_data_o  (cq_op_o),
+      .level_o     (cq_out_level)
+  );
 
   hn_fifo #(
       .Width($bits(hn_cpl_track_t)),
@@ -647,13 +655,13 @@ module hn_cpl
   );
 
   assign idle_o = !(|valid_q) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q && !act_valid &&
-      !cq_op_valid_q && !sq_op_valid_q && !cq_track_valid && !sq_track_valid && wait_idle;
+      !cq_op_valid_o && !sq_op_valid_q && !cq_track_valid && !sq_track_valid && wait_idle;
 
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
   logic unused;
-  assign unused = ^{cq_rsp_i.index, cq_rsp_i.count, cq_rsp_i.tag, cq_rsp_i.cqes[1],
+  assign unused = ^{cq_rsp_i.index, cq_rsp_i.count, cq_rsp_i.tag, cq_rsp_i.cqes[1], cq_out_level,
                     sq_rsp_i.ok, sq_rsp_i.count, sq_rsp_i.addr, sq_rsp_i.cmb, sq_rsp_i.cqid,
                     sq_rsp_i.qprio, sq_rsp_i.nvmset, sq_rsp_i.deleting, sq_rsp_i.outstanding,
                     sq_rsp_i.qid, b_i.id[MAxiIdW-1:WrIdW], ctrl_i, cq_track.retire,
