@@ -44,6 +44,7 @@ module hn_prp
   // FIFO levels and the control fields of other units are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] in_level;
+  logic [1:0] pos_level;
   logic [2:0] retry_level;
   logic [1:0] byp_level;
   hn_ctrl_t ctrl_unused;
@@ -72,47 +73,54 @@ module hn_prp
   // ---------------------------------------------------------------------------
   // Byte positions are counted from the start of PRP1's page, so a page index
   // is a plain shift. The request end is summed in the next stage.
-  logic pos_valid_q;
+  logic pos_valid;
   logic pos_ready;  // taken by the page stage
-  hn_prp_item_t pos_item_q;
-  logic [XferLenW-1:0] pos_last_q;  // request length minus one
+  hn_prp_pos_t pos_new;
+  hn_prp_pos_t pos;
   logic [PosW-1:0] pos_end;  // last byte of the request
-  logic [PosW-1:0] pos_total_q;  // last byte of the transfer
   logic [InPageW-1:0] in_offset;
   logic in_sgl;
 
   assign in_offset = in_xfer.dptr1[InPageW-1:0] & page_mask(ctrl_i.mps);
   assign in_sgl = SglEn && (in_xfer.psdt != PsdtPrp);
-  assign in_ready = !pos_valid_q || pos_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pos_valid_q <= 1'b0;
-      pos_item_q  <= '0;
-      pos_last_q  <= '0;
-      pos_total_q <= '0;
-    end else if (in_ready) begin
-      pos_valid_q <= in_valid;
-      if (in_valid) begin
-        pos_item_q.owner <= '{tag: in_xfer.req.tag, gen: in_xfer.req.gen};
-        pos_item_q.reqid <= in_xfer.req.reqid;
-        pos_item_q.fw <= in_xfer.req.fw;
-        pos_item_q.to_host <= in_xfer.to_host;
-        pos_item_q.start <= (in_sgl ? '0 : PosW'(in_offset)) + PosW'(in_xfer.req.offset);
-        pos_item_q.length <= in_xfer.req.length;
-        pos_item_q.buf_addr <= in_xfer.req.buf_addr;
-        pos_item_q.dptr1 <= in_xfer.dptr1;
-        pos_item_q.dptr2 <= in_xfer.dptr2;
-        pos_item_q.list <= 1'b0;
-        pos_item_q.sgl <= in_sgl;
-        pos_item_q.bad <= !in_sgl && (in_xfer.dptr1[1:0] != 2'b00);
-        pos_item_q.bad_sc <= ScPrpOffsetInvalid;
-        pos_item_q.ctx <= '0;
-        pos_last_q <= in_xfer.req.length - 1'b1;
-        pos_total_q <= PosW'(in_offset) + PosW'(in_xfer.req.total) - PosW'(1);
-      end
-    end
+  always_comb begin
+    pos_new = '0;
+    pos_new.item.owner = '{tag: in_xfer.req.tag, gen: in_xfer.req.gen};
+    pos_new.item.reqid = in_xfer.req.reqid;
+    pos_new.item.fw = in_xfer.req.fw;
+    pos_new.item.to_host = in_xfer.to_host;
+    pos_new.item.start = (in_sgl ? '0 : PosW'(in_offset)) + PosW'(in_xfer.req.offset);
+    pos_new.item.length = in_xfer.req.length;
+    pos_new.item.buf_addr = in_xfer.req.buf_addr;
+    pos_new.item.dptr1 = in_xfer.dptr1;
+    pos_new.item.dptr2 = in_xfer.dptr2;
+    pos_new.item.list = 1'b0;
+    pos_new.item.sgl = in_sgl;
+    pos_new.item.bad = !in_sgl && (in_xfer.dptr1[1:0] != 2'b00);
+    pos_new.item.bad_sc = ScPrpOffsetInvalid;
+    pos_new.item.ctx = '0;
+    pos_new.last = in_xfer.req.length - 1'b1;
+    pos_new.total = PosW'(in_offset) + PosW'(in_xfer.req.total) - PosW'(1);
   end
+
+  // Positions wait in two registered slots, so the take of the page stage,
+  // which hangs on the placement, only moves their pointers.
+  hn_fifo #(
+      .Width($bits(hn_prp_pos_t)),
+      .Depth(2)
+  ) u_pos_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(in_valid),
+      .push_ready_o(in_ready),
+      .push_data_i (pos_new),
+      .pop_valid_o (pos_valid),
+      .pop_ready_i (pos_ready),
+      .pop_data_o  (pos),
+      .level_o     (pos_level)
+  );
 
   // ---------------------------------------------------------------------------
   // PAGES
@@ -136,17 +144,17 @@ module hn_prp
   logic take_retry;
   logic placed;
 
-  assign start_page = page_index(pos_item_q.start, ctrl_i.mps);
-  assign pos_end    = pos_item_q.start + PosW'(pos_last_q);
+  assign start_page = page_index(pos.item.start, ctrl_i.mps);
+  assign pos_end    = pos.item.start + PosW'(pos.last);
   assign end_page   = page_index(pos_end, ctrl_i.mps);
-  assign total_page = page_index(pos_total_q, ctrl_i.mps);
+  assign total_page = page_index(pos.total, ctrl_i.mps);
 
   always_comb begin
     pos_place = '0;
-    pos_place.item = pos_item_q;
-    pos_place.item.list = (total_page >= PageIdxW'(2)) && !pos_item_q.sgl;
-    pos_place.ctx = pos_item_q.sgl
-                  || ((total_page >= PageIdxW'(2)) && (end_page != '0) && !pos_item_q.bad);
+    pos_place.item = pos.item;
+    pos_place.item.list = (total_page >= PageIdxW'(2)) && !pos.item.sgl;
+    pos_place.ctx = pos.item.sgl
+                  || ((total_page >= PageIdxW'(2)) && (end_page != '0) && !pos.item.bad);
     pos_place.need = EntryCntW'(end_page);
     pos_place.first = (start_page == '0) ? '0 : EntryCntW'(start_page - 1'b1);
     pos_place.total = EntryCntW'(total_page);
@@ -155,7 +163,7 @@ module hn_prp
   assign retry_push = page_valid_q && !placed && retry_ready;
   assign page_done  = placed || retry_push;
   assign page_load  = !page_valid_q || page_done;
-  assign take_retry = retry_valid && (retry_turn_q || !pos_valid_q);
+  assign take_retry = retry_valid && (retry_turn_q || !pos_valid);
   assign retry_pop  = page_load && take_retry;
   assign pos_ready  = page_load && !take_retry;
 
@@ -165,9 +173,9 @@ module hn_prp
       page_q       <= '0;
       retry_turn_q <= 1'b0;
     end else if (page_load) begin
-      page_valid_q <= take_retry || pos_valid_q;
+      page_valid_q <= take_retry || pos_valid;
       page_q       <= take_retry ? retry_head : pos_place;
-      if (take_retry || pos_valid_q) retry_turn_q <= !take_retry;
+      if (take_retry || pos_valid) retry_turn_q <= !take_retry;
     end
   end
 
@@ -559,7 +567,7 @@ module hn_prp
     end
   end
 
-  assign idle_o = !in_valid && !pos_valid_q && !page_valid_q && !retry_valid && !byp_valid
+  assign idle_o = !in_valid && !pos_valid && !page_valid_q && !retry_valid && !byp_valid
                 && (parked == '0) && fill_idle && expand_idle && sgl_idle;
 
   // ---------------------------------------------------------------------------

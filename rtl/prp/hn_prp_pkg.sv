@@ -47,6 +47,13 @@ package hn_prp_pkg;
     logic [CtxW-1:0]      ctx;
   } hn_prp_item_t;
 
+  // A request with its positions, ahead of the placement stage
+  typedef struct packed {
+    hn_prp_item_t         item;
+    logic [XferLenW-1:0]  last;   // request length minus one
+    logic [PosW-1:0]      total;  // last byte of the transfer
+  } hn_prp_pos_t;
+
   // A request at the placement stage
   typedef struct packed {
     hn_prp_item_t         item;
