@@ -325,8 +325,9 @@ module hn_dma_rd
     end
   end
 
+  // Taken every cycle, because only the cycle after a spill reads it
   always_ff @(posedge clk_i) begin
-    if (b_spill) flush_data_q <= rot_data;
+    flush_data_q <= rot_data;
   end
 
   // ---------------------------------------------------------------------------
