@@ -113,6 +113,7 @@ module hn_prp_sgl
   logic [LineBits-1:0] win_line_q;
 
   logic [LineIdxW-1:0] line_index;
+  logic [LineIdxW-1:0] line_index_q;  // line_index, kept as the walk moves
   logic upper_half;  // the descriptor is in the upper half of its line
   logic in_window;
   hn_sgl_desc_t window_desc;
@@ -120,7 +121,7 @@ module hn_prp_sgl
   always_comb begin
     line_index = LineIdxW'(({1'b0, walk_q.index} + (SegIdxW + 1)'(walk_q.seg_base[4])) >> 1);
     upper_half = walk_q.index[0] ^ walk_q.seg_base[4];
-    in_window = win_valid_q && (win_ctx_q == ctx_q) && (win_index_q == line_index)
+    in_window = win_valid_q && (win_ctx_q == ctx_q) && (win_index_q == line_index_q)
               && (upper_half || win_lo_q);
     window_desc = upper_half
                 ? hn_sgl_desc_t'(win_line_q[LineBits-1:LineBits/2])
@@ -347,6 +348,7 @@ module hn_prp_sgl
       take_q         <= '0;
       request_ends_q <= 1'b0;
       room_q         <= '0;
+      line_index_q   <= '0;
       seg_at_last_q  <= 1'b0;
       take_done_q    <= 1'b0;
       piece_len_q    <= '0;
@@ -412,6 +414,7 @@ module hn_prp_sgl
               walk_q.seg_base  <= cur.addr;
               walk_q.seg_count <= SegIdxW'(cur.length >> 4);
               walk_q.index     <= '0;
+              line_index_q     <= '0;
               walk_q.root      <= 1'b0;
               walk_q.final_seg <= (cur.kind == SglLastSegment);
               walk_q.empty_run <= empty_next;
@@ -428,12 +431,16 @@ module hn_prp_sgl
           err_sc_q   <= ScDataSglLenInvalid;
           if (!walk_q.root && !seg_at_last) begin
             walk_q.index <= next_index;
+            line_index_q <= upper_half ? line_index_q + 1'b1 : line_index_q;
           end
         end
 
+        // The line of a walk loaded from the cache is summed once here
+        SglPrep: line_index_q <= line_index;
+
         SglLocate: begin
           if (in_window) walk_q.cur <= window_desc;
-          fetch_line_q  <= line_index;
+          fetch_line_q  <= line_index_q;
           fetch_upper_q <= upper_half;
         end
 
@@ -587,6 +594,7 @@ module hn_prp_sgl
   `HN_ASSERT(block_sums_a, state_q == SglEnter
                            |-> ({skip_high, skip_low_q[PosW-1:0]} == cur.length - 32'(into_q))
                                && ({entry_hi, entry_high, entry_low_q[PosW-1:0]} == cur.addr + 64'(into_q)))
+  `HN_ASSERT(line_index_current_a, (state_q == SglLocate) |-> (line_index_q == line_index))
   `HN_ASSERT(into_current_a, (state_q == SglStep) || (state_q == SglEnter)
                              |-> (into_q == cursor_q - walk_q.pos))
   `HN_ASSERT(seg_last_current_a, (state_q == SglStep) || (state_q == SglNext)
