@@ -214,7 +214,7 @@ module hn_prp_sgl
   // The address is kept as a 16-bit low part and a high part whose increment
   // is prepared in halves, so a piece only waits for a 17-bit add. A piece
   // never crosses a page, so the carry out of the low part moves the high part
-  // by one, and the next increment is prepared in a spare cycle once per 64 KiB.
+  // by one, and the next increment is prepared as the following piece is sized.
   localparam int unsigned HiW = HostAddrW - InPageW;
   localparam int unsigned HiHalfW = HiW / 2;
 
@@ -256,6 +256,7 @@ module hn_prp_sgl
   assign host_lo_take = {1'b0, host_lo_q} + (InPageW + 1)'(PageLenW'(take_q));
   assign host_lo_room = {1'b0, host_lo_q | mask} + 1'b1;
   assign piece_last = request_ends_q && take_done_q;
+
   // Offsets into a block are below 2^PosW, so the block sums are taken in
   // two steps: the low bits in the step, the carry into the upper ones on entry.
   logic [31-PosW:0] skip_high;
