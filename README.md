@@ -60,17 +60,32 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test` (`top_perf_rand_read_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.7%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.1%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more | boot -17 ps, enterprise at 64 queue pairs -17 ps, enterprise at 512 queue pairs -36 ps (missed) | `make synth` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more | boot +23 ps, enterprise at 64 queue pairs +53 ps, enterprise at 512 queue pairs +7 ps | `make synth` |
 
-Synthesis with the RAM wrappers as black boxes gives 148,430 cells (34,775 registers) for the boot build, 193,138 cells at 64 queue pairs and 253,508 cells for the full enterprise build. Two rounds of RTL fixes took the worst slack from -251 ps to the figures above. The paths that still miss are the SQ claim's availability count in `hn_qctx`, the LRU rank compare in `hn_prp` and the wait-list query in `hn_cpl`. Slacks are before layout, with ideal clocks and wires estimated by fan-out.
+Synthesis with the RAM wrappers as black boxes gives 149,793 cells (35,148 registers) for the boot build, 195,667 cells (45,441 registers) at 64 queue pairs and 253,874 cells (53,465 registers) for the full enterprise build. Slacks are before layout, with ideal clocks and wires estimated by fan-out. The worst path of each run is:
+
+| Run | Worst slack | Path |
+|---|---|---|
+| boot | +23 ps | `u_trk.init_busy_q` to the dispatch register `u_fetch.u_disp.disp_q`, through the load enable's buffer trees |
+| enterprise, 64 queue pairs | +53 ps | `u_fetch.u_claim.u_order.rd_ptr_q` to `u_fetch.id_beat_q`, and `fw_apb_paddr_i` to `fw_apb_pslverr_o` |
+| enterprise, 512 queue pairs | +7 ps | `u_arb.commit_q` to `u_arb.pick_o` |
+
+The three paths that missed before (the SQ claim's availability count in `hn_qctx`, the LRU rank compare in `hn_prp` and the wait-list query in `hn_cpl`) now have 148 ps or more. Every path that ends in the SQ pipe, the PRP and SGL engine, the data mover, the buffer, the completion and interrupt engines, the register block or the CMB has 105 ps or more in all three runs (the lowest is the SGL walker's line index at 64 queue pairs). The fixes are of three kinds:
+
+- A result is settled a cycle ahead where its inputs are known then: the PRP cache victim and owner match, the SGL position, segment-end and line tests, and whether a DMA split fits and ends a 4 KiB page.
+- A wide sum followed by a compare becomes compares of registered bounds or bitwise tests: the SQ claim's caps and bounds, the unclaim's pending test and the CMB window check.
+- Results are registered before they fan out or leave a unit: the PRP list fill result, the PRP positions and the CQ posts (two-slot FIFOs), and the DMA read data.
+
+The SGL walker takes one more cycle per DATA request, per block and per page inside a block, and a DMA descriptor waits one cycle where its host page number carries past a 64-page boundary.
 
 ## Known issues
 
 Each line is a listed known issue or a part not built, with its reason.
 
-- Timing misses 533 MHz before layout by 17 ps (boot, enterprise at 64 queue pairs) and 36 ps (full enterprise) in `make synth`, after two rounds of RTL fixes. The three paths are named under the measured results.
+- Timing meets 533 MHz before layout in all three runs of `make synth`, but not with the 100 ps margin that routing needs. The paths under 100 ps lie in the arbiter's pick (`u_arb.pick_o`, +7 ps at 512 queue pairs), the fetch claim and dispatch (`u_fetch`), the backend interface's APB response (`fw_apb_paddr_i` to `fw_apb_pslverr_o`, +25 to +148 ps), the queue management CMB check (`u_qm.u_check`, +68 ps) and, in the boot build, the CQ pipe's forward select (`u_qctx.u_cqpipe`, +59 ps).
+- Synthesis times the RAM black boxes' pins at fixed fractions of the period. In the enterprise runs its own estimate therefore rates the mailbox RAM to `fw_apb_pslverr_o` as the worst path, calls the clock missed by 3 to 5 % and builds every path for that looser clock, while the timing step, with the macros' pin timing, finds those RAM paths short. Timing models for the boxes in synthesis, or a registered APB response, should give the other paths back that margin. This was not tried.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
 - Layout (`make pnr`), equivalence of the routed netlist, the gate-level test from X and the fast-corner hold check have not been run. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
 - The proofs of `make formal` are bounded at 17 cycles, which does not reach a tag's second hand-out or the first post after a CQ wraps. Simulation of the same properties covers those.
