@@ -36,14 +36,17 @@ module hn_cmb
   localparam int unsigned LineW = $clog2(Lines);
   localparam int unsigned OffW = $clog2(CmbBytes);  // 15
   localparam int unsigned PageW = MAxiAddrW - 12;
-  localparam int unsigned LowPageW = 26;  // first half of the base subtraction
+  localparam int unsigned LowPageW = 16;  // page bits subtracted in the first cycle
   localparam int unsigned HighPageW = PageW - LowPageW;
   localparam int unsigned QwordSel = 2;  // 64-bit words in a line, as a select width
   localparam int unsigned RDepth = 2;
   localparam int unsigned RCntW = $clog2(RDepth + 1);
 
-  // Window bounds check over two cycles: the low half of the page difference and its
-  // borrow first, the high half next, because a 52-bit subtract does not fit one cycle.
+  // Window bounds check over two cycles: the low bits of the page difference and
+  // their borrow first, the upper bits next, because a 52-bit subtract does not fit
+  // one cycle.
+  // The high half must be zero, so it is compared against the base, or with the
+  // borrow tested for being the base plus one, bit by bit, and never subtracted.
   typedef struct packed {
     logic [LowPageW:0]    low;        // borrow in the top bit
     logic [HighPageW-1:0] addr_high;
@@ -61,12 +64,30 @@ module hn_cmb
     return c;
   endfunction
 
+  // a is b plus one where they differ in a run of low bits whose top bit is set
+  // in a and the rest in b, or where b wraps to zero.
+  function automatic logic is_next(input logic [HighPageW-1:0] a,
+                                   input logic [HighPageW-1:0] b);
+    logic [HighPageW-1:0] diff;
+    diff = a ^ b;
+    return diff[0] && ((diff[HighPageW-1:1] & ~diff[HighPageW-2:0]) == '0) &&
+        (((a & diff) == (diff & ~(diff >> 1))) || ((a == '0) && (b == '1)));
+  endfunction
+
   function automatic logic check_high(input logic [LowPageW:0] low,
                                       input logic [HighPageW-1:0] addr_high,
                                       input logic [HighPageW-1:0] base_high);
-    logic [HighPageW-1:0] high;
-    high = addr_high - base_high - HighPageW'(low[LowPageW]);
-    return (high == '0) && (low[LowPageW-1:OffW-12] == '0);
+    logic high_zero;
+    high_zero = low[LowPageW] ? is_next(addr_high, base_high) : (addr_high == base_high);
+    return high_zero && (low[LowPageW-1:OffW-12] == '0);
+  endfunction
+
+  // The same check by subtraction, for the assertions
+  function automatic logic subtract_check(input logic [LowPageW:0] low,
+                                          input logic [HighPageW-1:0] addr_high,
+                                          input logic [HighPageW-1:0] base_high);
+    return (addr_high - base_high - HighPageW'(low[LowPageW]) == '0) &&
+        (low[LowPageW-1:OffW-12] == '0);
   endfunction
 
   logic [PageW-1:0] base;
@@ -179,6 +200,7 @@ module hn_cmb
   logic [AxiLenW-1:0] rd_len_q;
   chk_t rd_chk_q;
   logic rd_err_q;
+  logic rd_err_d;
   logic [LineW-1:0] rd_line_q;
   logic [AxiLenW-1:0] rd_left_q;
   logic rd_issue;
@@ -199,6 +221,7 @@ module hn_cmb
   assign rd_issue = (rd_state_q == RdRun) && !win_busy && !wr_ram &&
       ((r_level + RCntW'(rd_pend_q)) < RCntW'(RDepth));
   assign rd_ram = rd_issue && !rd_err_q;
+  assign rd_err_d = !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,7 +249,7 @@ module hn_cmb
         end
         RdCheck: begin
           rd_state_q <= RdRun;
-          rd_err_q   <= !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high);
+          rd_err_q   <= rd_err_d;
           rd_line_q  <= {rd_chk_q.low[OffW-13:0], rd_chk_q.page_line};
           rd_left_q  <= rd_len_q;
         end
@@ -287,6 +310,7 @@ module hn_cmb
   logic [AxiLenW-1:0] wr_len_q;
   chk_t wr_chk_q;
   logic wr_err_q;
+  logic wr_err_d;
   logic [LineW-1:0] wr_line_q;
   logic [AxiLenW-1:0] wr_beat_q;
   logic w_go;
@@ -298,6 +322,7 @@ module hn_cmb
   assign w_ready_o = rst_ni && (wr_state_q == WrRun) && !win_busy;
   assign w_go = w_valid_i && w_ready_o;
   assign wr_ram = w_go && !wr_err_q;
+  assign wr_err_d = !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high);
 
   always_comb begin
     for (int lane = 0; lane < LineDws; lane++) w_den[lane] = &w_i.strb[lane*4+:4];
@@ -326,7 +351,7 @@ module hn_cmb
         end
         WrCheck: begin
           wr_state_q <= WrRun;
-          wr_err_q   <= !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high);
+          wr_err_q   <= wr_err_d;
           wr_line_q  <= {wr_chk_q.low[OffW-13:0], wr_chk_q.page_line};
           wr_beat_q  <= '0;
         end
@@ -390,6 +415,12 @@ module hn_cmb
   `HN_ASSERT_STABLE(r_stable_a, r_valid_o, r_ready_i, r_o)
   `HN_ASSERT_STABLE(b_stable_a, b_valid_o, b_ready_i, b_o)
   `HN_ASSERT(r_room_a, rd_pend_q |-> r_push_ready)
+  `HN_ASSERT(rd_high_check_a,
+             rd_state_q == RdCheck |-> (rd_err_d == !subtract_check(rd_chk_q.low, rd_chk_q.addr_high,
+                                                                   rd_chk_q.base_high)))
+  `HN_ASSERT(wr_high_check_a,
+             wr_state_q == WrCheck |-> (wr_err_d == !subtract_check(wr_chk_q.low, wr_chk_q.addr_high,
+                                                                   wr_chk_q.base_high)))
   `HN_ASSERT(one_ram_user_a, $onehot0({win_ram, wr_ram, rd_ram}))
   `HN_ASSERT(win_one_rsp_a, win_go |-> ##3 win_rsp_valid_o)
   `HN_ASSERT(w_last_matches_a, w_go |-> (w_i.last == (wr_beat_q == wr_len_q)))

@@ -122,8 +122,6 @@ module hn_qctx_sqpipe
   // ---------------------------------------------------------------------------
   logic d_valid_q;
   logic [QidW-1:0] d_qid_q;
-  logic d_cfg_we_q;
-  logic d_ptr_we_q;
   hn_sq_cfg_t d_cfg_q;
   hn_sq_ptr_t d_ptr_q;
 
@@ -131,12 +129,20 @@ module hn_qctx_sqpipe
   hn_sq_ptr_t b_ptr;
   logic b_fwd;
   logic b_fwd_q;  // stage D will hold the queue of stage B
+  logic b_fwd_cfg_q;  // and has written its configuration
+  logic b_fwd_pos_q;  // or its tail or fetch pointer
+  logic b_fwd_cnt_q;  // or its head or outstanding count
   logic b_qvalid;
   logic b_deleting;
   logic [SizeW-1:0] b_size;
   logic [DiffW-1:0] b_fill;
+  logic [DiffW-1:0] b_wrap;  // fill plus size, less one
   logic [SizeW-1:0] b_avail;
-  logic [SizeW-1:0] b_to_end;
+  logic b_avail_big;
+  logic [BatchW-1:0] b_avail8;
+  logic [SizeW-1:0] b_left;  // entries after the fetch pointer
+  logic b_end_big;
+  logic [BatchW-1:0] b_to_end8;
   logic [QIdxW-1:0] b_page_mask;
   logic b_page_last8;
   logic [BatchW-1:0] b_to_page;
@@ -146,11 +152,24 @@ module hn_qctx_sqpipe
   logic [9:0] b_base_inc;
   logic [DiffW-1:0] b_head_sum;
   logic [DiffW-1:0] b_fetch_back;
+  logic [DiffW-1:0] b_tail_back;  // tail less the size, which a wrapped unclaim is compared to
   logic b_tail_ok;
 
+  // An op that left a field alone carries the value the RAM holds, so each
+  // field group is forwarded under its own select, decoded a cycle early.
   assign b_fwd = b_fwd_q;
-  assign b_cfg = (b_fwd && d_cfg_we_q) ? d_cfg_q : cfg_rdata;
-  assign b_ptr = (b_fwd && d_ptr_we_q) ? d_ptr_q : ptr_rdata;
+  assign b_cfg = b_fwd_cfg_q ? d_cfg_q : cfg_rdata;
+  always_comb begin
+    b_ptr = ptr_rdata;
+    if (b_fwd_pos_q) begin
+      b_ptr.tail  = d_ptr_q.tail;
+      b_ptr.fetch = d_ptr_q.fetch;
+    end
+    if (b_fwd_cnt_q) begin
+      b_ptr.head        = d_ptr_q.head;
+      b_ptr.outstanding = d_ptr_q.outstanding;
+    end
+  end
   always_comb begin
     b_qvalid   = 1'b0;
     b_deleting = 1'b0;
@@ -162,10 +181,25 @@ module hn_qctx_sqpipe
     end
   end
 
-  assign b_size   = SizeW'(b_cfg.qsize) + 1'b1;
-  assign b_fill   = DiffW'(b_ptr.tail) - DiffW'(b_ptr.fetch);
-  assign b_avail  = b_fill[DiffW-1] ? SizeW'(b_fill) + b_size : SizeW'(b_fill);
-  assign b_to_end = b_size - SizeW'(b_ptr.fetch);
+  // Availability and room to the queue end, capped at a batch. Each cap tests
+  // the bits above the batch size, so no compare follows the subtracts.
+  assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
+  assign b_fill = DiffW'(b_ptr.tail) - DiffW'(b_ptr.fetch);
+  assign b_wrap = DiffW'(b_ptr.tail) + DiffW'(b_cfg.qsize) - DiffW'(b_ptr.fetch);
+  assign b_avail = b_fill[DiffW-1] ? SizeW'(b_wrap) + 1'b1 : SizeW'(b_fill);
+  assign b_left = SizeW'(b_cfg.qsize) - SizeW'(b_ptr.fetch);
+
+  always_comb begin
+    if (b_fill[DiffW-1]) begin
+      b_avail_big = |b_wrap[DiffW-2:BatchW-1];
+      b_avail8 = b_avail_big ? BatchW'(MaxBatch) : BatchW'(b_wrap[BatchW-2:0]) + 1'b1;
+    end else begin
+      b_avail_big = |b_fill[DiffW-2:BatchW] || (b_fill[BatchW-1:0] > BatchW'(MaxBatch));
+      b_avail8 = b_avail_big ? BatchW'(MaxBatch) : b_fill[BatchW-1:0];
+    end
+    b_end_big = |b_left[SizeW-1:BatchW-1];
+    b_to_end8 = b_end_big ? BatchW'(MaxBatch) : BatchW'(b_left[BatchW-2:0]) + 1'b1;
+  end
 
   // Entries per 4 KiB (contiguous) or per memory page (list), as a slot mask
   always_comb begin
@@ -206,6 +240,7 @@ module hn_qctx_sqpipe
 
   assign b_head_sum = DiffW'(b_ptr.head) + DiffW'(b_op_q.value);
   assign b_fetch_back = DiffW'(b_ptr.fetch) - DiffW'(b_op_q.value);
+  assign b_tail_back = DiffW'(b_ptr.tail) - DiffW'(b_size);
   assign b_tail_ok = (b_op_q.value < b_size);
 
   // Stage C registers
@@ -217,14 +252,17 @@ module hn_qctx_sqpipe
   logic c_qvalid_q;
   logic c_deleting_q;
   logic [SizeW-1:0] c_size_q;
-  logic [SizeW-1:0] c_avail_q;
+  logic [SizeW-1:0] c_avail_q;  // for the check only
   logic [BatchW-1:0] c_avail8_q;
+  logic c_avail_big_q;
   logic [BatchW-1:0] c_to_end8_q;
+  logic c_end_big_q;
   logic [BatchW-1:0] c_to_page_q;
   logic [BatchW-1:0] c_limit8_q;
   logic [32:0] c_addr_lo_q;
   logic [DiffW-1:0] c_head_sum_q;
   logic [DiffW-1:0] c_fetch_back_q;
+  logic [DiffW-1:0] c_tail_back_q;
   logic c_tail_ok_q;
   logic c_page_last8_q;
   logic c_list_q;
@@ -244,12 +282,15 @@ module hn_qctx_sqpipe
       c_size_q <= '0;
       c_avail_q <= '0;
       c_avail8_q <= '0;
+      c_avail_big_q <= 1'b0;
       c_to_end8_q <= '0;
+      c_end_big_q <= 1'b0;
       c_to_page_q <= '0;
       c_limit8_q <= '0;
       c_addr_lo_q <= '0;
       c_head_sum_q <= '0;
       c_fetch_back_q <= '0;
+      c_tail_back_q <= '0;
       c_tail_ok_q <= 1'b0;
       c_page_last8_q <= 1'b0;
       c_list_q <= 1'b0;
@@ -267,13 +308,16 @@ module hn_qctx_sqpipe
         c_deleting_q <= b_deleting;
         c_size_q <= b_size;
         c_avail_q <= b_avail;
-        c_avail8_q <= min8((QCntW + 1)'(b_avail));
-        c_to_end8_q <= min8((QCntW + 1)'(b_to_end));
+        c_avail8_q <= b_avail8;
+        c_avail_big_q <= b_avail_big;
+        c_to_end8_q <= b_to_end8;
+        c_end_big_q <= b_end_big;
         c_to_page_q <= b_to_page;
         c_limit8_q <= min8((QCntW + 1)'(b_op_q.value));
         c_addr_lo_q <= b_addr_lo;
         c_head_sum_q <= b_head_sum;
         c_fetch_back_q <= b_fetch_back;
+        c_tail_back_q <= b_tail_back;
         c_tail_ok_q <= b_tail_ok;
         c_page_last8_q <= b_page_last8;
         c_list_q <= b_list;
@@ -286,11 +330,23 @@ module hn_qctx_sqpipe
 
   // The op in stage C moves to stage D as the picked op enters stage B, so the
   // forward select is compared a cycle early.
+  logic c_next_fwd;
+
+  assign c_next_fwd = accept && c_valid_q && (c_op_q.qid == pick_qid);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_fwd_q <= 1'b0;
+      b_fwd_cfg_q <= 1'b0;
+      b_fwd_pos_q <= 1'b0;
+      b_fwd_cnt_q <= 1'b0;
     end else begin
-      b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_qid);
+      b_fwd_q <= c_next_fwd;
+      b_fwd_cfg_q <= c_next_fwd && (c_op_q.kind == SqOpCreate);
+      b_fwd_pos_q <= c_next_fwd &&
+          (c_op_q.kind inside {SqOpCreate, SqOpTail, SqOpClaim, SqOpUnclaim});
+      b_fwd_cnt_q <= c_next_fwd &&
+          (c_op_q.kind inside {SqOpCreate, SqOpClaim, SqOpUnclaim, SqOpConsume, SqOpRetire});
     end
   end
 
@@ -298,6 +354,10 @@ module hn_qctx_sqpipe
   // STAGE C: SECOND HALF AND WRITE
   // ---------------------------------------------------------------------------
   logic [BatchW-1:0] c_grant;
+  logic c_grant_any;
+  logic c_avail_bound;  // the grant takes every entry there is
+  logic c_end_bound;  // the grant reaches the queue end
+  logic c_page_bound;  // the grant reaches the page end
   logic c_can_fetch;
   logic [SizeW-1:0] c_fetch_inc;
   logic [SizeW-1:0] c_fetch_fwd;
@@ -338,15 +398,28 @@ module hn_qctx_sqpipe
       (c_page_tag.gen == c_wflags_q.gen);
   assign c_walk_create = c_valid_q && (c_op_q.kind == SqOpCreate) && Enterprise &&
       !c_op_q.create.pc;
-  assign c_walk_move = c_valid_q && (c_op_q.kind == SqOpClaim) && c_list_q && (c_grant != '0);
+  assign c_walk_move = c_valid_q && (c_op_q.kind == SqOpClaim) && c_list_q && c_grant_any;
   assign c_walk_page = c_valid_q && (c_op_q.kind == SqOpPage) && c_page_live;
 
   // A pointer for a deleted, recreated or reset queue is dropped
   assign c_page_stale = (c_op_q.kind == SqOpPage) && !c_page_live && (c_page_tag.epoch == epoch);
 
+  // Which bound sets the grant is found by compares of the bounds alone, so
+  // the pending and page bits, which fan out to every queue, never wait for
+  // the grant itself.
+  assign c_avail_bound = (c_avail8_q <= c_limit8_q) && (c_avail8_q <= c_to_end8_q) &&
+      (c_avail8_q <= c_to_page_q);
+  assign c_end_bound = (c_to_end8_q <= c_limit8_q) && (c_to_end8_q <= c_avail8_q) &&
+      (c_to_end8_q <= c_to_page_q);
+  assign c_page_bound = (c_to_page_q <= c_limit8_q) && (c_to_page_q <= c_avail8_q) &&
+      (c_to_page_q <= c_to_end8_q);
+  assign c_grant_any = c_can_fetch && (c_limit8_q != '0) && (c_avail8_q != '0) &&
+      (c_to_end8_q != '0) && (c_to_page_q != '0);
+
   // The claim stops at the page end, so the fetch pointer leaves the page only
-  // when the grant reaches that end or wraps the queue.
-  assign c_crossed = (c_fetch_fwd == '0) || (c_page_last8_q && (c_grant == c_to_page_q));
+  // when the grant reaches that end or wraps the queue. A grant that reaches
+  // the queue end equals the room to it, which is then within a batch.
+  assign c_crossed = (!c_end_big_q && c_end_bound) || (c_page_last8_q && c_page_bound);
 
   assign c_can_fetch = c_qvalid_q && !c_deleting_q &&
       (!c_list_q || c_view_q.in_cur || c_view_q.in_next);
@@ -413,9 +486,9 @@ module hn_qctx_sqpipe
         end
         if (c_can_fetch) begin
           c_pending_we  = 1'b1;
-          c_pending_new = (c_avail_q != SizeW'(c_grant));
+          c_pending_new = c_avail_big_q || !c_avail_bound;
         end
-        if (c_list_q && c_grant != '0) begin
+        if (c_list_q && c_grant_any) begin
           c_page_ok_we  = 1'b1;
           c_page_ok_new = !c_crossed || c_view_q.single || c_wflags_new.next_ok;
         end
@@ -432,7 +505,10 @@ module hn_qctx_sqpipe
           c_ptr_new.outstanding = c_ptr_q.outstanding - c_op_q.value;
           c_ptr_we = 1'b1;
           c_pending_we = 1'b1;
-          c_pending_new = (c_fetch_new != c_ptr_q.tail);
+          // The wrapped pointer meets the tail where the unwrapped one meets
+          // the tail less the size, so no compare waits for the wrap.
+          c_pending_new = c_fetch_back_q[DiffW-1] ? (c_fetch_back_q != c_tail_back_q) :
+              (c_fetch_back_q != DiffW'(c_ptr_q.tail));
           // An unclaim returns the end of the last claim, which lies in cur
           c_page_ok_we = c_list_q;
           c_page_ok_new = 1'b1;
@@ -575,8 +651,6 @@ module hn_qctx_sqpipe
     if (!rst_ni) begin
       d_valid_q <= 1'b0;
       d_qid_q <= '0;
-      d_cfg_we_q <= 1'b0;
-      d_ptr_we_q <= 1'b0;
       d_cfg_q <= '0;
       d_ptr_q <= '0;
       d_rsp_q <= '0;
@@ -588,8 +662,6 @@ module hn_qctx_sqpipe
       d_evt_q   <= c_valid_q && c_bad_db;
       if (c_valid_q) begin
         d_qid_q <= c_op_q.qid;
-        d_cfg_we_q <= c_cfg_we;
-        d_ptr_we_q <= c_ptr_we;
         d_cfg_q <= c_cfg_new;
         d_ptr_q <= c_ptr_new;
         d_rsp_q <= c_rsp;
@@ -689,7 +761,7 @@ module hn_qctx_sqpipe
   );
 
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, b_page_mask[2:0], c_fetch_wrap[DiffW-1:QIdxW],
+  assign unused_bits = ^{ctrl_i, b_page_mask[2:0], b_wrap[DiffW-1], c_fetch_wrap[DiffW-1:QIdxW],
                          c_head_wrap[DiffW-1:QIdxW], d_evt_value_q[QCntW-1:QIdxW]};
 
   assign idle_o = !init_waiting && !init_busy && !b_valid_q && !c_valid_q && !d_valid_q;
@@ -724,6 +796,25 @@ module hn_qctx_sqpipe
   `HN_ASSERT(consume_below_size_a,
              c_valid_q && c_qvalid_q && c_op_q.kind == SqOpConsume |-> c_op_q.value < c_size_q)
   `HN_ASSERT(grant_in_avail_a, c_valid_q |-> SizeW'(c_grant) <= c_avail_q)
+  `HN_ASSERT(avail_cap_a, c_valid_q && c_qvalid_q |-> (c_avail8_q == min8((QCntW + 1)'(c_avail_q)))
+                                                     && (c_avail_big_q == (c_avail_q > SizeW'(MaxBatch))))
+  `HN_ASSERT(end_cap_a, c_valid_q && c_qvalid_q |-> (c_to_end8_q == min8((QCntW + 1)'(c_size_q) -
+                                                      (QCntW + 1)'(c_ptr_q.fetch))))
+  `HN_ASSERT(unclaim_pending_a, c_valid_q && c_qvalid_q && (c_op_q.kind == SqOpUnclaim)
+                                |-> (c_pending_new == (c_fetch_new != c_ptr_q.tail)))
+  `HN_ASSERT(grant_any_a, c_valid_q |-> (c_grant_any == (c_grant != '0)))
+  `HN_ASSERT(crossed_wrap_a, c_valid_q && c_qvalid_q && (c_grant != '0)
+                             |-> (!c_end_big_q && c_end_bound) == (c_fetch_fwd == '0))
+  `HN_ASSERT(crossed_page_a, c_valid_q && c_qvalid_q && (c_grant != '0)
+                             |-> c_page_bound == (c_grant == c_to_page_q))
+  `HN_ASSERT(pending_bound_a, c_valid_q && c_can_fetch
+                              |-> (c_avail_big_q || !c_avail_bound) == (c_avail_q != SizeW'(c_grant)))
+  `HN_ASSERT(fwd_pos_same_a, b_valid_q && b_fwd_q && !b_fwd_pos_q
+                             |-> (ptr_rdata.tail == d_ptr_q.tail) && (ptr_rdata.fetch == d_ptr_q.fetch))
+  `HN_ASSERT(fwd_cnt_same_a, b_valid_q && b_fwd_q && !b_fwd_cnt_q
+                             |-> (ptr_rdata.head == d_ptr_q.head)
+                                 && (ptr_rdata.outstanding == d_ptr_q.outstanding))
+  `HN_ASSERT(fwd_cfg_same_a, b_valid_q && b_fwd_q && !b_fwd_cfg_q |-> (cfg_rdata == d_cfg_q))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
   `HN_ASSERT_KNOWN(elig_known_a, elig_o)
