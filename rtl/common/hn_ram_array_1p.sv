@@ -34,8 +34,8 @@ module hn_ram_array_1p
 
   // REGION DECODE
   // Each macro row is a region, and words past the last full row are a region of flops.
-  logic [ RegionW-1:0] region;
-  logic [ RegionW-1:0] region_q;
+  logic [   RegionW-1:0] region;
+  logic [   Regions-1:0] region_hot_q;  // one-hot select of the region read
   logic [MacroAddrW-1:0] row;
   logic                  read;
 
@@ -49,9 +49,11 @@ module hn_ram_array_1p
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_q <= '0;
+      region_hot_q <= '0;
     end else if (read) begin
-      region_q <= region;
+      for (int index = 0; index < Regions; index++) begin
+        region_hot_q[index] <= (region == RegionW'(index));
+      end
     end
   end
 
@@ -108,26 +110,36 @@ module hn_ram_array_1p
     assign hit = req_i && (region == RegionW'(Banks));
 
     always_ff @(posedge clk_i) begin
-      if (hit && we_i) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (wmask_i[lane]) mem_q[index][lane*LaneW+:LaneW] <= wdata_i[lane*LaneW+:LaneW];
+      for (int word = 0; word < FlopWords; word++) begin
+        if (hit && (index == FlopAddrW'(word))) begin
+          if (we_i) begin
+            for (int lane = 0; lane < Lanes; lane++) begin
+              if (wmask_i[lane]) mem_q[word][lane*LaneW+:LaneW] <= wdata_i[lane*LaneW+:LaneW];
+            end
+          end else begin
+            rdata_q <= mem_q[word];
+          end
         end
       end
-      if (hit && !we_i) rdata_q <= mem_q[index];
     end
 
     assign region_rdata[Banks] = rdata_q;
   end
 
   // READ MUX AND HOLD
-  // The select is registered with the read. Macro outputs are undefined after a cycle
+  // The select is registered with the read, one-hot. Macro outputs are undefined after a cycle
   // without a read, so the word read is held here until the next read, as the flop
   // array holds it.
   logic             read_q;
   logic [Width-1:0] fresh;
   logic [Width-1:0] hold_q;
 
-  assign fresh = region_rdata[region_q];
+  always_comb begin
+    fresh = '0;
+    for (int index = 0; index < Regions; index++) begin
+      if (region_hot_q[index]) fresh = fresh | region_rdata[index];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,4 +1,4 @@
-// Two-port RAM built from platform register files, stacked for depth and side by side for width.
+// Two-port RAM built from platform register files, stacked for depth and side by side per lane.
 module hn_ram_array_1r1w
   import hn_ram_pkg::*;
 #(
@@ -31,7 +31,7 @@ module hn_ram_array_1r1w
   localparam int unsigned FlopAddrW = (FlopWords > 1) ? $clog2(FlopWords) : 1;
   localparam int unsigned Regions = Banks + ((FlopWords != 0) ? 1 : 0);
   localparam int unsigned RegionW = (Regions > 1) ? $clog2(Regions) : 1;
-  localparam int unsigned PadW = Columns * MacroW;
+  localparam int unsigned ColumnsPerLane = Columns / Lanes;
 
   // PENDING WRITE
   // A write reaches the macros one cycle late, from registers. A read of the word being
@@ -72,11 +72,9 @@ module hn_ram_array_1r1w
   // Each macro row is a region, and words past the last full row are a region of flops.
   logic [   RegionW-1:0] wregion;
   logic [   RegionW-1:0] rregion;
-  logic [   RegionW-1:0] rregion_q;
+  logic [   Regions-1:0] rregion_hot_q;  // one-hot select of the region read
   logic [MacroAddrW-1:0] wrow;
   logic [MacroAddrW-1:0] rrow;
-  logic [     PadW-1:0] wdata_pad;
-  logic [     PadW-1:0] wmask_pad;
 
   if (AddrW > MacroAddrW) begin : g_region
     assign wregion = RegionW'(pend_addr_q[AddrW-1:MacroAddrW]);
@@ -88,20 +86,13 @@ module hn_ram_array_1r1w
   assign wrow = MacroAddrW'(pend_addr_q);
   assign rrow = MacroAddrW'(raddr_i);
 
-  always_comb begin
-    wdata_pad = '0;
-    wmask_pad = '0;
-    wdata_pad[Width-1:0] = pend_data_q;
-    for (int bit_index = 0; bit_index < Width; bit_index++) begin
-      wmask_pad[bit_index] = pend_mask_q[bit_index/LaneW];
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rregion_q <= '0;
+      rregion_hot_q <= '0;
     end else if (re_i) begin
-      rregion_q <= rregion;
+      for (int index = 0; index < Regions; index++) begin
+        rregion_hot_q[index] <= (rregion == RegionW'(index));
+      end
     end
   end
 
@@ -111,31 +102,41 @@ module hn_ram_array_1r1w
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     logic write;
     logic read;
-    logic [PadW-1:0] rdata;
 
     assign write = pend_q && (wregion == RegionW'(bank));
     assign read = re_i && (rregion == RegionW'(bank));
 
     for (genvar column = 0; column < Columns; column++) begin : g_column
+      localparam int unsigned Lane = column / ColumnsPerLane;
+      localparam int unsigned Part = column % ColumnsPerLane;
+      localparam int unsigned Low = Lane * LaneW + Part * MacroW;
+      localparam int unsigned ColumnW = (LaneW - Part * MacroW < MacroW) ?
+          LaneW - Part * MacroW : MacroW;
+
+      logic [MacroW-1:0] wdata;
+      logic [MacroW-1:0] rdata;
+
+      assign wdata = MacroW'(pend_data_q[Low+:ColumnW]);
+
       hn_ram_macro #(
           .Shape(Shape)
       ) u_macro (
           .clk_i  (clk_i),
           .rst_ni (rst_ni),
-          .we_i   (write),
+          .we_i   (write && pend_mask_q[Lane]),
           .waddr_i(wrow),
-          .wdata_i(wdata_pad[column*MacroW+:MacroW]),
-          .wmask_i(wmask_pad[column*MacroW+:MacroW]),
+          .wdata_i(wdata),
+          .wmask_i({MacroW{1'b1}}),
           .re_i   (read),
           .raddr_i(rrow),
-          .rdata_o(rdata[column*MacroW+:MacroW])
+          .rdata_o(rdata)
       );
-    end
 
-    assign region_rdata[bank] = rdata[Width-1:0];
-    if (PadW > Width) begin : g_pad
-      logic unused_rdata;
-      assign unused_rdata = ^rdata[PadW-1:Width];
+      assign region_rdata[bank][Low+:ColumnW] = rdata[ColumnW-1:0];
+      if (ColumnW < MacroW) begin : g_pad
+        logic unused_rdata;
+        assign unused_rdata = ^rdata[MacroW-1:ColumnW];
+      end
     end
   end
 
@@ -144,31 +145,41 @@ module hn_ram_array_1r1w
   if (FlopWords != 0) begin : g_flops
     logic [FlopWords-1:0][Width-1:0] mem_q;
     logic [Width-1:0] rdata_q;
+    logic write;
+    logic read;
+
+    assign write = pend_q && (wregion == RegionW'(Banks));
+    assign read = re_i && (rregion == RegionW'(Banks));
 
     always_ff @(posedge clk_i) begin
-      if (pend_q && (wregion == RegionW'(Banks))) begin
-        for (int lane = 0; lane < Lanes; lane++) begin
-          if (pend_mask_q[lane]) begin
-            mem_q[FlopAddrW'(pend_addr_q)][lane*LaneW+:LaneW] <= pend_data_q[lane*LaneW+:LaneW];
+      for (int word = 0; word < FlopWords; word++) begin
+        if (write && (FlopAddrW'(pend_addr_q) == FlopAddrW'(word))) begin
+          for (int lane = 0; lane < Lanes; lane++) begin
+            if (pend_mask_q[lane]) mem_q[word][lane*LaneW+:LaneW] <= pend_data_q[lane*LaneW+:LaneW];
           end
         end
+        if (read && (FlopAddrW'(raddr_i) == FlopAddrW'(word))) rdata_q <= mem_q[word];
       end
-      if (re_i && (rregion == RegionW'(Banks))) rdata_q <= mem_q[FlopAddrW'(raddr_i)];
     end
 
     assign region_rdata[Banks] = rdata_q;
   end
 
   // READ MUX AND HOLD
-  // Both selects are registered with the read. Macro outputs are undefined after a
-  // cycle without a read, so the word read is held here until the next read, as the
-  // flop array holds it.
+  // Both selects are registered with the read, the region select one-hot. Macro
+  // outputs are undefined after a cycle without a read, so the word read is held here
+  // until the next read, as the flop array holds it.
   logic             read_q;
   logic [Width-1:0] stored;
   logic [Width-1:0] fresh;
   logic [Width-1:0] hold_q;
 
-  assign stored = region_rdata[rregion_q];
+  always_comb begin
+    stored = '0;
+    for (int index = 0; index < Regions; index++) begin
+      if (rregion_hot_q[index]) stored = stored | region_rdata[index];
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin

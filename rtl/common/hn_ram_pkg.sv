@@ -109,11 +109,12 @@ package hn_ram_pkg;
   endfunction
 
   // PLAN
-  // Macros side by side. A one-port macro has no write mask, so each write lane gets
-  // its own columns. A register file masks by bit, so lanes share columns.
+  // Macros side by side, and each write lane in columns of its own, so that a lane is
+  // written through the write enables of its columns. The bit mask of a register file
+  // is tied high, because synthesis builds no buffer tree to macro pins and one mask
+  // register would drive every mask pin of a lane.
   function automatic int unsigned plan_columns(hn_macro_e shape, int unsigned width,
                                                int unsigned lanes);
-    if (macro_two_port(shape)) return ceil_div(width, macro_width(shape));
     return lanes * ceil_div(width / lanes, macro_width(shape));
   endfunction
 
