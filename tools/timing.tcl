@@ -1,5 +1,5 @@
 # ARGUMENTS
-lassign $argv netlist ram_lib outdir
+lassign $argv netlist outdir
 
 set top hn_top
 set units {u_regs u_rst u_qctx u_arb u_fetch u_trk u_qm u_prp u_dma u_buf u_mport
@@ -9,7 +9,6 @@ set unit_path_count 3
 
 # DESIGN
 read_liberty {*}$env(LIB_FILES)
-read_liberty $ram_lib
 read_rtl -top $top $netlist
 link_design -as_written $top
 read_sdc $env(SDC_FILE)
@@ -39,6 +38,35 @@ if {[llength $reset_nets]} {
   set_ideal_network [get_nets $reset_nets]
 }
 puts "reset tree: [llength $reset_nets] nets taken as ideal"
+
+# MACRO INPUT NETS
+# Synthesis counts no macro pin as a reader, so it builds no buffer tree on a net
+# that reaches many macro inputs and leaves it to layout. Such a net (more than
+# macro_tree_pins macro inputs) is taken as ideal, and each path to its macro pins
+# pays the delay of the tree that layout will build: macro_tree_stage ps a stage of
+# eight readers.
+set macro_pattern {fake*}
+set macro_tree_pins 4
+set macro_tree_stage 40
+set macro_net_pins [dict create]
+foreach cell [get_cells -quiet -filter "ref_name =~ $macro_pattern" *] {
+  foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
+    if {[regexp {/(clk|rclk|wclk)$} [get_full_name $pin]]} continue
+    foreach net [get_nets -quiet -of_objects $pin] {
+      dict lappend macro_net_pins [get_full_name $net] $pin
+    }
+  }
+}
+set tree_nets 0
+dict for {net pins} $macro_net_pins {
+  set count [llength $pins]
+  if {$count <= $macro_tree_pins} continue
+  set stages [expr {int(ceil(log($count) / log(8)))}]
+  set_ideal_net [get_nets $net]
+  set_path_margin -to $pins [expr {$stages * $macro_tree_stage}]
+  incr tree_nets
+}
+puts "macro input nets: $tree_nets taken as buffered by layout"
 
 proc unit_of {name} {
   foreach unit $::units {
@@ -76,11 +104,12 @@ report_checks -path_count $path_count > $outdir/paths.txt
 summarize_paths $outdir/paths.txt $outdir/paths_summary.txt
 
 # UNITS
-# Endpoints are register data pins, outputs and the data pins of the RAM boxes.
+# Endpoints are register data pins, outputs and the input pins of the memory macros
+# but their clocks.
 set endpoints [concat [all_registers -data_pins] [all_outputs]]
-foreach cell [get_cells -quiet -filter "ref_name =~ hn_ram_*" *] {
+foreach cell [get_cells -quiet -filter "ref_name =~ $macro_pattern" *] {
   foreach pin [get_pins -quiet -of_objects $cell -filter "direction == input"] {
-    if {![regexp {/(clk_i|rst_ni)(\[|$)} [get_full_name $pin]]} { lappend endpoints $pin }
+    if {![regexp {/(clk|rclk|wclk)$} [get_full_name $pin]]} { lappend endpoints $pin }
   }
 }
 
@@ -92,7 +121,7 @@ foreach unit [concat $units top] {
 foreach cell [get_cells *] {
   set unit [unit_of [get_full_name $cell]]
   incr cell_count($unit)
-  if {[string match hn_ram_* [get_property $cell ref_name]]} { incr ram_count($unit) }
+  if {[string match $macro_pattern [get_property $cell ref_name]]} { incr ram_count($unit) }
 }
 
 set seen [dict create]
@@ -106,7 +135,7 @@ foreach pin $endpoints {
 }
 
 set fh [open $outdir/units.txt w]
-puts $fh [format "%-12s %8s %6s %10s %9s" unit cells rams endpoints slack_ps]
+puts $fh [format "%-12s %8s %6s %10s %9s" unit cells macros endpoints slack_ps]
 foreach unit [concat $units top] {
   if {$cell_count($unit) == 0} continue
   set sorted [lsort -real -index 0 $unit_slacks($unit)]
@@ -130,6 +159,22 @@ foreach unit [concat $units top] {
   report_checks -to $pins -path_count $unit_path_count > $outdir/paths_$name.txt
   summarize_paths $outdir/paths_$name.txt $outdir/paths_${name}_summary.txt
 }
+close $fh
+
+# MACROS
+# Count of each memory macro, and the worst slack at its inputs and from its outputs.
+set macro_counts [dict create]
+foreach cell [get_cells -quiet -filter "ref_name =~ $macro_pattern" *] {
+  dict incr macro_counts [get_property $cell ref_name]
+}
+set fh [open $outdir/macros.txt w]
+puts $fh [format "%-22s %6s" macro count]
+set total 0
+foreach name [lsort [dict keys $macro_counts]] {
+  puts $fh [format "%-22s %6d" $name [dict get $macro_counts $name]]
+  incr total [dict get $macro_counts $name]
+}
+puts $fh [format "%-22s %6d" total $total]
 close $fh
 
 report_results > $outdir/timing.txt

@@ -6,11 +6,14 @@ SIM_SEED_OPT = --seed
 SIM_TOP_OPT = --top
 SIM_RANDOM_INIT = --two-state=random:$(SIM_INIT_SEED) --two-state-module hn_top
 
-# Structural check of the elaborated design
+# Structural check of the elaborated design. On the memory macros each macro is a
+# black box, declared by its model.
 ELAB_LINT = gatesyn lint --rules chip --no-latches
+ELAB_MACRO_BOXES = --ours dv/macros/tb_hn_macro_ram.sv --ours dv/macros/tb_hn_macro_regfile.sv \
+  $(foreach model,$(wildcard dv/macros/fake*.sv),--ours $(model) --blackbox $(notdir $(model:.sv=)))
 
 # Synthesis, then the timing of its netlist: FILELIST OUTDIR [NAME=VALUE ..],
-# and NETLIST RAM_LIBERTY OUTDIR
+# and NETLIST OUTDIR
 SYNTH = gatesyn
 SYNTH_RUN = $(SYNTH) tools/synth.tcl
 SYNTH_TIMING = $(SYNTH) tools/timing.tcl
