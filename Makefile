@@ -10,6 +10,10 @@ SLANG ?= slang
 RTL_F_boot := rtl/hn_boot.f
 RTL_F_enterprise := rtl/hn_enterprise.f
 
+# The configuration on the platform memory macros, read with the macro models
+RTL_F_MACROS := -F rtl/common/hn_ram_macros.f
+MACRO_MODELS_F := -F dv/macros/macros.f
+
 # Every lint waiver, with its reason:
 #  SYNCASYNCNET  rst_ni also appears in assertion disable clauses, which counts as a synchronous use
 LINT_WAIVE := -Wno-SYNCASYNCNET
@@ -21,16 +25,25 @@ SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-macros-,$(BUILDS))
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -F $(RTL_F_$*) --top-module hn_top
 	$(SLANG) -F $(RTL_F_$*) --top hn_top -q
 
-elab: $(addprefix elab-,$(BUILDS))
+lint-macros-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) $(RTL_F_MACROS) $(MACRO_MODELS_F) -F $(RTL_F_$*) \
+	  --top-module hn_top
+	$(SLANG) $(RTL_F_MACROS) $(MACRO_MODELS_F) -F $(RTL_F_$*) --top hn_top -q
+
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-macros-,$(BUILDS))
 
 elab-%:
 	$(ELAB_LINT) --top hn_top -F $(RTL_F_$*)
+
+# The macros are black boxes here, declared by their models.
+elab-macros-%:
+	$(ELAB_LINT) --top hn_top $(ELAB_MACRO_BOXES) $(RTL_F_MACROS) -F $(RTL_F_$*)
 
 include syn/synth.mk
 
@@ -41,11 +54,12 @@ synth-%:
 	@echo "synthesizing $*, logs in $(BUILD)/syn/$*"
 	@$(SYN_ENV) $(SYNTH_RUN) $(SYN_F_$*) $(BUILD)/syn/$* $(SYN_DEFINES_$*) \
 	  > $(BUILD)/syn/$*/synth.log 2>&1 || { tail -n 20 $(BUILD)/syn/$*/synth.log; exit 1; }
-	@$(SYN_ENV) $(SYNTH_TIMING) $(BUILD)/syn/$*/hn_top.v $(BUILD)/syn/$*/ram_boxes.lib $(BUILD)/syn/$* \
+	@$(SYN_ENV) $(SYNTH_TIMING) $(BUILD)/syn/$*/hn_top.v $(BUILD)/syn/$* \
 	  > $(BUILD)/syn/$*/timing.log 2>&1 || { tail -n 20 $(BUILD)/syn/$*/timing.log; exit 1; }
 	@echo "$*: $$(grep '^worst setup slack' $(BUILD)/syn/$*/timing.log)"
 	@cat $(BUILD)/syn/$*/paths_summary.txt
 	@cat $(BUILD)/syn/$*/units.txt
+	@cat $(BUILD)/syn/$*/macros.txt
 
 test:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list

@@ -22,6 +22,13 @@ set_output_delay -clock clk -min $out_min [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
+# DESIGN RULES
+# The slew limit of the cell library and a fan-out limit, so that synthesis builds
+# the buffer trees of nets with many readers, such as the address, data and mask pins
+# of memory macros, rather than leaving them to layout.
+set_max_transition 320 [current_design]
+set_max_fanout 24 [current_design]
+
 # EXCEPTIONS
 # rst_ni is asserted asynchronously and released through hn_rst_sync, which
 # retimes its rising edge to clk_i, so no path from the port has a clock relation.

@@ -10,10 +10,19 @@ SYN_LIB_FILES = $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 SYN_TECH_LEF = $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef
 SYN_SC_LEF = $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 SYN_DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Memory macros that the RAM wrappers choose from. Their Liberty files come last,
+# after the cells that set the units, and have a typical corner only.
+SYN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+             fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYN_MACRO_LIBS = $(foreach macro,$(SYN_MACROS),$(SYN_LIB_DIR)/$(macro).lib)
+SYN_MACRO_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 SYN_NUM_CORES ?= $(shell nproc)
 
 # Handed to the scripts under the OpenROAD flow's names, for this step alone
-SYN_ENV = LIB_FILES="$(SYN_LIB_FILES)" \
+SYN_ENV = LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" \
+          ADDITIONAL_LEFS="$(SYN_MACRO_LEFS)" \
           TECH_LEF="$(SYN_TECH_LEF)" \
           SC_LEF="$(SYN_SC_LEF)" \
           LAYER_PARASITICS_FILE="$(PLATFORM_DIR)/setRC.tcl" \
@@ -21,9 +30,10 @@ SYN_ENV = LIB_FILES="$(SYN_LIB_FILES)" \
           SDC_FILE=syn/hn_top.sdc \
           NUM_CORES=$(SYN_NUM_CORES)
 
-# Builds that are synthesized, and the size that is placed and routed
+# Builds that are synthesized, and the size that is placed and routed. Each list
+# selects the memory macros (HN_RAM_MACROS) for arrays over 4,096 bits.
 SYN_RUNS = boot enterprise_ioq64 enterprise
-SYN_F_boot = rtl/hn_boot.f
-SYN_F_enterprise_ioq64 = rtl/hn_enterprise.f
-SYN_F_enterprise = rtl/hn_enterprise.f
+SYN_F_boot = syn/hn_boot.f
+SYN_F_enterprise_ioq64 = syn/hn_enterprise.f
+SYN_F_enterprise = syn/hn_enterprise.f
 SYN_DEFINES_enterprise_ioq64 = HN_NUM_IOQ=64

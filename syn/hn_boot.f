@@ -1,0 +1,2 @@
+-F ../rtl/common/hn_ram_macros.f
+-F ../rtl/hn_boot.f
