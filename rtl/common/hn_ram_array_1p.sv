@@ -127,19 +127,11 @@ module hn_ram_array_1p
   end
 
   // READ MUX AND HOLD
-  // The select is registered with the read, one-hot. Macro outputs are undefined after a cycle
-  // without a read, so the word read is held here until the next read, as the flop
-  // array holds it.
+  // Macro outputs are undefined after a cycle without a read, so the word read is held
+  // here until the next read, as the flop array holds it. Every select comes from
+  // registers, and rows and hold meet in one AND-OR.
   logic             read_q;
-  logic [Width-1:0] fresh;
   logic [Width-1:0] hold_q;
-
-  always_comb begin
-    fresh = '0;
-    for (int index = 0; index < Regions; index++) begin
-      if (region_hot_q[index]) fresh = fresh | region_rdata[index];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,11 +141,16 @@ module hn_ram_array_1p
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_q) hold_q <= fresh;
+  always_comb begin
+    rdata_o = {Width{!read_q}} & hold_q;
+    for (int index = 0; index < Regions; index++) begin
+      rdata_o = rdata_o | ({Width{read_q && region_hot_q[index]}} & region_rdata[index]);
+    end
   end
 
-  assign rdata_o = read_q ? fresh : hold_q;
+  always_ff @(posedge clk_i) begin
+    if (read_q) hold_q <= rdata_o;
+  end
 
   // ASSERTIONS
   `HN_ASSERT(region_in_range_a, req_i |-> (32'(region) < Regions))

@@ -35,27 +35,29 @@ module hn_ram_array_1r1w
 
   // PENDING WRITE
   // A write reaches the macros one cycle late, from registers. A read of the word being
-  // written at the same edge is undefined in a register file, so the written lanes of a
-  // read that meets the pending write are taken from it instead. This keeps the old
-  // contents for a read of the word written in the same cycle, as the flop array has it.
-  // A write taken in the cycle before rst_ni falls is lost with the pending register.
+  // written at the same edge is undefined in a register file, so the lanes that land
+  // with a read are kept beside it and replace the macro data when the addresses match.
+  // This keeps the old contents for a read of the word written in the same cycle, as
+  // the flop array has it. The address compare is made after the read from registers,
+  // alongside the macro's clock-to-output time. A write taken in the cycle before
+  // rst_ni falls is lost with the pending register.
   logic             pend_q;
   logic [AddrW-1:0] pend_addr_q;
   logic [Width-1:0] pend_data_q;
   logic [Lanes-1:0] pend_mask_q;
-  logic [Lanes-1:0] fwd_q;
-  logic [Width-1:0] fwd_data_q;
-  logic             fwd_hit;
-
-  assign fwd_hit = re_i && pend_q && (raddr_i == pend_addr_q);
+  logic             landed_q;  // a write landed with the last read
+  logic [AddrW-1:0] landed_addr_q;
+  logic [Width-1:0] landed_data_q;
+  logic [Lanes-1:0] landed_mask_q;
+  logic [AddrW-1:0] raddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q <= 1'b0;
-      fwd_q  <= '0;
+      pend_q   <= 1'b0;
+      landed_q <= 1'b0;
     end else begin
       pend_q <= we_i;
-      fwd_q  <= fwd_hit ? pend_mask_q : '0;
+      if (re_i) landed_q <= pend_q;
     end
   end
 
@@ -65,7 +67,12 @@ module hn_ram_array_1r1w
       pend_data_q <= wdata_i;
       pend_mask_q <= wmask_i;
     end
-    if (fwd_hit) fwd_data_q <= pend_data_q;
+    if (re_i) begin
+      raddr_q       <= raddr_i;
+      landed_addr_q <= pend_addr_q;
+      landed_data_q <= pend_data_q;
+      landed_mask_q <= pend_mask_q;
+    end
   end
 
   // REGION DECODE
@@ -166,27 +173,14 @@ module hn_ram_array_1r1w
   end
 
   // READ MUX AND HOLD
-  // Both selects are registered with the read, the region select one-hot. Macro
-  // outputs are undefined after a cycle without a read, so the word read is held here
-  // until the next read, as the flop array holds it.
-  logic             read_q;
-  logic [Width-1:0] stored;
-  logic [Width-1:0] fresh;
-  logic [Width-1:0] hold_q;
-
-  always_comb begin
-    stored = '0;
-    for (int index = 0; index < Regions; index++) begin
-      if (rregion_hot_q[index]) stored = stored | region_rdata[index];
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      fresh[lane*LaneW+:LaneW] = fwd_q[lane] ? fwd_data_q[lane*LaneW+:LaneW] :
-          stored[lane*LaneW+:LaneW];
-    end
-  end
+  // Macro outputs are undefined after a cycle without a read, so the word read is held
+  // here until the next read, as the flop array holds it. Every select comes from
+  // registers, and rows, landed write and hold meet in one AND-OR.
+  logic                          read_q;
+  logic                          same_q;
+  logic [  Lanes-1:0]            take_landed;
+  logic [Regions-1:0][Lanes-1:0] take_region;
+  logic [  Width-1:0]            hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,11 +190,31 @@ module hn_ram_array_1r1w
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (read_q) hold_q <= fresh;
+  assign same_q = landed_q && (raddr_q == landed_addr_q);
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      take_landed[lane] = read_q && same_q && landed_mask_q[lane];
+      for (int index = 0; index < Regions; index++) begin
+        take_region[index][lane] = read_q && !take_landed[lane] && rregion_hot_q[index];
+      end
+    end
   end
 
-  assign rdata_o = read_q ? fresh : hold_q;
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      rdata_o[lane*LaneW+:LaneW] = ({LaneW{!read_q}} & hold_q[lane*LaneW+:LaneW]) |
+          ({LaneW{take_landed[lane]}} & landed_data_q[lane*LaneW+:LaneW]);
+      for (int index = 0; index < Regions; index++) begin
+        rdata_o[lane*LaneW+:LaneW] = rdata_o[lane*LaneW+:LaneW] |
+            ({LaneW{take_region[index][lane]}} & region_rdata[index][lane*LaneW+:LaneW]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) hold_q <= rdata_o;
+  end
 
   // ASSERTIONS
   `HN_ASSERT(rregion_in_range_a, re_i |-> (32'(rregion) < Regions))
