@@ -38,26 +38,24 @@ module hn_ram_array_1r1w
   // written at the same edge is undefined in a register file, so the lanes that land
   // with a read are kept beside it and replace the macro data when the addresses match.
   // This keeps the old contents for a read of the word written in the same cycle, as
-  // the flop array has it. The address compare is made after the read from registers,
-  // alongside the macro's clock-to-output time. A write taken in the cycle before
+  // the flop array has it. Only the one-bit match is registered from the read address,
+  // so the read data's select comes from registers. A write taken in the cycle before
   // rst_ni falls is lost with the pending register.
   logic             pend_q;
   logic [AddrW-1:0] pend_addr_q;
   logic [Width-1:0] pend_data_q;
   logic [Lanes-1:0] pend_mask_q;
-  logic             landed_q;  // a write landed with the last read
-  logic [AddrW-1:0] landed_addr_q;
+  logic             same_q;  // the last read met the write that landed with it
   logic [Width-1:0] landed_data_q;
   logic [Lanes-1:0] landed_mask_q;
-  logic [AddrW-1:0] raddr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q   <= 1'b0;
-      landed_q <= 1'b0;
+      pend_q <= 1'b0;
+      same_q <= 1'b0;
     end else begin
       pend_q <= we_i;
-      if (re_i) landed_q <= pend_q;
+      if (re_i) same_q <= pend_q && (raddr_i == pend_addr_q);
     end
   end
 
@@ -68,8 +66,6 @@ module hn_ram_array_1r1w
       pend_mask_q <= wmask_i;
     end
     if (re_i) begin
-      raddr_q       <= raddr_i;
-      landed_addr_q <= pend_addr_q;
       landed_data_q <= pend_data_q;
       landed_mask_q <= pend_mask_q;
     end
@@ -177,7 +173,6 @@ module hn_ram_array_1r1w
   // here until the next read, as the flop array holds it. Every select comes from
   // registers, and rows, landed write and hold meet in one AND-OR.
   logic                          read_q;
-  logic                          same_q;
   logic [  Lanes-1:0]            take_landed;
   logic [Regions-1:0][Lanes-1:0] take_region;
   logic [  Width-1:0]            hold_q;
@@ -189,8 +184,6 @@ module hn_ram_array_1r1w
       read_q <= re_i;
     end
   end
-
-  assign same_q = landed_q && (raddr_q == landed_addr_q);
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
