@@ -24,8 +24,9 @@ set_load 2.0 [all_outputs]
 
 # DESIGN RULES
 # The slew limit of the cell library and a fan-out limit, so that synthesis builds
-# the buffer trees of nets with many readers, such as the address, data and mask pins
-# of memory macros, rather than leaving them to layout.
+# the buffer trees of nets with many cell inputs rather than leaving them to layout,
+# and the netlist's own timing sees them. Memory macro pins do not count as readers
+# here, so the trees to them are left to layout.
 set_max_transition 320 [current_design]
 set_max_fanout 24 [current_design]
 
