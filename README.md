@@ -68,7 +68,7 @@ Each wrapper picks its macros from its own parameters (`hn_ram_pkg::ram_plan`), 
 
 In simulation the flop array of each macro-mapped wrapper runs beside the macros, and an assertion (`macros_match_flops_a`) checks that both give the same word in every lane written since reset. The macro models are in `dv/macros`, written from the macros' LEF and Liberty views and the platform's behavioural description.
 
-All twelve shapes that the wrappers choose from have a LEF and a Liberty view on the platform: fakeram7_64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256 and 2048x39, and fakeregfile_32x46, 64x64 and 128x64. Two shapes of the design have no macro. The PRP entry banks (256 x 64 bits, two-port) are two stacked fakeregfile_128x64. The firmware mailbox (8 x 527 bits) stays in flops, because twelve fakeregfile_32x46 would take more area.
+All twelve shapes that the wrappers choose from have a LEF and a Liberty view on the platform: fakeram7_64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256 and 2048x39, and fakeregfile_32x46, 64x64 and 128x64. Two shapes of the design have no macro. The PRP entry banks (256 x 64 bits, two-port) are two stacked fakeregfile_128x64, because the platform's one-port fakeram_256x64 cannot serve a read and a write in one cycle. The firmware mailbox (8 x 527 bits) stays in flops, because twelve fakeregfile_32x46 would take more area.
 
 | Wrapper instance | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs |
 |---|---|---|---|
