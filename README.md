@@ -66,6 +66,8 @@ Each wrapper picks its macros from its own parameters (`hn_ram_pkg::ram_plan`), 
 - The row read is selected by a one-hot register set with the read. Rows, held data and the bypass below meet in one AND-OR after the macros.
 - The macro models leave undefined a read of a register file word at the edge that writes it, because the two clocks of a register file are independent, and any macro output after a cycle without a read. A two-port array therefore writes its macros one cycle late from a pending-write register, and the lanes that land with a read replace the macro data when the addresses match. Every array holds the word read in a register of its own.
 
+These pending-write, landed and held words take 6,248 registers in the boot build, 9,724 at 64 queue pairs and 10,262 in the full enterprise build (counted in the netlists of `make synth`).
+
 In simulation the flop array of each macro-mapped wrapper runs beside the macros, and an assertion (`macros_match_flops_a`) checks that both give the same word in every lane written since reset. The macro models are in `dv/macros`, written from the macros' LEF and Liberty views and the platform's behavioural description.
 
 All twelve shapes that the wrappers choose from have a LEF and a Liberty view on the platform: fakeram7_64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256 and 2048x39, and fakeregfile_32x46, 64x64 and 128x64. Two shapes of the design have no macro. The PRP entry banks (256 x 64 bits, two-port) are two stacked fakeregfile_128x64, because the platform's one-port fakeram_256x64 cannot serve a read and a write in one cycle. The firmware mailbox (8 x 527 bits) stays in flops, because twelve fakeregfile_32x46 would take more area.
