@@ -57,6 +57,7 @@ module hn_cpl
 
   logic clear;
   logic run;
+  logic discard;
   logic epoch_q;
   logic fatal_q;
 
@@ -91,10 +92,14 @@ module hn_cpl
   logic [QidW-1:0] drain_sqid;
 
   assign ring_room = (wr_ptr_q - rd_ptr_q) != (RingW + 1)'(RingDepth);
-  assign drain_ready = ring_room && !clear;
-  assign ins_repost = drain_valid && drain_ready;
-  assign req_ready_o = ring_room && !drain_valid && !clear;
-  assign ins_new = req_valid_i && req_ready_o;
+  // During a controller reset completions and re-posts are taken and dropped,
+  // so a ring filled while posting was stopped never holds back the FTL
+  // responses in front of the flush-all ACK. The clear frees their tags.
+  assign discard = ctrl_i.data_abort && !run;
+  assign drain_ready = !clear && (discard || ring_room);
+  assign ins_repost = drain_valid && drain_ready && !discard;
+  assign req_ready_o = !clear && (discard || (ring_room && !drain_valid));
+  assign ins_new = req_valid_i && req_ready_o && !discard;
 
   always_comb begin
     ins_slot.repost = ins_repost;
@@ -664,7 +669,8 @@ module hn_cpl
       .idle_o          (wait_idle)
   );
 
-  assign idle_o = !(|valid_q) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q && !act_valid &&
+  // Ring entries that are not posted stay until the clear of a controller reset
+  assign idle_o = !(!discard && (|valid_q)) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q && !act_valid &&
       !cq_op_valid_o && !sq_op_valid_q && !cq_track_valid && !sq_track_valid && wait_idle;
 
   // ---------------------------------------------------------------------------
@@ -699,6 +705,8 @@ module hn_cpl
   `HN_ASSERT(req_qids_in_range_a,
              req_valid_i |-> (32'(req_i.cqid) < NumQueues) && (32'(req_i.sqid) < NumQueues))
   `HN_ASSERT_KNOWN(fatal_known_a, fatal_o)
+  `HN_ASSERT(discard_in_reset_a, discard |-> !ctrl_i.post_en)
+  `HN_COVER(discard_c, discard && req_valid_i)
   logic [RingDepth-1:0] cq_match_chk;
   always_comb begin
     for (int i = 0; i < RingDepth; i++) cq_match_chk[i] = (ring_q[i].cqid == cq_slot.cqid);
