@@ -42,7 +42,7 @@ First round
      - A fetched command of SQ 7 waits in the reorder buffer behind a slow fetch of SQ 3 and holds no tag yet. Delete SQ sees nothing outstanding and completes, the host deletes the CQ, and the command is later completed to a deleted queue.
      - high
      - Each SQ counts its commands from the claim to the write response of the CQ entry, in the SQ pipeline. Delete SQ waits for the count to reach zero.
-     - ``make test``: ``top_delete_sq_load_*``, ``top_delete_sq_held_*`` and ``top_delete_sq_window_*`` (fetches still out when the SQ is marked, a listed known issue). Commands parked behind a full CQ cannot occur with slot reservation.
+     - ``make test``: ``top_delete_sq_load_*``, ``top_delete_sq_held_*`` and ``top_delete_sq_window_*`` (fetches still out when the SQ is marked), ``unit_fetch`` (claims and reads of an SQ in flight at its mark). Commands parked behind a full CQ cannot occur with slot reservation.
    * - 5
      - An abort for tag 7 waits on ``be_ctl`` while tag 7 completes and is handed out again, so the FTL aborts the new command. A late flush of an SQ kills commands of a recreated SQ with the same number.
      - high

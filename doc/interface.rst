@@ -1180,7 +1180,10 @@ fetched but has not yet left the reorder buffer for its destination's queue
 completes with Command Aborted due to SQ Deletion (0h/08h). A command already
 in the queue in front of ``be_cmd`` is still offered to the FTL, possibly after
 ``CtlFlushSq``, and the FTL handles it normally. ``CtlFlushSq`` goes to the
-FTL. The command completes
+FTL after the mark has taken effect in the fetch engine. A command leaves the
+reorder buffer only after the last beat of its entry has arrived, so a command
+whose entry data returns after ``CtlFlushSq`` is offered on ``be_ctl`` always
+completes with 0h/08h and never reaches ``be_cmd``. The command completes
 with Success once the FTL's ACK for that SQ has arrived, every command
 fetched from the SQ has had its CQ entry written (write response returned),
 and every CQ slot reserved for a claim of the SQ has been used or given back
@@ -1332,9 +1335,9 @@ the next round, so over many rounds every class gets its share.
 Dispatch
 ~~~~~~~~
 
-A fetched command is checked in this order as it leaves the SQ. A command
-that fails is completed at once on the bound CQ with DW0 and DW1 0, and is
-never seen by the FTL, the admin engine or firmware.
+A fetched command is checked in this order as it leaves the reorder buffer.
+A command that fails is completed at once on the bound CQ with DW0 and DW1 0,
+and is never seen by the FTL, the admin engine or firmware.
 
 .. list-table::
    :header-rows: 1
@@ -1344,7 +1347,7 @@ never seen by the FTL, the admin engine or firmware.
      - Check fails when
      - Status
    * - 1
-     - the SQ is being deleted
+     - the SQ has been marked deleting (see Delete I/O Submission Queue)
      - Command Aborted due to SQ Deletion (0h/08h)
    * - 2
      - PSDT is 11b
@@ -1851,7 +1854,7 @@ Requests that meet
    * - Abort and completion of its target
      - If the COMPLETE reaches the tracker first, the Abort finds nothing. Otherwise ``CtlAbort`` may reach the FTL after it completed the command. The FTL ignores an abort for a tag and generation it no longer holds. The target gets exactly one CQ entry either way.
    * - Delete I/O SQ and fetch of that SQ
-     - Claims ordered after the deleting mark get nothing. Commands claimed before it that have not left the reorder buffer complete with Command Aborted due to SQ Deletion. Commands already queued for ``be_cmd`` reach the FTL and complete with the FTL's status. The Delete's CQ entry is written after the entries of every command fetched from the SQ.
+     - Claims ordered after the deleting mark get nothing. Commands claimed before it that have not left the reorder buffer complete with Command Aborted due to SQ Deletion, which includes every command whose entry data returns after ``CtlFlushSq`` is offered. Commands already queued for ``be_cmd`` reach the FTL and complete with the FTL's status. The Delete's CQ entry is written after the entries of every command fetched from the SQ.
    * - refused reservation and a head doorbell or give-back on one CQ
      - They are ordered in the CQ's pipeline. A doorbell or give-back after the refusal wakes the SQ, and one before it was counted in the refused room. The SQ's entries are fetched once either way.
    * - Delete I/O SQ, then Delete I/O CQ and Create I/O CQ of its CQ, while a claim of the SQ gives back its reservation

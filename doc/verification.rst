@@ -403,8 +403,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - per command, the FTL's status if ``be_cmd`` took it and Command Aborted
        due to SQ Deletion otherwise. A command whose entry data came back
        after ``CtlFlushSq`` was offered must end aborted. No fetch from a
-       doorbell rung after ``CtlFlushSq``. Known issue: such commands reach
-       the FTL.
+       doorbell rung after ``CtlFlushSq``.
    * - ``sq_sleep``
      - SQ 1 (4,096 entries, boot 1,024) on a CQ of 2 entries that the host
        stops reading, 3,000 flushes (boot 800) with a doorbell every 10,
@@ -557,8 +556,8 @@ a time and ran the tests on it (boot build, seed 1).
      - ``smoke``, ``rand_mix``, ``qwrap``, ``cq_full``, ``axi_err``,
        ``admin_checks`` (address guard, read data)
    * - Command Aborted due to SQ Deletion replaced by Command Abort Requested
-     - none, ``delete_sq_load`` never finds a command between fetch and
-       dispatch at the deleting mark
+     - ``delete_sq_window`` (``delete_sq_load`` never finds a command between
+       fetch and dispatch at the deleting mark)
 
 Known limits
 ------------

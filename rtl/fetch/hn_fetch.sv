@@ -141,6 +141,7 @@ module hn_fetch
   logic [FetchIds-1:0][BatchW-1:0] id_left_q;
   logic [FetchIds-1:0][BeatW-1:0] id_beat_q;
   hn_fetch_claim_t [FetchIds-1:0] id_claim_q;
+  logic [FetchIds-1:0] id_deleting_q;  // SQ marked deleting since the claim
 
   logic [FetchIds-1:0] id_free;
   logic id_found;
@@ -304,6 +305,14 @@ module hn_fetch
   // ---------------------------------------------------------------------------
   logic fatal_q;
   logic [1:0] fatal_resp_q;
+  logic mark_seen;
+  logic alloc_marked;
+
+  // The SQ pipe answers the deleting mark before the queue manager offers
+  // CtlFlushSq, so every entry that leaves the ROB after that offer sees the
+  // flag of its ID.
+  assign mark_seen = sq_rsp_valid_i && (sq_rsp_i.kind == SqOpMarkDel) && sq_rsp_i.ok;
+  assign alloc_marked = alloc.deleting || (mark_seen && (sq_rsp_i.qid == alloc.sqid));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,6 +322,7 @@ module hn_fetch
       id_left_q <= '0;
       id_beat_q <= '0;
       id_claim_q <= '0;
+      id_deleting_q <= '0;
       fatal_q <= 1'b0;
       fatal_resp_q <= AxiOkay;
     end else begin
@@ -325,7 +335,8 @@ module hn_fetch
 
       if (ctrl_i.clear) begin
         id_live_q <= '0;
-        id_err_q  <= '0;
+        id_err_q <= '0;
+        id_deleting_q <= '0;
       end else begin
         for (int i = 0; i < FetchIds; i++) begin
           if (ar_push && id_pick_hot[i]) begin
@@ -339,9 +350,11 @@ module hn_fetch
                 wide: alloc.wide,
                 sqid: alloc.sqid,
                 cqid: alloc.cqid,
-                nvmset: alloc.nvmset,
-                deleting: alloc.deleting
+                nvmset: alloc.nvmset
             };
+            id_deleting_q[i] <= alloc_marked;
+          end else if (mark_seen && (id_claim_q[i].sqid == sq_rsp_i.qid)) begin
+            id_deleting_q[i] <= 1'b1;
           end
         end
         if (beat_live) begin
@@ -432,7 +445,7 @@ module hn_fetch
           sqid: id_claim_q[io_out_id].sqid,
           cqid: id_claim_q[io_out_id].cqid,
           nvmset: id_claim_q[io_out_id].nvmset,
-          deleting: id_claim_q[io_out_id].deleting,
+          deleting: id_deleting_q[io_out_id],
           id: io_out_id
       };
   assign adm_entry = '{
@@ -442,7 +455,7 @@ module hn_fetch
           sqid: '0,
           cqid: '0,
           nvmset: '0,
-          deleting: id_claim_q[adm_out_id].deleting,
+          deleting: 1'b0,
           id: adm_out_id
       };
 
@@ -524,6 +537,8 @@ module hn_fetch
              release_valid |-> id_live_q[release_id] && (id_left_q[release_id] != '0))
   `HN_ASSERT(consume_has_room_a, consume_valid |-> consume_ready)
   `HN_ASSERT_KNOWN(pick_ready_known_a, pick_ready_o)
+  `HN_ASSERT(admin_never_deleting_a, (id_live_q[FetchIds-1:IoIds] & id_deleting_q[FetchIds-1:IoIds]) == '0)
   `HN_COVER(wide_entry_c, beat_keep && beat_claim.wide && (beat_part == 2'd1))
+  `HN_COVER(deleting_after_alloc_c, io_out_valid && io_out_ready && id_deleting_q[io_out_id])
 
 endmodule

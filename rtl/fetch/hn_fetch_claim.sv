@@ -531,6 +531,12 @@ module hn_fetch_claim
   // ---------------------------------------------------------------------------
   // CLAIM TABLE
   // ---------------------------------------------------------------------------
+  // A claim answered before the deleting mark of its SQ takes the mark here,
+  // since it may wait for a read ID long after the mark.
+  logic mark_seen;
+
+  assign mark_seen = sq_rsp_valid_i && (sq_rsp_i.kind == SqOpMarkDel) && sq_rsp_i.ok;
+
   always_comb begin
     claim_d = claim_q;
     if (pick_issue) begin
@@ -565,6 +571,9 @@ module hn_fetch_claim
     if (unclaim_wait_pop) claim_d[unclaim_wait_head].fixing = 1'b0;
     if (unreserve_wait_pop) claim_d[unreserve_wait_head].fixing = 1'b0;
     for (int e = 0; e < MaxClaims; e++) begin
+      if (mark_seen && claim_q[e].valid && (claim_q[e].qid == sq_rsp_i.qid)) begin
+        claim_d[e].deleting = 1'b1;
+      end
       if (claim_d[e].resolved && !claim_d[e].fixing) claim_d[e].valid = 1'b0;
       if (!claim_d[e].valid) claim_d[e].resolved = 1'b0;
     end
@@ -656,6 +665,12 @@ module hn_fetch_claim
   logic sq_op_held;
   logic cq_op_held;
   logic alloc_held;
+  hn_fetch_alloc_t alloc_fixed;  // all but the deleting flag, which may rise while held
+
+  always_comb begin
+    alloc_fixed = alloc_o;
+    alloc_fixed.deleting = 1'b0;
+  end
 
   assign sq_op_held = sq_op_valid_o && !sq_op_ready_i && !ctrl_i.clear;
   assign cq_op_held = cq_op_valid_o && !cq_op_ready_i && !ctrl_i.clear;
@@ -663,7 +678,9 @@ module hn_fetch_claim
 
   `HN_ASSERT(sq_op_stable_a, sq_op_held |=> ctrl_i.clear || (sq_op_valid_o && $stable(sq_op_o)))
   `HN_ASSERT(cq_op_stable_a, cq_op_held |=> ctrl_i.clear || (cq_op_valid_o && $stable(cq_op_o)))
-  `HN_ASSERT(alloc_stable_a, alloc_held |=> ctrl_i.clear || (alloc_valid_o && $stable(alloc_o)))
+  `HN_ASSERT(alloc_stable_a,
+             alloc_held |=> ctrl_i.clear || (alloc_valid_o && $stable(alloc_fixed)))
+  `HN_ASSERT(alloc_mark_kept_a, alloc_held && alloc_o.deleting |=> ctrl_i.clear || alloc_o.deleting)
   `HN_ASSERT(
       claim_within_limit_a,
       claim_wait_pop && sq_rsp_i.ok |-> (BatchW'(sq_rsp_i.count) <= claim_q[claim_wait_head].limit))

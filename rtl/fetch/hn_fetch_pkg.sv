@@ -39,7 +39,6 @@ package hn_fetch_pkg;
     logic [QidW-1:0]    sqid;
     logic [QidW-1:0]    cqid;
     logic [NvmSetW-1:0] nvmset;
-    logic               deleting;
   } hn_fetch_claim_t;
 
   // Entry leaving the ROB for dispatch

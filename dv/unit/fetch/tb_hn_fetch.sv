@@ -240,6 +240,8 @@ module tb_hn_fetch;
   bit ftl_stall;
   bit fast;
   bit hold_cq;  // CQ pipe takes no op
+  bit hold_ar;  // no fetch read is taken
+  bit hold_r;  // no read data is returned
   int n_reserve;
   int n_unreserve_ans;
   longint marked_at[NumSq];  // cycle a deleting mark reached the port, -1 for none
@@ -880,7 +882,7 @@ module tb_hn_fetch;
 
       // read data in any order, interleaved across IDs
       r_valid <= 1'b0;
-      if (reads.size() != 0 && chance(80)) begin
+      if (!hold_r && reads.size() != 0 && chance(80)) begin
         int i;
         i = $urandom_range(reads.size() - 1);
         if (reads[i].ready_at <= cycle) begin
@@ -908,7 +910,7 @@ module tb_hn_fetch;
 
       sq_op_ready <= fast || chance(70);
       cq_op_ready <= !hold_cq && (fast || chance(70));
-      ar_ready <= fast || chance(60);
+      ar_ready <= !hold_ar && (fast || chance(60));
       trk_wr_ready <= fast || chance(70);
       cmd_ready <= !ftl_stall && (fast || chance(50));
       adm_ready <= fast || chance(50);
@@ -1085,6 +1087,103 @@ module tb_hn_fetch;
     quiesce("delete race");
   endtask
 
+  // Entries of an SQ claimed before its deleting mark, whose data returns after
+  // it, complete with Command Aborted due to SQ Deletion, although their claim
+  // answers did not carry the flag. At the mark two claims of the SQ have their
+  // reads queued and a third is resolved but waits for a read ID, behind which a
+  // claim of another SQ waits too.
+  task automatic delete_window();
+    int s;
+    int other;
+    int n;
+    int del_before;
+    int marked;
+    int disp_before;
+    int taken;
+    int refused;
+    hn_sq_rsp_t mark;
+    quiesce("before the delete window");
+    s = 1;
+    for (int i = 2; i < NumSq; i++) if (sq_size[i] > sq_size[s]) s = i;
+    other = (s == 1) ? 2 : 1;
+    probe_qid = QidW'(sq_qid[s]);
+    hold_ar = 1;
+    hold_r = 1;
+    for (int i = 0; i < 12 && i < sq_size[s] - 1; i++) begin
+      mem[s][sq_tail[s]] = new_entry(s);
+      sq_tail[s] = (sq_tail[s] + 1) % sq_size[s];
+    end
+    for (int i = 0; i < 4 && i < sq_size[other] - 1; i++) begin
+      mem[other][sq_tail[other]] = new_entry(other);
+      sq_tail[other] = (sq_tail[other] + 1) % sq_size[other];
+    end
+    cq_room[sq_cqid[s]] = 12;
+    cq_room[sq_cqid[other]] = 12;
+    // a pick refused while the previous claim still gives back is offered again
+    taken = 0;
+    for (int i = 0; i < 20 && taken < 4; i++) begin
+      refused = n_refused;
+      offer_pick((taken == 3) ? other : s, 4);
+      repeat (2) @(negedge clk);
+      if (n_refused == refused) taken++;
+      n = 0;
+      while (claims.size() != 0 || sq_pipe.size() != 0 || cq_pipe.size() != 0) begin
+        @(negedge clk);
+        if (++n > 500) begin
+          fail("claims of the delete window never answered");
+          break;
+        end
+      end
+      repeat (10) @(negedge clk);
+    end
+    if (taken < 4) fail("picks of the delete window refused");
+    if (!probe_busy) fail("no claim of the SQ waits for a read ID at the mark");
+
+    // the mark reaches the engine with every claim answered and no data back
+    mark = '0;
+    mark.kind = SqOpMarkDel;
+    mark.src = SrcQm;
+    mark.qid = QidW'(sq_qid[s]);
+    mark.ok = 1'b1;
+    mark.cqid = QidW'(sq_cqid[s]);
+    mark.deleting = 1'b1;
+    marked = 0;
+    foreach (claimed[s][i]) begin
+      claimed[s][i].deleting = 1;
+      marked++;
+    end
+    if (marked < 3) fail($sformatf("only %0d entries claimed before the mark", marked));
+    del_before = n_deleting;
+    create_q.push_back(mark);
+    while (create_q.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+    hold_ar = 0;
+    repeat (30) @(negedge clk);
+    hold_r = 0;
+    quiesce("delete window");
+    if (n_deleting - del_before != marked)
+      fail($sformatf("%0d of %0d entries claimed before the mark ended as deleting",
+                     n_deleting - del_before, marked));
+
+    // created again, its entries are dispatched as before
+    mark.kind = SqOpCreate;
+    mark.deleting = 1'b0;
+    create_q.push_back(mark);
+    while (create_q.size() != 0) @(negedge clk);
+    repeat (2) @(negedge clk);
+    del_before = n_deleting;
+    disp_before = dispatched[s];
+    for (int i = 0; i < 4 && i < sq_size[s] - 1; i++) begin
+      mem[s][sq_tail[s]] = new_entry(s);
+      sq_tail[s] = (sq_tail[s] + 1) % sq_size[s];
+    end
+    cq_room[sq_cqid[s]] = 12;
+    offer_pick(s, 4);
+    quiesce("after the delete window");
+    if (n_deleting != del_before) fail("entries of the created SQ ended as deleting");
+    if (dispatched[s] == disp_before) fail("entries of the created SQ not dispatched");
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -1115,6 +1214,8 @@ module tb_hn_fetch;
     ftl_stall = 0;
     fast = 1;
     hold_cq = 0;
+    hold_ar = 0;
+    hold_r = 0;
     n_reserve = 0;
     n_unreserve_ans = 0;
     probe_qid = '0;
@@ -1145,6 +1246,10 @@ module tb_hn_fetch;
     delete_race();
     traffic(5000);
     quiesce("after the delete race");
+
+    delete_window();
+    traffic(5000);
+    quiesce("after the delete window");
 
     // a stalled FTL must not hold back admin commands
     ftl_stall = 1;

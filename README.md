@@ -74,7 +74,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
 - Layout (`make pnr`), equivalence of the routed netlist, the gate-level test from X and the fast-corner hold check have not been run. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
 - The proofs of `make formal` are bounded at 17 cycles, which does not reach a tag's second hand-out or the first post after a CQ wraps. Simulation of the same properties covers those.
-- No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
+- No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped and Abort Command Limit Exceeded is never provoked.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - Of the 30 mutants of `make mutants`, 22 are killed, four are proved equivalent, and four survive without a finished proof. Two of these are waived (m19, m23) and two more (m09, m12), argued equivalent, exceed the limit of two waivers and stay here as known issues. Reasons are in `dv/mutants/known.tsv`.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin.
