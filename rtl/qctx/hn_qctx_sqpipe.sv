@@ -76,6 +76,39 @@ module hn_qctx_sqpipe
       .b_wide_o    (b_wide_q)
   );
 
+  // Queue state bits of the pick are read in two steps, the group of 32 here
+  // and the bit in stage B, because one 513-way mux does not fit in stage B.
+  localparam int unsigned StateGroupW = 5;
+  localparam int unsigned StateGroup = 1 << StateGroupW;
+
+  logic [StateGroup-1:0] a_valid_group;
+  logic [StateGroup-1:0] a_deleting_group;
+  logic [StateGroup-1:0] b_valid_group_q;
+  logic [StateGroup-1:0] b_deleting_group_q;
+  logic d_qvalid_q;  // queue state after the op in stage D
+  logic d_deleting_q;
+
+  always_comb begin
+    a_valid_group = '0;
+    a_deleting_group = '0;
+    for (int q = 0; q < int'(NumQueues); q++) begin
+      if (pick_qid[QidW-1:StateGroupW] == (QidW - StateGroupW)'(q >> StateGroupW)) begin
+        a_valid_group[q%StateGroup] = valid_q[q];
+        a_deleting_group[q%StateGroup] = deleting_q[q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_group_q <= '0;
+      b_deleting_group_q <= '0;
+    end else if (accept) begin
+      b_valid_group_q <= a_valid_group;
+      b_deleting_group_q <= a_deleting_group;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // CONTEXT RAMS
   // ---------------------------------------------------------------------------
@@ -151,16 +184,9 @@ module hn_qctx_sqpipe
   assign b_fwd = b_fwd_q;
   assign b_cfg = (b_fwd && d_cfg_we_q) ? d_cfg_q : cfg_rdata;
   assign b_ptr = (b_fwd && d_ptr_we_q) ? d_ptr_q : ptr_rdata;
-  always_comb begin
-    b_qvalid   = 1'b0;
-    b_deleting = 1'b0;
-    for (int q = 0; q < int'(NumQueues); q++) begin
-      if (b_op_q.qid == QidW'(q)) begin
-        b_qvalid   = valid_q[q];
-        b_deleting = deleting_q[q];
-      end
-    end
-  end
+  // The op in stage C during the pick wrote its queue after the group was read
+  assign b_qvalid = b_fwd ? d_qvalid_q : b_valid_group_q[b_op_q.qid[StateGroupW-1:0]];
+  assign b_deleting = b_fwd ? d_deleting_q : b_deleting_group_q[b_op_q.qid[StateGroupW-1:0]];
 
   assign b_size   = SizeW'(b_cfg.qsize) + 1'b1;
   assign b_fill   = DiffW'(b_ptr.tail) - DiffW'(b_ptr.fetch);
@@ -566,6 +592,16 @@ module hn_qctx_sqpipe
   // ---------------------------------------------------------------------------
   // STAGE D: RESPONSE AND FORWARDING COPY
   // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_qvalid_q   <= 1'b0;
+      d_deleting_q <= 1'b0;
+    end else if (c_valid_q) begin
+      d_qvalid_q   <= (c_qvalid_q || c_set_valid) && !c_clr_valid;
+      d_deleting_q <= (c_deleting_q || c_set_deleting) && !c_clr_valid && !c_set_valid;
+    end
+  end
+
   hn_sq_rsp_t d_rsp_q;
   logic d_evt_q;
   logic [1:0] d_evt_cause_q;
@@ -708,6 +744,8 @@ module hn_qctx_sqpipe
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd == (d_valid_q && (d_qid_q == b_op_q.qid))))
+  `HN_ASSERT(state_lookup_a,
+             b_valid_q |-> (32'(b_op_q.qid) >= NumQueues) || ((b_qvalid == valid_q[b_op_q.qid]) && (b_deleting == deleting_q[b_op_q.qid])))
   `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && c_valid_q |-> b_op_q.qid != c_op_q.qid)
   `HN_ASSERT(no_op_in_init_a, init_busy |-> !b_valid_q && !c_valid_q)
   `HN_ASSERT(retire_owed_a,

@@ -1088,6 +1088,38 @@ module tb_hn_qctx;
     drain();
   endtask
 
+  // A query of an SQ follows its mark, delete or create two cycles behind, so
+  // the query reads the queue state while that op writes it.
+  task automatic state_follow(hn_sq_op_t op);
+    sq_drv[SqClQm].push_back(op);
+    @(posedge clk);
+    sq_drv[SqClRst].push_back(sq_new(SqOpQuery, SrcRst, int'(op.qid), 0));
+    drain();
+  endtask
+
+  task automatic state_forward();
+    hn_sq_op_t sop;
+    accept_pct = 100;
+    for (int q = 1; q < int'(TestQueues); q++) begin
+      if (!sqm[q].valid) begin
+        sop = sq_new(SqOpCreate, SrcQm, q, 0);
+        sop.create.base = {32'($urandom), 20'($urandom), 12'h000};
+        sop.create.qsize = QSizeW'(pick_size() - 1);
+        sop.create.pc = 1'b1;
+        sop.create.cqid = QidW'(q);
+        state_follow(sop);
+      end
+      state_follow(sq_new(SqOpMarkDel, SrcQm, q, 0));
+      state_follow(sq_new(SqOpDelete, SrcQm, q, 0));
+      sop = sq_new(SqOpCreate, SrcQm, q, 0);
+      sop.create.base = {32'($urandom), 20'($urandom), 12'h000};
+      sop.create.qsize = QSizeW'(pick_size() - 1);
+      sop.create.pc = 1'b1;
+      sop.create.cqid = QidW'(q);
+      state_follow(sop);
+    end
+  endtask
+
   // One list SQ walked across list pages, its chain entries and its wrap
   task automatic long_walk();
     hn_sq_op_t sop;
@@ -1293,6 +1325,7 @@ module tb_hn_qctx;
     end
     gen_en = 1'b0;
     drain();
+    state_forward();
     if (Enterprise) begin
       long_walk();
       cq_long_walk();
