@@ -1357,6 +1357,16 @@ module tb_hn_qm;
     delete_cq(25);
     delete_cq(26);
     wait_drain("cmb wrap cleanup");
+    // a range whose upper part crosses a carry out of CBA[38:15]
+    @(negedge clk_i);
+    cmbmsc = 64'h0000_007F_FFFF_D000 | 64'h3;
+    repeat (4) @(posedge clk_i);
+    create_cq(27, 15, 1, 1, 1, 64'h0000_0080_0000_1000);  // inside, past the carry
+    create_cq(28, 15, 1, 1, 1, 64'h0000_0080_0000_5000);  // just above
+    wait_drain("cmb carry");
+    delete_cq(27);
+    delete_cq(28);
+    wait_drain("cmb carry cleanup");
     @(negedge clk_i);
     cmbmsc = 64'h0000_0080_0000_0000 | 64'h3;
     repeat (4) @(posedge clk_i);
