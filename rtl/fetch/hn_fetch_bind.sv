@@ -1,4 +1,4 @@
-// Binding of every SQ to its CQ, entry size and liveness, read with the offered pick.
+// Pick register of the fetch engine, with the binding of every SQ to its CQ, entry size and liveness.
 module hn_fetch_bind
   import hn_pkg::*;
   import hn_fetch_pkg::*;
@@ -9,15 +9,22 @@ module hn_fetch_bind
     input  logic                  sq_rsp_valid_i,
     input  hn_sq_rsp_t            sq_rsp_i,
     input  logic                  pick_valid_i,
-    input  logic       [QidW-1:0] pick_qid_i,
-    output logic                  ready_o,         // the outputs below belong to the offered pick
+    output logic                  pick_ready_o,
+    input  hn_pick_t              pick_i,
+    output logic                  load_o,          // the offered pick is taken into the register
+    output logic                  held_valid_o,
+    output hn_pick_t              held_o,
+    input  logic                  take_i,          // the held pick is issued or refused
+    output logic                  ready_o,         // the outputs below belong to the held pick
     output logic       [QidW-1:0] cqid_o,
     output logic                  wide_o,
     output logic                  live_o
 );
   `include "hn_assert.svh"
 
-  // The table is read with the offered pick one cycle before the pick is taken.
+  // The pick is registered before the claim, so the claim's room sums start
+  // from flops. The table is read as the pick is loaded, and read again while
+  // it is held in case a write to its SQ raced the first read.
   // An SQ keeps the entry size of CC.IOSQES at its Create, so the size is
   // taken with the binding. The live bit drops when the SQ is marked deleting,
   // and a later pick of it is refused before it sends any op, so Delete SQ
@@ -28,6 +35,10 @@ module hn_fetch_bind
     logic [QidW-1:0] cqid;
   } binding_t;
 
+  logic held_valid_q;
+  hn_pick_t held_q;
+  logic table_re;
+  logic [QidW-1:0] table_raddr;
   logic create_seen;
   logic table_we;
   binding_t table_wdata;
@@ -37,6 +48,32 @@ module hn_fetch_bind
   logic table_wr_q;
   logic [QidW-1:0] table_wr_qid_q;
 
+  // PICK REGISTER
+  assign pick_ready_o = !held_valid_q && ctrl_i.fetch_en && !ctrl_i.clear;
+  assign load_o = pick_valid_i && pick_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_q <= '0;
+    end else if (ctrl_i.clear) begin
+      held_valid_q <= 1'b0;
+    end else begin
+      if (load_o) begin
+        held_valid_q <= 1'b1;
+        held_q <= pick_i;
+      end else if (take_i) begin
+        held_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign held_valid_o = held_valid_q;
+  assign held_o = held_q;
+
+  // BINDING TABLE
+  assign table_re = load_o || held_valid_q;
+  assign table_raddr = load_o ? pick_i.qid : held_q.qid;
   assign create_seen = sq_rsp_valid_i && (sq_rsp_i.kind == SqOpCreate) && sq_rsp_i.ok;
   assign table_we = create_seen || (sq_rsp_valid_i && ((sq_rsp_i.kind == SqOpMarkDel) ||
                                                        (sq_rsp_i.kind == SqOpDelete)));
@@ -57,8 +94,8 @@ module hn_fetch_bind
       .waddr_i(sq_rsp_i.qid),
       .wdata_i(table_wdata),
       .wmask_i(1'b1),
-      .re_i   (pick_valid_i),
-      .raddr_i(pick_qid_i),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
       .rdata_o(table_rdata)
   );
 
@@ -69,24 +106,25 @@ module hn_fetch_bind
       table_wr_q <= 1'b0;
       table_wr_qid_q <= '0;
     end else begin
-      table_rd_valid_q <= pick_valid_i;
-      table_rd_qid_q <= pick_qid_i;
+      table_rd_valid_q <= table_re;
+      table_rd_qid_q <= table_raddr;
       table_wr_q <= table_we;
       table_wr_qid_q <= sq_rsp_i.qid;
     end
   end
 
-  assign ready_o = table_rd_valid_q && (table_rd_qid_q == pick_qid_i) &&
-      !(table_wr_q && (table_wr_qid_q == pick_qid_i));
-  assign cqid_o = (pick_qid_i == '0) ? '0 : table_rdata.cqid;
-  assign wide_o = (pick_qid_i != '0) && table_rdata.wide;
-  assign live_o = (pick_qid_i == '0) || table_rdata.live;
+  assign ready_o = table_rd_valid_q && (table_rd_qid_q == held_q.qid) &&
+      !(table_wr_q && (table_wr_qid_q == held_q.qid));
+  assign cqid_o = (held_q.qid == '0) ? '0 : table_rdata.cqid;
+  assign wide_o = (held_q.qid != '0) && table_rdata.wide;
+  assign live_o = (held_q.qid == '0) || table_rdata.live;
 
 
   logic unused_bits;
   assign unused_bits = ^{ctrl_i, sq_rsp_i};
 
   `HN_ASSERT(write_in_range_a, table_we |-> 32'(sq_rsp_i.qid) < NumQueues)
-  `HN_ASSERT(admin_live_a, pick_valid_i && (pick_qid_i == '0) |-> live_o && (cqid_o == '0))
+  `HN_ASSERT(admin_live_a, held_valid_q && (held_q.qid == '0) |-> live_o && (cqid_o == '0))
+  `HN_ASSERT(take_of_held_a, take_i |-> held_valid_q && !load_o)
 
 endmodule

@@ -94,6 +94,10 @@ module hn_fetch_claim
   logic [QidW-1:0] pick_cqid;
   logic pick_wide;
   logic pick_live;
+  logic pick_load;
+  logic pick_valid;
+  hn_pick_t pick;
+  logic pick_take;
 
   hn_fetch_bind u_bind (
       .clk_i         (clk_i),
@@ -102,7 +106,12 @@ module hn_fetch_claim
       .sq_rsp_valid_i(sq_rsp_valid_i),
       .sq_rsp_i      (sq_rsp_i),
       .pick_valid_i  (pick_valid_i),
-      .pick_qid_i    (pick_i.qid),
+      .pick_ready_o  (pick_ready_o),
+      .pick_i        (pick_i),
+      .load_o        (pick_load),
+      .held_valid_o  (pick_valid),
+      .held_o        (pick),
+      .take_i        (pick_take),
       .ready_o       (cqid_ok),
       .cqid_o        (pick_cqid),
       .wide_o        (pick_wide),
@@ -123,18 +132,18 @@ module hn_fetch_claim
   logic unclaim_pending;
   logic unreserve_pending;
   logic consume_pending;
-  logic pick_take;
+  logic take_ready;
   logic pick_issue;
   logic pick_refuse;
 
-  assign pick_admin = (pick_i.qid == '0);
+  assign pick_admin = (pick.qid == '0);
 
   always_comb begin
     busy_hit   = 1'b0;
     free_found = 1'b0;
     free_entry = '0;
     for (int e = MaxClaims - 1; e >= 0; e--) begin
-      if (claim_q[e].valid && (claim_q[e].qid == pick_i.qid)) busy_hit = 1'b1;
+      if (claim_q[e].valid && (claim_q[e].qid == pick.qid)) busy_hit = 1'b1;
       if (!claim_q[e].valid) begin
         free_found = 1'b1;
         free_entry = ClaimW'(e);
@@ -146,12 +155,21 @@ module hn_fetch_claim
   logic cq_op_valid_q;
   logic order_ready;
 
+  logic loaded_q;  // the held pick was loaded in the previous cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) loaded_q <= 1'b0;
+    else loaded_q <= pick_load;
+  end
+
   assign sq_slot_free = (!sq_op_valid_q || sq_op_ready_i) && !unclaim_pending && !consume_pending;
   // The admin SQ reserves no CQ slot, so its picks need no CQ op.
   assign cq_slot_free = pick_admin || ((!cq_op_valid_q || cq_op_ready_i) && !unreserve_pending);
-  assign pick_ready_o = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
-      cq_slot_free && !refuse_held && order_ready;
-  assign pick_take = pick_valid_i && pick_ready_o;
+  // A pick without room waits a cycle before it is refused, so that the
+  // refusal rests on the room seen after the pick was loaded.
+  assign take_ready = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
+      cq_slot_free && !refuse_held && order_ready && !(loaded_q && (limit == '0));
+  assign pick_take = pick_valid && take_ready;
   assign pick_refuse = pick_take && (busy_hit || (limit == '0) || !pick_live);
   assign pick_issue = pick_take && !pick_refuse;
 
@@ -267,7 +285,7 @@ module hn_fetch_claim
       sq_op_d.value = QCntW'(1);
     end else begin
       sq_op_d.kind = SqOpClaim;
-      sq_op_d.qid = pick_i.qid;
+      sq_op_d.qid = pick.qid;
       sq_op_d.value = QCntW'(limit);
       sq_entry_d = free_entry;
     end
@@ -289,7 +307,7 @@ module hn_fetch_claim
       cq_op_d.kind = CqOpReserve;
       cq_op_d.qid = pick_cqid;
       cq_op_d.value = QCntW'(limit);
-      cq_op_d.tag = TagW'(pick_i.qid);
+      cq_op_d.tag = TagW'(pick.qid);
       cq_entry_d = free_entry;
     end
     cq_open = !cq_op_valid_q || cq_op_ready_i;
@@ -542,10 +560,10 @@ module hn_fetch_claim
     if (pick_issue) begin
       claim_d[free_entry] = '0;
       claim_d[free_entry].valid = 1'b1;
-      claim_d[free_entry].qid = pick_i.qid;
+      claim_d[free_entry].qid = pick.qid;
       claim_d[free_entry].cqid = pick_cqid;
-      claim_d[free_entry].cls = pick_i.cls;
-      claim_d[free_entry].charge = pick_i.charge;
+      claim_d[free_entry].cls = pick.cls;
+      claim_d[free_entry].charge = pick.charge;
       claim_d[free_entry].limit = limit;
       claim_d[free_entry].admin = pick_admin;
       claim_d[free_entry].wide = pick_wide;
@@ -617,6 +635,11 @@ module hn_fetch_claim
   // ROOM, PROMISES AND REFUNDS
   // ---------------------------------------------------------------------------
   logic room_idle;
+  logic next_admin;  // pick held in the next cycle
+  logic [3:0] next_charge;
+
+  assign next_admin  = pick_load ? (pick_i.qid == '0) : pick_admin;
+  assign next_charge = pick_load ? pick_i.charge : pick.charge;
 
   hn_fetch_room u_room (
       .clk_i            (clk_i),
@@ -632,8 +655,10 @@ module hn_fetch_claim
       .adm_ids_free_i   (adm_ids_free_i),
       .pick_admin_i     (pick_admin),
       .pick_wide_i      (pick_wide),
-      .pick_cls_i       (pick_i.cls),
-      .pick_charge_i    (pick_i.charge),
+      .pick_cls_i       (pick.cls),
+      .pick_charge_i    (pick.charge),
+      .next_admin_i     (next_admin),
+      .next_charge_i    (next_charge),
       .limit_o          (limit),
       .pick_issue_i     (pick_issue),
       .pick_refuse_i    (pick_refuse),
@@ -689,7 +714,7 @@ module hn_fetch_claim
       reserve_wait_pop && cq_rsp_i.ok |-> (cq_rsp_i.count <= QCntW'(claim_q[reserve_wait_head].limit)))
   `HN_ASSERT(no_issue_after_mark_a, pick_issue |-> pick_live)
   `HN_ASSERT(reserve_names_sq_a,
-             cq_load && (cq_op_d.kind == CqOpReserve) |-> (QidW'(cq_op_d.tag) == pick_i.qid))
+             cq_load && (cq_op_d.kind == CqOpReserve) |-> (QidW'(cq_op_d.tag) == pick.qid))
   `HN_ASSERT(pick_issue_loads_both_a, pick_issue |-> sq_load && (cq_load || pick_admin))
   `HN_ASSERT(refuse_room_a, pick_refuse |-> !refuse_held)
   `HN_ASSERT(unclaim_room_a, unclaim_push |-> unclaim_room)

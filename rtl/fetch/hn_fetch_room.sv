@@ -17,11 +17,13 @@ module hn_fetch_room
     input logic [  IdW:0] io_ids_free_i,
     input logic [  IdW:0] adm_ids_free_i,
 
-    // offered pick and its fate
+    // held pick and its fate
     input  logic                   pick_admin_i,
     input  logic                   pick_wide_i,
     input  hn_class_e              pick_cls_i,
     input  logic      [       3:0] pick_charge_i,
+    input  logic                   next_admin_i,   // pick held in the next cycle
+    input  logic      [       3:0] next_charge_i,
     output logic      [BatchW-1:0] limit_o,
     input  logic                   pick_issue_i,
     input  logic                   pick_refuse_i,
@@ -92,16 +94,31 @@ module hn_fetch_room
   logic adm_id_room_q;
   logic io_id_room2_q;  // two claims fit
   logic adm_id_room2_q;
+  logic [TagW:0] io_tags_free_q;
+  logic [TagW:0] adm_tags_free_q;
   logic [BatchW-1:0] last_io_amount_q;  // issued in the cycle the room was taken
   logic [BatchW-1:0] last_adm_amount_q;
   logic last_io_issue_q;
   logic last_adm_issue_q;
 
+  // The free tag counts are registered here to keep the tracker's level sums
+  // out of the room compare. A tag taken at dispatch leaves the count two
+  // cycles later, the same cycle its promise goes, so the room stays exact.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_tags_free_q  <= '0;
+      adm_tags_free_q <= '0;
+    end else begin
+      io_tags_free_q  <= io_tags_free_i;
+      adm_tags_free_q <= adm_tags_free_i;
+    end
+  end
+
   // Room per pool
   always_comb begin
     io_room_d = min_room(
       room_held(
-        (PromW + 1)'(io_tags_free_i), (PromW + 1)'(prom_io_tags_q)
+        (PromW + 1)'(io_tags_free_q), (PromW + 1)'(prom_io_tags_q)
       ),
       room_held(
         (PromW + 1)'(IoRobSlots), (PromW + 1)'(io_rob_used_i) + (PromW + 1)'(prom_io_rob_q))
@@ -109,7 +126,7 @@ module hn_fetch_room
     adm_room_d = min_room(
       min_room(
         room_held(
-          (PromW + 1)'(adm_tags_free_i), (PromW + 1)'(prom_adm_tags_q)
+          (PromW + 1)'(adm_tags_free_q), (PromW + 1)'(prom_adm_tags_q)
         ),
         room_held(
           (PromW + 1)'(AdmRobSlots), (PromW + 1)'(adm_rob_used_i) + (PromW + 1)'(prom_adm_rob_q))
@@ -131,20 +148,34 @@ module hn_fetch_room
   assign id_room = pick_admin_i ? (last_adm_issue_q ? adm_id_room2_q : adm_id_room_q) :
       (last_io_issue_q ? io_id_room2_q : io_id_room_q);
 
+  // The pool and charge part of the limit is taken for the pick of the next
+  // cycle. Only the held pick can be issued, so while it waits the room can
+  // only grow, and a pick loaded after an issue sees that issue as spent.
+  logic [BatchW-1:0] pool_d;
+  logic [BatchW-1:0] pool_q;
+
   always_comb begin
-    logic [ RoomW-1:0] held;
-    logic [ RoomW-1:0] spent;
-    logic [ RoomW-1:0] left;
+    logic [RoomW-1:0] held;
+    logic [RoomW-1:0] spent;
+    logic [RoomW-1:0] left;
     logic [BatchW-1:0] pool;
+    held   = next_admin_i ? adm_room_q : io_room_q;
+    spent  = RoomW'(next_admin_i ? last_adm_amount_q : last_io_amount_q);
+    left   = (held > spent) ? (held - spent) : '0;
+    pool   = (left > RoomW'(MaxBatch)) ? BatchW'(MaxBatch) : BatchW'(left);
+    pool_d = min4(BatchW'(next_charge_i), pool);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pool_q <= '0;
+    else pool_q <= pool_d;
+  end
+
+  always_comb begin
     logic [BatchW-1:0] cap;
-    held  = pick_admin_i ? adm_room_q : io_room_q;
-    spent = RoomW'(pick_admin_i ? last_adm_amount_q : last_io_amount_q);
-    left  = (held > spent) ? (held - spent) : '0;
-    pool  = (left > RoomW'(MaxBatch)) ? BatchW'(MaxBatch) : BatchW'(left);
     // A burst carries at most 512 bytes, four entries of 128 bytes.
     cap   = (!pick_admin_i && pick_wide_i) ? BatchW'(MaxBatch / 2) : BatchW'(MaxBatch);
-    limit = min4(min4(BatchW'(pick_charge_i), pool), cap);
-    if (!id_room) limit = '0;
+    limit = id_room ? min4(pool_q, cap) : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -331,5 +362,6 @@ module hn_fetch_room
              (prom_io_tags_q < PromW'(NumTags)) && (prom_adm_tags_q < PromW'(NumTags)))
   `HN_ASSERT(refund_in_charge_a, resolve_fire_i |-> 4'(resolve_granted_i) <= resolve_charge_i)
   `HN_ASSERT(no_limit_without_id_a, !id_room |-> limit == '0)
+  `HN_ASSERT(limit_in_charge_a, pick_issue_i |-> 4'(limit) <= pick_charge_i)
 
 endmodule

@@ -647,9 +647,11 @@ module tb_hn_fetch;
     if (cycle > Watchdog) $fatal(1, "tb_hn_fetch: watchdog expired at cycle %0d", cycle);
     if (!rst_n) pick_taken_q = 0;
     if (rst_n) begin
-      // A pick taken last cycle has its claim and reservation offered now, or
-      // it was refused and its whole charge comes back.
-      if (pick_taken_q) begin
+      // A pick is held in the engine until it is issued or refused, and the
+      // next pick is taken only after that. The cycle the engine takes picks
+      // again has the claim and reservation of an issued pick on offer, and
+      // for a refused pick its whole charge comes back.
+      if (pick_taken_q && pick_ready && (pick_time < cycle)) begin
         if (sq_op_valid && sq_op.kind == SqOpClaim) begin
           claim_rec_t c;
           int ms;
@@ -673,9 +675,10 @@ module tb_hn_fetch;
           n_refused++;
           refund_exp[pick_taken.cls] += int'(pick_taken.charge);
         end
+        pick_taken_q = 0;
       end
-      pick_taken_q = 0;
       if (pick_valid && pick_ready) begin
+        if (pick_taken_q) fail("pick taken while another is held");
         pick_taken_q = 1;
         pick_taken = pick;
         pick_time = cycle;
@@ -1109,6 +1112,9 @@ module tb_hn_fetch;
     probe_qid = QidW'(sq_qid[s]);
     hold_ar = 1;
     hold_r = 1;
+    // entries the stopped traffic left unfetched are dropped
+    sq_tail[s] = sq_fp[s];
+    sq_tail[other] = sq_fp[other];
     for (int i = 0; i < 12 && i < sq_size[s] - 1; i++) begin
       mem[s][sq_tail[s]] = new_entry(s);
       sq_tail[s] = (sq_tail[s] + 1) % sq_size[s];
@@ -1124,7 +1130,7 @@ module tb_hn_fetch;
     for (int i = 0; i < 20 && taken < 4; i++) begin
       refused = n_refused;
       offer_pick((taken == 3) ? other : s, 4);
-      repeat (2) @(negedge clk);
+      while (pick_taken_q) @(negedge clk);
       if (n_refused == refused) taken++;
       n = 0;
       while (claims.size() != 0 || sq_pipe.size() != 0 || cq_pipe.size() != 0) begin
@@ -1173,6 +1179,7 @@ module tb_hn_fetch;
     repeat (2) @(negedge clk);
     del_before = n_deleting;
     disp_before = dispatched[s];
+    sq_tail[s] = sq_fp[s];
     for (int i = 0; i < 4 && i < sq_size[s] - 1; i++) begin
       mem[s][sq_tail[s]] = new_entry(s);
       sq_tail[s] = (sq_tail[s] + 1) % sq_size[s];
