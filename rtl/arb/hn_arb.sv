@@ -162,10 +162,17 @@ module hn_arb
   // this slot, the requester after the new pointer is the second hit of the
   // group it came from, so the stale view still serves every SQ in turn. After
   // a controller reset the stale view offers only whole groups.
-  logic [NumSlots-1:0] slot_valid;
-  logic [NumSlots-1:0][QidW-1:0] slot_qid;
+  typedef struct packed {
+    logic            valid;
+    logic [QidW-1:0] qid;
+  } slot_pick_t;
 
-  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_stage2
+  function automatic slot_pick_t pick_after(
+      input logic [QidW-1:0] pointer, input logic moved, input logic [QidW-1:0] s1_pointer,
+      input logic [NumGroups-1:0] group_any, input hn_arb_hit_t [NumGroups-1:0] group_first,
+      input hn_arb_hit_t [NumGroups-1:0] group_second, input hn_arb_hit_t up_first,
+      input hn_arb_hit_t up_second, input logic [GroupW-1:0] up_group);
+    slot_pick_t result;
     logic [GroupW-1:0] cur_group;
     logic [OffsetW-1:0] cur_offset;
     hn_arb_hit_t above;
@@ -177,58 +184,72 @@ module hn_arb
     logic wrap_valid;
     logic [GroupW-1:0] wrap_group;
     logic [GroupW-1:0] sel_group;
-    hn_arb_hit_t sel_first;
+    logic [OffsetW-1:0] sel_offset;
 
-    logic unused_sel;
-    assign unused_sel = sel_first.valid;
-
-    assign cur_group  = GroupW'(last_qid[s] >> OffsetW);
-    assign cur_offset = last_qid[s][OffsetW-1:0];
-
-    always_comb begin
-      cur_first  = '0;
-      cur_second = '0;
-      for (int g = 0; g < int'(NumGroups); g++) begin
-        if (cur_group == GroupW'(g)) begin
-          cur_first  = s1_first_q[s][g];
-          cur_second = s1_second_q[s][g];
-        end
-      end
-
-      if (s1_last_q[s] == last_qid[s]) above = s1_above_first_q[s];
-      else if (!picked[s]) above = '0;
-      else if (s1_above_first_q[s].valid && s1_above_group_q[s] == cur_group &&
-               s1_above_first_q[s].offset == cur_offset)
-        above = s1_above_second_q[s];
-      else if (cur_first.valid && cur_first.offset == cur_offset) above = cur_second;
-      else above = '0;
-
-      for (int g = 0; g < int'(NumGroups); g++) begin
-        later_any[g] = s1_any_q[s][g] && (g > int'(cur_group));
-      end
-      later_valid = |later_any;
-      later_group = '0;
-      wrap_group  = '0;
-      for (int g = int'(NumGroups) - 1; g >= 0; g--) begin
-        if (later_any[g]) later_group = GroupW'(g);
-        if (s1_any_q[s][g]) wrap_group = GroupW'(g);
-      end
-      wrap_valid = |s1_any_q[s];
-
-      sel_group  = later_valid ? later_group : wrap_group;
-      sel_first  = '0;
-      for (int g = 0; g < int'(NumGroups); g++) begin
-        if (sel_group == GroupW'(g)) sel_first = s1_first_q[s][g];
-      end
-
-      if (above.valid) begin
-        slot_valid[s] = 1'b1;
-        slot_qid[s]   = QidW'({cur_group, above.offset});
-      end else begin
-        slot_valid[s] = wrap_valid;
-        slot_qid[s]   = QidW'({sel_group, sel_first.offset});
+    cur_group  = GroupW'(pointer >> OffsetW);
+    cur_offset = pointer[OffsetW-1:0];
+    cur_first  = '0;
+    cur_second = '0;
+    for (int g = 0; g < int'(NumGroups); g++) begin
+      if (cur_group == GroupW'(g)) begin
+        cur_first  = group_first[g];
+        cur_second = group_second[g];
       end
     end
+
+    if (s1_pointer == pointer) above = up_first;
+    else if (!moved) above = '0;
+    else if (up_first.valid && up_group == cur_group && up_first.offset == cur_offset)
+      above = up_second;
+    else if (cur_first.valid && cur_first.offset == cur_offset) above = cur_second;
+    else above = '0;
+
+    for (int g = 0; g < int'(NumGroups); g++) begin
+      later_any[g] = group_any[g] && (g > int'(cur_group));
+    end
+    later_valid = |later_any;
+    later_group = '0;
+    wrap_group  = '0;
+    for (int g = int'(NumGroups) - 1; g >= 0; g--) begin
+      if (later_any[g]) later_group = GroupW'(g);
+      if (group_any[g]) wrap_group = GroupW'(g);
+    end
+    wrap_valid = |group_any;
+
+    sel_group = later_valid ? later_group : wrap_group;
+    sel_offset = '0;
+    for (int g = 0; g < int'(NumGroups); g++) begin
+      if (sel_group == GroupW'(g)) sel_offset = group_first[g].offset;
+    end
+
+    if (above.valid) begin
+      result.valid = 1'b1;
+      result.qid   = QidW'({cur_group, above.offset});
+    end else begin
+      result.valid = wrap_valid;
+      result.qid   = QidW'({sel_group, sel_offset});
+    end
+    return result;
+  endfunction
+
+  // Both pointers of a slot are worked through, the one before the previous
+  // cycle's pick and that pick, and commit_q only selects the result, which
+  // keeps it out of the group compares.
+  logic [NumSlots-1:0] slot_valid;
+  logic [NumSlots-1:0][QidW-1:0] slot_qid;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_stage2
+    slot_pick_t held_pick;
+    slot_pick_t moved_pick;
+
+    assign held_pick = pick_after(last_q[s], 1'b0, s1_last_q[s], s1_any_q[s], s1_first_q[s],
+                                  s1_second_q[s], s1_above_first_q[s], s1_above_second_q[s],
+                                  s1_above_group_q[s]);
+    assign moved_pick = pick_after(pick_o.qid, 1'b1, s1_last_q[s], s1_any_q[s], s1_first_q[s],
+                                   s1_second_q[s], s1_above_first_q[s], s1_above_second_q[s],
+                                   s1_above_group_q[s]);
+    assign slot_valid[s] = picked[s] ? moved_pick.valid : held_pick.valid;
+    assign slot_qid[s] = picked[s] ? moved_pick.qid : held_pick.qid;
   end
 
   // ---------------------------------------------------------------------------
