@@ -130,14 +130,19 @@ module hn_fetch_disp
     end
   end
 
-  // The entry is loaded without looking at the controller reset, which only
-  // clears the valid flag, to keep the reset out of the wide load enable.
+  // The entry is loaded whenever the register is free, taken or not, and only
+  // the valid flag follows the take and the controller reset. This keeps the
+  // destination checks out of the wide load enable and the ROB valids out of
+  // its select.
+  logic disp_open;
+
+  assign disp_open = !disp_valid_q || fire;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disp_q <= '0;
-    end else begin
-      if (take_adm) disp_q <= classify(adm_entry_i);
-      else if (take_io) disp_q <= classify(io_entry_i);
+    end else if (disp_open) begin
+      disp_q <= adm_valid_i ? classify(adm_entry_i) : classify(io_entry_i);
     end
   end
 
@@ -392,6 +397,7 @@ module hn_fetch_disp
   `HN_ASSERT(mbx_stable_a, mbx_held |=> ctrl_i.clear || (mbx_valid_o && $stable(mbx_o)))
   `HN_ASSERT(cpl_stable_a, cpl_held |=> ctrl_i.clear || (cpl_valid_o && $stable(cpl_o)))
   `HN_ASSERT(no_io_take_in_reset_a, ctrl_i.data_abort |-> !io_ready_o)
+  `HN_ASSERT(take_loads_entry_a, (take_adm || take_io) |-> disp_open && (take_adm == adm_valid_i))
   `HN_ASSERT(order_room_a, sent |-> order_room)
   `HN_ASSERT(consume_owed_a, order_pop |-> order_valid)
   `HN_ASSERT(cmd_open_in_queue_a, cmd_open_q <= cmd_level)
