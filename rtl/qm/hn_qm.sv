@@ -91,74 +91,14 @@ module hn_qm
   state_e state_d;
 
   // ---------------------------------------------------------------------------
-  // INPUT QUEUE
+  // INPUT QUEUE AND COMPLETIONS
   // ---------------------------------------------------------------------------
-  hn_qm_cmd_t adm_fields;
-  logic in_abort;
-  logic in_limit;
-  logic push;
-  logic pop;
-  logic [AdmPtrW-1:0] wr_ptr_q;
-  logic [AdmPtrW-1:0] rd_ptr_q;
-  logic [AdmCntW-1:0] count_q;
-  logic [AbortCntW-1:0] aborts_q;  // Aborts queued or running
-  logic imm_valid_q;  // Abort over the limit, completed at once
-  hn_complete_t imm_q;
-  logic out_valid_q;
-  logic out_abort_q;
-  hn_complete_t out_q;
-  logic out_take;
-  logic load_engine;
-  logic load_imm;
   hn_qm_cmd_t cmd;
-
-  assign adm_fields.opcode = adm_i.sqe[7:0];
-  assign adm_fields.prp1 = adm_i.sqe[32*6+:64];
-  assign adm_fields.cdw10 = adm_i.sqe[32*10+:32];
-  assign adm_fields.cdw11 = adm_i.sqe[32*11+:32];
-  assign adm_fields.cdw12 = adm_i.sqe[32*12+:16];
-  assign adm_fields.tag = adm_i.tag;
-  assign adm_fields.gen = adm_i.gen;
-
-  assign in_abort = (adm_fields.opcode == AdmAbort);
-  assign in_limit = in_abort && (32'(aborts_q) >= MaxAbortCmds);
-  assign adm_ready_o = rst_ni && (in_limit ? !imm_valid_q : (32'(count_q) < AdmDepth));
-  assign push = adm_valid_i && adm_ready_o && !in_limit;
-  assign pop = (state_q == StLoad);
-
-  hn_ram_1r1w #(
-      .Words(AdmDepth),
-      .Width($bits(hn_qm_cmd_t))
-  ) u_cmd_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (push),
-      .waddr_i(wr_ptr_q),
-      .wdata_i(adm_fields),
-      .wmask_i(1'b1),
-      .re_i   (state_q == StIdle),
-      .raddr_i(rd_ptr_q),
-      .rdata_o(cmd)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-      aborts_q <= '0;
-    end else if (ctrl_i.clear) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
-      aborts_q <= '0;
-    end else begin
-      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
-      if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
-      count_q  <= count_q + AdmCntW'(push) - AdmCntW'(pop);
-      aborts_q <= aborts_q + AbortCntW'(push && in_abort) - AbortCntW'(out_take && out_abort_q);
-    end
-  end
+  logic cmd_pending;
+  logic cpl_busy;
+  logic result_valid;
+  hn_status_t res_status_q;
+  logic [31:0] res_dw0_q;
 
   // ---------------------------------------------------------------------------
   // COMMAND FIELDS
@@ -202,6 +142,28 @@ module hn_qm
   assign f_nsqr = cmd.cdw11[15:0];
   assign f_ncqr = cmd.cdw11[31:16];
 
+  hn_qm_queue u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (ctrl_i.clear),
+      .adm_valid_i    (adm_valid_i),
+      .adm_ready_o    (adm_ready_o),
+      .adm_i          (adm_i),
+      .read_i         (state_q == StIdle),
+      .pop_i          (state_q == StLoad),
+      .cmd_o          (cmd),
+      .pending_o      (cmd_pending),
+      .running_i      (state_q != StIdle),
+      .result_valid_i (result_valid),
+      .result_status_i(res_status_q),
+      .result_dw0_i   (res_dw0_q),
+      .result_abort_i (is_abort),
+      .busy_o         (cpl_busy),
+      .cpl_valid_o    (cpl_valid_o),
+      .cpl_ready_i    (cpl_ready_i),
+      .cpl_o          (cpl_o)
+  );
+
   // ---------------------------------------------------------------------------
   // ALLOCATION
   // ---------------------------------------------------------------------------
@@ -232,22 +194,14 @@ module hn_qm
   logic sq_launch;
   hn_sq_op_e sq_kind;
   logic [15:0] sq_qid;
-  logic sq_req_q;
-  logic sq_wait_q;
-  hn_sq_op_t sq_op_q;
   hn_sq_rsp_t sq_res_q;
   logic sq_busy;
-  logic sq_mine;
 
   logic cq_launch;
   hn_cq_op_e cq_kind;
   logic [15:0] cq_qid;
-  logic cq_req_q;
-  logic cq_wait_q;
-  hn_cq_op_t cq_op_q;
   hn_cq_rsp_t cq_res_q;
   logic cq_busy;
-  logic cq_mine;
 
   hn_qcreate_t create;
 
@@ -264,60 +218,45 @@ module hn_qm
     create.ien = f_ien;
   end
 
-  assign sq_mine = sq_rsp_valid_i && (sq_rsp_i.src == SrcQm);
-  assign cq_mine = cq_rsp_valid_i && (cq_rsp_i.src == SrcQm);
-  assign sq_busy = sq_req_q || sq_wait_q;
-  assign cq_busy = cq_req_q || cq_wait_q;
+  hn_qm_req #(
+      .op_t  (hn_sq_op_t),
+      .rsp_t (hn_sq_rsp_t),
+      .kind_t(hn_sq_op_e)
+  ) u_sq_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .launch_i   (sq_launch),
+      .kind_i     (sq_kind),
+      .qid_i      (QidW'(sq_qid)),
+      .create_i   (create),
+      .op_valid_o (sq_op_valid_o),
+      .op_ready_i (sq_op_ready_i),
+      .op_o       (sq_op_o),
+      .rsp_valid_i(sq_rsp_valid_i),
+      .rsp_i      (sq_rsp_i),
+      .busy_o     (sq_busy),
+      .res_o      (sq_res_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sq_req_q  <= 1'b0;
-      sq_wait_q <= 1'b0;
-      sq_op_q   <= '0;
-      sq_res_q  <= '0;
-      cq_req_q  <= 1'b0;
-      cq_wait_q <= 1'b0;
-      cq_op_q   <= '0;
-      cq_res_q  <= '0;
-    end else begin
-      if (sq_launch) begin
-        sq_req_q <= 1'b1;
-        sq_op_q <= '0;
-        sq_op_q.kind <= sq_kind;
-        sq_op_q.src <= SrcQm;
-        sq_op_q.qid <= QidW'(sq_qid);
-        sq_op_q.create <= create;
-      end else if (sq_req_q && sq_op_ready_i) begin
-        sq_req_q  <= 1'b0;
-        sq_wait_q <= 1'b1;
-      end
-      if (sq_mine && sq_wait_q) begin
-        sq_wait_q <= 1'b0;
-        sq_res_q  <= sq_rsp_i;
-      end
-
-      if (cq_launch) begin
-        cq_req_q <= 1'b1;
-        cq_op_q <= '0;
-        cq_op_q.kind <= cq_kind;
-        cq_op_q.src <= SrcQm;
-        cq_op_q.qid <= QidW'(cq_qid);
-        cq_op_q.create <= create;
-      end else if (cq_req_q && cq_op_ready_i) begin
-        cq_req_q  <= 1'b0;
-        cq_wait_q <= 1'b1;
-      end
-      if (cq_mine && cq_wait_q) begin
-        cq_wait_q <= 1'b0;
-        cq_res_q  <= cq_rsp_i;
-      end
-    end
-  end
-
-  assign sq_op_valid_o = sq_req_q;
-  assign sq_op_o = sq_op_q;
-  assign cq_op_valid_o = cq_req_q;
-  assign cq_op_o = cq_op_q;
+  hn_qm_req #(
+      .op_t  (hn_cq_op_t),
+      .rsp_t (hn_cq_rsp_t),
+      .kind_t(hn_cq_op_e)
+  ) u_cq_req (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .launch_i   (cq_launch),
+      .kind_i     (cq_kind),
+      .qid_i      (QidW'(cq_qid)),
+      .create_i   (create),
+      .op_valid_o (cq_op_valid_o),
+      .op_ready_i (cq_op_ready_i),
+      .op_o       (cq_op_o),
+      .rsp_valid_i(cq_rsp_valid_i),
+      .rsp_i      (cq_rsp_i),
+      .busy_o     (cq_busy),
+      .res_o      (cq_res_q)
+  );
 
   hn_qm_check u_check (
       .clk_i         (clk_i),
@@ -394,8 +333,6 @@ module hn_qm
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  hn_status_t res_status_q;
-  logic [31:0] res_dw0_q;
   logic ack_seen_q;
   logic [QidW-1:0] del_cqid_q;  // CQ of the SQ being deleted
   logic [PollGapW-1:0] gap_q;
@@ -445,7 +382,7 @@ module hn_qm
     set_created = 1'b0;
 
     unique case (state_q)
-      StIdle: if (count_q != '0 && !stop) state_d = StLoad;
+      StIdle: if (cmd_pending && !stop) state_d = StLoad;
 
       StLoad: state_d = StCheck;
 
@@ -621,7 +558,7 @@ module hn_qm
 
       StCpl: begin
         if (stop) state_d = StHalt;
-        else if (!out_valid_q && !imm_valid_q) state_d = StIdle;
+        else if (!cpl_busy) state_d = StIdle;
       end
 
       StHalt: state_d = StHalt;
@@ -630,9 +567,7 @@ module hn_qm
     endcase
   end
 
-  assign load_engine = (state_q == StCpl) && !stop && !out_valid_q && !imm_valid_q;
-  assign load_imm = !out_valid_q && imm_valid_q;
-  assign out_take = out_valid_q && cpl_ready_i;
+  assign result_valid = (state_q == StCpl) && !stop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -650,11 +585,6 @@ module hn_qm
       nsq_count_q <= 17'(NumIoQueues);
       ncq_count_q <= 17'(NumIoQueues);
       created_q <= 1'b0;
-      imm_valid_q <= 1'b0;
-      imm_q <= '0;
-      out_valid_q <= 1'b0;
-      out_abort_q <= 1'b0;
-      out_q <= '0;
     end else if (ctrl_i.clear) begin
       state_q <= StIdle;
       ack_seen_q <= 1'b0;
@@ -666,9 +596,6 @@ module hn_qm
       nsq_count_q <= 17'(NumIoQueues);
       ncq_count_q <= 17'(NumIoQueues);
       created_q <= 1'b0;
-      imm_valid_q <= 1'b0;
-      out_valid_q <= 1'b0;
-      out_abort_q <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -706,32 +633,6 @@ module hn_qm
         ctl_valid_q <= 1'b0;
       end
 
-      // completions, an Abort over the limit goes ahead of the engine
-      if (adm_valid_i && adm_ready_o && in_limit) begin
-        imm_valid_q <= 1'b1;
-        imm_q.tag <= adm_i.tag;
-        imm_q.gen <= adm_i.gen;
-        imm_q.status <= hn_status(SctCmdSpecific, ScAbortLimit);
-        imm_q.dw0 <= '0;
-        imm_q.dw1 <= '0;
-      end else if (load_imm) begin
-        imm_valid_q <= 1'b0;
-      end
-      if (load_imm) begin
-        out_valid_q <= 1'b1;
-        out_abort_q <= 1'b0;
-        out_q <= imm_q;
-      end else if (load_engine) begin
-        out_valid_q <= 1'b1;
-        out_abort_q <= is_abort;
-        out_q.tag <= cmd.tag;
-        out_q.gen <= cmd.gen;
-        out_q.status <= res_status_q;
-        out_q.dw0 <= res_dw0_q;
-        out_q.dw1 <= '0;
-      end else if (out_take) begin
-        out_valid_q <= 1'b0;
-      end
     end
   end
 
@@ -741,11 +642,8 @@ module hn_qm
   assign abort_o.cid = cmd.cdw10[31:16];
   assign ctl_valid_o = ctl_valid_q;
   assign ctl_o = ctl_q;
-  assign cpl_valid_o = out_valid_q;
-  assign cpl_o = out_q;
-
-  assign idle_o = ((state_q == StIdle) || (state_q == StHalt)) && !out_valid_q && !imm_valid_q &&
-      ((count_q == '0) || stop);
+  assign idle_o = ((state_q == StIdle) || (state_q == StHalt)) && !cpl_busy &&
+      (!cmd_pending || stop);
 
   // Only some fields of the broadcasts and settings matter here
   logic unused_inputs;
@@ -755,26 +653,12 @@ module hn_qm
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
-  `HN_ASSERT_STABLE(sq_op_stable_a, sq_op_valid_o, sq_op_ready_i, sq_op_o)
-  `HN_ASSERT_STABLE(cq_op_stable_a, cq_op_valid_o, cq_op_ready_i, cq_op_o)
   `HN_ASSERT_STABLE(abort_stable_a, abort_valid_o, abort_ready_i, abort_o)
   `HN_ASSERT_STABLE(ctl_stable_a, ctl_valid_o, ctl_ready_i, ctl_o)
-  `HN_ASSERT_STABLE(cpl_stable_a, cpl_valid_o, cpl_ready_i, cpl_o)
-  `HN_ASSERT(sq_rsp_expected_a, sq_mine |-> sq_wait_q)
-  `HN_ASSERT(cq_rsp_expected_a, cq_mine |-> cq_wait_q)
   `HN_ASSERT(abort_rsp_expected_a, abort_rsp_valid_i |-> (state_q == StAbortWait))
-  `HN_ASSERT(queue_level_a, 32'(count_q) <= AdmDepth)
-  `HN_ASSERT(abort_count_a, 32'(aborts_q) <= MaxAbortCmds)
-  `HN_ASSERT(abort_in_queue_a,
-             32'(aborts_q) <= 32'(count_q) + 32'(state_q != StIdle) + 32'(out_valid_q))
-  `HN_ASSERT(no_sq_launch_when_busy_a, sq_launch |-> !sq_busy)
-  `HN_ASSERT(no_cq_launch_when_busy_a, cq_launch |-> !cq_busy)
   `HN_ASSERT(
       opcode_routed_a,
       (state_q == StVerdict) |-> (is_create_cq || is_create_sq || is_delete_sq || is_delete_cq || is_set || is_get || is_abort))
-  `HN_ASSERT_KNOWN(cpl_valid_known_a, cpl_valid_o)
-  `HN_ASSERT(cpl_known_a, cpl_valid_o |-> !$isunknown(cpl_o))
-  `HN_COVER(abort_limit_cover_c, adm_valid_i && adm_ready_o && in_limit)
   `HN_ASSERT(delete_without_claims_a,
              (state_q == StPoll) && (state_d == StDeleteSq) |-> !claim_busy_i)
   `HN_COVER(delete_claim_wait_c,
