@@ -1183,7 +1183,7 @@ in the queue in front of ``be_cmd`` is still offered to the FTL, possibly after
 FTL after the mark has taken effect in the fetch engine. A command leaves the
 reorder buffer only after the last beat of its entry has arrived, so a command
 whose entry data returns after ``CtlFlushSq`` is offered on ``be_ctl`` always
-completes with 0h/08h and never reaches ``be_cmd``. The command completes
+completes with 0h/08h and never reaches ``be_cmd``. Delete I/O SQ completes
 with Success once the FTL's ACK for that SQ has arrived, every command
 fetched from the SQ has had its CQ entry written (write response returned),
 and every CQ slot reserved for a claim of the SQ has been used or given back
