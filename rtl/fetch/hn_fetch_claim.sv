@@ -181,14 +181,6 @@ module hn_fetch_claim
   logic unreserve_room;
   logic [2:0] unreserve_level;
   logic [2:0] consume_level;
-  logic claim_wait_room;
-  logic [2:0] claim_wait_level;
-  logic unclaim_wait_room;
-  logic [2:0] unclaim_wait_level;
-  logic reserve_wait_room;
-  logic [2:0] reserve_wait_level;
-  logic unreserve_wait_room;
-  logic [2:0] unreserve_wait_level;
   logic [2:0] order_level;
   logic unclaim_push;
   fix_t unclaim_d;
@@ -405,69 +397,46 @@ module hn_fetch_claim
   assign reserve_wait_pop = cq_use && (cq_rsp_i.kind == CqOpReserve) && reserve_wait_valid;
   assign unreserve_wait_pop = cq_use && (cq_rsp_i.kind == CqOpUnreserve) && unreserve_wait_valid;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_claim_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(sq_taken && (sq_op_q.kind == SqOpClaim)),
-      .push_ready_o(claim_wait_room),
-      .push_data_i (sq_op_entry_q),
-      .pop_valid_o (claim_wait_valid),
-      .pop_ready_i (claim_wait_pop),
-      .pop_data_o  (claim_wait_head),
-      .level_o     (claim_wait_level)
-  );
+  // One queue of claim entries per op kind: claim, unclaim, reserve, unreserve
+  localparam int unsigned WaitKinds = 4;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_unclaim_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(sq_taken && (sq_op_q.kind == SqOpUnclaim)),
-      .push_ready_o(unclaim_wait_room),
-      .push_data_i (sq_op_entry_q),
-      .pop_valid_o (unclaim_wait_valid),
-      .pop_ready_i (unclaim_wait_pop),
-      .pop_data_o  (unclaim_wait_head),
-      .level_o     (unclaim_wait_level)
-  );
+  logic [WaitKinds-1:0] wait_push;
+  logic [WaitKinds-1:0] wait_room;
+  logic [WaitKinds-1:0] wait_valid;
+  logic [WaitKinds-1:0] wait_pop;
+  logic [WaitKinds-1:0][ClaimW-1:0] wait_entry;
+  logic [WaitKinds-1:0][ClaimW-1:0] wait_head;
+  logic [WaitKinds-1:0][2:0] wait_level;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_reserve_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(cq_taken && (cq_op_q.kind == CqOpReserve)),
-      .push_ready_o(reserve_wait_room),
-      .push_data_i (cq_op_entry_q),
-      .pop_valid_o (reserve_wait_valid),
-      .pop_ready_i (reserve_wait_pop),
-      .pop_data_o  (reserve_wait_head),
-      .level_o     (reserve_wait_level)
-  );
+  assign wait_push = {
+    cq_taken && (cq_op_q.kind == CqOpUnreserve),
+    cq_taken && (cq_op_q.kind == CqOpReserve),
+    sq_taken && (sq_op_q.kind == SqOpUnclaim),
+    sq_taken && (sq_op_q.kind == SqOpClaim)
+  };
+  assign wait_entry = {cq_op_entry_q, cq_op_entry_q, sq_op_entry_q, sq_op_entry_q};
+  assign wait_pop = {unreserve_wait_pop, reserve_wait_pop, unclaim_wait_pop, claim_wait_pop};
+  assign {unreserve_wait_valid, reserve_wait_valid, unclaim_wait_valid, claim_wait_valid} =
+      wait_valid;
+  assign {unreserve_wait_head, reserve_wait_head, unclaim_wait_head, claim_wait_head} = wait_head;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_unreserve_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(cq_taken && (cq_op_q.kind == CqOpUnreserve)),
-      .push_ready_o(unreserve_wait_room),
-      .push_data_i (cq_op_entry_q),
-      .pop_valid_o (unreserve_wait_valid),
-      .pop_ready_i (unreserve_wait_pop),
-      .pop_data_o  (unreserve_wait_head),
-      .level_o     (unreserve_wait_level)
-  );
+  for (genvar k = 0; k < WaitKinds; k++) begin : g_wait
+    hn_fifo #(
+        .Width(ClaimW),
+        .Depth(MaxClaims)
+    ) u_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (ctrl_i.clear),
+        .push_valid_i(wait_push[k]),
+        .push_ready_o(wait_room[k]),
+        .push_data_i (wait_entry[k]),
+        .pop_valid_o (wait_valid[k]),
+        .pop_ready_i (wait_pop[k]),
+        .pop_data_o  (wait_head[k]),
+        .level_o     (wait_level[k])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // RESOLVE
@@ -680,8 +649,8 @@ module hn_fetch_claim
       !unreserve_pending && !consume_pending && (sq_out_q == '0) && (cq_out_q == '0) && room_idle;
 
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, sq_rsp_i, cq_rsp_i, claim_wait_valid, unclaim_wait_valid,
-                         reserve_wait_valid, unreserve_wait_valid, oldest, unclaim_level, unreserve_level, consume_level, claim_wait_level, unclaim_wait_level, reserve_wait_level, unreserve_wait_level, order_level};
+  assign unused_bits = ^{ctrl_i, sq_rsp_i, cq_rsp_i, oldest, unclaim_level, unreserve_level,
+                         consume_level, wait_level, order_level};
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -719,10 +688,6 @@ module hn_fetch_claim
   `HN_ASSERT(refuse_room_a, pick_refuse |-> !refuse_held)
   `HN_ASSERT(unclaim_room_a, unclaim_push |-> unclaim_room)
   `HN_ASSERT(unreserve_room_a, unreserve_push |-> unreserve_room)
-  `HN_ASSERT(claim_wait_room_a, sq_taken && (sq_op_q.kind == SqOpClaim) |-> claim_wait_room)
-  `HN_ASSERT(unclaim_wait_room_a, sq_taken && (sq_op_q.kind == SqOpUnclaim) |-> unclaim_wait_room)
-  `HN_ASSERT(reserve_wait_room_a, cq_taken && (cq_op_q.kind == CqOpReserve) |-> reserve_wait_room)
-  `HN_ASSERT(unreserve_wait_room_a,
-             cq_taken && (cq_op_q.kind == CqOpUnreserve) |-> unreserve_wait_room)
+  `HN_ASSERT(wait_room_a, (wait_push & ~wait_room) == '0)
 
 endmodule
