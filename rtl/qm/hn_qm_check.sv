@@ -86,9 +86,10 @@ module hn_qm_check
     hn_qm_cmb_t cmb_q;
     logic cbai;
     logic unused_cmbmsc;
-    logic hi_low_carry;
-    logic [HiLowW-1:0] hi_low_inc;
-    logic [HiHighW-1:0] hi_high_inc;
+    logic low_carry_q;
+    logic [HiLowW-1:0] low_inc_q;
+    logic [HiHighW-1:0] high_inc_q;
+    logic [HiHighW-1:0] high_q;
 
     // CRE only gates register reads, the queue range follows CMSE
     assign unused_cmbmsc = ^{cmbmsc_i[11:2], cmbmsc_i[0]};
@@ -96,9 +97,22 @@ module hn_qm_check
     // CBA + 32 KiB above 2^64 only for the last 32 KiB of the address space
     assign cbai = (&cmbmsc_i[63:15]) && (cmbmsc_i[14:12] != '0);
 
-    // Carry select on the upper half of CBA + 32 KiB
-    assign {hi_low_carry, hi_low_inc} = {1'b0, cmb_q.hi[HiLowW-1:0]} + (HiLowW + 1)'(1);
-    assign hi_high_inc = cmb_q.hi[48:HiLowW] + HiHighW'(1);
+    // CBA + 32 KiB takes two cycles: both halves are incremented apart and the
+    // low carry is registered with them. CMBMSC changes only by a register
+    // write, long before a Create that could read the range.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        low_carry_q <= 1'b0;
+        low_inc_q <= '0;
+        high_inc_q <= '0;
+        high_q <= '0;
+      end else begin
+        low_carry_q <= &cmb_q.hi[HiLowW-1:0];
+        low_inc_q <= cmb_q.hi[HiLowW-1:0] + HiLowW'(1);
+        high_inc_q <= cmb_q.hi[48:HiLowW] + HiHighW'(1);
+        high_q <= cmb_q.hi[48:HiLowW];
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -106,7 +120,7 @@ module hn_qm_check
       end else begin
         cmb_q.en <= cmbmsc_i[1] && !cbai;
         cmb_q.hi <= cmbmsc_i[63:15];
-        cmb_q.hi_next <= {hi_low_carry ? hi_high_inc : cmb_q.hi[48:HiLowW], hi_low_inc};
+        cmb_q.hi_next <= {low_carry_q ? high_inc_q : high_q, low_inc_q};
         cmb_q.lo <= cmbmsc_i[14:12];
       end
     end
