@@ -1154,7 +1154,7 @@ module tb_hn_fetch;
     mark.cqid = QidW'(sq_cqid[s]);
     mark.deleting = 1'b1;
     marked = 0;
-    foreach (claimed[s][i]) begin
+    for (int i = 0; i < claimed[s].size(); i++) begin
       claimed[s][i].deleting = 1;
       marked++;
     end
