@@ -94,6 +94,10 @@ module hn_fetch_claim
   logic [QidW-1:0] pick_cqid;
   logic pick_wide;
   logic pick_live;
+  logic pick_load;
+  logic pick_valid;
+  hn_pick_t pick;
+  logic pick_take;
 
   hn_fetch_bind u_bind (
       .clk_i         (clk_i),
@@ -102,7 +106,12 @@ module hn_fetch_claim
       .sq_rsp_valid_i(sq_rsp_valid_i),
       .sq_rsp_i      (sq_rsp_i),
       .pick_valid_i  (pick_valid_i),
-      .pick_qid_i    (pick_i.qid),
+      .pick_ready_o  (pick_ready_o),
+      .pick_i        (pick_i),
+      .load_o        (pick_load),
+      .held_valid_o  (pick_valid),
+      .held_o        (pick),
+      .take_i        (pick_take),
       .ready_o       (cqid_ok),
       .cqid_o        (pick_cqid),
       .wide_o        (pick_wide),
@@ -123,18 +132,18 @@ module hn_fetch_claim
   logic unclaim_pending;
   logic unreserve_pending;
   logic consume_pending;
-  logic pick_take;
+  logic take_ready;
   logic pick_issue;
   logic pick_refuse;
 
-  assign pick_admin = (pick_i.qid == '0);
+  assign pick_admin = (pick.qid == '0);
 
   always_comb begin
     busy_hit   = 1'b0;
     free_found = 1'b0;
     free_entry = '0;
     for (int e = MaxClaims - 1; e >= 0; e--) begin
-      if (claim_q[e].valid && (claim_q[e].qid == pick_i.qid)) busy_hit = 1'b1;
+      if (claim_q[e].valid && (claim_q[e].qid == pick.qid)) busy_hit = 1'b1;
       if (!claim_q[e].valid) begin
         free_found = 1'b1;
         free_entry = ClaimW'(e);
@@ -146,12 +155,21 @@ module hn_fetch_claim
   logic cq_op_valid_q;
   logic order_ready;
 
+  logic loaded_q;  // the held pick was loaded in the previous cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) loaded_q <= 1'b0;
+    else loaded_q <= pick_load;
+  end
+
   assign sq_slot_free = (!sq_op_valid_q || sq_op_ready_i) && !unclaim_pending && !consume_pending;
   // The admin SQ reserves no CQ slot, so its picks need no CQ op.
   assign cq_slot_free = pick_admin || ((!cq_op_valid_q || cq_op_ready_i) && !unreserve_pending);
-  assign pick_ready_o = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
-      cq_slot_free && !refuse_held && order_ready;
-  assign pick_take = pick_valid_i && pick_ready_o;
+  // A pick without room waits a cycle before it is refused, so that the
+  // refusal rests on the room seen after the pick was loaded.
+  assign take_ready = ctrl_i.fetch_en && !ctrl_i.clear && cqid_ok && free_found && sq_slot_free &&
+      cq_slot_free && !refuse_held && order_ready && !(loaded_q && (limit == '0));
+  assign pick_take = pick_valid && take_ready;
   assign pick_refuse = pick_take && (busy_hit || (limit == '0) || !pick_live);
   assign pick_issue = pick_take && !pick_refuse;
 
@@ -163,14 +181,6 @@ module hn_fetch_claim
   logic unreserve_room;
   logic [2:0] unreserve_level;
   logic [2:0] consume_level;
-  logic claim_wait_room;
-  logic [2:0] claim_wait_level;
-  logic unclaim_wait_room;
-  logic [2:0] unclaim_wait_level;
-  logic reserve_wait_room;
-  logic [2:0] reserve_wait_level;
-  logic unreserve_wait_room;
-  logic [2:0] unreserve_wait_level;
   logic [2:0] order_level;
   logic unclaim_push;
   fix_t unclaim_d;
@@ -267,7 +277,7 @@ module hn_fetch_claim
       sq_op_d.value = QCntW'(1);
     end else begin
       sq_op_d.kind = SqOpClaim;
-      sq_op_d.qid = pick_i.qid;
+      sq_op_d.qid = pick.qid;
       sq_op_d.value = QCntW'(limit);
       sq_entry_d = free_entry;
     end
@@ -289,7 +299,7 @@ module hn_fetch_claim
       cq_op_d.kind = CqOpReserve;
       cq_op_d.qid = pick_cqid;
       cq_op_d.value = QCntW'(limit);
-      cq_op_d.tag = TagW'(pick_i.qid);
+      cq_op_d.tag = TagW'(pick.qid);
       cq_entry_d = free_entry;
     end
     cq_open = !cq_op_valid_q || cq_op_ready_i;
@@ -387,69 +397,46 @@ module hn_fetch_claim
   assign reserve_wait_pop = cq_use && (cq_rsp_i.kind == CqOpReserve) && reserve_wait_valid;
   assign unreserve_wait_pop = cq_use && (cq_rsp_i.kind == CqOpUnreserve) && unreserve_wait_valid;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_claim_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(sq_taken && (sq_op_q.kind == SqOpClaim)),
-      .push_ready_o(claim_wait_room),
-      .push_data_i (sq_op_entry_q),
-      .pop_valid_o (claim_wait_valid),
-      .pop_ready_i (claim_wait_pop),
-      .pop_data_o  (claim_wait_head),
-      .level_o     (claim_wait_level)
-  );
+  // One queue of claim entries per op kind: claim, unclaim, reserve, unreserve
+  localparam int unsigned WaitKinds = 4;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_unclaim_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(sq_taken && (sq_op_q.kind == SqOpUnclaim)),
-      .push_ready_o(unclaim_wait_room),
-      .push_data_i (sq_op_entry_q),
-      .pop_valid_o (unclaim_wait_valid),
-      .pop_ready_i (unclaim_wait_pop),
-      .pop_data_o  (unclaim_wait_head),
-      .level_o     (unclaim_wait_level)
-  );
+  logic [WaitKinds-1:0] wait_push;
+  logic [WaitKinds-1:0] wait_room;
+  logic [WaitKinds-1:0] wait_valid;
+  logic [WaitKinds-1:0] wait_pop;
+  logic [WaitKinds-1:0][ClaimW-1:0] wait_entry;
+  logic [WaitKinds-1:0][ClaimW-1:0] wait_head;
+  logic [WaitKinds-1:0][2:0] wait_level;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_reserve_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(cq_taken && (cq_op_q.kind == CqOpReserve)),
-      .push_ready_o(reserve_wait_room),
-      .push_data_i (cq_op_entry_q),
-      .pop_valid_o (reserve_wait_valid),
-      .pop_ready_i (reserve_wait_pop),
-      .pop_data_o  (reserve_wait_head),
-      .level_o     (reserve_wait_level)
-  );
+  assign wait_push = {
+    cq_taken && (cq_op_q.kind == CqOpUnreserve),
+    cq_taken && (cq_op_q.kind == CqOpReserve),
+    sq_taken && (sq_op_q.kind == SqOpUnclaim),
+    sq_taken && (sq_op_q.kind == SqOpClaim)
+  };
+  assign wait_entry = {cq_op_entry_q, cq_op_entry_q, sq_op_entry_q, sq_op_entry_q};
+  assign wait_pop = {unreserve_wait_pop, reserve_wait_pop, unclaim_wait_pop, claim_wait_pop};
+  assign {unreserve_wait_valid, reserve_wait_valid, unclaim_wait_valid, claim_wait_valid} =
+      wait_valid;
+  assign {unreserve_wait_head, reserve_wait_head, unclaim_wait_head, claim_wait_head} = wait_head;
 
-  hn_fifo #(
-      .Width(ClaimW),
-      .Depth(MaxClaims)
-  ) u_unreserve_wait (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (ctrl_i.clear),
-      .push_valid_i(cq_taken && (cq_op_q.kind == CqOpUnreserve)),
-      .push_ready_o(unreserve_wait_room),
-      .push_data_i (cq_op_entry_q),
-      .pop_valid_o (unreserve_wait_valid),
-      .pop_ready_i (unreserve_wait_pop),
-      .pop_data_o  (unreserve_wait_head),
-      .level_o     (unreserve_wait_level)
-  );
+  for (genvar k = 0; k < WaitKinds; k++) begin : g_wait
+    hn_fifo #(
+        .Width(ClaimW),
+        .Depth(MaxClaims)
+    ) u_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (ctrl_i.clear),
+        .push_valid_i(wait_push[k]),
+        .push_ready_o(wait_room[k]),
+        .push_data_i (wait_entry[k]),
+        .pop_valid_o (wait_valid[k]),
+        .pop_ready_i (wait_pop[k]),
+        .pop_data_o  (wait_head[k]),
+        .level_o     (wait_level[k])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // RESOLVE
@@ -531,15 +518,21 @@ module hn_fetch_claim
   // ---------------------------------------------------------------------------
   // CLAIM TABLE
   // ---------------------------------------------------------------------------
+  // A claim answered before the deleting mark of its SQ takes the mark here,
+  // since it may wait for a read ID long after the mark.
+  logic mark_seen;
+
+  assign mark_seen = sq_rsp_valid_i && (sq_rsp_i.kind == SqOpMarkDel) && sq_rsp_i.ok;
+
   always_comb begin
     claim_d = claim_q;
     if (pick_issue) begin
       claim_d[free_entry] = '0;
       claim_d[free_entry].valid = 1'b1;
-      claim_d[free_entry].qid = pick_i.qid;
+      claim_d[free_entry].qid = pick.qid;
       claim_d[free_entry].cqid = pick_cqid;
-      claim_d[free_entry].cls = pick_i.cls;
-      claim_d[free_entry].charge = pick_i.charge;
+      claim_d[free_entry].cls = pick.cls;
+      claim_d[free_entry].charge = pick.charge;
       claim_d[free_entry].limit = limit;
       claim_d[free_entry].admin = pick_admin;
       claim_d[free_entry].wide = pick_wide;
@@ -565,6 +558,9 @@ module hn_fetch_claim
     if (unclaim_wait_pop) claim_d[unclaim_wait_head].fixing = 1'b0;
     if (unreserve_wait_pop) claim_d[unreserve_wait_head].fixing = 1'b0;
     for (int e = 0; e < MaxClaims; e++) begin
+      if (mark_seen && claim_q[e].valid && (claim_q[e].qid == sq_rsp_i.qid)) begin
+        claim_d[e].deleting = 1'b1;
+      end
       if (claim_d[e].resolved && !claim_d[e].fixing) claim_d[e].valid = 1'b0;
       if (!claim_d[e].valid) claim_d[e].resolved = 1'b0;
     end
@@ -608,6 +604,11 @@ module hn_fetch_claim
   // ROOM, PROMISES AND REFUNDS
   // ---------------------------------------------------------------------------
   logic room_idle;
+  logic next_admin;  // pick held in the next cycle
+  logic [3:0] next_charge;
+
+  assign next_admin  = pick_load ? (pick_i.qid == '0) : pick_admin;
+  assign next_charge = pick_load ? pick_i.charge : pick.charge;
 
   hn_fetch_room u_room (
       .clk_i            (clk_i),
@@ -623,8 +624,10 @@ module hn_fetch_claim
       .adm_ids_free_i   (adm_ids_free_i),
       .pick_admin_i     (pick_admin),
       .pick_wide_i      (pick_wide),
-      .pick_cls_i       (pick_i.cls),
-      .pick_charge_i    (pick_i.charge),
+      .pick_cls_i       (pick.cls),
+      .pick_charge_i    (pick.charge),
+      .next_admin_i     (next_admin),
+      .next_charge_i    (next_charge),
       .limit_o          (limit),
       .pick_issue_i     (pick_issue),
       .pick_refuse_i    (pick_refuse),
@@ -646,8 +649,8 @@ module hn_fetch_claim
       !unreserve_pending && !consume_pending && (sq_out_q == '0) && (cq_out_q == '0) && room_idle;
 
   logic unused_bits;
-  assign unused_bits = ^{ctrl_i, sq_rsp_i, cq_rsp_i, claim_wait_valid, unclaim_wait_valid,
-                         reserve_wait_valid, unreserve_wait_valid, oldest, unclaim_level, unreserve_level, consume_level, claim_wait_level, unclaim_wait_level, reserve_wait_level, unreserve_wait_level, order_level};
+  assign unused_bits = ^{ctrl_i, sq_rsp_i, cq_rsp_i, oldest, unclaim_level, unreserve_level,
+                         consume_level, wait_level, order_level};
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -656,6 +659,12 @@ module hn_fetch_claim
   logic sq_op_held;
   logic cq_op_held;
   logic alloc_held;
+  hn_fetch_alloc_t alloc_fixed;  // all but the deleting flag, which may rise while held
+
+  always_comb begin
+    alloc_fixed = alloc_o;
+    alloc_fixed.deleting = 1'b0;
+  end
 
   assign sq_op_held = sq_op_valid_o && !sq_op_ready_i && !ctrl_i.clear;
   assign cq_op_held = cq_op_valid_o && !cq_op_ready_i && !ctrl_i.clear;
@@ -663,7 +672,9 @@ module hn_fetch_claim
 
   `HN_ASSERT(sq_op_stable_a, sq_op_held |=> ctrl_i.clear || (sq_op_valid_o && $stable(sq_op_o)))
   `HN_ASSERT(cq_op_stable_a, cq_op_held |=> ctrl_i.clear || (cq_op_valid_o && $stable(cq_op_o)))
-  `HN_ASSERT(alloc_stable_a, alloc_held |=> ctrl_i.clear || (alloc_valid_o && $stable(alloc_o)))
+  `HN_ASSERT(alloc_stable_a,
+             alloc_held |=> ctrl_i.clear || (alloc_valid_o && $stable(alloc_fixed)))
+  `HN_ASSERT(alloc_mark_kept_a, alloc_held && alloc_o.deleting |=> ctrl_i.clear || alloc_o.deleting)
   `HN_ASSERT(
       claim_within_limit_a,
       claim_wait_pop && sq_rsp_i.ok |-> (BatchW'(sq_rsp_i.count) <= claim_q[claim_wait_head].limit))
@@ -672,15 +683,11 @@ module hn_fetch_claim
       reserve_wait_pop && cq_rsp_i.ok |-> (cq_rsp_i.count <= QCntW'(claim_q[reserve_wait_head].limit)))
   `HN_ASSERT(no_issue_after_mark_a, pick_issue |-> pick_live)
   `HN_ASSERT(reserve_names_sq_a,
-             cq_load && (cq_op_d.kind == CqOpReserve) |-> (QidW'(cq_op_d.tag) == pick_i.qid))
+             cq_load && (cq_op_d.kind == CqOpReserve) |-> (QidW'(cq_op_d.tag) == pick.qid))
   `HN_ASSERT(pick_issue_loads_both_a, pick_issue |-> sq_load && (cq_load || pick_admin))
   `HN_ASSERT(refuse_room_a, pick_refuse |-> !refuse_held)
   `HN_ASSERT(unclaim_room_a, unclaim_push |-> unclaim_room)
   `HN_ASSERT(unreserve_room_a, unreserve_push |-> unreserve_room)
-  `HN_ASSERT(claim_wait_room_a, sq_taken && (sq_op_q.kind == SqOpClaim) |-> claim_wait_room)
-  `HN_ASSERT(unclaim_wait_room_a, sq_taken && (sq_op_q.kind == SqOpUnclaim) |-> unclaim_wait_room)
-  `HN_ASSERT(reserve_wait_room_a, cq_taken && (cq_op_q.kind == CqOpReserve) |-> reserve_wait_room)
-  `HN_ASSERT(unreserve_wait_room_a,
-             cq_taken && (cq_op_q.kind == CqOpUnreserve) |-> unreserve_wait_room)
+  `HN_ASSERT(wait_room_a, (wait_push & ~wait_room) == '0)
 
 endmodule
