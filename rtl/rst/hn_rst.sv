@@ -94,6 +94,7 @@ module hn_rst
   logic [3:0] mps_q;
   logic [2:0] ams_q;
   logic [1:0] settle_q;
+  logic [1:0] quiet_q;  // fetch idle cycles left before the command count is trusted
 
   // ---------------------------------------------------------------------------
   // ENABLE CHECKS
@@ -266,7 +267,14 @@ module hn_rst
   // ---------------------------------------------------------------------------
   // SHUTDOWN
   // ---------------------------------------------------------------------------
+  // Commands already fetched are still dispatched, so the count of commands at
+  // the FTL and the admin engine is read only once fetch has been idle for a
+  // few cycles and its last record has reached the tracker's count. The count
+  // drops at the write response of the CQ entry.
   logic shn_start;
+  logic cmds_done;
+
+  assign cmds_done = (quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == '0);
 
   assign shn_start = (shn_prev_q == ShnNone) &&
       ((cc_i.shn == ShnNormal) || (cc_i.shn == ShnAbrupt)) && !shut_seen_q;
@@ -277,7 +285,7 @@ module hn_rst
       ShIdle: begin
         if (shn_start && running) sh_d = (cc_i.shn == ShnAbrupt) ? ShSend : ShWaitCmds;
       end
-      ShWaitCmds: if (active_cmds_i == '0) sh_d = ShSend;
+      ShWaitCmds: if (cmds_done) sh_d = ShSend;
       ShSend: if (shut_load) sh_d = ShAck;
       ShAck: if (ack_shut) sh_d = ShDone;
       ShDone: ;
@@ -291,6 +299,7 @@ module hn_rst
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sh_q <= ShIdle;
+      quiet_q <= '0;
       shst_q <= ShstNormal;
       shut_seen_q <= 1'b0;
       shut_abrupt_q <= 1'b0;
@@ -298,6 +307,8 @@ module hn_rst
     end else begin
       sh_q <= sh_d;
       shn_prev_q <= cc_i.shn;
+      if ((sh_q != ShWaitCmds) || !idle_i[IdleFetch]) quiet_q <= 2'(SettleCycles);
+      else if (quiet_q != '0) quiet_q <= quiet_q - 1'b1;
       if (shn_start) begin
         shut_seen_q <= 1'b1;
         shut_abrupt_q <= (cc_i.shn == ShnAbrupt);
@@ -459,6 +470,8 @@ module hn_rst
   `HN_ASSERT_KNOWN(csts_known_a, csts_o)
   `HN_ASSERT(axi_event_once_a, axi_load |=> !axi_wait_q)
   `HN_ASSERT(fatal_from_axi_a, running && axi_err |=> fatal_q && cfs_q)
+  `HN_ASSERT(shutdown_after_cmds_a,
+             running && (sh_q == ShSend) && !shut_abrupt_q |-> (active_cmds_i == '0))
   `HN_COVER(shutdown_done_c, (sh_q == ShAck) && ack_shut)
   `HN_COVER(fatal_axi_event_c, axi_load)
   `HN_COVER(reset_from_fatal_c, fatal_q && (state_q == RstDrain))

@@ -160,9 +160,12 @@ module hn_trk_update
           active_inc_o = counted_i;
         end
 
+        // A command of the FTL or the admin engine stays counted until the
+        // write response of its CQ entry, which a normal shutdown waits for.
         OpFree: begin
           if (state_i.state != TagFree) begin
             state_we_o = 1'b1;
+            active_dec_o = (rec_i.dest == DestFtl) || (rec_i.dest == DestQm);
             state_wdata_o.state = TagFree;
             state_wdata_o.gen = state_i.gen + 1'b1;
             state_wdata_o.indexed = 1'b0;
@@ -224,8 +227,7 @@ module hn_trk_update
             violation_o = 1'b1;
             reason = ReasonSecondComplete;
           end else if (state_i.state == TagActive) begin
-            state_we_o   = 1'b1;
-            active_dec_o = (rec_i.dest == DestFtl) || (rec_i.dest == DestQm);
+            state_we_o = 1'b1;
             if (state_i.count == '0) begin
               state_wdata_o.state = TagPosting;
               cpl_push_o = 1'b1;

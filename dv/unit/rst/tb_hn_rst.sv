@@ -1,4 +1,4 @@
-// Self-checking testbench of the reset and error controller: fatal causes and their events.
+// Self-checking testbench of the reset and error controller: fatal causes, events and shutdown.
 `timescale 1ns / 1ps
 
 module tb_hn_rst;
@@ -47,6 +47,8 @@ module tb_hn_rst;
   logic fw_rst_event;
   logic fw_rst_ack = 1'b0;
 
+  logic [TagW:0] active_cmds = '0;
+  logic [NumIdle-1:0] idle = '1;
   logic [NumFatal-1:0] fatal = '0;
   logic [NumAxiFatal-1:0][1:0] fatal_resp = '0;
   logic evt_valid;
@@ -80,8 +82,8 @@ module tb_hn_rst;
       .fw_rst_event_o(fw_rst_event),
       .fw_rst_ack_i  (fw_rst_ack),
       .cmd_drained_i (1'b1),
-      .active_cmds_i ('0),
-      .idle_i        ('1),
+      .active_cmds_i (active_cmds),
+      .idle_i        (idle),
       .fatal_i       (fatal),
       .fatal_resp_i  (fatal_resp),
       .evt_valid_o   (evt_valid),
@@ -112,16 +114,25 @@ module tb_hn_rst;
     end
   end
 
-  // Flush-all answered by the FTL, the reset event by firmware
+  // Flush-all and shutdown answered by the FTL, the reset event by firmware
   bit hold_ack = 1'b0;
   int unsigned flushes = 0;
+  int unsigned shutdowns = 0;
   int unsigned ack_wait = 0;
+  hn_ctl_kind_e ack_kind = CtlFlushAll;
+  longint unsigned shutdown_cycle = 0;
 
   always @(posedge clk) begin
     ack_valid  <= 1'b0;
     fw_rst_ack <= 1'b0;
-    if (rst_n && ctl_valid && (ctl.kind == CtlFlushAll)) begin
-      flushes++;
+    if (rst_n && ctl_valid && ((ctl.kind == CtlFlushAll) || (ctl.kind == CtlShutdown) ||
+                               (ctl.kind == CtlShutdownAbrupt))) begin
+      if (ctl.kind == CtlFlushAll) flushes++;
+      else begin
+        shutdowns++;
+        shutdown_cycle = cycle;
+      end
+      ack_kind = ctl.kind;
       ack_wait = 6;
     end else if (ack_wait > 1) begin
       ack_wait--;
@@ -129,7 +140,7 @@ module tb_hn_rst;
       ack_wait = 0;
       ack_valid <= 1'b1;
       ack.kind <= RspAck;
-      ack.ack_kind <= CtlFlushAll;
+      ack.ack_kind <= ack_kind;
     end
     if (rst_n && fw_rst_event && !fw_rst_ack && !hold_ack) fw_rst_ack <= 1'b1;
   end
@@ -318,6 +329,56 @@ module tb_hn_rst;
     want.delete();
     want.push_back(axi_evt(FatalQctx, RespSlvErr));
     expect_events(want, "AXI error after a bad enable and a reset");
+    clear_enable();
+
+    // Normal shutdown: CtlShutdown waits for fetch to stay idle and for every
+    // command at the FTL or the admin engine to have its CQ entry written
+    enable();
+    idle[IdleFetch] <= 1'b0;
+    active_cmds <= 3;
+    cc.shn = ShnNormal;
+    repeat (4) @(posedge clk);
+    if (csts.shst !== ShstOccuring) fail($sformatf("SHST %b after SHN 01b", csts.shst));
+    if (ctrl.fetch_en !== 1'b0) fail("fetch_en kept during the shutdown");
+    active_cmds <= 0;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdown offered while fetch was busy");
+    idle[IdleFetch] <= 1'b1;
+    active_cmds <= 1;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdown offered with a command open");
+    if (csts.shst !== ShstOccuring) fail("SHST complete with a command open");
+    active_cmds <= 0;
+    begin
+      longint unsigned zero_cycle;
+      zero_cycle = cycle;
+      repeat (20) @(posedge clk);
+      if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages", shutdowns));
+      else if (shutdown_cycle <= zero_cycle) fail("CtlShutdown offered before the count reached 0");
+    end
+    if (csts.shst !== ShstComplete) fail($sformatf("SHST %b after the shutdown ACK", csts.shst));
+
+    // Fetch turning idle in the cycle the count drops still waits its settle time
+    cc.shn = ShnNone;
+    clear_enable();
+    shutdowns = 0;
+    enable();
+    idle[IdleFetch] <= 1'b0;
+    cc.shn = ShnNormal;
+    repeat (6) @(posedge clk);
+    idle[IdleFetch] <= 1'b1;
+    active_cmds <= 0;
+    @(posedge clk);
+    idle[IdleFetch] <= 1'b0;
+    active_cmds <= 1;
+    repeat (10) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdown offered on a single idle cycle of fetch");
+    idle[IdleFetch] <= 1'b1;
+    active_cmds <= 0;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages after fetch settled", shutdowns));
+    if (csts.shst !== ShstComplete) fail("SHST not complete after fetch settled");
+    cc.shn = ShnNone;
     clear_enable();
 
     if (errors == 0) $display("PASS");

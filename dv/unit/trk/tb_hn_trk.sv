@@ -373,7 +373,6 @@ module tb_hn_trk;
     end else begin
       if ((c.gen != m_gen[t]) || (m_state[t] != MActive)) return;
     end
-    if ((m_rec[t].dest == DestFtl) || (m_rec[t].dest == DestQm)) m_active--;
     if (m_out[t] == 0) begin
       expect_cpl(t, c.status, c.dw0, c.dw1);
     end else begin
@@ -438,6 +437,8 @@ module tb_hn_trk;
     if (m_state[t] != MPosting) fail($sformatf("free of tag %0d not posted", t));
     m_state[t] = MFree;
     m_gen[t]   = m_gen[t] + 1'b1;
+    // counted until the write response of its CQ entry
+    if ((m_rec[t].dest == DestFtl) || (m_rec[t].dest == DestQm)) m_active--;
     if (m_indexed[t]) begin
       set_fill[set_of(m_rec[t].sqid, m_rec[t].cid)]--;
       key_tag.delete(key_of(m_rec[t].sqid, m_rec[t].cid));
