@@ -298,47 +298,42 @@ module hn_beif
   // ---------------------------------------------------------------------------
   // DONE TO THE FTL
   // ---------------------------------------------------------------------------
+  // The tracker's result goes to be_done straight from its queue, so the tracker
+  // sees it taken only in the cycle the FTL accepts it. A held COMPLETE must not
+  // post before that. Aborted results of DATA requests at the response head use
+  // a register of their own, which never replaces a tracker result on offer.
   logic done_q;
   hn_be_done_t done_data_q;
-  logic done_free;
-  logic done_take_trk;
+  logic trk_offer;
   logic done_take_abort;
-  logic done_abort_first_q;
   logic head_abort;
 
   assign head_abort = head_data && abort;
-  assign done_free = !done_q || be_done_ready_i;
-  assign done_take_abort = head_abort && done_free &&
-      (done_abort_first_q || !(done_valid_i && !done_fw_i));
-  assign done_take_trk = done_valid_i && !done_fw_i && done_free && !done_take_abort;
+  assign trk_offer = done_valid_i && !done_fw_i;
+  assign done_take_abort = head_abort &&
+      (done_q ? (be_done_ready_i && !trk_offer) : (!trk_offer || be_done_ready_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= 1'b0;
       done_data_q <= '0;
-      done_abort_first_q <= 1'b0;
     end else begin
-      if (done_take_trk || done_take_abort) begin
+      if (done_take_abort) begin
         done_q <= 1'b1;
-        done_abort_first_q <= done_take_trk;
-        if (done_take_trk) begin
-          done_data_q <= done_i;
-        end else begin
-          done_data_q <= '{
-              tag: rsp_head.tag,
-              gen: rsp_head.gen,
-              reqid: rsp_head.reqid,
-              status: DoneAborted
-          };
-        end
+        done_data_q <= '{
+            tag: rsp_head.tag,
+            gen: rsp_head.gen,
+            reqid: rsp_head.reqid,
+            status: DoneAborted
+        };
       end else if (be_done_ready_i) begin
         done_q <= 1'b0;
       end
     end
   end
 
-  assign be_done_valid_o = done_q;
-  assign be_done_o = done_data_q;
+  assign be_done_valid_o = done_q || trk_offer;
+  assign be_done_o = done_q ? done_data_q : done_i;
 
   // ---------------------------------------------------------------------------
   // FIRMWARE DONE QUEUE FEED
@@ -362,7 +357,7 @@ module hn_beif
     end
   end
 
-  assign done_ready_o = done_fw_i ? fw_done_ready : done_take_trk;
+  assign done_ready_o = done_fw_i ? fw_done_ready : (be_done_ready_i && !done_q);
 
   // ---------------------------------------------------------------------------
   // RESPONSE HEAD AND FIRMWARE REQUEST RELEASE
@@ -546,7 +541,8 @@ module hn_beif
   `HN_ASSERT_STABLE(cpl_stable_a, complete_valid_o, complete_ready_i, {complete_o, complete_fw_o})
   `HN_ASSERT(one_data_source_a, !(data_take_ftl && data_take_fw))
   `HN_ASSERT(one_cpl_source_a, !(cpl_take_ftl && cpl_take_fw))
-  `HN_ASSERT(one_done_source_a, !(done_take_trk && done_take_abort))
+  `HN_ASSERT(done_taken_by_ftl_a,
+             trk_offer && done_ready_o |-> be_done_valid_o && be_done_ready_i && (be_done_o == done_i))
   `HN_ASSERT(no_cmd_in_reset_a, abort |-> !(cmd_valid_i && cmd_ready_o))
   `HN_ASSERT(nothing_to_tracker_in_reset_a,
              abort |-> !(data_take_ftl || data_take_fw || cpl_take_ftl || cpl_take_fw))

@@ -635,8 +635,11 @@ module hn_cpl
       .idle_o          (wait_idle)
   );
 
-  assign idle_o = !(|valid_q) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q && !act_valid &&
-      !cq_op_valid_q && !sq_op_valid_q && !cq_track_valid && !sq_track_valid && wait_idle;
+  // Entries that can no longer be written once posting stops count as idle, so a
+  // controller reset after a fatal error is not held by them. The clear drops them.
+  assign idle_o = (!(|valid_q) || !run) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q &&
+      !act_valid && !cq_op_valid_q && !sq_op_valid_q && !cq_track_valid && !sq_track_valid &&
+      wait_idle;
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -654,7 +657,8 @@ module hn_cpl
   `HN_ASSERT_STABLE(w_stable_a, w_valid_o, w_ready_i, w_o)
   `HN_ASSERT_STABLE(free_stable_a, free_valid_o, free_ready_i, free_tag_o)
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_o, irq_ready_i, irq_o)
-  `HN_ASSERT_STABLE(req_stable_a, req_valid_i, req_ready_o, req_i)
+  // the clear withdraws an offer of the tracker
+  `HN_ASSERT(req_stable_a, req_valid_i && !req_ready_o && !clear |=> req_valid_i && $stable(req_i))
   `HN_ASSERT(cq_rsp_expected_a, cq_mine |-> cq_track_valid && (cq_rsp_i.kind == CqOpPost))
   `HN_ASSERT(
       sq_rsp_expected_a,

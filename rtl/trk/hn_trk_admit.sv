@@ -9,6 +9,7 @@ module hn_trk_admit
     input logic               init_busy_i,
     input logic    [TagW-1:0] init_tag_i,
     input logic               clear_i,
+    input logic               abort_i,  // controller reset running
     input logic               mark_pending_i,
     input logic    [TagW-1:0] mark_tag_i,
     input logic               sent_valid_i,
@@ -58,6 +59,18 @@ module hn_trk_admit
 
   // Records go ahead of frees and data-done ops, so the dispatch handshake
   // does not wait on the free offer of the completion engine.
+  // While the controller reset runs no completion leaves the tracker, a
+  // COMPLETE is dropped and a DATA request only gets an aborted be_done. None
+  // of them waits for room in the completion, transfer or event queues, which
+  // can stay full because posting has stopped.
+  logic cpl_ok;
+  logic cpl_fits;
+  logic data_fits;
+
+  assign cpl_ok = cpl_room_i || abort_i;
+  assign cpl_fits = abort_i || (cpl_room_i && evt_room_i);
+  assign data_fits = done_room_i && (abort_i || (xfer_room_i && evt_room_i));
+
   always_comb begin
     admit_o = 1'b0;
     kind_o = OpInit;
@@ -78,7 +91,7 @@ module hn_trk_admit
     end else if (mark_pending_i) begin
       admit_o = 1'b1;
       kind_o  = OpAbortMark;
-    end else if (sent_valid_i && cpl_room_i) begin
+    end else if (sent_valid_i && cpl_ok) begin
       admit_o = 1'b1;
       kind_o = OpSent;
       sent_pop_o = 1'b1;
@@ -90,23 +103,23 @@ module hn_trk_admit
       admit_o = 1'b1;
       kind_o = OpFree;
       free_ready_o = 1'b1;
-    end else if (ddone_valid_i && done_room_i && cpl_room_i) begin
+    end else if (ddone_valid_i && done_room_i && cpl_ok) begin
       admit_o = 1'b1;
       kind_o = OpDone;
       ddone_ready_o = 1'b1;
-    end else if (disp_cpl_valid_i && cpl_room_i) begin
+    end else if (disp_cpl_valid_i && cpl_ok) begin
       admit_o = 1'b1;
       kind_o = OpDispCpl;
       disp_cpl_ready_o = 1'b1;
-    end else if (qm_cpl_valid_i && cpl_room_i) begin
+    end else if (qm_cpl_valid_i && cpl_ok) begin
       admit_o = 1'b1;
       kind_o = OpQmCpl;
       qm_cpl_ready_o = 1'b1;
-    end else if (ftl_cpl_valid_i && cpl_room_i && evt_room_i) begin
+    end else if (ftl_cpl_valid_i && cpl_fits) begin
       admit_o = 1'b1;
       kind_o = OpFtlCpl;
       ftl_cpl_ready_o = 1'b1;
-    end else if (data_valid_i && xfer_room_i && done_room_i && evt_room_i) begin
+    end else if (data_valid_i && data_fits) begin
       admit_o = 1'b1;
       kind_o = OpData;
       data_ready_o = 1'b1;

@@ -6,6 +6,7 @@ module hn_trk_out
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
+    input logic abort_i,  // controller reset running, the clear empties the completion queue
 
     // what the operation in the second stage may push this cycle
     input  logic held_xfer_i,
@@ -75,7 +76,7 @@ module hn_trk_out
   assign done_room_o = (32'(done_level) + 32'(held_done_i)) < OutDepth;
   assign cpl_room_o = (32'(cpl_level) + 32'(held_cpl_i)) < OutDepth;
   assign evt_room_o = (32'(evt_level) + 32'(held_evt_i)) < OutDepth;
-  assign empty_o = (xfer_level == '0) && (done_level == '0) && (cpl_level == '0) &&
+  assign empty_o = (xfer_level == '0) && (done_level == '0) && ((cpl_level == '0) || abort_i) &&
       (evt_level == '0) && !sent_valid_o;
 
   // QUEUES

@@ -307,6 +307,9 @@ module hn_trk_update
       endcase
     end
 
+    // no CQ entry once the controller reset has started
+    if (abort_i) cpl_push_o = 1'b0;
+
     if (stale) begin
       evt_push_o = 1'b1;
       evt_o.code = EvtStaleGen;

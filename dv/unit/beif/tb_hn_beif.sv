@@ -1,4 +1,4 @@
-// Self-checking testbench of the backend interface, firmware APB side.
+// Self-checking testbench of the backend interface: firmware APB side and be_done.
 `timescale 1ns / 1ps
 
 module tb_hn_beif;
@@ -30,6 +30,7 @@ module tb_hn_beif;
   hn_be_cmd_t be_cmd;
   logic be_rsp_ready;
   logic be_done_valid;
+  logic be_done_ready = 1'b1;
   hn_be_done_t be_done;
   logic be_ctl_valid;
   hn_be_ctl_t be_ctl;
@@ -98,7 +99,7 @@ module tb_hn_beif;
       .be_rsp_ready_o    (be_rsp_ready),
       .be_rsp_i          (be_rsp),
       .be_done_valid_o   (be_done_valid),
-      .be_done_ready_i   (1'b1),
+      .be_done_ready_i   (be_done_ready),
       .be_done_o         (be_done),
       .be_ctl_valid_o    (be_ctl_valid),
       .be_ctl_ready_i    (1'b1),
@@ -237,6 +238,39 @@ module tb_hn_beif;
     while (!be_rsp_ready) @(posedge clk);
     be_rsp_valid <= 1'b0;
   endtask
+
+  // A tracker result leaves the tracker only in the cycle the FTL takes it from
+  // be_done. Every other be_done is the aborted result of an FTL DATA request.
+  hn_be_done_t ftl_dones[$];
+  int unsigned trk_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && done_valid && !done_fw && done_ready) begin
+      trk_taken++;
+      if (!(be_done_valid && be_done_ready)) fail("tracker result taken while the FTL did not take be_done");
+      else if (be_done !== done) fail($sformatf("be_done %p while the tracker's %p was taken", be_done, done));
+    end
+    if (rst_n && be_done_valid && be_done_ready) ftl_dones.push_back(be_done);
+  end
+
+  // One tracker result, held until taken
+  task automatic trk_done(input hn_be_done_t d);
+    done_valid <= 1'b1;
+    done_fw <= 1'b0;
+    done <= d;
+    @(posedge clk);
+    while (!done_ready) @(posedge clk);
+    done_valid <= 1'b0;
+  endtask
+
+  function automatic hn_be_done_t random_done();
+    hn_be_done_t d;
+    d.tag = TagW'($urandom());
+    d.gen = 4'($urandom());
+    d.reqid = 8'($urandom());
+    d.status = hn_done_e'($urandom_range(1, 0));
+    return d;
+  endfunction
 
   // Argument of EvtProtocol for a response of kind 3: tag, generation and cause 7
   function automatic logic [31:0] bad_kind_arg(input hn_be_rsp_t r);
@@ -531,6 +565,100 @@ module tb_hn_beif;
         void'(bad.pop_front());
       end
       apb_wr(ApbIrqStatus, 32'hF);
+    end
+
+    // A tracker result waits on be_done while the FTL holds ready low, and the
+    // tracker sees it taken only with the FTL's handshake
+    begin
+      hn_be_done_t d;
+      hn_be_done_t sent[$];
+      hn_be_done_t aborted[$];
+      int unsigned base;
+      int unsigned sent_before_abort;
+      ftl_dones.delete();
+      base = trk_taken;
+      be_done_ready <= 1'b0;
+      d = random_done();
+      fork
+        trk_done(d);
+      join_none
+      repeat (40) @(posedge clk);
+      if (trk_taken != base) fail("tracker result taken with be_done_ready low");
+      if (!be_done_valid || (be_done !== d)) fail("tracker result not offered on be_done");
+      be_done_ready <= 1'b1;
+      repeat (3) @(posedge clk);
+      if (trk_taken != base + 1) fail("tracker result not taken once the FTL was ready");
+      if ((ftl_dones.size() != 1) || (ftl_dones[0] !== d)) fail("be_done of the held result wrong");
+      disable fork;
+
+      // back to back with the FTL ready at random
+      ftl_dones.delete();
+      fork
+        begin
+          while (sent.size() < 60 || done_valid) begin
+            be_done_ready <= ($urandom_range(2, 0) != 0);
+            @(posedge clk);
+          end
+          be_done_ready <= 1'b1;
+        end
+        for (int i = 0; i < 60; i++) begin
+          d = random_done();
+          sent.push_back(d);
+          trk_done(d);
+        end
+      join
+      repeat (4) @(posedge clk);
+      if (ftl_dones.size() != sent.size()) begin
+        fail($sformatf("%0d be_done for %0d tracker results", ftl_dones.size(), sent.size()));
+      end else begin
+        foreach (sent[i]) if (ftl_dones[i] !== sent[i]) fail($sformatf("be_done %0d out of order", i));
+      end
+
+      // Aborted results of FTL DATA requests share be_done with tracker results
+      ftl_dones.delete();
+      sent.delete();
+      sent_before_abort = data_seen + cpl_seen;
+      ctrl.data_abort <= 1'b1;
+      fork
+        begin
+          while (sent.size() < 30 || aborted.size() < 30 || done_valid || be_rsp_valid) begin
+            be_done_ready <= ($urandom_range(2, 0) != 0);
+            @(posedge clk);
+          end
+          be_done_ready <= 1'b1;
+        end
+        for (int i = 0; i < 30; i++) begin
+          d = random_done();
+          sent.push_back(d);
+          trk_done(d);
+        end
+        for (int i = 0; i < 30; i++) begin
+          hn_be_rsp_t r;
+          r = '0;
+          r.kind = RspData;
+          r.tag = TagW'($urandom());
+          r.gen = 4'($urandom());
+          r.reqid = 8'($urandom());
+          r.length = 19'd4;
+          r.total = 19'd4;
+          aborted.push_back('{tag: r.tag, gen: r.gen, reqid: r.reqid, status: DoneAborted});
+          ftl_send(r);
+        end
+      join
+      repeat (6) @(posedge clk);
+      ctrl.data_abort <= 1'b0;
+      if (ftl_dones.size() != sent.size() + aborted.size()) begin
+        fail($sformatf("%0d be_done for %0d tracker results and %0d aborted DATA", ftl_dones.size(),
+                       sent.size(), aborted.size()));
+      end else begin
+        foreach (ftl_dones[i]) begin
+          if ((sent.size() != 0) && (ftl_dones[i] === sent[0])) void'(sent.pop_front());
+          else if ((aborted.size() != 0) && (ftl_dones[i] === aborted[0])) void'(aborted.pop_front());
+          else fail($sformatf("be_done %p neither the next tracker result nor the next aborted DATA",
+                              ftl_dones[i]));
+        end
+      end
+      if (data_seen + cpl_seen != sent_before_abort) fail("DATA reached the tracker during data_abort");
     end
 
     // Every event input at once, each queued
