@@ -508,6 +508,8 @@ APB rules:
   ``pslverr`` 1.
 - APB accesses are handled in order, so a response written before
   ``ApbRstAck`` reaches the controller before the acknowledgement.
+- ``pready``, ``prdata`` and ``pslverr`` are driven from registers, so every
+  access has at least one wait state.
 
 .. list-table:: APB map
    :header-rows: 1

@@ -59,7 +59,12 @@ module hn_beif_apb
   logic sqe_hit;
   logic [3:0] sqe_idx;
 
-  assign access = rst_ni && fw_apb_psel_i && fw_apb_penable_i;
+  logic pready_q;
+  logic pslverr_q;
+  logic [ApbDataW-1:0] prdata_q;
+
+  // The access works until the cycle its registered pready is shown
+  assign access = rst_ni && fw_apb_psel_i && fw_apb_penable_i && !pready_q;
   assign wr = access && fw_apb_pwrite_i;
   assign rd = access && !fw_apb_pwrite_i;
   assign addr = {fw_apb_paddr_i[ApbAddrW-1:2], 2'b00};
@@ -468,9 +473,21 @@ module hn_beif_apb
   assign stall = (kind_write && kind_ok && !rsp_sent_q) ||
       (rd && (sqe_hit || (addr == ApbMbxTag)) && !mbx_fresh_q);
 
-  assign fw_apb_pready_o = access && !stall;
-  assign fw_apb_prdata_o = (rd && !stall) ? rdata : '0;
-  assign fw_apb_pslverr_o = access && !stall && err;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= done_access;
+      pslverr_q <= done_access && err;
+      prdata_q  <= (done_access && rd) ? rdata : '0;
+    end
+  end
+
+  assign fw_apb_pready_o = pready_q;
+  assign fw_apb_prdata_o = prdata_q;
+  assign fw_apb_pslverr_o = pslverr_q;
 
   assign idle_o = !rsp_valid_q;
 
@@ -488,6 +505,8 @@ module hn_beif_apb
       fw_apb_psel_i && fw_apb_penable_i && !fw_apb_pready_o |=> fw_apb_psel_i && fw_apb_penable_i && $stable
       (fw_apb_paddr_i) && $stable(fw_apb_pwrite_i))
   `HN_ASSERT(enable_after_setup_a, fw_apb_penable_i |-> fw_apb_psel_i)
+  `HN_ASSERT(pready_in_access_a, fw_apb_pready_o |-> fw_apb_psel_i && fw_apb_penable_i)
+  `HN_ASSERT(pready_one_cycle_a, fw_apb_pready_o |=> !fw_apb_pready_o)
   `HN_ASSERT(rsp_one_at_a_time_a, rsp_valid_q |-> !rsp_sent_q)
   `HN_ASSERT_KNOWN(irq_known_a, fw_irq_o)
   `HN_COVER(evt_overflow_c, evt_drop)
