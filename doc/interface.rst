@@ -671,14 +671,10 @@ values only with ``rst_ni``. Firmware writes them when it runs Set Features
      - 06h
      - [14:0] CMB offset of an internal queue access that fell outside the CMB
 
-The queue holds 16 events. Sources are never held back by it. Each source
-(the doorbell checks, the tracker, the reset and error controller and the
-``be_rsp`` kind check) has a staging slot for one event, and the slots enter
-the queue one event a cycle in round-robin order. An event is dropped and sets
-the overflow flag when the queue is full as it enters, or when it is raised
-while its source's slot still holds an earlier event. The latter needs two
-sources raising events at full rate together. Events of one source enter in
-the order they were raised, and the order between sources is free.
+The queue holds 16 events. Sources are never held back by it. An event that
+finds the queue full is dropped and sets the overflow flag. Events of one
+source enter in the order they were raised, and the order between sources is
+free.
 
 BAR0
 ----

@@ -162,62 +162,60 @@ module hn_beif_apb
   // ---------------------------------------------------------------------------
   // EVENT QUEUE
   // ---------------------------------------------------------------------------
-  // Each source has one staging slot drained round robin, so no source is held back.
-  // An event that finds its slot or the queue full is dropped and sets the overflow flag.
+  // Every source can raise an event each cycle. The events of a cycle are
+  // registered and enter the queue together in the next one, in slot order, so
+  // an event is dropped only when it finds the queue full.
+  localparam int unsigned EvtPtrW = $clog2(EvtDepth);  // EvtDepth is a power of two
+  localparam int unsigned EvtRankW = $clog2(NumEvtSlots + 1);
+
   logic [NumEvtSlots-1:0] stage_valid_q;
   hn_event_t [NumEvtSlots-1:0] stage_q;
-  logic [EvtSlotW-1:0] evt_last_q;
-  logic pick_valid;
-  logic [EvtSlotW-1:0] pick_idx;
+  hn_event_t evt_mem_q[EvtDepth];
+  logic [EvtPtrW-1:0] evt_wr_q;
+  logic [EvtPtrW-1:0] evt_rd_q;
+  logic [EvtCntW-1:0] evt_level_q;
+  logic [EvtCntW-1:0] evt_room;
+  logic [EvtRankW-1:0] evt_rank[NumEvtSlots];
+  logic [NumEvtSlots-1:0] evt_take;
+  logic [EvtRankW-1:0] evt_count;
   logic evt_push;
-  logic evt_push_ready;
   logic evt_head_valid;
   hn_event_t evt_head;
-  logic [EvtCntW-1:0] evt_level;
   logic evt_pop;
   logic overflow_q;
   logic evt_drop;
 
-  hn_rr_pick #(
-      .N(NumEvtSlots)
-  ) u_evt_pick (
-      .req_i  (stage_valid_q),
-      .last_i (evt_last_q),
-      .valid_o(pick_valid),
-      .idx_o  (pick_idx)
-  );
-
   assign evt_ready_o = {NumEvtSlots{rst_ni}};
-  assign evt_push = pick_valid && evt_push_ready;
+  assign evt_room = EvtCntW'(EvtDepth) - evt_level_q;
+  assign evt_head_valid = (evt_level_q != '0);
+  assign evt_head = evt_mem_q[evt_rd_q];
   assign evt_pop = done_access && wr && (addr == ApbEvtPop) && evt_head_valid;
 
+  // rank of each staged event among those of its cycle
   always_comb begin
-    evt_drop = pick_valid && !evt_push_ready;
+    evt_count = '0;
     for (int s = 0; s < NumEvtSlots; s++) begin
-      if (evt_valid_i[s] && stage_valid_q[s] && !(pick_valid && (pick_idx == EvtSlotW'(s)))) begin
-        evt_drop = 1'b1;
-      end
+      evt_rank[s] = evt_count;
+      evt_take[s] = stage_valid_q[s] && (EvtCntW'(evt_count) < evt_room);
+      evt_count = evt_count + EvtRankW'(evt_take[s]);
     end
   end
+
+  assign evt_push = (evt_count != '0);
+  assign evt_drop = |(stage_valid_q & ~evt_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
-      stage_q <= '0;
-      evt_last_q <= '0;
+      evt_wr_q <= '0;
+      evt_rd_q <= '0;
+      evt_level_q <= '0;
       overflow_q <= 1'b0;
     end else begin
-      if (pick_valid) begin
-        stage_valid_q[pick_idx] <= 1'b0;
-        evt_last_q <= pick_idx;
-      end
-      for (int s = 0; s < NumEvtSlots; s++) begin
-        if (evt_valid_i[s] && (!stage_valid_q[s] || (pick_valid && (pick_idx == EvtSlotW'(s)))))
-        begin
-          stage_valid_q[s] <= 1'b1;
-          stage_q[s] <= evt_i[s];
-        end
-      end
+      stage_valid_q <= evt_valid_i;
+      evt_wr_q <= evt_wr_q + EvtPtrW'(evt_count);
+      if (evt_pop) evt_rd_q <= evt_rd_q + 1'b1;
+      evt_level_q <= evt_level_q + EvtCntW'(evt_count) - EvtCntW'(evt_pop);
       if (evt_drop) overflow_q <= 1'b1;
       else if (done_access && wr && (addr == ApbEvtPop) && fw_apb_pwdata_i[31]) begin
         overflow_q <= 1'b0;
@@ -225,21 +223,12 @@ module hn_beif_apb
     end
   end
 
-  hn_fifo #(
-      .Width($bits(hn_event_t)),
-      .Depth(EvtDepth)
-  ) u_evt_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(pick_valid),
-      .push_ready_o(evt_push_ready),
-      .push_data_i (stage_q[pick_idx]),
-      .pop_valid_o (evt_head_valid),
-      .pop_ready_i (evt_pop),
-      .pop_data_o  (evt_head),
-      .level_o     (evt_level)
-  );
+  always_ff @(posedge clk_i) begin
+    stage_q <= evt_i;
+    for (int s = 0; s < NumEvtSlots; s++) begin
+      if (evt_take[s]) evt_mem_q[evt_wr_q+EvtPtrW'(evt_rank[s])] <= stage_q[s];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // FIRMWARE RESPONSE
@@ -450,7 +439,7 @@ module hn_beif_apb
         ApbTimerPrescale: rdata = 32'(prescale_q);
         ApbNvmSets: rdata = 32'(nvm_sets_q);
         ApbVecCd: rdata = 32'(vec_cd_q);
-        ApbEvtStatus: rdata = {overflow_q, 26'd0, 5'(evt_level)};
+        ApbEvtStatus: rdata = {overflow_q, 26'd0, 5'(evt_level_q)};
         ApbEvtCode: rdata = evt_head_valid ? 32'(evt_head.code) : '0;
         ApbEvtArg: rdata = evt_head_valid ? evt_head.arg : '0;
         ApbRstStatus: rdata = 32'(fw_rst_event_i);
@@ -507,6 +496,7 @@ module hn_beif_apb
   `HN_ASSERT(enable_after_setup_a, fw_apb_penable_i |-> fw_apb_psel_i)
   `HN_ASSERT(pready_in_access_a, fw_apb_pready_o |-> fw_apb_psel_i && fw_apb_penable_i)
   `HN_ASSERT(pready_one_cycle_a, fw_apb_pready_o |=> !fw_apb_pready_o)
+  `HN_ASSERT(evt_level_a, 32'(evt_level_q) <= EvtDepth)
   `HN_ASSERT(rsp_one_at_a_time_a, rsp_valid_q |-> !rsp_sent_q)
   `HN_ASSERT_KNOWN(irq_known_a, fw_irq_o)
   `HN_COVER(evt_overflow_c, evt_drop)

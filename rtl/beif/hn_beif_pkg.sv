@@ -11,7 +11,6 @@ package hn_beif_pkg;
   localparam int unsigned DoneCntW = $clog2(DoneDepth + 1);
   localparam int unsigned NumEvtSlots = NumEvtSrc + 1;  // the inputs and hn_beif's own
   localparam int unsigned EvtSlotBeif = NumEvtSrc;
-  localparam int unsigned EvtSlotW = $clog2(NumEvtSlots);
 
   localparam logic [15:0] ApbIdValue = 16'h484E;
   localparam logic [15:0] PrescaleReset = 16'd53300;

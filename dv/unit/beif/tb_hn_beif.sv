@@ -695,6 +695,56 @@ module tb_hn_beif;
       apb_wr(ApbIrqStatus, 32'hF);
     end
 
+    // Every source raising an event each cycle: nothing is dropped until the
+    // queue is full, and each source's events keep their order
+    for (int extra = 0; extra < 2; extra++) begin
+      hn_event_t raised[NumEvtSrc][$];
+      int unsigned cycles;
+      logic [31:0] status;
+      logic [31:0] code;
+      logic [31:0] arg;
+      cycles = (EvtDepth / NumEvtSrc) + extra;
+      for (int c = 0; c < cycles; c++) begin
+        for (int s = 0; s < NumEvtSrc; s++) begin
+          hn_event_t e;
+          e.code = hn_evt_code_e'(8'($urandom_range(6, 1)));
+          e.arg = {4'(s), 12'(c), 16'($urandom())};
+          raised[s].push_back(e);
+          evt_valid[s] <= 1'b1;
+          evt[s] <= e;
+        end
+        @(posedge clk);
+      end
+      evt_valid <= '0;
+      repeat (4) @(posedge clk);
+      apb_rd(ApbEvtStatus, status);
+      if (extra == 0) begin
+        if (status != 32'(cycles * NumEvtSrc)) begin
+          fail($sformatf("ApbEvtStatus %h after %0d events with room", status, cycles * NumEvtSrc));
+        end
+      end else if (status != {1'b1, 26'd0, 5'(EvtDepth)}) begin
+        fail($sformatf("ApbEvtStatus %h after %0d events for a queue of %0d", status,
+                       cycles * NumEvtSrc, EvtDepth));
+      end
+      for (int i = 0; i < int'(status[4:0]); i++) begin
+        int s;
+        apb_rd(ApbEvtCode, code);
+        apb_rd(ApbEvtArg, arg);
+        apb_wr(ApbEvtPop, 32'h8000_0000);
+        s = int'(arg[31:28]);
+        if ((s >= NumEvtSrc) || (raised[s].size() == 0)) begin
+          fail($sformatf("event %h %h was not raised", code, arg));
+        end else if ((code != 32'(raised[s][0].code)) || (arg != raised[s][0].arg)) begin
+          fail($sformatf("event %h %h of source %0d out of order, expected %h", code, arg, s,
+                         raised[s][0].arg));
+        end else begin
+          void'(raised[s].pop_front());
+        end
+      end
+      apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus after the full-rate events");
+      apb_wr(ApbIrqStatus, 32'hF);
+    end
+
     // Event queue
     apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus empty");
     for (int i = 0; i < 3; i++) begin
