@@ -57,8 +57,6 @@ module hn_trk_admit
 );
   `include "hn_assert.svh"
 
-  // Records go ahead of frees and data-done ops, so the dispatch handshake
-  // does not wait on the free offer of the completion engine.
   // While the controller reset runs no completion leaves the tracker, a
   // COMPLETE is dropped and a DATA request only gets an aborted be_done. None
   // of them waits for room in the completion, transfer or event queues, which
@@ -71,6 +69,8 @@ module hn_trk_admit
   assign cpl_fits = abort_i || (cpl_room_i && evt_room_i);
   assign data_fits = done_room_i && (abort_i || (xfer_room_i && evt_room_i));
 
+  // Records go ahead of frees and data-done ops, so the dispatch handshake
+  // does not wait on the free offer of the completion engine.
   always_comb begin
     admit_o = 1'b0;
     kind_o = OpInit;
