@@ -1751,8 +1751,11 @@ once. CSTS.ST is always 0.
 - Normal (01b): fetching stops, commands already fetched are still
   dispatched, and every command dispatched to the FTL or the admin engine
   completes as usual. Mailbox commands (Asynchronous Event Requests among
-  them) and entries waiting for a PRP-list CQ page are not waited for. Then
-  ``CtlShutdown`` is offered, and its ACK sets SHST to 10b.
+  them) and entries waiting for a PRP-list CQ page are not waited for. A
+  command counts as complete when the write response of its CQ entry has
+  returned. Then ``CtlShutdown`` is offered, and its ACK sets SHST to 10b.
+  After a fatal error no CQ entry is written, so ``CtlShutdown`` is then
+  offered without waiting.
 - Abrupt (10b): fetching stops and ``CtlShutdownAbrupt`` is offered at once.
   Its ACK sets SHST to 10b.
 

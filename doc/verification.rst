@@ -221,9 +221,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``shutdown``
      - normal shutdown with traffic and an Asynchronous Event Request
        outstanding
-     - SHST only after every dispatched command's entry, AER not waited for.
-       Known issue (boot, seed 1): SHST reads complete before the entry of a
-       command whose COMPLETE came just before ``CtlShutdown``.
+     - SHST only after every dispatched command's entry, AER not waited for
    * - ``delete_sq_load``
      - Delete I/O SQ while two SQs on one CQ are busy
      - SQ deletion, flush SQ, no fetched command lost

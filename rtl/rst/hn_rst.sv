@@ -270,11 +270,13 @@ module hn_rst
   // Commands already fetched are still dispatched, so the count of commands at
   // the FTL and the admin engine is read only once fetch has been idle for a
   // few cycles and its last record has reached the tracker's count. The count
-  // drops at the write response of the CQ entry.
+  // drops at the write response of the CQ entry. After a fatal error no entry
+  // is written any more, so the shutdown stops waiting.
   logic shn_start;
   logic cmds_done;
 
-  assign cmds_done = (quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == '0);
+  assign cmds_done = fatal_q ||
+      ((quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == '0));
 
   assign shn_start = (shn_prev_q == ShnNone) &&
       ((cc_i.shn == ShnNormal) || (cc_i.shn == ShnAbrupt)) && !shut_seen_q;
@@ -471,7 +473,7 @@ module hn_rst
   `HN_ASSERT(axi_event_once_a, axi_load |=> !axi_wait_q)
   `HN_ASSERT(fatal_from_axi_a, running && axi_err |=> fatal_q && cfs_q)
   `HN_ASSERT(shutdown_after_cmds_a,
-             running && (sh_q == ShSend) && !shut_abrupt_q |-> (active_cmds_i == '0))
+             running && (sh_q == ShSend) && !shut_abrupt_q && !fatal_q |-> (active_cmds_i == '0))
   `HN_COVER(shutdown_done_c, (sh_q == ShAck) && ack_shut)
   `HN_COVER(fatal_axi_event_c, axi_load)
   `HN_COVER(reset_from_fatal_c, fatal_q && (state_q == RstDrain))

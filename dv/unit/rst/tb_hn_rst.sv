@@ -381,6 +381,21 @@ module tb_hn_rst;
     cc.shn = ShnNone;
     clear_enable();
 
+    // A fatal error stops posting, so the shutdown no longer waits for commands
+    shutdowns = 0;
+    enable();
+    active_cmds <= 5;
+    cc.shn = ShnNormal;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdown offered with commands open");
+    pulse(FatalTrk, '0);
+    repeat (20) @(posedge clk);
+    if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages after a fatal error", shutdowns));
+    if (csts.shst !== ShstComplete) fail("SHST not complete after a fatal error");
+    active_cmds <= 0;
+    cc.shn = ShnNone;
+    clear_enable();
+
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL with %0d errors", errors);
     $finish;

@@ -78,5 +78,6 @@ Each line is a listed known issue or a part not built, with its reason.
 - An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
 - A reservation given back for a deleted SQ could meet a Delete and re-create of its CQ within a few cycles. No test reaches this window.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
+- A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. No test holds that address back during a shutdown.
 - Of the 30 mutants of `make mutants`, 22 are killed, four are proved equivalent, and four survive without a finished proof. Two of these are waived (m19, m23) and two more (m09, m12), argued equivalent, exceed the limit of two waivers and stay here as known issues. Reasons are in `dv/mutants/known.tsv`.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin.
