@@ -297,17 +297,25 @@ module hn_beif_apb
   logic vec_valid_q;
   logic nvm_bad;
   logic vec_bad;
-  logic [31:0] wval;  // write data merged into the register by strobes
+  logic [5:0] nvm_wval;
+  logic [16:0] vec_wval;
   logic [31:0] rdata;
 
-  assign wval = merge(rdata, fw_apb_pwdata_i, fw_apb_pstrb_i);
+  // Each register merges the strobed bytes into its own value, so the read mux
+  // stays off the write path
+  function automatic logic [31:0] wmerge(input logic [31:0] old);
+    return merge(old, fw_apb_pwdata_i, fw_apb_pstrb_i);
+  endfunction
+
+  assign nvm_wval = 6'(wmerge(32'(nvm_sets_q)));
+  assign vec_wval = 17'(wmerge(32'(vec_cd_q)));
 
   assign irq_set[IrqMbx] = mbx_push;
   assign irq_set[IrqDone] = done_push;
   assign irq_set[IrqEvt] = evt_push;
   assign irq_set[IrqRst] = fw_rst_event_i && !rst_event_q;
-  assign nvm_bad = NvmSetEn && (32'(wval[5:0]) > MaxNvmSets);
-  assign vec_bad = (32'(wval[15:0]) >= NumVectors);
+  assign nvm_bad = NvmSetEn && (32'(nvm_wval) > MaxNvmSets);
+  assign vec_bad = (32'(vec_wval[15:0]) >= NumVectors);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,37 +351,37 @@ module hn_beif_apb
 
       if (done_access && wr) begin
         unique case (addr)
-          ApbIrqEnable: irq_enable_q <= wval[NumIrq-1:0];
-          ApbRspTag: rsp_tag_q <= wval[19:0];
-          ApbRspDw0: rsp_dw0_q <= wval;
-          ApbRspDw1: rsp_dw1_q <= wval;
+          ApbIrqEnable: irq_enable_q <= NumIrq'(wmerge(32'(irq_enable_q)));
+          ApbRspTag: rsp_tag_q <= 20'(wmerge(32'(rsp_tag_q)));
+          ApbRspDw0: rsp_dw0_q <= wmerge(rsp_dw0_q);
+          ApbRspDw1: rsp_dw1_q <= wmerge(rsp_dw1_q);
           ApbRspStatus: begin
-            rsp_status_q <= wval[14:0];
+            rsp_status_q <= 15'(wmerge(32'(rsp_status_q)));
           end
           ApbRspTotal: begin
-            rsp_total_q <= wval[XferLenW-1:0];
+            rsp_total_q <= XferLenW'(wmerge(32'(rsp_total_q)));
           end
           ApbRspOffset: begin
-            rsp_offset_q <= wval[XferLenW-1:0];
+            rsp_offset_q <= XferLenW'(wmerge(32'(rsp_offset_q)));
           end
           ApbRspLength: begin
-            rsp_length_q <= wval[XferLenW-1:0];
+            rsp_length_q <= XferLenW'(wmerge(32'(rsp_length_q)));
           end
-          ApbRspBuf: rsp_buf_q <= wval[BufAddrW-1:0];
-          ApbRspReqId: rsp_reqid_q <= wval[ReqIdW-1:0];
-          ApbArb: arb_q <= wval & 32'hFFFF_FF07;
-          ApbCoalesce: coal_q <= wval[15:0];
+          ApbRspBuf: rsp_buf_q <= BufAddrW'(wmerge(32'(rsp_buf_q)));
+          ApbRspReqId: rsp_reqid_q <= ReqIdW'(wmerge(32'(rsp_reqid_q)));
+          ApbArb: arb_q <= wmerge(arb_q) & 32'hFFFF_FF07;
+          ApbCoalesce: coal_q <= 16'(wmerge(32'(coal_q)));
           ApbTimerPrescale: begin
-            prescale_q <= wval[15:0];
+            prescale_q <= 16'(wmerge(32'(prescale_q)));
           end
           ApbNvmSets: begin
             if (NvmSetEn && !nvm_bad) begin
-              nvm_sets_q <= wval[5:0];
+              nvm_sets_q <= nvm_wval;
             end
           end
           ApbVecCd: begin
             if (!vec_bad) begin
-              vec_cd_q <= wval[16:0];
+              vec_cd_q <= vec_wval;
               vec_valid_q <= 1'b1;
             end
           end

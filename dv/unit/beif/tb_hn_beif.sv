@@ -426,6 +426,19 @@ module tb_hn_beif;
       if (unmapped != 0) fail("unmapped address read non-zero");
     end
 
+    // Byte strobes merge into the register's own value
+    begin
+      logic [31:0] unused_rdata;
+      bit err;
+      apb_wr(ApbCoalesce, 32'h0000_1234);
+      apb(1'b1, ApbCoalesce, 32'hFFFF_56FF, 4'b0010, unused_rdata, err);
+      apb_expect(ApbCoalesce, 32'h0000_5634, "ApbCoalesce after a strobed write");
+      apb(1'b1, ApbArb, 32'h7788_99AA, 4'b1001, unused_rdata, err);
+      apb_expect(ApbArb, 32'h7700_0002, "ApbArb after a strobed write");
+      apb_wr(ApbArb, 32'h0000_0003);
+      apb_wr(ApbCoalesce, 32'h0);
+    end
+
     // Mailbox
     apb_expect(ApbMbxStatus, 32'h0, "ApbMbxStatus empty");
     apb_expect(ApbMbxTag, 32'h0, "ApbMbxTag empty");
