@@ -112,6 +112,7 @@ module hn_cpl
   hn_cpl_slot_t ring_d[RingDepth];
   hn_cpl_slot_t stay_slot;
   hn_cpl_slot_t adv_slot;
+  logic [QidW-1:0] cq_next_cqid_q;  // CQ of the ring entry after cq_slot
   logic [RingDepth-1:0] stay_match;
   logic [RingDepth-1:0] adv_match;
   logic [RingDepth-1:0] cq_match_q;  // ring entry has the CQ of cq_slot
@@ -121,8 +122,9 @@ module hn_cpl
   logic park_now;
   logic cq_advance;
   logic cq_load;
-  logic cq_op_valid_q;
-  hn_cq_op_t cq_op_q;
+  logic cq_out_ready;
+  hn_cq_op_t cq_op_new;
+  logic [1:0] cq_out_level;
   logic cq_track_push;
   logic cq_track_ready;
   logic cq_track_valid;
@@ -148,12 +150,33 @@ module hn_cpl
     end
   end
 
+  // The wait-list query looks up the ring entries and both insert sources
+  // apart, so the insert and advance decisions only pick among the answers.
+  logic stay_at_insert;
+  logic adv_at_insert;
+  logic next_at_insert;
+  logic [QueryCands-1:0][QidW-1:0] query_qid;
+  logic [QueryCands-1:0] query_sel;
+
+  assign stay_at_insert = (ins_new || ins_repost) && (wr_ptr_q[RingW-1:0] == cq_idx);
+  assign adv_at_insert = (ins_new || ins_repost) && (wr_ptr_q[RingW-1:0] == cq_idx_nx);
+  assign next_at_insert = cq_advance ? adv_at_insert : stay_at_insert;
+  assign query_qid = {req_i.cqid, drain_qid, cq_next_cqid_q, cq_slot.cqid};
+  assign query_sel = {
+    ins_new && next_at_insert,
+    ins_repost && next_at_insert,
+    cq_advance && !adv_at_insert,
+    !cq_advance && !stay_at_insert
+  };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cq_slot <= '0;
+      cq_next_cqid_q <= '0;
       cq_match_q <= '0;
     end else begin
       cq_slot <= cq_advance ? adv_slot : stay_slot;
+      cq_next_cqid_q <= cq_advance ? ring_d[cq_idx + 2'd2].cqid : adv_slot.cqid;
       cq_match_q <= cq_advance ? adv_match : stay_match;
     end
   end
@@ -164,28 +187,35 @@ module hn_cpl
 
   assign park_now = !cq_slot.repost && (cq_waiting || (|ahead_parked));
   assign cq_advance = cq_pending && run && !clear &&
-      (park_now || ((!cq_op_valid_q || cq_op_ready_i) && cq_track_ready));
+      (park_now || (cq_out_ready && cq_track_ready));
   assign cq_load = cq_advance && !park_now;
   assign cq_track_push = cq_load;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cq_op_valid_q <= 1'b0;
-      cq_op_q <= '0;
-    end else if (cq_load) begin
-      cq_op_valid_q <= 1'b1;
-      cq_op_q <= '0;
-      cq_op_q.kind <= CqOpPost;
-      cq_op_q.src <= SrcCpl;
-      cq_op_q.qid <= cq_slot.cqid;
-      cq_op_q.tag <= cq_slot.tag;
-    end else if (cq_op_ready_i) begin
-      cq_op_valid_q <= 1'b0;
-    end
+  // Posts leave through two registered slots, so the CQ pipe's ready only
+  // pops them and never reaches the post issue decision.
+  always_comb begin
+    cq_op_new = '0;
+    cq_op_new.kind = CqOpPost;
+    cq_op_new.src = SrcCpl;
+    cq_op_new.qid = cq_slot.cqid;
+    cq_op_new.tag = cq_slot.tag;
   end
 
-  assign cq_op_valid_o = cq_op_valid_q;
-  assign cq_op_o = cq_op_q;
+  hn_fifo #(
+      .Width($bits(hn_cq_op_t)),
+      .Depth(2)
+  ) u_cq_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(cq_load),
+      .push_ready_o(cq_out_ready),
+      .push_data_i (cq_op_new),
+      .pop_valid_o (cq_op_valid_o),
+      .pop_ready_i (cq_op_ready_i),
+      .pop_data_o  (cq_op_o),
+      .level_o     (cq_out_level)
+  );
 
   hn_fifo #(
       .Width($bits(hn_cpl_track_t)),
@@ -623,9 +653,8 @@ module hn_cpl
       .evt_valid_i     (evt_valid),
       .evt_qid_i       (cq_rsp_i.qid),
       .evt_block_i     (evt_block),
-      .query_stay_qid_i(stay_slot.cqid),
-      .query_adv_qid_i (adv_slot.cqid),
-      .query_adv_i     (cq_advance),
+      .query_qid_i     (query_qid),
+      .query_sel_i     (query_sel),
       .query_waiting_o (cq_waiting),
       .drain_valid_o   (drain_valid),
       .drain_ready_i   (drain_ready),
@@ -638,14 +667,14 @@ module hn_cpl
   // Entries that can no longer be written once posting stops count as idle, so a
   // controller reset after a fatal error is not held by them. The clear drops them.
   assign idle_o = (!(|valid_q) || !run) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q &&
-      !act_valid && !cq_op_valid_q && !sq_op_valid_q && !cq_track_valid && !sq_track_valid &&
+      !act_valid && !cq_op_valid_o && !sq_op_valid_q && !cq_track_valid && !sq_track_valid &&
       wait_idle;
 
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
   logic unused;
-  assign unused = ^{cq_rsp_i.index, cq_rsp_i.count, cq_rsp_i.tag, cq_rsp_i.cqes[1],
+  assign unused = ^{cq_rsp_i.index, cq_rsp_i.count, cq_rsp_i.tag, cq_rsp_i.cqes[1], cq_out_level,
                     sq_rsp_i.ok, sq_rsp_i.count, sq_rsp_i.addr, sq_rsp_i.cmb, sq_rsp_i.cqid,
                     sq_rsp_i.qprio, sq_rsp_i.nvmset, sq_rsp_i.deleting, sq_rsp_i.outstanding,
                     sq_rsp_i.qid, b_i.id[MAxiIdW-1:WrIdW], ctrl_i, cq_track.retire,
@@ -681,6 +710,8 @@ module hn_cpl
   `HN_ASSERT(cq_match_copy_a,
              cq_pending && !clear |-> ((cq_match_q & valid_q) == (cq_match_chk & valid_q)))
   `HN_ASSERT(cq_slot_copy_a, cq_pending && !clear |-> (cq_slot == ring_q[cq_idx]))
+  `HN_ASSERT(cq_next_copy_a, cq_pending && (cq_ptr_q + 1'b1 != wr_ptr_q) && !clear
+                             |-> (cq_next_cqid_q == ring_q[cq_idx_nx].cqid))
   `HN_COVER(park_cover_c, cq_advance && park_now)
   `HN_COVER(refused_cover_c, cq_live && !cq_rsp_i.ok)
   `HN_COVER(repost_ok_cover_c, write_load && hd_slot.repost)
