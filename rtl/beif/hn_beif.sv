@@ -541,8 +541,9 @@ module hn_beif
   `HN_ASSERT_STABLE(cpl_stable_a, complete_valid_o, complete_ready_i, {complete_o, complete_fw_o})
   `HN_ASSERT(one_data_source_a, !(data_take_ftl && data_take_fw))
   `HN_ASSERT(one_cpl_source_a, !(cpl_take_ftl && cpl_take_fw))
-  `HN_ASSERT(done_taken_by_ftl_a,
-             trk_offer && done_ready_o |-> be_done_valid_o && be_done_ready_i && (be_done_o == done_i))
+  `HN_ASSERT(
+      done_taken_by_ftl_a,
+      trk_offer && done_ready_o |-> be_done_valid_o && be_done_ready_i && (be_done_o == done_i))
   `HN_ASSERT(no_cmd_in_reset_a, abort |-> !(cmd_valid_i && cmd_ready_o))
   `HN_ASSERT(nothing_to_tracker_in_reset_a,
              abort |-> !(data_take_ftl || data_take_fw || cpl_take_ftl || cpl_take_fw))

@@ -197,7 +197,7 @@ module hn_beif_apb
     for (int s = 0; s < NumEvtSlots; s++) begin
       evt_rank[s] = evt_count;
       evt_take[s] = stage_valid_q[s] && (EvtCntW'(evt_count) < evt_room);
-      evt_count = evt_count + EvtRankW'(evt_take[s]);
+      evt_count   = evt_count + EvtRankW'(evt_take[s]);
     end
   end
 

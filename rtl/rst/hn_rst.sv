@@ -275,8 +275,7 @@ module hn_rst
   logic shn_start;
   logic cmds_done;
 
-  assign cmds_done = fatal_q ||
-      ((quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == '0));
+  assign cmds_done = fatal_q || ((quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == '0));
 
   assign shn_start = (shn_prev_q == ShnNone) &&
       ((cc_i.shn == ShnNormal) || (cc_i.shn == ShnAbrupt)) && !shut_seen_q;

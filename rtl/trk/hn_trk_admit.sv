@@ -9,7 +9,7 @@ module hn_trk_admit
     input logic               init_busy_i,
     input logic    [TagW-1:0] init_tag_i,
     input logic               clear_i,
-    input logic               abort_i,  // controller reset running
+    input logic               abort_i,         // controller reset running
     input logic               mark_pending_i,
     input logic    [TagW-1:0] mark_tag_i,
     input logic               sent_valid_i,
