@@ -72,12 +72,16 @@ module hn_beif_apb
   assign sqe_idx = addr[5:2];
   assign done_access = access && !stall;
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] wdata,
-                                        input logic [3:0] strb);
-    logic [31:0] res;
-    for (int b = 0; b < 4; b++) res[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
-    return res;
-  endfunction
+  // Byte strobes: a register keeps the bits of wkeep and takes those of wnew
+  logic [31:0] wkeep;
+  logic [31:0] wnew;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      wkeep[8*b+:8] = {8{!fw_apb_pstrb_i[b]}};
+      wnew[8*b+:8]  = fw_apb_pstrb_i[b] ? fw_apb_pwdata_i[8*b+:8] : 8'd0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // MAILBOX
@@ -303,12 +307,8 @@ module hn_beif_apb
 
   // Each register merges the strobed bytes into its own value, so the read mux
   // stays off the write path
-  function automatic logic [31:0] wmerge(input logic [31:0] old);
-    return merge(old, fw_apb_pwdata_i, fw_apb_pstrb_i);
-  endfunction
-
-  assign nvm_wval = 6'(wmerge(32'(nvm_sets_q)));
-  assign vec_wval = 17'(wmerge(32'(vec_cd_q)));
+  assign nvm_wval = (nvm_sets_q & wkeep[5:0]) | wnew[5:0];
+  assign vec_wval = (vec_cd_q & wkeep[16:0]) | wnew[16:0];
 
   assign irq_set[IrqMbx] = mbx_push;
   assign irq_set[IrqDone] = done_push;
@@ -351,28 +351,28 @@ module hn_beif_apb
 
       if (done_access && wr) begin
         unique case (addr)
-          ApbIrqEnable: irq_enable_q <= NumIrq'(wmerge(32'(irq_enable_q)));
-          ApbRspTag: rsp_tag_q <= 20'(wmerge(32'(rsp_tag_q)));
-          ApbRspDw0: rsp_dw0_q <= wmerge(rsp_dw0_q);
-          ApbRspDw1: rsp_dw1_q <= wmerge(rsp_dw1_q);
+          ApbIrqEnable: irq_enable_q <= (irq_enable_q & wkeep[NumIrq-1:0]) | wnew[NumIrq-1:0];
+          ApbRspTag: rsp_tag_q <= (rsp_tag_q & wkeep[19:0]) | wnew[19:0];
+          ApbRspDw0: rsp_dw0_q <= (rsp_dw0_q & wkeep) | wnew;
+          ApbRspDw1: rsp_dw1_q <= (rsp_dw1_q & wkeep) | wnew;
           ApbRspStatus: begin
-            rsp_status_q <= 15'(wmerge(32'(rsp_status_q)));
+            rsp_status_q <= (rsp_status_q & wkeep[14:0]) | wnew[14:0];
           end
           ApbRspTotal: begin
-            rsp_total_q <= XferLenW'(wmerge(32'(rsp_total_q)));
+            rsp_total_q <= (rsp_total_q & wkeep[XferLenW-1:0]) | wnew[XferLenW-1:0];
           end
           ApbRspOffset: begin
-            rsp_offset_q <= XferLenW'(wmerge(32'(rsp_offset_q)));
+            rsp_offset_q <= (rsp_offset_q & wkeep[XferLenW-1:0]) | wnew[XferLenW-1:0];
           end
           ApbRspLength: begin
-            rsp_length_q <= XferLenW'(wmerge(32'(rsp_length_q)));
+            rsp_length_q <= (rsp_length_q & wkeep[XferLenW-1:0]) | wnew[XferLenW-1:0];
           end
-          ApbRspBuf: rsp_buf_q <= BufAddrW'(wmerge(32'(rsp_buf_q)));
-          ApbRspReqId: rsp_reqid_q <= ReqIdW'(wmerge(32'(rsp_reqid_q)));
-          ApbArb: arb_q <= wmerge(arb_q) & 32'hFFFF_FF07;
-          ApbCoalesce: coal_q <= 16'(wmerge(32'(coal_q)));
+          ApbRspBuf: rsp_buf_q <= (rsp_buf_q & wkeep[BufAddrW-1:0]) | wnew[BufAddrW-1:0];
+          ApbRspReqId: rsp_reqid_q <= (rsp_reqid_q & wkeep[ReqIdW-1:0]) | wnew[ReqIdW-1:0];
+          ApbArb: arb_q <= ((arb_q & wkeep) | wnew) & 32'hFFFF_FF07;
+          ApbCoalesce: coal_q <= (coal_q & wkeep[15:0]) | wnew[15:0];
           ApbTimerPrescale: begin
-            prescale_q <= 16'(wmerge(32'(prescale_q)));
+            prescale_q <= (prescale_q & wkeep[15:0]) | wnew[15:0];
           end
           ApbNvmSets: begin
             if (NvmSetEn && !nvm_bad) begin
