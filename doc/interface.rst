@@ -508,6 +508,8 @@ APB rules:
   ``pslverr`` 1.
 - APB accesses are handled in order, so a response written before
   ``ApbRstAck`` reaches the controller before the acknowledgement.
+- ``pready``, ``prdata`` and ``pslverr`` are driven from registers, so every
+  access has at least one wait state.
 
 .. list-table:: APB map
    :header-rows: 1
@@ -669,14 +671,10 @@ values only with ``rst_ni``. Firmware writes them when it runs Set Features
      - 06h
      - [14:0] CMB offset of an internal queue access that fell outside the CMB
 
-The queue holds 16 events. Sources are never held back by it. Each source
-(the doorbell checks, the tracker, the reset and error controller and the
-``be_rsp`` kind check) has a staging slot for one event, and the slots enter
-the queue one event a cycle in round-robin order. An event is dropped and sets
-the overflow flag when the queue is full as it enters, or when it is raised
-while its source's slot still holds an earlier event. The latter needs two
-sources raising events at full rate together. Events of one source enter in
-the order they were raised, and the order between sources is free.
+The queue holds 16 events. Sources are never held back by it. An event that
+finds the queue full is dropped and sets the overflow flag. Events of one
+source enter in the order they were raised, and the order between sources is
+free.
 
 BAR0
 ----
@@ -1803,8 +1801,11 @@ once. CSTS.ST is always 0.
 - Normal (01b): fetching stops, commands already fetched are still
   dispatched, and every command dispatched to the FTL or the admin engine
   completes as usual. Mailbox commands (Asynchronous Event Requests among
-  them) and entries waiting for a PRP-list CQ page are not waited for. Then
-  ``CtlShutdown`` is offered, and its ACK sets SHST to 10b.
+  them) and entries waiting for a PRP-list CQ page are not waited for. A
+  command counts as complete when the write response of its CQ entry has
+  returned. Then ``CtlShutdown`` is offered, and its ACK sets SHST to 10b.
+  After a fatal error no CQ entry is written, so ``CtlShutdown`` is then
+  offered without waiting.
 - Abrupt (10b): fetching stops and ``CtlShutdownAbrupt`` is offered at once.
   Its ACK sets SHST to 10b.
 

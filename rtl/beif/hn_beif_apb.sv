@@ -59,7 +59,12 @@ module hn_beif_apb
   logic sqe_hit;
   logic [3:0] sqe_idx;
 
-  assign access = rst_ni && fw_apb_psel_i && fw_apb_penable_i;
+  logic pready_q;
+  logic pslverr_q;
+  logic [ApbDataW-1:0] prdata_q;
+
+  // The access works until the cycle its registered pready is shown
+  assign access = rst_ni && fw_apb_psel_i && fw_apb_penable_i && !pready_q;
   assign wr = access && fw_apb_pwrite_i;
   assign rd = access && !fw_apb_pwrite_i;
   assign addr = {fw_apb_paddr_i[ApbAddrW-1:2], 2'b00};
@@ -67,12 +72,16 @@ module hn_beif_apb
   assign sqe_idx = addr[5:2];
   assign done_access = access && !stall;
 
-  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] wdata,
-                                        input logic [3:0] strb);
-    logic [31:0] res;
-    for (int b = 0; b < 4; b++) res[8*b+:8] = strb[b] ? wdata[8*b+:8] : old[8*b+:8];
-    return res;
-  endfunction
+  // Byte strobes: a register keeps the bits of wkeep and takes those of wnew
+  logic [31:0] wkeep;
+  logic [31:0] wnew;
+
+  always_comb begin
+    for (int b = 0; b < 4; b++) begin
+      wkeep[8*b+:8] = {8{!fw_apb_pstrb_i[b]}};
+      wnew[8*b+:8]  = fw_apb_pstrb_i[b] ? fw_apb_pwdata_i[8*b+:8] : 8'd0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // MAILBOX
@@ -157,62 +166,60 @@ module hn_beif_apb
   // ---------------------------------------------------------------------------
   // EVENT QUEUE
   // ---------------------------------------------------------------------------
-  // Each source has one staging slot drained round robin, so no source is held back.
-  // An event that finds its slot or the queue full is dropped and sets the overflow flag.
+  // Every source can raise an event each cycle. The events of a cycle are
+  // registered and enter the queue together in the next one, in slot order, so
+  // an event is dropped only when it finds the queue full.
+  localparam int unsigned EvtPtrW = $clog2(EvtDepth);  // EvtDepth is a power of two
+  localparam int unsigned EvtRankW = $clog2(NumEvtSlots + 1);
+
   logic [NumEvtSlots-1:0] stage_valid_q;
   hn_event_t [NumEvtSlots-1:0] stage_q;
-  logic [EvtSlotW-1:0] evt_last_q;
-  logic pick_valid;
-  logic [EvtSlotW-1:0] pick_idx;
+  hn_event_t evt_mem_q[EvtDepth];
+  logic [EvtPtrW-1:0] evt_wr_q;
+  logic [EvtPtrW-1:0] evt_rd_q;
+  logic [EvtCntW-1:0] evt_level_q;
+  logic [EvtCntW-1:0] evt_room;
+  logic [EvtRankW-1:0] evt_rank[NumEvtSlots];
+  logic [NumEvtSlots-1:0] evt_take;
+  logic [EvtRankW-1:0] evt_count;
   logic evt_push;
-  logic evt_push_ready;
   logic evt_head_valid;
   hn_event_t evt_head;
-  logic [EvtCntW-1:0] evt_level;
   logic evt_pop;
   logic overflow_q;
   logic evt_drop;
 
-  hn_rr_pick #(
-      .N(NumEvtSlots)
-  ) u_evt_pick (
-      .req_i  (stage_valid_q),
-      .last_i (evt_last_q),
-      .valid_o(pick_valid),
-      .idx_o  (pick_idx)
-  );
-
   assign evt_ready_o = {NumEvtSlots{rst_ni}};
-  assign evt_push = pick_valid && evt_push_ready;
+  assign evt_room = EvtCntW'(EvtDepth) - evt_level_q;
+  assign evt_head_valid = (evt_level_q != '0);
+  assign evt_head = evt_mem_q[evt_rd_q];
   assign evt_pop = done_access && wr && (addr == ApbEvtPop) && evt_head_valid;
 
+  // rank of each staged event among those of its cycle
   always_comb begin
-    evt_drop = pick_valid && !evt_push_ready;
+    evt_count = '0;
     for (int s = 0; s < NumEvtSlots; s++) begin
-      if (evt_valid_i[s] && stage_valid_q[s] && !(pick_valid && (pick_idx == EvtSlotW'(s)))) begin
-        evt_drop = 1'b1;
-      end
+      evt_rank[s] = evt_count;
+      evt_take[s] = stage_valid_q[s] && (EvtCntW'(evt_count) < evt_room);
+      evt_count   = evt_count + EvtRankW'(evt_take[s]);
     end
   end
+
+  assign evt_push = (evt_count != '0);
+  assign evt_drop = |(stage_valid_q & ~evt_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
-      stage_q <= '0;
-      evt_last_q <= '0;
+      evt_wr_q <= '0;
+      evt_rd_q <= '0;
+      evt_level_q <= '0;
       overflow_q <= 1'b0;
     end else begin
-      if (pick_valid) begin
-        stage_valid_q[pick_idx] <= 1'b0;
-        evt_last_q <= pick_idx;
-      end
-      for (int s = 0; s < NumEvtSlots; s++) begin
-        if (evt_valid_i[s] && (!stage_valid_q[s] || (pick_valid && (pick_idx == EvtSlotW'(s)))))
-        begin
-          stage_valid_q[s] <= 1'b1;
-          stage_q[s] <= evt_i[s];
-        end
-      end
+      stage_valid_q <= evt_valid_i;
+      evt_wr_q <= evt_wr_q + EvtPtrW'(evt_count);
+      if (evt_pop) evt_rd_q <= evt_rd_q + 1'b1;
+      evt_level_q <= evt_level_q + EvtCntW'(evt_count) - EvtCntW'(evt_pop);
       if (evt_drop) overflow_q <= 1'b1;
       else if (done_access && wr && (addr == ApbEvtPop) && fw_apb_pwdata_i[31]) begin
         overflow_q <= 1'b0;
@@ -220,21 +227,12 @@ module hn_beif_apb
     end
   end
 
-  hn_fifo #(
-      .Width($bits(hn_event_t)),
-      .Depth(EvtDepth)
-  ) u_evt_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(pick_valid),
-      .push_ready_o(evt_push_ready),
-      .push_data_i (stage_q[pick_idx]),
-      .pop_valid_o (evt_head_valid),
-      .pop_ready_i (evt_pop),
-      .pop_data_o  (evt_head),
-      .level_o     (evt_level)
-  );
+  always_ff @(posedge clk_i) begin
+    stage_q <= evt_i;
+    for (int s = 0; s < NumEvtSlots; s++) begin
+      if (evt_take[s]) evt_mem_q[evt_wr_q+EvtPtrW'(evt_rank[s])] <= stage_q[s];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // FIRMWARE RESPONSE
@@ -303,17 +301,21 @@ module hn_beif_apb
   logic vec_valid_q;
   logic nvm_bad;
   logic vec_bad;
-  logic [31:0] wval;  // write data merged into the register by strobes
+  logic [5:0] nvm_wval;
+  logic [16:0] vec_wval;
   logic [31:0] rdata;
 
-  assign wval = merge(rdata, fw_apb_pwdata_i, fw_apb_pstrb_i);
+  // Each register merges the strobed bytes into its own value, so the read mux
+  // stays off the write path
+  assign nvm_wval = (nvm_sets_q & wkeep[5:0]) | wnew[5:0];
+  assign vec_wval = (vec_cd_q & wkeep[16:0]) | wnew[16:0];
 
   assign irq_set[IrqMbx] = mbx_push;
   assign irq_set[IrqDone] = done_push;
   assign irq_set[IrqEvt] = evt_push;
   assign irq_set[IrqRst] = fw_rst_event_i && !rst_event_q;
-  assign nvm_bad = NvmSetEn && (32'(wval[5:0]) > MaxNvmSets);
-  assign vec_bad = (32'(wval[15:0]) >= NumVectors);
+  assign nvm_bad = NvmSetEn && (32'(nvm_wval) > MaxNvmSets);
+  assign vec_bad = (32'(vec_wval[15:0]) >= NumVectors);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -349,37 +351,37 @@ module hn_beif_apb
 
       if (done_access && wr) begin
         unique case (addr)
-          ApbIrqEnable: irq_enable_q <= wval[NumIrq-1:0];
-          ApbRspTag: rsp_tag_q <= wval[19:0];
-          ApbRspDw0: rsp_dw0_q <= wval;
-          ApbRspDw1: rsp_dw1_q <= wval;
+          ApbIrqEnable: irq_enable_q <= (irq_enable_q & wkeep[NumIrq-1:0]) | wnew[NumIrq-1:0];
+          ApbRspTag: rsp_tag_q <= (rsp_tag_q & wkeep[19:0]) | wnew[19:0];
+          ApbRspDw0: rsp_dw0_q <= (rsp_dw0_q & wkeep) | wnew;
+          ApbRspDw1: rsp_dw1_q <= (rsp_dw1_q & wkeep) | wnew;
           ApbRspStatus: begin
-            rsp_status_q <= wval[14:0];
+            rsp_status_q <= (rsp_status_q & wkeep[14:0]) | wnew[14:0];
           end
           ApbRspTotal: begin
-            rsp_total_q <= wval[XferLenW-1:0];
+            rsp_total_q <= (rsp_total_q & wkeep[XferLenW-1:0]) | wnew[XferLenW-1:0];
           end
           ApbRspOffset: begin
-            rsp_offset_q <= wval[XferLenW-1:0];
+            rsp_offset_q <= (rsp_offset_q & wkeep[XferLenW-1:0]) | wnew[XferLenW-1:0];
           end
           ApbRspLength: begin
-            rsp_length_q <= wval[XferLenW-1:0];
+            rsp_length_q <= (rsp_length_q & wkeep[XferLenW-1:0]) | wnew[XferLenW-1:0];
           end
-          ApbRspBuf: rsp_buf_q <= wval[BufAddrW-1:0];
-          ApbRspReqId: rsp_reqid_q <= wval[ReqIdW-1:0];
-          ApbArb: arb_q <= wval & 32'hFFFF_FF07;
-          ApbCoalesce: coal_q <= wval[15:0];
+          ApbRspBuf: rsp_buf_q <= (rsp_buf_q & wkeep[BufAddrW-1:0]) | wnew[BufAddrW-1:0];
+          ApbRspReqId: rsp_reqid_q <= (rsp_reqid_q & wkeep[ReqIdW-1:0]) | wnew[ReqIdW-1:0];
+          ApbArb: arb_q <= ((arb_q & wkeep) | wnew) & 32'hFFFF_FF07;
+          ApbCoalesce: coal_q <= (coal_q & wkeep[15:0]) | wnew[15:0];
           ApbTimerPrescale: begin
-            prescale_q <= wval[15:0];
+            prescale_q <= (prescale_q & wkeep[15:0]) | wnew[15:0];
           end
           ApbNvmSets: begin
             if (NvmSetEn && !nvm_bad) begin
-              nvm_sets_q <= wval[5:0];
+              nvm_sets_q <= nvm_wval;
             end
           end
           ApbVecCd: begin
             if (!vec_bad) begin
-              vec_cd_q <= wval[16:0];
+              vec_cd_q <= vec_wval;
               vec_valid_q <= 1'b1;
             end
           end
@@ -445,7 +447,7 @@ module hn_beif_apb
         ApbTimerPrescale: rdata = 32'(prescale_q);
         ApbNvmSets: rdata = 32'(nvm_sets_q);
         ApbVecCd: rdata = 32'(vec_cd_q);
-        ApbEvtStatus: rdata = {overflow_q, 26'd0, 5'(evt_level)};
+        ApbEvtStatus: rdata = {overflow_q, 26'd0, 5'(evt_level_q)};
         ApbEvtCode: rdata = evt_head_valid ? 32'(evt_head.code) : '0;
         ApbEvtArg: rdata = evt_head_valid ? evt_head.arg : '0;
         ApbRstStatus: rdata = 32'(fw_rst_event_i);
@@ -468,9 +470,21 @@ module hn_beif_apb
   assign stall = (kind_write && kind_ok && !rsp_sent_q) ||
       (rd && (sqe_hit || (addr == ApbMbxTag)) && !mbx_fresh_q);
 
-  assign fw_apb_pready_o = access && !stall;
-  assign fw_apb_prdata_o = (rd && !stall) ? rdata : '0;
-  assign fw_apb_pslverr_o = access && !stall && err;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= done_access;
+      pslverr_q <= done_access && err;
+      prdata_q  <= (done_access && rd) ? rdata : '0;
+    end
+  end
+
+  assign fw_apb_pready_o = pready_q;
+  assign fw_apb_prdata_o = prdata_q;
+  assign fw_apb_pslverr_o = pslverr_q;
 
   assign idle_o = !rsp_valid_q;
 
@@ -488,6 +502,9 @@ module hn_beif_apb
       fw_apb_psel_i && fw_apb_penable_i && !fw_apb_pready_o |=> fw_apb_psel_i && fw_apb_penable_i && $stable
       (fw_apb_paddr_i) && $stable(fw_apb_pwrite_i))
   `HN_ASSERT(enable_after_setup_a, fw_apb_penable_i |-> fw_apb_psel_i)
+  `HN_ASSERT(pready_in_access_a, fw_apb_pready_o |-> fw_apb_psel_i && fw_apb_penable_i)
+  `HN_ASSERT(pready_one_cycle_a, fw_apb_pready_o |=> !fw_apb_pready_o)
+  `HN_ASSERT(evt_level_a, 32'(evt_level_q) <= EvtDepth)
   `HN_ASSERT(rsp_one_at_a_time_a, rsp_valid_q |-> !rsp_sent_q)
   `HN_ASSERT_KNOWN(irq_known_a, fw_irq_o)
   `HN_COVER(evt_overflow_c, evt_drop)

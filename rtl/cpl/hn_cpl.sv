@@ -689,7 +689,8 @@ module hn_cpl
   `HN_ASSERT_STABLE(w_stable_a, w_valid_o, w_ready_i, w_o)
   `HN_ASSERT_STABLE(free_stable_a, free_valid_o, free_ready_i, free_tag_o)
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_o, irq_ready_i, irq_o)
-  `HN_ASSERT_STABLE(req_stable_a, req_valid_i, req_ready_o, req_i)
+  // the clear withdraws an offer of the tracker
+  `HN_ASSERT(req_stable_a, req_valid_i && !req_ready_o && !clear |=> req_valid_i && $stable(req_i))
   `HN_ASSERT(cq_rsp_expected_a, cq_mine |-> cq_track_valid && (cq_rsp_i.kind == CqOpPost))
   `HN_ASSERT(
       sq_rsp_expected_a,

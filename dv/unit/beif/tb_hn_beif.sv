@@ -1,4 +1,4 @@
-// Self-checking testbench of the backend interface, firmware APB side.
+// Self-checking testbench of the backend interface: firmware APB side and be_done.
 `timescale 1ns / 1ps
 
 module tb_hn_beif;
@@ -30,6 +30,7 @@ module tb_hn_beif;
   hn_be_cmd_t be_cmd;
   logic be_rsp_ready;
   logic be_done_valid;
+  logic be_done_ready = 1'b1;
   hn_be_done_t be_done;
   logic be_ctl_valid;
   hn_be_ctl_t be_ctl;
@@ -98,7 +99,7 @@ module tb_hn_beif;
       .be_rsp_ready_o    (be_rsp_ready),
       .be_rsp_i          (be_rsp),
       .be_done_valid_o   (be_done_valid),
-      .be_done_ready_i   (1'b1),
+      .be_done_ready_i   (be_done_ready),
       .be_done_o         (be_done),
       .be_ctl_valid_o    (be_ctl_valid),
       .be_ctl_ready_i    (1'b1),
@@ -237,6 +238,39 @@ module tb_hn_beif;
     while (!be_rsp_ready) @(posedge clk);
     be_rsp_valid <= 1'b0;
   endtask
+
+  // A tracker result leaves the tracker only in the cycle the FTL takes it from
+  // be_done. Every other be_done is the aborted result of an FTL DATA request.
+  hn_be_done_t ftl_dones[$];
+  int unsigned trk_taken = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && done_valid && !done_fw && done_ready) begin
+      trk_taken++;
+      if (!(be_done_valid && be_done_ready)) fail("tracker result taken while the FTL did not take be_done");
+      else if (be_done !== done) fail($sformatf("be_done %p while the tracker's %p was taken", be_done, done));
+    end
+    if (rst_n && be_done_valid && be_done_ready) ftl_dones.push_back(be_done);
+  end
+
+  // One tracker result, held until taken
+  task automatic trk_done(input hn_be_done_t d);
+    done_valid <= 1'b1;
+    done_fw <= 1'b0;
+    done <= d;
+    @(posedge clk);
+    while (!done_ready) @(posedge clk);
+    done_valid <= 1'b0;
+  endtask
+
+  function automatic hn_be_done_t random_done();
+    hn_be_done_t d;
+    d.tag = TagW'($urandom());
+    d.gen = 4'($urandom());
+    d.reqid = 8'($urandom());
+    d.status = hn_done_e'($urandom_range(1, 0));
+    return d;
+  endfunction
 
   // Argument of EvtProtocol for a response of kind 3: tag, generation and cause 7
   function automatic logic [31:0] bad_kind_arg(input hn_be_rsp_t r);
@@ -392,6 +426,19 @@ module tb_hn_beif;
       if (unmapped != 0) fail("unmapped address read non-zero");
     end
 
+    // Byte strobes merge into the register's own value
+    begin
+      logic [31:0] unused_rdata;
+      bit err;
+      apb_wr(ApbCoalesce, 32'h0000_1234);
+      apb(1'b1, ApbCoalesce, 32'hFFFF_56FF, 4'b0010, unused_rdata, err);
+      apb_expect(ApbCoalesce, 32'h0000_5634, "ApbCoalesce after a strobed write");
+      apb(1'b1, ApbArb, 32'h7788_99AA, 4'b1001, unused_rdata, err);
+      apb_expect(ApbArb, 32'h7700_0002, "ApbArb after a strobed write");
+      apb_wr(ApbArb, 32'h0000_0003);
+      apb_wr(ApbCoalesce, 32'h0);
+    end
+
     // Mailbox
     apb_expect(ApbMbxStatus, 32'h0, "ApbMbxStatus empty");
     apb_expect(ApbMbxTag, 32'h0, "ApbMbxTag empty");
@@ -533,6 +580,100 @@ module tb_hn_beif;
       apb_wr(ApbIrqStatus, 32'hF);
     end
 
+    // A tracker result waits on be_done while the FTL holds ready low, and the
+    // tracker sees it taken only with the FTL's handshake
+    begin
+      hn_be_done_t d;
+      hn_be_done_t sent[$];
+      hn_be_done_t aborted[$];
+      int unsigned base;
+      int unsigned sent_before_abort;
+      ftl_dones.delete();
+      base = trk_taken;
+      be_done_ready <= 1'b0;
+      d = random_done();
+      fork
+        trk_done(d);
+      join_none
+      repeat (40) @(posedge clk);
+      if (trk_taken != base) fail("tracker result taken with be_done_ready low");
+      if (!be_done_valid || (be_done !== d)) fail("tracker result not offered on be_done");
+      be_done_ready <= 1'b1;
+      repeat (3) @(posedge clk);
+      if (trk_taken != base + 1) fail("tracker result not taken once the FTL was ready");
+      if ((ftl_dones.size() != 1) || (ftl_dones[0] !== d)) fail("be_done of the held result wrong");
+      disable fork;
+
+      // back to back with the FTL ready at random
+      ftl_dones.delete();
+      fork
+        begin
+          while (sent.size() < 60 || done_valid) begin
+            be_done_ready <= ($urandom_range(2, 0) != 0);
+            @(posedge clk);
+          end
+          be_done_ready <= 1'b1;
+        end
+        for (int i = 0; i < 60; i++) begin
+          d = random_done();
+          sent.push_back(d);
+          trk_done(d);
+        end
+      join
+      repeat (4) @(posedge clk);
+      if (ftl_dones.size() != sent.size()) begin
+        fail($sformatf("%0d be_done for %0d tracker results", ftl_dones.size(), sent.size()));
+      end else begin
+        foreach (sent[i]) if (ftl_dones[i] !== sent[i]) fail($sformatf("be_done %0d out of order", i));
+      end
+
+      // Aborted results of FTL DATA requests share be_done with tracker results
+      ftl_dones.delete();
+      sent.delete();
+      sent_before_abort = data_seen + cpl_seen;
+      ctrl.data_abort <= 1'b1;
+      fork
+        begin
+          while (sent.size() < 30 || aborted.size() < 30 || done_valid || be_rsp_valid) begin
+            be_done_ready <= ($urandom_range(2, 0) != 0);
+            @(posedge clk);
+          end
+          be_done_ready <= 1'b1;
+        end
+        for (int i = 0; i < 30; i++) begin
+          d = random_done();
+          sent.push_back(d);
+          trk_done(d);
+        end
+        for (int i = 0; i < 30; i++) begin
+          hn_be_rsp_t r;
+          r = '0;
+          r.kind = RspData;
+          r.tag = TagW'($urandom());
+          r.gen = 4'($urandom());
+          r.reqid = 8'($urandom());
+          r.length = 19'd4;
+          r.total = 19'd4;
+          aborted.push_back('{tag: r.tag, gen: r.gen, reqid: r.reqid, status: DoneAborted});
+          ftl_send(r);
+        end
+      join
+      repeat (6) @(posedge clk);
+      ctrl.data_abort <= 1'b0;
+      if (ftl_dones.size() != sent.size() + aborted.size()) begin
+        fail($sformatf("%0d be_done for %0d tracker results and %0d aborted DATA", ftl_dones.size(),
+                       sent.size(), aborted.size()));
+      end else begin
+        foreach (ftl_dones[i]) begin
+          if ((sent.size() != 0) && (ftl_dones[i] === sent[0])) void'(sent.pop_front());
+          else if ((aborted.size() != 0) && (ftl_dones[i] === aborted[0])) void'(aborted.pop_front());
+          else fail($sformatf("be_done %p neither the next tracker result nor the next aborted DATA",
+                              ftl_dones[i]));
+        end
+      end
+      if (data_seen + cpl_seen != sent_before_abort) fail("DATA reached the tracker during data_abort");
+    end
+
     // Every event input at once, each queued
     begin
       hn_event_t want[NumEvtSrc];
@@ -564,6 +705,56 @@ module tb_hn_beif;
         end
         if (!found) fail($sformatf("event %h %h was not raised", code, arg));
       end
+      apb_wr(ApbIrqStatus, 32'hF);
+    end
+
+    // Every source raising an event each cycle: nothing is dropped until the
+    // queue is full, and each source's events keep their order
+    for (int extra = 0; extra < 2; extra++) begin
+      hn_event_t raised[NumEvtSrc][$];
+      int unsigned cycles;
+      logic [31:0] status;
+      logic [31:0] code;
+      logic [31:0] arg;
+      cycles = (EvtDepth / NumEvtSrc) + extra;
+      for (int c = 0; c < cycles; c++) begin
+        for (int s = 0; s < NumEvtSrc; s++) begin
+          hn_event_t e;
+          e.code = hn_evt_code_e'(8'($urandom_range(6, 1)));
+          e.arg = {4'(s), 12'(c), 16'($urandom())};
+          raised[s].push_back(e);
+          evt_valid[s] <= 1'b1;
+          evt[s] <= e;
+        end
+        @(posedge clk);
+      end
+      evt_valid <= '0;
+      repeat (4) @(posedge clk);
+      apb_rd(ApbEvtStatus, status);
+      if (extra == 0) begin
+        if (status != 32'(cycles * NumEvtSrc)) begin
+          fail($sformatf("ApbEvtStatus %h after %0d events with room", status, cycles * NumEvtSrc));
+        end
+      end else if (status != {1'b1, 26'd0, 5'(EvtDepth)}) begin
+        fail($sformatf("ApbEvtStatus %h after %0d events for a queue of %0d", status,
+                       cycles * NumEvtSrc, EvtDepth));
+      end
+      for (int i = 0; i < int'(status[4:0]); i++) begin
+        int s;
+        apb_rd(ApbEvtCode, code);
+        apb_rd(ApbEvtArg, arg);
+        apb_wr(ApbEvtPop, 32'h8000_0000);
+        s = int'(arg[31:28]);
+        if ((s >= NumEvtSrc) || (raised[s].size() == 0)) begin
+          fail($sformatf("event %h %h was not raised", code, arg));
+        end else if ((code != 32'(raised[s][0].code)) || (arg != raised[s][0].arg)) begin
+          fail($sformatf("event %h %h of source %0d out of order, expected %h", code, arg, s,
+                         raised[s][0].arg));
+        end else begin
+          void'(raised[s].pop_front());
+        end
+      end
+      apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus after the full-rate events");
       apb_wr(ApbIrqStatus, 32'hF);
     end
 
