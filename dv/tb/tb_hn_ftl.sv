@@ -26,8 +26,27 @@ module tb_hn_ftl
 `include "hn_assert.svh"
 
   // ---------------------------------------------------------------------------
-  // HELD COMMANDS
+  // RECORDS
   // ---------------------------------------------------------------------------
+  // Every command and DATA request is a record that the clocked block below moves from
+  // step to step. Nothing runs in a process of its own, so both simulators see the same model.
+  typedef enum int {
+    CmdStart,  // waiting for its start latency
+    CmdIssue,  // DATA requests going out, at most four open
+    CmdDrain,  // waiting for its open requests
+    CmdTail,  // latency before COMPLETE
+    CmdHold,  // held by ftl_hold
+    CmdOver
+  } cmd_state_e;
+
+  typedef enum int {
+    PieceSlot,  // waiting for a buffer slot
+    PieceFill,  // buffer writes of a read
+    PieceData,  // DATA sent, waiting for its be_done
+    PieceCheck,  // buffer reads of a write
+    PieceOver
+  } piece_state_e;
+
   class ftl_cmd;
     int tag;
     int gen;
@@ -41,6 +60,35 @@ module tb_hn_ftl
     bit completed;
     int epoch;
     int unsigned issued;  // DATA requests queued on be_rsp
+    cmd_state_e state;
+    int unsigned offs[$];  // pieces in issue order
+    int unsigned lens[$];
+    int unsigned next_piece;
+    int unsigned running;
+    bit in_hold;
+    longint unsigned wake;  // no step before this cycle
+  endclass
+
+  class ftl_piece;
+    ftl_cmd cmd;
+    int unsigned offset;
+    int unsigned length;
+    int reqid;
+    int slot;
+    int unsigned buf_addr;
+    int unsigned first;
+    int unsigned last;
+    longint unsigned seed;
+    piece_state_e state;
+    bit counted;  // part of its command's open count
+    bit ok;
+    tb_buf_req reads[$];
+    tb_buf_req last_req;
+  endclass
+
+  class ftl_flush;
+    int sqid;
+    bit acked;
   endclass
 
   ftl_cmd held[int];  // by tag
@@ -54,12 +102,19 @@ module tb_hn_ftl
   tb_buf_req init_last;  // last write of the buffer clear
   int unsigned stall_pct = 20;
 
-  // Command and flush processes are forked here, which keeps forks out of the channel block
-  ftl_cmd start_q[$];
-  int flush_q[$];
+  // Work lists of the clocked block
+  ftl_cmd start_q[$];  // accepted, start latency not drawn yet
+  int flush_q[$];  // CtlFlushSq taken this cycle
+  ftl_flush flushes[$];  // flush-SQ waiting for the SQ's commands
+  ftl_cmd timer[longint unsigned][$];  // commands to step at a cycle
+  ftl_cmd kick_q[$];  // commands to step this cycle
+  ftl_cmd hold_q[$];
+  ftl_piece slot_wait[$];
+  ftl_piece buf_pieces[$];  // pieces with buffer accesses open
+  ftl_piece data_open[int];  // by done key
+  ftl_piece done_q[$];  // be_done taken this cycle
 
-  // Waiting processes sleep on these instead of waking every cycle, which matters with
-  // thousands of commands open.
+  // Kept for callers that wait on the model's progress
   event done_ev;
   event slot_ev;
   event piece_ev;
@@ -77,6 +132,14 @@ module tb_hn_ftl
     last_slot.delete();
     start_q.delete();
     flush_q.delete();
+    flushes.delete();
+    timer.delete();
+    kick_q.delete();
+    hold_q.delete();
+    slot_wait.delete();
+    buf_pieces.delete();
+    data_open.delete();
+    done_q.delete();
     rd_wait.delete();
     buf_q.delete();
     buf_cur = null;
@@ -98,7 +161,7 @@ module tb_hn_ftl
   end
 
   // ---------------------------------------------------------------------------
-  // CHANNEL DRIVERS
+  // CHANNEL DRIVERS AND COMMAND STEPS
   // ---------------------------------------------------------------------------
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,6 +203,10 @@ module tb_hn_ftl
                          done_i.reqid));
         else begin
           done_seen[k] = done_i.status;
+          if (data_open.exists(k)) begin
+            done_q.push_back(data_open[k]);
+            data_open.delete(k);
+          end
           ->done_ev;
         end
         last_progress = cycle;
@@ -179,24 +246,8 @@ module tb_hn_ftl
         buf_req_valid_o <= 1;
         buf_req_o <= r;
       end
-    end
-  end
 
-  initial begin
-    forever begin
-      @(posedge clk_i);
-      while (start_q.size() != 0) begin
-        automatic ftl_cmd f = start_q.pop_front();
-        fork
-          run_cmd(f);
-        join_none
-      end
-      while (flush_q.size() != 0) begin
-        automatic int sqid = flush_q.pop_front();
-        fork
-          flush_sq(sqid);
-        join_none
-      end
+      step_model();
     end
   end
 
@@ -222,7 +273,7 @@ module tb_hn_ftl
   end
 
   // ---------------------------------------------------------------------------
-  // COMMANDS
+  // CHANNEL MESSAGES
   // ---------------------------------------------------------------------------
   task automatic accept_cmd(hn_be_cmd_t c);
     ftl_cmd f;
@@ -258,6 +309,7 @@ module tb_hn_ftl
     f.total = 0;
     if (c.sqe[7:0] == NvmRead || c.sqe[7:0] == NvmWrite) f.total = (c.sqe[32*12+:16] + 1) * LbaBytes;
     f.epoch = epoch;
+    f.state = CmdStart;
     held[c.tag] = f;
     start_q.push_back(f);
   endtask
@@ -299,170 +351,45 @@ module tb_hn_ftl
     rsp_q.push_back(r);
   endfunction
 
-  task automatic flush_sq(int sqid);
-    int my_epoch;
-    bit open;
-    my_epoch = epoch;
-    do begin
-      open = 0;
-      foreach (held[t]) if (held[t].sqid == sqid && !held[t].completed) open = 1;
-      if (open) @(posedge clk_i);
-    end while (open && my_epoch == epoch);
-    if (my_epoch == epoch) push_ack(CtlFlushSq, sqid);
-  endtask
+  // ---------------------------------------------------------------------------
+  // COMMAND STEPS
+  // ---------------------------------------------------------------------------
+  function automatic void at_cycle(ftl_cmd f, int unsigned delay);
+    f.wake = cycle + delay;
+    timer[f.wake].push_back(f);
+  endfunction
 
-  task automatic wait_cycles(int unsigned n);
-    repeat (n) @(posedge clk_i);
-  endtask
-
-  task automatic buf_access(tb_buf_req r);
-    buf_q.push_back(r);
-    while (!r.done) @(posedge clk_i);
-  endtask
-
-  // One DATA request: fill or check the buffer around it
-  task automatic run_piece(ftl_cmd f, int unsigned offset, int unsigned length, int reqid, output bit ok);
-    int slot, k;
-    int unsigned buf_addr, first, last;
-    hn_be_rsp_t r;
-    longint unsigned seed;
-    ok = 0;
-    while (free_slots.size() == 0) @(slot_ev);
-    slot = free_slots.pop_front();
-    buf_addr = slot * SlotBytes + 4 * urange(0, (SlotBytes - length) / 4);
-    if (ftl_fast) buf_addr = slot * SlotBytes;
-    first = buf_addr / 32;
-    last = (buf_addr + length - 1) / 32;
-    seed = f.to_host ? seed_read(f.lba) : seed_write(f.lba);
-
-    if (f.to_host && !ftl_fast) begin
-      for (int unsigned l = first; l <= last; l++) begin
-        tb_buf_req b;
-        b = new();
-        b.we = 1;
-        b.line = l;
-        b.den = '0;
-        b.wdata = '0;
-        for (int d = 0; d < 8; d++) begin
-          int unsigned a;
-          a = l * 32 + d * 4;
-          if (a >= buf_addr && a < buf_addr + length) begin
-            b.den[d] = 1;
-            for (int i = 0; i < 4; i++) b.wdata[8*(4*d+i)+:8] = pat_byte(seed, offset + a + i - buf_addr);
-          end
-        end
-        buf_access(b);
-      end
-    end
-
-    r = '0;
-    r.kind = RspData;
-    r.tag = f.tag;
-    r.gen = f.gen;
-    r.reqid = reqid;
-    r.total = f.total;
-    r.offset = offset;
-    r.length = length;
-    r.buf_addr = buf_addr;
-    k = done_key(f.tag, f.gen, reqid);
-    if (f.dropped || f.epoch != epoch) begin
-      free_slots.push_back(slot);
-      ->slot_ev;
-      return;
-    end
-    done_seen[k] = -1;
-    rsp_q.push_back(r);
-    f.issued++;
-    ->piece_ev;
-    while (f.epoch == epoch && done_seen[k] == -1) @(done_ev);
-    if (f.epoch != epoch) return;
-    ok = done_seen[k] == DoneOk;
-    if (done_seen[k] == DoneXferErr) cover_hit("done_xfer_err");
-    if (done_seen[k] == DoneAborted) cover_hit("done_aborted");
-    if (done_seen[k] == DoneReject) fail($sformatf("be_done reject for tag %0d", f.tag));
-    if (done_seen[k] == DoneAborted && !f.dropped)
-      note($sformatf("ftl: tag %0d req %0d aborted", f.tag, reqid));
-    done_seen.delete(k);
-
-    if (ok && !f.to_host && !ftl_fast && !f.dropped) begin
-      for (int unsigned l = first; l <= last; l++) begin
-        tb_buf_req b;
-        b = new();
-        b.we = 0;
-        b.line = l;
-        buf_access(b);
-        for (int unsigned a = l * 32; a < l * 32 + 32; a++) begin
-          byte unsigned want;
-          if (a < buf_addr || a >= buf_addr + length) continue;
-          want = pat_byte(seed, offset + a - buf_addr);
-          if (b.rdata[8*(a%32)+:8] != want) begin
-            fail($sformatf("ftl: write data of tag %0d byte %0d is %h, host wrote %h", f.tag, offset + a - buf_addr,
-                           b.rdata[8*(a%32)+:8], want));
-            break;
-          end
-        end
-      end
-    end
-    free_slots.push_back(slot);
-    ->slot_ev;
-  endtask
-
-  task automatic run_cmd(ftl_cmd f);
-    int unsigned offs[$], lens[$];
-    int unsigned at, n, running;
-    hn_be_rsp_t r;
-    logic [31:0] cdw13;
-
-    if (!ftl_fast) wait_cycles(urange(0, ftl_lat_max));
-
-    // Split into pieces of random size, issued in random order
+  // Split into pieces of random size, issued in random order
+  function automatic void split(ftl_cmd f);
+    int unsigned at, n;
     at = 0;
     while (at < f.total) begin
       n = 4 * urange(1, ftl_piece_max / 4);
       if (n < f.total / 128) n = ((f.total / 128) + 3) & ~3;
       if (ftl_fast || chance(30)) n = ftl_piece_max - (at % ftl_piece_max);
       if (n > f.total - at) n = f.total - at;
-      offs.push_back(at);
-      lens.push_back(n);
+      f.offs.push_back(at);
+      f.lens.push_back(n);
       at += n;
     end
     if (!ftl_fast) begin
-      for (int i = offs.size() - 1; i > 0; i--) begin
+      for (int i = f.offs.size() - 1; i > 0; i--) begin
         int j;
         int unsigned t;
         j = $urandom % (i + 1);
-        t = offs[i];
-        offs[i] = offs[j];
-        offs[j] = t;
-        t = lens[i];
-        lens[i] = lens[j];
-        lens[j] = t;
+        t = f.offs[i];
+        f.offs[i] = f.offs[j];
+        f.offs[j] = t;
+        t = f.lens[i];
+        f.lens[i] = f.lens[j];
+        f.lens[j] = t;
       end
     end
+  endfunction
 
-    running = 0;
-    foreach (offs[i]) begin
-      automatic int unsigned o = offs[i];
-      automatic int unsigned l = lens[i];
-      automatic int id = i;
-      if (f.dropped || f.epoch != epoch) break;
-      while (running >= 4) @(piece_ev);
-      running++;
-      fork
-        begin
-          bit ok;
-          run_piece(f, o, l, id, ok);
-          running--;
-          ->piece_ev;
-        end
-      join_none
-      if (!ftl_fast && chance(30)) wait_cycles(urange(1, 10));
-    end
-    while (running != 0 && f.epoch == epoch && !(ftl_complete_early && f.issued == offs.size())) @(piece_ev);
-    if (!ftl_fast) wait_cycles(urange(0, ftl_lat_max / 2));
-    while (ftl_hold && !f.aborted && f.epoch == epoch && !f.dropped) @(posedge clk_i);
-    if (f.dropped || f.epoch != epoch) return;
-
+  function automatic void complete(ftl_cmd f);
+    hn_be_rsp_t r;
+    logic [31:0] cdw13;
     r = '0;
     r.kind = RspComplete;
     r.tag = f.tag;
@@ -476,6 +403,310 @@ module tb_hn_ftl
     f.completed = 1;
     held.delete(f.tag);
     rsp_q.push_back(r);
+  endfunction
+
+  // Moves a command as far as it can go this cycle
+  function automatic void cmd_step(ftl_cmd f);
+    if (f.epoch != epoch || f.state == CmdOver || cycle < f.wake) return;
+    if (f.state == CmdStart) begin
+      split(f);
+      f.state = CmdIssue;
+    end
+    if (f.state == CmdIssue) begin
+      while (f.next_piece < f.offs.size()) begin
+        ftl_piece p;
+        if (f.dropped) begin
+          f.state = CmdOver;
+          return;
+        end
+        if (f.running >= 4) return;
+        p = new();
+        p.cmd = f;
+        p.offset = f.offs[f.next_piece];
+        p.length = f.lens[f.next_piece];
+        p.reqid = f.next_piece;
+        p.counted = 1;
+        f.running++;
+        f.next_piece++;
+        piece_start(p);
+        if (!ftl_fast && chance(30)) begin
+          at_cycle(f, urange(1, 10));
+          return;
+        end
+      end
+      f.state = CmdDrain;
+    end
+    if (f.state == CmdDrain) begin
+      if (f.running != 0 && !(ftl_complete_early && f.issued == f.offs.size())) return;
+      f.state = CmdTail;
+      if (!ftl_fast) begin
+        int unsigned d;
+        d = urange(0, ftl_lat_max / 2);
+        if (d != 0) begin
+          at_cycle(f, d);
+          return;
+        end
+      end
+    end
+    if (f.state == CmdTail) f.state = CmdHold;
+    if (f.dropped) begin
+      f.state = CmdOver;
+      return;
+    end
+    if (ftl_hold && !f.aborted) begin
+      if (!f.in_hold) hold_q.push_back(f);
+      f.in_hold = 1;
+      return;
+    end
+    f.state = CmdOver;
+    complete(f);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DATA REQUESTS
+  // ---------------------------------------------------------------------------
+  function automatic void buf_push(ftl_piece p, bit we, int unsigned l, logic [255:0] wdata, logic [7:0] den);
+    tb_buf_req b;
+    b = new();
+    b.we = we;
+    b.line = l;
+    b.wdata = wdata;
+    b.den = den;
+    buf_q.push_back(b);
+    p.last_req = b;
+    if (!we) p.reads.push_back(b);
+  endfunction
+
+  // A slot is taken, then a read's data is written around the DATA request's range
+  function automatic void piece_start(ftl_piece p);
+    ftl_cmd f;
+    f = p.cmd;
+    if (free_slots.size() == 0) begin
+      p.state = PieceSlot;
+      slot_wait.push_back(p);
+      return;
+    end
+    p.slot = free_slots.pop_front();
+    p.buf_addr = p.slot * SlotBytes + 4 * urange(0, (SlotBytes - p.length) / 4);
+    if (ftl_fast) p.buf_addr = p.slot * SlotBytes;
+    p.first = p.buf_addr / 32;
+    p.last = (p.buf_addr + p.length - 1) / 32;
+    p.seed = f.to_host ? seed_read(f.lba) : seed_write(f.lba);
+    if (f.to_host && !ftl_fast) begin
+      for (int unsigned l = p.first; l <= p.last; l++) begin
+        logic [255:0] wdata;
+        logic [7:0] den;
+        den = '0;
+        wdata = '0;
+        for (int d = 0; d < 8; d++) begin
+          int unsigned a;
+          a = l * 32 + d * 4;
+          if (a >= p.buf_addr && a < p.buf_addr + p.length) begin
+            den[d] = 1;
+            for (int i = 0; i < 4; i++) wdata[8*(4*d+i)+:8] = pat_byte(p.seed, p.offset + a + i - p.buf_addr);
+          end
+        end
+        buf_push(p, 1, l, wdata, den);
+      end
+      p.state = PieceFill;
+      buf_pieces.push_back(p);
+      return;
+    end
+    piece_send(p);
+  endfunction
+
+  function automatic void piece_send(ftl_piece p);
+    hn_be_rsp_t r;
+    ftl_cmd f;
+    int k;
+    f = p.cmd;
+    if (f.dropped || f.epoch != epoch) begin
+      piece_end(p);
+      return;
+    end
+    r = '0;
+    r.kind = RspData;
+    r.tag = f.tag;
+    r.gen = f.gen;
+    r.reqid = p.reqid;
+    r.total = f.total;
+    r.offset = p.offset;
+    r.length = p.length;
+    r.buf_addr = p.buf_addr;
+    k = done_key(f.tag, f.gen, p.reqid);
+    done_seen[k] = -1;
+    data_open[k] = p;
+    rsp_q.push_back(r);
+    f.issued++;
+    p.state = PieceData;
+    kick_q.push_back(f);
+    ->piece_ev;
+  endfunction
+
+  // be_done taken: a write's data is read back from the buffer and checked
+  function automatic void piece_done(ftl_piece p);
+    ftl_cmd f;
+    int k, status;
+    f = p.cmd;
+    k = done_key(f.tag, f.gen, p.reqid);
+    status = done_seen[k];
+    p.ok = status == DoneOk;
+    if (status == DoneXferErr) cover_hit("done_xfer_err");
+    if (status == DoneAborted) cover_hit("done_aborted");
+    if (status == DoneReject) fail($sformatf("be_done reject for tag %0d", f.tag));
+    if (status == DoneAborted && !f.dropped) note($sformatf("ftl: tag %0d req %0d aborted", f.tag, p.reqid));
+    done_seen.delete(k);
+    if (p.ok && !f.to_host && !ftl_fast && !f.dropped) begin
+      for (int unsigned l = p.first; l <= p.last; l++) buf_push(p, 0, l, '0, '0);
+      p.state = PieceCheck;
+      buf_pieces.push_back(p);
+      return;
+    end
+    piece_end(p);
+  endfunction
+
+  function automatic void piece_check(ftl_piece p);
+    ftl_cmd f;
+    f = p.cmd;
+    foreach (p.reads[i]) begin
+      tb_buf_req b;
+      b = p.reads[i];
+      for (int unsigned a = b.line * 32; a < b.line * 32 + 32; a++) begin
+        byte unsigned want;
+        if (a < p.buf_addr || a >= p.buf_addr + p.length) continue;
+        want = pat_byte(p.seed, p.offset + a - p.buf_addr);
+        if (b.rdata[8*(a%32)+:8] != want) begin
+          fail($sformatf("ftl: write data of tag %0d byte %0d is %h, host wrote %h", f.tag, p.offset + a - p.buf_addr,
+                         b.rdata[8*(a%32)+:8], want));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // The slot goes to the next waiting piece, and the command may move on
+  function automatic void piece_end(ftl_piece p);
+    p.state = PieceOver;
+    free_slots.push_back(p.slot);
+    ->slot_ev;
+    if (p.counted) begin
+      p.cmd.running--;
+      kick_q.push_back(p.cmd);
+    end
+    ->piece_ev;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ONE CYCLE OF THE MODEL
+  // ---------------------------------------------------------------------------
+  function automatic void step_model();
+    ftl_piece still[$];
+    ftl_cmd waiting[$];
+    longint unsigned t;
+
+    // Start latency counted from the cycle after be_cmd
+    while (start_q.size() != 0) at_cycle(start_q.pop_front(), 1 + (ftl_fast ? 0 : urange(0, ftl_lat_max)));
+
+    // Flush SQ from the cycle after be_ctl: ACK once the SQ has no command left at the FTL
+    foreach (flushes[i]) begin
+      bit open;
+      open = 0;
+      foreach (held[tag]) if (held[tag].sqid == flushes[i].sqid && !held[tag].completed) open = 1;
+      if (!open) begin
+        push_ack(CtlFlushSq, flushes[i].sqid);
+        flushes[i].acked = 1;
+      end
+    end
+    for (int i = flushes.size() - 1; i >= 0; i--) if (flushes[i].acked) flushes.delete(i);
+    while (flush_q.size() != 0) begin
+      ftl_flush fl;
+      fl = new();
+      fl.sqid = flush_q.pop_front();
+      flushes.push_back(fl);
+    end
+
+    // Timers due
+    while (timer.first(t) && t <= cycle) begin
+      ftl_cmd due[$];
+      due = timer[t];
+      timer.delete(t);
+      foreach (due[i]) kick_q.push_back(due[i]);
+    end
+
+    // be_done and buffer accesses that finished
+    while (done_q.size() != 0) piece_done(done_q.pop_front());
+    foreach (buf_pieces[i]) begin
+      ftl_piece p;
+      p = buf_pieces[i];
+      if (!p.last_req.done) still.push_back(p);
+      else if (p.state == PieceFill) piece_send(p);
+      else begin
+        piece_check(p);
+        piece_end(p);
+      end
+    end
+    buf_pieces = still;
+
+    // Free slots to waiting pieces
+    while (free_slots.size() != 0 && slot_wait.size() != 0) piece_start(slot_wait.pop_front());
+
+    // Commands held by ftl_hold
+    foreach (hold_q[i]) begin
+      ftl_cmd f;
+      f = hold_q[i];
+      if (f.epoch != epoch || f.state == CmdOver) continue;
+      if (f.dropped || f.aborted || !ftl_hold) begin
+        f.in_hold = 0;
+        kick_q.push_back(f);
+      end else waiting.push_back(f);
+    end
+    hold_q = waiting;
+
+    while (kick_q.size() != 0) cmd_step(kick_q.pop_front());
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // BLOCKING CALLS FOR TESTS
+  // ---------------------------------------------------------------------------
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  task automatic buf_access(tb_buf_req r);
+    buf_q.push_back(r);
+    while (!r.done) @(posedge clk_i);
+  endtask
+
+  // Runs a command record through the model and returns when it has completed or ended
+  task automatic run_cmd(ftl_cmd f);
+    f.epoch = epoch;
+    f.state = CmdStart;
+    start_q.push_back(f);
+    while (f.state != CmdOver && f.epoch == epoch) @(posedge clk_i);
+  endtask
+
+  // One DATA request outside the command's own split
+  task automatic run_piece(ftl_cmd f, int unsigned offset, int unsigned length, int reqid, output bit ok);
+    ftl_piece p;
+    p = new();
+    p.cmd = f;
+    p.offset = offset;
+    p.length = length;
+    p.reqid = reqid;
+    piece_start(p);
+    while (p.state != PieceOver && f.epoch == epoch) @(posedge clk_i);
+    ok = p.ok;
+  endtask
+
+  // Flush SQ as if CtlFlushSq had been taken, returning once its ACK is queued
+  task automatic flush_sq(int sqid);
+    ftl_flush fl;
+    int my_epoch;
+    my_epoch = epoch;
+    fl = new();
+    fl.sqid = sqid;
+    flushes.push_back(fl);
+    while (my_epoch == epoch && !fl.acked) @(posedge clk_i);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -861,12 +861,15 @@
   // ---------------------------------------------------------------------------
   // SQ DELETED WITH FETCHED COMMANDS HELD
   // ---------------------------------------------------------------------------
+  // Arrays written by forked watchers sit at module scope, because Verilator cannot write an
+  // element of an automatic array of the parent task from a fork.
+  int unsigned takes[int];  // be_cmd takes of SQ 1 by CID
+  longint unsigned take_cycle[int];
+
   task automatic t_delete_sq_held();
     tb_cmd io[$], del;
     tb_status_t ftl_status[$];
     int unsigned held, aborted, late, entries;
-    int unsigned takes[int];  // be_cmd takes of SQ 1 by CID
-    longint unsigned take_cycle[int];
     longint unsigned flush_cycle, ack_cycle, last_post;
     longint unsigned start;
     bit flushed, acked, watch;
@@ -1408,9 +1411,10 @@
   // ---------------------------------------------------------------------------
   // CONTROLLER RESET WITH A COMMAND HELD ON BE_CMD
   // ---------------------------------------------------------------------------
+  bit tags_before[int], tags_after[int];  // at module scope for the forked watchers, as above
+
   task automatic t_reset_cmd_held();
     int qids[$] = '{1, 2};
-    bit tags_before[int], tags_after[int];
     hn_be_cmd_t offered;
     longint unsigned clear_cycle, take_cycle, flush_cycle;
     int unsigned takes, reused;
