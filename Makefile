@@ -17,7 +17,7 @@ LINT_WAIVE := -Wno-SYNCASYNCNET
 # Simulator command handed to the test, mutant and formal scripts
 SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)"
 
-.PHONY: all lint elab test model synth formal mutants clean
+.PHONY: all lint elab test coverage model synth formal mutants clean
 
 all: lint elab test
 
@@ -49,6 +49,10 @@ synth-%:
 
 test:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
+
+# Line, branch and covergroup coverage of the whole list in Verilator, one build per configuration
+coverage:
+	VERILATOR="$(VERILATOR)" BUILD="$(abspath $(BUILD))/coverage" dv/vlt_run.sh dv/tests.list
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
 MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif rst

@@ -1520,38 +1520,41 @@
   // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
+  // Each test is called inside its own fork, so Verilator makes it a function of its own
+  // instead of inlining every test into one very large function.
   task automatic run_test(string name);
     case (name)
-      "smoke": t_smoke();
-      "rand_mix": t_rand_mix();
-      "qwrap": t_qwrap();
-      "mps": t_mps();
-      "entry_sizes": t_entry_sizes();
-      "prp_shapes": t_prp_shapes();
-      "prp_contexts": t_prp_contexts();
-      "cq_full": t_cq_full();
-      "admin_checks": t_admin_checks();
-      "en_clear": t_en_clear();
-      "rst_pulse": t_rst_pulse();
-      "shutdown": t_shutdown();
-      "delete_sq_load": t_delete_sq_load();
-      "abort": t_abort();
-      "axi_err": t_axi_err();
-      "latency": t_latency();
-      "perf_rand_read": t_perf_rand_read();
-      "perf_seq_write": t_perf_seq_write();
-      "wrr": t_wrr();
-      "buf_undefined": t_buf_undefined();
-      "delete_sq_held": t_delete_sq_held();
-      "sgl": t_sgl();
-      "be_done_hold": t_be_done_hold();
-      "delete_sq_reserve": t_delete_sq_reserve();
-      "list_cq_wake": t_list_cq_wake();
-      "reset_cmd_held": t_reset_cmd_held();
+      "smoke": fork t_smoke(); join
+      "rand_mix": fork t_rand_mix(); join
+      "qwrap": fork t_qwrap(); join
+      "mps": fork t_mps(); join
+      "entry_sizes": fork t_entry_sizes(); join
+      "prp_shapes": fork t_prp_shapes(); join
+      "prp_contexts": fork t_prp_contexts(); join
+      "cq_full": fork t_cq_full(); join
+      "admin_checks": fork t_admin_checks(); join
+      "en_clear": fork t_en_clear(); join
+      "rst_pulse": fork t_rst_pulse(); join
+      "shutdown": fork t_shutdown(); join
+      "delete_sq_load": fork t_delete_sq_load(); join
+      "abort": fork t_abort(); join
+      "axi_err": fork t_axi_err(); join
+      "latency": fork t_latency(); join
+      "perf_rand_read": fork t_perf_rand_read(); join
+      "perf_seq_write": fork t_perf_seq_write(); join
+      "wrr": fork t_wrr(); join
+      "buf_undefined": fork t_buf_undefined(); join
+      "delete_sq_held": fork t_delete_sq_held(); join
+      "sgl": fork t_sgl(); join
+      "be_done_hold": fork t_be_done_hold(); join
+      "delete_sq_reserve": fork t_delete_sq_reserve(); join
+      "list_cq_wake": fork t_list_cq_wake(); join
+      "reset_cmd_held": fork t_reset_cmd_held(); join
       default: begin
         bit found;
-        run_test_queue(name, found);
-        if (!found) run_test_periph(name, found);
+        fork run_test_queue(name, found); join
+        if (!found) fork run_test_periph(name, found); join
+        if (!found) fork run_test_cover(name, found); join
         if (!found) $fatal(1, "FAIL unknown test %s", name);
       end
     endcase

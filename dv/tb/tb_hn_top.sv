@@ -272,6 +272,46 @@ module tb_hn_top;
       .fmask_i (cfg_msix_mask)
   );
 
+  tb_hn_cover u_cover (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .m_arid_i      (m_arid),
+      .m_araddr_i    (m_araddr),
+      .m_arlen_i     (m_arlen),
+      .m_arvalid_i   (m_arvalid),
+      .m_arready_i   (m_arready),
+      .m_rid_i       (m_rid),
+      .m_rresp_i     (m_rresp),
+      .m_rlast_i     (m_rlast),
+      .m_rvalid_i    (m_rvalid),
+      .m_rready_i    (m_rready),
+      .m_awid_i      (m_awid),
+      .m_awaddr_i    (m_awaddr),
+      .m_awvalid_i   (m_awvalid),
+      .m_awready_i   (m_awready),
+      .m_wdata_i     (m_wdata),
+      .m_wlast_i     (m_wlast),
+      .m_wvalid_i    (m_wvalid),
+      .m_wready_i    (m_wready),
+      .be_cmd_valid_i(be_cmd_valid),
+      .be_cmd_ready_i(be_cmd_ready),
+      .be_cmd_i      (be_cmd),
+      .be_done_valid_i(be_done_valid),
+      .be_done_ready_i(be_done_ready),
+      .be_done_i     (be_done),
+      .be_ctl_valid_i(be_ctl_valid),
+      .be_ctl_ready_i(be_ctl_ready),
+      .be_ctl_i      (be_ctl),
+      .msix_valid_i  (msix_valid),
+      .msix_ready_i  (msix_ready),
+      .s_araddr_i    (s_araddr),
+      .s_arvalid_i   (s_arvalid),
+      .s_arready_i   (s_arready),
+      .s_rdata_i     (s_rdata),
+      .s_rvalid_i    (s_rvalid),
+      .s_rready_i    (s_rready)
+  );
+
   // ---------------------------------------------------------------------------
   // PORT RULES
   // ---------------------------------------------------------------------------
@@ -313,6 +353,7 @@ module tb_hn_top;
 `include "tb_hn_host.svh"
 `include "tb_hn_tests_queue.svh"
 `include "tb_hn_tests_periph.svh"
+`include "tb_hn_tests_cover.svh"
 `include "tb_hn_tests.svh"
 
   // ---------------------------------------------------------------------------

@@ -1,0 +1,9 @@
+  // ---------------------------------------------------------------------------
+  // DISPATCH
+  // ---------------------------------------------------------------------------
+  task automatic run_test_cover(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask
