@@ -9,15 +9,16 @@ disagree, the specification decides, and the case goes to the failure list
 with its test and seed.
 
 The testbench is plain SystemVerilog classes, tasks and processes. It runs in
-the simulator with assertions on and compiles in Verilator, so it avoids the
-sequence operators ``or``, ``within`` and ``[->N]`` and keeps ``randomize()``
-out of the per-beat loops. All stimulus comes from ``$urandom`` under the seed
-of the run.
+the simulator with assertions on and in Verilator, which measures coverage, so
+it avoids the sequence operators ``or``, ``within`` and ``[->N]`` and keeps
+``randomize()`` out of the per-beat loops. All stimulus comes from
+``$urandom`` under the seed of the run.
 
-Verilator inlines every task at every call site, and the tests call the host
-tasks from many places, so the generated C++ holds one very large function.
-We build it with ``-CFLAGS -O0`` (about five minutes on eight cores). BAR0
-accesses go through one server process for the same reason.
+The FTL, firmware and host memory models are clocked processes that step
+explicit records: commands and DATA requests by tag and generation, mailbox
+commands, and bursts by AXI ID. Every latency is drawn as a due cycle, and no
+model forks a process that carries local variables, so both simulators run the
+same model.
 
 Testbench
 ---------
@@ -41,15 +42,20 @@ Testbench
        injection by line, and the address guard
    * - FTL model (``tb_hn_ftl``)
      - takes ``be_cmd`` with back-pressure, splits each command into DATA
-       requests of random size that run at once in random order, fills the
-       buffer with the LBA pattern before a read's DATA and reads it back after
-       a write's ``DoneOk``, completes out of order after random latency,
+       requests of random size in random order with at most four open, fills
+       the buffer with the LBA pattern before a read's DATA and reads it back
+       after a write's ``DoneOk``, completes out of order after random latency,
        answers abort, flush SQ, flush-all and shutdown with the ACK behind its
-       earlier responses
+       earlier responses. One clocked block steps the command records (start
+       latency, issue, drain, tail latency, hold) and the DATA request records
+       (buffer slot, fill, ``be_done``, check).
    * - firmware model (``tb_hn_fw``)
      - APB mailbox service (Identify with a 4 KiB transfer in two DATA requests,
        Set Features 01h, 08h and 09h into the settings registers, AERs held),
-       reset event acknowledge, event queue reads
+       reset event acknowledge, event queue reads. A clocked state machine
+       issues each step's APB accesses as one batch to a clocked APB driver.
+   * - coverage collector (``tb_hn_cover``)
+     - samples the cover points below as covergroups at the ports
    * - MSI-X capture (``tb_hn_msix``)
      - records every message with its cycle and checks it against the table
        and the rules
@@ -286,7 +292,8 @@ Cover points
 ------------
 
 Cover points are counters printed as ``COVER name count`` at the end of each
-test.
+test. The same events are also sampled as covergroups (see Coverage below),
+whose bins Verilator counts over the whole list.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +371,64 @@ The list runs ``perf_rand_read`` on 3,000 commands to keep ``make test``
 short. The same test with ``+COUNT=20000`` is the full measurement. All
 top-level tests of the list take under three minutes in the simulator.
 
+Coverage
+--------
+
+``make coverage`` runs the whole test list in Verilator: the unit tests, the
+proof properties run as simulation and the top-level tests of both builds.
+``dv/vlt_run.sh`` builds each file list, top and set of ``+define+`` options
+of the list once, with ``--coverage-line --coverage-user``, and runs every
+test of that build with its own seed (``+verilator+seed+N``) and plusargs, up
+to ``nproc`` at a time. The coverage files of all runs are merged with
+``verilator_coverage``, and ``dv/cov_report.py`` reports them per unit. The
+run prints one PASS or FAIL line per test and per check and ends with
+``N passed, N failed``. It fails when a test fails (a test that does not
+build, crashes or times out fails too), when line or branch coverage of
+``rtl/`` is below 90%, when a covergroup bin is neither hit nor waived, or when
+a waiver matches nothing. A test listed as a known issue is reported but does
+not fail the run, as in ``make test``. Because the top-level tests already run
+in the simulator under ``make test``, this run is the one Verilator run of the
+list.
+
+- Only files under ``rtl/`` count. Testbench and proof harness files are left
+  out of the instrumentation by ``dv/vlt_cover.vlt``.
+- A line counts when a line coverage point covers it, and it is hit when one
+  of its points is. Branch coverage counts the arms of ``if``, ``case`` and
+  the conditional operator as Verilator gives them, where an ``if`` without
+  ``else`` has an empty else arm.
+- Both builds and every unit test add to the same points, so a line in a
+  generate branch that one build leaves out counts only in the build that has
+  it.
+- Exclusions are listed in ``dv/coverage_waivers.txt``, one a line with its
+  reason, and the report counts them apart.
+- When ccache is installed, the Verilator runtime compiles once per run
+  instead of once per build.
+
+@@FIGURES@@
+
+Verilator notes
+~~~~~~~~~~~~~~~
+
+- Verilator inlines every task at every call site. ``run_test`` calls each test
+  inside its own ``fork ... join``, so each test compiles as a function of its
+  own and the build spreads over many files. Tests in the other dispatch tasks
+  should be called the same way. The top-level build takes about four minutes
+  of compiler time at ``-O0``.
+- A variable declared inside a loop of an ``initial`` or ``always`` block is a
+  single static variable in Verilator, so processes forked in such a loop all
+  see its last value. This made the old FTL model send a second COMPLETE for
+  one tag under Verilator alone, and the models therefore fork nothing.
+- Verilator cannot write an element of an associative array of the parent
+  task from a fork, so such arrays are kept at module scope.
+- After ``$finish`` the process runs on to the end of the time step, so code
+  that must not run after it sits in an ``else``.
+- A function cannot call a task. Covergroups need explicit bins, because
+  automatic bins, and crosses that use them, are dropped. A comment that
+  begins with the word ``verilator`` is read as a directive.
+- In a task that waits on the clock, Verilator was seen to keep the earlier of
+  two nonblocking writes to one signal in one time step. The drivers never
+  write a signal twice in one time step.
+
 Fault injection
 ---------------
 
@@ -399,16 +464,11 @@ Known limits
 - Queues that are created in the CMB are not driven by the top-level tests
   yet. Only the failing CMB placement checks are. SGLs are driven by ``sgl``
   only, with fixed shapes.
-- In a task that waits on the clock, Verilator was seen to keep the earlier
-  of two nonblocking writes to one signal in one time step (``psel`` dropped
-  between back-to-back APB accesses). The APB and BAR0 drivers now never write
-  a signal twice in one time step, and ``smoke`` and ``latency`` pass under
-  Verilator. Tests with many FTL commands at once (``rand_mix``,
-  ``admin_checks``, ``abort``, ``delete_sq_load``, ``en_clear``,
-  ``prp_contexts``) still fail under Verilator only. The design reports a
-  second COMPLETE and DATA after COMPLETE for one tag, as if concurrent
-  command processes of the FTL model shared their local variables there. This
-  is not resolved, and the simulator's results are the reference.
+- ``be_done_hold`` fails in the boot build (listed as a known issue). With
+  the clocked FTL model the data of the held command finishes moving before
+  its COMPLETE arrives, and the CQ entry is then written about 950 cycles
+  before the ``be_done`` of its only DATA request is taken, which the
+  interface specification forbids.
 - From a random initial state (the simulator's two-state random option on
   ``hn_top``), some valid outputs are still high at the first clock edge after
   ``rst_ni`` falls at time 0, and low from the second edge on. Such runs use

@@ -103,10 +103,14 @@ def main():
     lines = defaultdict(int)  # (file, line) -> hits
     arms = defaultdict(int)  # (file, line, column, arm) -> hits
     bins = defaultdict(int)  # covergroup bin -> hits
+    design_covers = defaultdict(int)  # cover properties of the RTL, by module and name
     for p in points:
         kind = p.get("t", "")
         if kind == "covergroup":
             bins[p.get("h", "?")] += p["count"]
+            continue
+        if kind == "user":
+            design_covers[p.get("page", "?").split("/")[-1] + "." + p.get("o", "?")] += p["count"]
             continue
         if kind not in ("line", "branch"):
             continue
@@ -192,6 +196,11 @@ def main():
                 note = "  MISSED"
         print(f"  {name} {hits}{note}")
     check(len(bins) > 0 and missed == 0, f"covergroup bins: {len(bins) - missed} of {len(bins)} hit or waived")
+
+    # The design's own cover properties, for information
+    print("design cover properties (not a check):")
+    for name, hits in sorted(design_covers.items()):
+        print(f"  {name} {hits}{'  never hit' if hits == 0 else ''}")
 
     for w in waivers:
         if not w["used"]:

@@ -976,9 +976,9 @@
     note($sformatf("submitted %0d, completed %0d, FTL took %0d, messages %0d", submitted_count, completed_count,
                    ftl_accepted, msix_count));
     foreach (covered[name]) $display("COVER %s %0d", name, covered[name]);
+    // The else is needed, because Verilator runs on to the end of the time step after $finish
     if (errors == 0) begin
       $display("PASS %s (%s)", test_name, Enterprise ? "enterprise" : "boot");
       $finish;
-    end
-    $fatal(1, "FAIL %s with %0d errors", test_name, errors);
+    end else $fatal(1, "FAIL %s with %0d errors", test_name, errors);
   endtask

@@ -588,10 +588,10 @@ module tb_hn_fetch;
   endtask
 
   // SQHD must already cover a command when it reaches its destination
-  function automatic void check_consumed(input disp_exp_t d, input string where);
+  task automatic check_consumed(input disp_exp_t d, input string where);
     if (consumed[d.sq] < d.order)
       fail($sformatf("SQ %0d %s offered before its consume op was taken", sq_qid[d.sq], where));
-  endfunction
+  endtask
 
   task automatic give_back_tag(input hn_tag_t t);
     tag_back.push_back(int'(t.tag));
