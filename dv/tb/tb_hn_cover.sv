@@ -89,13 +89,13 @@ module tb_hn_cover
   // ---------------------------------------------------------------------------
   // COMMANDS AT THE FTL
   // ---------------------------------------------------------------------------
-  int unsigned cmd_dir;  // 0 none, 1 to host, 2 from host
+  int unsigned cmd_dir;  // 1 to host, 2 from host, commands with data only
   int unsigned cmd_shape;  // 0 no data, 1 PRP1, 2 PRP1 and PRP2, 3 PRP list, 4 chained list, 5 SGL
   bit cmd_offset;  // PRP1 not on a page
   int unsigned sgl_segments;
 
   covergroup cg_cmd;
-    cp_dir: coverpoint cmd_dir {bins none = {0}; bins to_host = {1}; bins from_host = {2};}
+    cp_dir: coverpoint cmd_dir {bins to_host = {1}; bins from_host = {2};}
     cp_shape: coverpoint cmd_shape {
       bins prp1 = {1};
       bins prp2 = {2};
