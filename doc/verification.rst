@@ -214,6 +214,11 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - normal shutdown with traffic and an Asynchronous Event Request
        outstanding
      - SHST only after every dispatched command's entry, AER not waited for
+   * - ``shutdown_abrupt``
+     - abrupt shutdown (CC.SHN 10b) with commands held at the FTL and more in
+       the SQs, doorbells rung after it
+     - ``CtlShutdownAbrupt`` at once, SHST 10b, no fetch after the message,
+       CSTS.ST 0, every command taken by the FTL still completes (Shutdown)
    * - ``delete_sq_load``
      - Delete I/O SQ while two SQs on one CQ are busy
      - SQ deletion, flush SQ, no fetched command lost
@@ -403,6 +408,58 @@ list.
   reason, and the report counts them apart.
 - When ccache is installed, the Verilator runtime compiles once per run
   instead of once per build.
+
+Covergroups
+~~~~~~~~~~~
+
+``tb_hn_cover`` samples the cover points of the plan as covergroups with
+explicit bins and plain crosses. Every sample is taken at the falling edge
+before the handshake, so the models have not yet updated their state for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Covergroup
+     - Sampled at
+     - Coverpoints and bins
+   * - ``cg_fetch``
+     - fetch AR
+     - entries in the batch (1, 2 to 7, 8), batch ends at the last slot, slot
+       0 after the queue has wrapped, admin or I/O queue, and the cross of
+       batch size and queue end
+   * - ``cg_cq_entry``
+     - first W beat of a CQ entry write
+     - phase (0, 1), entry size (16, 32 bytes), CQ full after the write,
+       status (success, Command Abort Requested, Command Aborted due to SQ
+       Deletion, Data Transfer Error, Invalid Field in Command, other error),
+       admin or I/O CQ, crosses of phase with size and of full with queue
+   * - ``cg_cmd``
+     - ``be_cmd`` of a read or write
+     - direction, data pointer shape (PRP1 only, PRP1 and PRP2, PRP list,
+       PRP list chained across list pages, SGL), PRP1 offset, and the cross of
+       direction and shape
+   * - ``cg_sgl``
+     - ``be_cmd`` with an SGL
+     - segments behind SGL1 (data block in SGL1, 1, 2, 3 or more)
+   * - ``cg_read``
+     - R beat
+     - SLVERR, beat of another ID while a burst is open, and their cross
+   * - ``cg_list``
+     - AR of a data PRP list, a queue list at create or a queue page walk
+     - client, burst holding the last entry of a list page, and their cross
+   * - ``cg_done``
+     - ``be_done``
+     - status (ok, transfer error, aborted)
+   * - ``cg_ctl``
+     - ``be_ctl``
+     - abort, flush SQ, flush all, shutdown, abrupt shutdown
+   * - ``cg_msix``
+     - first cycle of an MSI-X offer
+     - taken at once or held by ``msix_ready_i``
+   * - ``cg_pba``
+     - BAR0 read data of the PBA
+     - a bit set or all clear
 
 @@FIGURES@@
 

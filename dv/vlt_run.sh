@@ -10,12 +10,13 @@ list=$1
 VERILATOR=${VERILATOR:-verilator}
 VERILATOR_COVERAGE=${VERILATOR_COVERAGE:-verilator_coverage}
 JOBS=${JOBS:-$(nproc)}
-TEST_TIMEOUT=${TEST_TIMEOUT:-900}
-BUILD_TIMEOUT=${BUILD_TIMEOUT:-1500}
+# Wall-clock limits only stop a hung run; the testbenches' cycle watchdogs decide failures
+TEST_TIMEOUT=${TEST_TIMEOUT:-3600}
+BUILD_TIMEOUT=${BUILD_TIMEOUT:-3600}
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
-export BUILD VERILATOR TEST_TIMEOUT BUILD_TIMEOUT root
+export BUILD VERILATOR TEST_TIMEOUT BUILD_TIMEOUT JOBS root
 start=$SECONDS
 
 # The Verilator runtime is the same in every build, so a compiler cache saves most of its
@@ -47,14 +48,16 @@ done <"$list"
 build_one() {
   local config=$1 flist=$2 top=$3
   shift 3
-  local dir="$BUILD/$config"
+  local dir="$BUILD/$config" jobs=2
   mkdir -p "$dir"
   rm -f "$dir/build.ok"
+  # The top-level builds are the long pole, so they get more compile jobs
+  [[ "$flist" == dv/tb/* ]] && jobs=$((JOBS > 4 ? JOBS / 2 : 2))
   local t0=$SECONDS
   if (cd "$dir" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --binary --timing --assert \
     --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
     "$root/dv/vlt_cover.vlt" -F "$root/$flist" --top-module "$top" "$@" \
-    -Mdir obj -o "V$top" -CFLAGS -O0 --build-jobs 2) >"$dir/build.log" 2>&1; then
+    -Mdir obj -o "V$top" -CFLAGS -O0 --build-jobs "$jobs") >"$dir/build.log" 2>&1; then
     touch "$dir/build.ok"
     echo "built $config ($((SECONDS - t0))s)"
   else
