@@ -533,15 +533,19 @@ module tb_hn_fw
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if (!in_reset) epoch++;
+      // Cleared once, as rst_ni falls. A request queued in the cycle rst_ni rises must
+      // survive the last clock edge of the reset.
+      if (!in_reset) begin
+        epoch++;
+        aer_tags.delete();
+        apb_q.delete();
+        apb_cur = null;
+        apb_state = ApbIdle;
+        fw_ops.delete();
+        fw_state = FwWait;
+        fw_wake = 0;
+      end
       in_reset = 1;
-      aer_tags.delete();
-      apb_q.delete();
-      apb_cur = null;
-      apb_state = ApbIdle;
-      fw_ops.delete();
-      fw_state = FwWait;
-      fw_wake = 0;
       psel_o <= 0;
       penable_o <= 0;
     end else begin
