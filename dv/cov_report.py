@@ -184,18 +184,21 @@ def main():
     # Covergroup bins: each is hit or waived with its reason
     print("covergroup bins:")
     missed = 0
+    waived = 0
     for name, hits in sorted(bins.items()):
         note = ""
         if hits == 0:
             w = next((w for w in waivers if w["where"] == "bin" and fnmatch.fnmatch(name, w["what"])), None)
             if w:
                 w["used"] += 1
+                waived += 1
                 note = f"  waived: {w['reason']}"
             else:
                 missed += 1
                 note = "  MISSED"
         print(f"  {name} {hits}{note}")
-    check(len(bins) > 0 and missed == 0, f"covergroup bins: {len(bins) - missed} of {len(bins)} hit or waived")
+    check(len(bins) > 0 and missed == 0,
+          f"covergroup bins: {len(bins) - missed - waived} hit, {waived} waived, {missed} missed of {len(bins)}")
 
     # The design's own cover properties, for information
     print("design cover properties (not a check):")
