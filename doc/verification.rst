@@ -461,7 +461,198 @@ before the handshake, so the models have not yet updated their state for it.
      - BAR0 read data of the PBA
      - a bit set or all clear
 
-@@FIGURES@@
+Figures
+~~~~~~~
+
+The figures below come from one run of ``make coverage`` (``JOBS=6``) on a
+machine shared with other jobs, with a load average of 40 to 60 on eight
+cores. The run took 4,193 s of wall clock, of which the two top-level builds
+took 1,204 s and 1,263 s. Its compile jobs and simulations got about a sixth of
+a core each, so the CPU times are the better guide (about 4 minutes of compiler
+time per top-level build, 114 s for the longest top-level test that finished,
+``rand_mix`` in the enterprise build). The twelve-minute budget on eight idle
+cores was therefore not measured.
+
+70 of the 76 runs passed, and the three coverage checks passed. Six runs did
+not pass:
+
+- ``top_perf_rand_read_enterprise`` (20,000 commands),
+  ``top_perf_seq_write_enterprise``, ``top_list_cq_wake_enterprise`` and
+  ``unit_arb_ent`` were stopped by the wall-clock limit of 900 s that the
+  script had then. The limit is now 3,600 s, and the testbenches' own cycle
+  watchdogs decide failures. Their coverage is not in the figures, because
+  Verilator writes coverage only at the end of a run.
+- ``top_rst_pulse_boot`` and ``top_rst_pulse_enterprise`` hung in the first
+  cycle after ``rst_ni``, because the firmware model cleared its APB queue at
+  every clock edge of the reset and so lost the APB read that the test queues
+  in the release cycle. The model now clears it once as ``rst_ni`` falls, and
+  both tests pass in the simulator with the fix.
+
+``top_be_done_hold_boot``, a known issue in the simulator, passed in
+Verilator, whose random sequence differs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - Unit
+     - Lines hit
+     - Branch arms hit
+   * - ``arb``
+     - 157 of 163 (96.3%)
+     - 61 of 63 (96.8%)
+   * - ``beif``
+     - 279 of 301 (92.7%)
+     - 132 of 147 (89.8%)
+   * - ``buf``
+     - 44 of 44 (100.0%)
+     - 15 of 15 (100.0%)
+   * - ``cmb``
+     - 134 of 134 (100.0%)
+     - 38 of 40 (95.0%)
+   * - ``common``
+     - 43 of 43 (100.0%)
+     - 36 of 36 (100.0%)
+   * - ``cpl``
+     - 303 of 304 (99.7%)
+     - 160 of 161 (99.4%)
+   * - ``dma``
+     - 391 of 391 (100.0%)
+     - 168 of 169 (99.4%)
+   * - ``fetch``
+     - 466 of 468 (99.6%)
+     - 192 of 194 (99.0%)
+   * - ``intr``
+     - 175 of 176 (99.4%)
+     - 87 of 88 (98.9%)
+   * - ``mport``
+     - 79 of 88 (89.8%)
+     - 43 of 52 (82.7%)
+   * - ``prp``
+     - 736 of 739 (99.6%)
+     - 332 of 337 (98.5%)
+   * - ``qctx``
+     - 702 of 717 (97.9%)
+     - 255 of 270 (94.4%)
+   * - ``qm``
+     - 534 of 548 (97.4%)
+     - 256 of 265 (96.6%)
+   * - ``regs``
+     - 203 of 204 (99.5%)
+     - 129 of 130 (99.2%)
+   * - ``rst``
+     - 134 of 145 (92.4%)
+     - 97 of 110 (88.2%)
+   * - ``trk``
+     - 445 of 446 (99.8%)
+     - 167 of 171 (97.7%)
+   * - overall
+     - 4,825 of 4,911 (98.2%)
+     - 2,168 of 2,248 (96.4%)
+
+
+The line and branch holes, for tests still to be written, are in these
+files (line numbers of this revision):
+
+- ``rtl/beif/hn_beif_apb.sv`` 192, 193, 216 to 218, 371 to 373, 380 to 383,
+  444, 447, 462, 463, and ``rtl/beif/hn_beif.sv`` 325 to 330
+- ``rtl/rst/hn_rst.sv`` 206, 226, 234 to 236, 283, 286, 368 to 371
+- ``rtl/mport/hn_mport.sv`` 107 to 112, 118 to 120
+- ``rtl/qm/hn_qm.sv`` 471, 472, 506, 507, 545, 546, 564, 565, 575, 576, 625,
+  ``rtl/qm/hn_qm_check.sv`` 247, 248, ``rtl/qm/hn_qm_walk.sv`` 264
+- ``rtl/qctx/hn_qctx_cqpipe.sv`` 61 to 63, 233, 364 to 366, 482, 483, and
+  ``rtl/qctx/hn_qctx_sqpipe.sv`` 68 to 70, 237, 563, 564
+- ``rtl/arb/hn_arb.sv`` 256 to 261
+- single lines in ``hn_cpl_wait.sv`` (231), ``hn_fetch_claim.sv`` (180, 181),
+  ``hn_intr.sv`` (486), ``hn_prp_fill.sv`` (146), ``hn_prp_sgl.sv`` (307,
+  499), ``hn_regs.sv`` (494) and ``hn_trk.sv`` (702)
+
+The full list of lines and branch arms is written to ``holes.txt`` in the
+build folder. No line or branch is excluded. These covergroup bins are
+excluded, each with its reason in ``dv/coverage_waivers.txt``:
+
+- ``cg_cq_entry.cp_status.abort_sq_deleted``: in ``delete_sq_load`` and
+  ``delete_sq_held`` the queue in front of ``be_cmd`` takes every fetched
+  command of the deleted SQ before the flush (see the README's known issues).
+- ``cg_fetch.x_count_end.eight_x_queue_end``: no test rings eight entries at
+  once while the fetch pointer is eight slots before the end of the queue. A
+  directed test is still to be written.
+- ``cg_list.x_client_chain.queue_create_x_chain_entry`` and
+  ``queue_walk_x_chain_entry``: a queue list chains only past 511 pages, and
+  no test creates a PRP-list queue that large.
+- ``cg_sgl.cp_segments.two``: the ``sgl`` test builds chains of one and of
+  three segments and a segment that points to itself, none of exactly two.
+
+Covergroup bins of the same run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Coverpoint or cross
+     - Bins and their counts
+   * - ``cg_cmd.cp_dir``
+     - from_host 2,336, to_host 2,369
+   * - ``cg_cmd.cp_offset``
+     - offset 1,848, page 2,857
+   * - ``cg_cmd.cp_shape``
+     - chained_list 235, list 774, prp1 2,663, prp2 1,026, sgl 7
+   * - ``cg_cmd.x_dir_shape``
+     - from_host_x_chained_list 116, from_host_x_list 398, from_host_x_prp1 1,332, from_host_x_prp2 486, from_host_x_sgl 4, to_host_x_chained_list 119, to_host_x_list 376, to_host_x_prp1 1,331, to_host_x_prp2 540, to_host_x_sgl 3
+   * - ``cg_cq_entry.cp_bytes``
+     - bytes16 5,214, bytes32 800
+   * - ``cg_cq_entry.cp_full``
+     - full 97, room 5,917
+   * - ``cg_cq_entry.cp_phase``
+     - one 4,790, zero 1,224
+   * - ``cg_cq_entry.cp_queue``
+     - admin 403, io 5,611
+   * - ``cg_cq_entry.cp_status``
+     - abort_requested 40, abort_sq_deleted 0 (waived), data_xfer_error 39, invalid_field 19, other_error 265, success 5,651
+   * - ``cg_cq_entry.x_full_queue``
+     - full_x_admin 28, full_x_io 69, room_x_admin 375, room_x_io 5,542
+   * - ``cg_cq_entry.x_phase_bytes``
+     - one_x_bytes16 4,208, one_x_bytes32 582, zero_x_bytes16 1,006, zero_x_bytes32 218
+   * - ``cg_ctl.cp_kind``
+     - abort 42, flush_all 74, flush_sq 26, shutdown 2, shutdown_abrupt 2
+   * - ``cg_done.cp_status``
+     - aborted 27, ok 32,563, xfer_err 406
+   * - ``cg_fetch.cp_at_end``
+     - inside_queue 4,308, queue_end 139
+   * - ``cg_fetch.cp_count``
+     - eight 18, one 3,252, some 1,177
+   * - ``cg_fetch.cp_queue``
+     - admin 403, io 4,044
+   * - ``cg_fetch.cp_wrap``
+     - after_wrap 110, first_lap 4,337
+   * - ``cg_fetch.x_count_end``
+     - eight_x_inside_queue 18, eight_x_queue_end 0 (waived), one_x_inside_queue 3,122, one_x_queue_end 130, some_x_inside_queue 1,168, some_x_queue_end 9
+   * - ``cg_list.cp_chain``
+     - chain_entry 3,350, entries 12,401
+   * - ``cg_list.cp_client``
+     - data_list 15,746, queue_create 3, queue_walk 2
+   * - ``cg_list.x_client_chain``
+     - data_list_x_chain_entry 3,350, data_list_x_entries 12,396, queue_create_x_chain_entry 0 (waived), queue_create_x_entries 3, queue_walk_x_chain_entry 0 (waived), queue_walk_x_entries 2
+   * - ``cg_msix.cp_held``
+     - held 1,613, taken_at_once 3,599
+   * - ``cg_pba.cp_set``
+     - clear 2, set 2
+   * - ``cg_read.cp_error``
+     - okay 606,110, slverr 21
+   * - ``cg_read.cp_interleaved``
+     - in_burst 514,891, interleaved 91,240
+   * - ``cg_read.x_error_interleaved``
+     - okay_x_in_burst 514,876, okay_x_interleaved 91,234, slverr_x_in_burst 15, slverr_x_interleaved 6
+   * - ``cg_sgl.cp_segments``
+     - data_block 2, one 1, three_or_more 4, two 0 (waived)
+
+
+The report also lists the design's own cover properties, which are not a
+check. Seven were never hit in this run: ``hn_beif.abort_data_c``,
+``hn_beif.bad_kind_c``, ``hn_beif_apb.evt_overflow_c``,
+``hn_beif_apb.mbx_full_c``, ``hn_dma.ring_full_c``,
+``hn_rst.reset_from_fatal_c`` and ``hn_trk.data_gate_cover_c``.
+
 
 Verilator notes
 ~~~~~~~~~~~~~~~
