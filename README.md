@@ -63,6 +63,7 @@ The targets are the requirements' figures.
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test` (`top_perf_rand_read_enterprise`) |
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.7%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
+| Line and branch coverage of `rtl/`, both builds, whole test list | 90% each | 98.2% of lines, 96.4% of branch arms (70 of 76 runs finished, see `doc/verification.rst`) | `make coverage` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more | boot -17 ps, enterprise at 64 queue pairs -17 ps, enterprise at 512 queue pairs -36 ps (missed) | `make synth` |
 
 Synthesis with the RAM wrappers as black boxes gives 148,430 cells (34,775 registers) for the boot build, 193,138 cells at 64 queue pairs and 253,508 cells for the full enterprise build. Two rounds of RTL fixes took the worst slack from -251 ps to the figures above. The paths that still miss are the SQ claim's availability count in `hn_qctx`, the LRU rank compare in `hn_prp` and the wait-list query in `hn_cpl`. Slacks are before layout, with ideal clocks and wires estimated by fan-out.
