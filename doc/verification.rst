@@ -485,8 +485,9 @@ not pass:
 - ``top_rst_pulse_boot`` and ``top_rst_pulse_enterprise`` hung in the first
   cycle after ``rst_ni``, because the firmware model cleared its APB queue at
   every clock edge of the reset and so lost the APB read that the test queues
-  in the release cycle. The model now clears it once as ``rst_ni`` falls, and
-  both tests pass in the simulator with the fix.
+  in the release cycle. The model now clears it once as ``rst_ni`` falls.
+  With the fix both tests pass in the simulator and in a separate Verilator
+  run of the two tests (37 s and 62 s).
 
 ``top_be_done_hold_boot``, a known issue in the simulator, passed in
 Verilator, whose random sequence differs.
