@@ -481,7 +481,9 @@ not pass:
   ``unit_arb_ent`` were stopped by the wall-clock limit of 900 s that the
   script had then. The limit is now 3,600 s, and the testbenches' own cycle
   watchdogs decide failures. Their coverage is not in the figures, because
-  Verilator writes coverage only at the end of a run.
+  Verilator writes coverage only at the end of a run. Run again alone on the
+  same build without the limit, ``unit_arb_ent`` passed after 250 s of CPU
+  time (2,060 s of wall clock).
 - ``top_rst_pulse_boot`` and ``top_rst_pulse_enterprise`` hung in the first
   cycle after ``rst_ni``, because the firmware model cleared its APB queue at
   every clock edge of the reset and so lost the APB read that the test queues
