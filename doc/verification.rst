@@ -483,7 +483,11 @@ not pass:
   watchdogs decide failures. Their coverage is not in the figures, because
   Verilator writes coverage only at the end of a run. Run again alone on the
   same build without the limit, ``unit_arb_ent`` passed after 250 s of CPU
-  time (2,060 s of wall clock).
+  time (2,060 s of wall clock). ``top_perf_rand_read_enterprise`` run again
+  alone was stopped after 18 minutes of CPU time without finishing, so at
+  ``-O0`` with coverage this one test is longer than the whole run's budget.
+  It needs either a shorter command count in the coverage run or a faster
+  build, and neither has been tried.
 - ``top_rst_pulse_boot`` and ``top_rst_pulse_enterprise`` hung in the first
   cycle after ``rst_ni``, because the firmware model cleared its APB queue at
   every clock edge of the reset and so lost the APB read that the test queues
