@@ -79,6 +79,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
 - An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
 - A reservation given back for a deleted SQ could meet a Delete and re-create of its CQ within a few cycles. No test reaches this window.
+- `make coverage` has not yet passed as a whole. In its one run on a loaded machine, four Verilator runs (`top_perf_rand_read_enterprise`, `top_perf_seq_write_enterprise`, `top_list_cq_wake_enterprise`, `unit_arb_ent`) hit the wall-clock limit of that time, and `top_perf_rand_read_enterprise` alone needs more than 18 minutes of CPU time in the coverage build. The coverage targets were met without them. Details are in `doc/verification.rst`.
 - `top_be_done_hold_boot` fails: a CQ entry is written about 950 cycles before the `be_done` of its command's only DATA request is taken, when the data has finished moving before the COMPLETE arrives. The interface specification requires the entry to follow the last `be_done` of the tag.
 - The `EvtFatalAxi` event does not carry the AXI response code that the specification puts in bits 9:8, and an FTL response of an unknown kind is logged but cannot set CSTS.CFS.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
