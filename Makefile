@@ -75,6 +75,10 @@ synth-%:
 test:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
 
+# Line, branch and covergroup coverage of the whole list in Verilator, one build per configuration
+coverage:
+	VERILATOR="$(VERILATOR)" BUILD="$(abspath $(BUILD))/coverage" dv/vlt_run.sh dv/tests.list
+
 # Units whose mutant rows run in CI: every unit whose own tests pass
 MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif rst
 

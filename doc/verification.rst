@@ -9,15 +9,16 @@ disagree, the specification decides, and the case goes to the failure list
 with its test and seed.
 
 The testbench is plain SystemVerilog classes, tasks and processes. It runs in
-the simulator with assertions on and compiles in Verilator, so it avoids the
-sequence operators ``or``, ``within`` and ``[->N]`` and keeps ``randomize()``
-out of the per-beat loops. All stimulus comes from ``$urandom`` under the seed
-of the run.
+the simulator with assertions on and in Verilator, which measures coverage, so
+it avoids the sequence operators ``or``, ``within`` and ``[->N]`` and keeps
+``randomize()`` out of the per-beat loops. All stimulus comes from
+``$urandom`` under the seed of the run.
 
-Verilator inlines every task at every call site, and the tests call the host
-tasks from many places, so the generated C++ holds one very large function.
-We build it with ``-CFLAGS -O0`` (about five minutes on eight cores). BAR0
-accesses go through one server process for the same reason.
+The FTL, firmware and host memory models are clocked processes that step
+explicit records: commands and DATA requests by tag and generation, mailbox
+commands, and bursts by AXI ID. Every latency is drawn as a due cycle, and no
+model forks a process that carries local variables, so both simulators run the
+same model.
 
 Testbench
 ---------
@@ -41,16 +42,21 @@ Testbench
        or DECERR injection by line (``err_resp``), and the address guard
    * - FTL model (``tb_hn_ftl``)
      - takes ``be_cmd`` with back-pressure, splits each command into DATA
-       requests of random size that run at once in random order, fills the
-       buffer with the LBA pattern before a read's DATA and reads it back after
-       a write's ``DoneOk``, completes out of order after random latency,
+       requests of random size in random order with at most four open, fills
+       the buffer with the LBA pattern before a read's DATA and reads it back
+       after a write's ``DoneOk``, completes out of order after random latency,
        answers abort, flush SQ, flush-all and shutdown with the ACK behind its
        earlier responses, and queues a response built by a test
-       (``inject_rsp``)
+       (``inject_rsp``). One clocked block steps the command records (start
+       latency, issue, drain, tail latency, hold) and the DATA request records
+       (buffer slot, fill, ``be_done``, check).
    * - firmware model (``tb_hn_fw``)
      - APB mailbox service (Identify with a 4 KiB transfer in two DATA requests,
        Set Features 01h, 08h and 09h into the settings registers, AERs held),
-       reset event acknowledge, event queue reads
+       reset event acknowledge, event queue reads. A clocked state machine
+       issues each step's APB accesses as one batch to a clocked APB driver.
+   * - coverage collector (``tb_hn_cover``)
+     - samples the cover points below as covergroups at the ports
    * - MSI-X capture (``tb_hn_msix``)
      - records every message with its cycle and checks it against the table
        and the rules
@@ -222,6 +228,11 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - normal shutdown with traffic and an Asynchronous Event Request
        outstanding
      - SHST only after every dispatched command's entry, AER not waited for
+   * - ``shutdown_abrupt``
+     - abrupt shutdown (CC.SHN 10b) with commands held at the FTL and more in
+       the SQs, doorbells rung after it
+     - ``CtlShutdownAbrupt`` at once, SHST 10b, no fetch after the message,
+       CSTS.ST 0, every command taken by the FTL still completes (Shutdown)
    * - ``delete_sq_load``
      - Delete I/O SQ while two SQs on one CQ are busy
      - SQ deletion, flush SQ, no fetched command lost
@@ -426,7 +437,8 @@ Cover points
 ------------
 
 Cover points are counters printed as ``COVER name count`` at the end of each
-test.
+test. The same events are also sampled as covergroups (see Coverage below),
+whose bins Verilator counts over the whole list.
 
 .. list-table::
    :header-rows: 1
@@ -528,6 +540,314 @@ The list runs ``perf_rand_read`` on 3,000 commands to keep ``make test``
 short. The same test with ``+COUNT=20000`` is the full measurement. All
 top-level tests of the list take under three minutes in the simulator.
 
+Coverage
+--------
+
+``make coverage`` runs the whole test list in Verilator: the unit tests, the
+proof properties run as simulation and the top-level tests of both builds.
+``dv/vlt_run.sh`` builds each file list, top and set of ``+define+`` options
+of the list once, with ``--coverage-line --coverage-user``, and runs every
+test of that build with its own seed (``+verilator+seed+N``) and plusargs, up
+to ``nproc`` at a time. The coverage files of all runs are merged with
+``verilator_coverage``, and ``dv/cov_report.py`` reports them per unit. The
+run prints one PASS or FAIL line per test and per check and ends with
+``N passed, N failed``. It fails when a test fails (a test that does not
+build, crashes or times out fails too), when line or branch coverage of
+``rtl/`` is below 90%, when a covergroup bin is neither hit nor waived, or when
+a waiver matches nothing. A test listed as a known issue is reported but does
+not fail the run, as in ``make test``. Because the top-level tests already run
+in the simulator under ``make test``, this run is the one Verilator run of the
+list.
+
+- Only files under ``rtl/`` count. Testbench and proof harness files are left
+  out of the instrumentation by ``dv/vlt_cover.vlt``.
+- A line counts when a line coverage point covers it, and it is hit when one
+  of its points is. Branch coverage counts the arms of ``if``, ``case`` and
+  the conditional operator as Verilator gives them, where an ``if`` without
+  ``else`` has an empty else arm.
+- Both builds and every unit test add to the same points, so a line in a
+  generate branch that one build leaves out counts only in the build that has
+  it.
+- Exclusions are listed in ``dv/coverage_waivers.txt``, one a line with its
+  reason, and the report counts them apart.
+- When ccache is installed, the Verilator runtime compiles once per run
+  instead of once per build.
+
+Covergroups
+~~~~~~~~~~~
+
+``tb_hn_cover`` samples the cover points of the plan as covergroups with
+explicit bins and plain crosses. Every sample is taken at the falling edge
+before the handshake, so the models have not yet updated their state for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Covergroup
+     - Sampled at
+     - Coverpoints and bins
+   * - ``cg_fetch``
+     - fetch AR
+     - entries in the batch (1, 2 to 7, 8), batch ends at the last slot, slot
+       0 after the queue has wrapped, admin or I/O queue, and the cross of
+       batch size and queue end
+   * - ``cg_cq_entry``
+     - first W beat of a CQ entry write
+     - phase (0, 1), entry size (16, 32 bytes), CQ full after the write,
+       status (success, Command Abort Requested, Command Aborted due to SQ
+       Deletion, Data Transfer Error, Invalid Field in Command, other error),
+       admin or I/O CQ, crosses of phase with size and of full with queue
+   * - ``cg_cmd``
+     - ``be_cmd`` of a read or write
+     - direction, data pointer shape (PRP1 only, PRP1 and PRP2, PRP list,
+       PRP list chained across list pages, SGL), PRP1 offset, and the cross of
+       direction and shape
+   * - ``cg_sgl``
+     - ``be_cmd`` with an SGL
+     - segments behind SGL1 (data block in SGL1, 1, 2, 3 or more)
+   * - ``cg_read``
+     - R beat
+     - SLVERR, beat of another ID while a burst is open, and their cross
+   * - ``cg_list``
+     - AR of a data PRP list, a queue list at create or a queue page walk
+     - client, burst holding the last entry of a list page, and their cross
+   * - ``cg_done``
+     - ``be_done``
+     - status (ok, transfer error, aborted)
+   * - ``cg_ctl``
+     - ``be_ctl``
+     - abort, flush SQ, flush all, shutdown, abrupt shutdown
+   * - ``cg_msix``
+     - first cycle of an MSI-X offer
+     - taken at once or held by ``msix_ready_i``
+   * - ``cg_pba``
+     - BAR0 read data of the PBA
+     - a bit set or all clear
+
+Figures
+~~~~~~~
+
+The figures below come from one run of ``make coverage`` (``JOBS=6``) on a
+machine shared with other jobs, with a load average of 40 to 60 on eight
+cores. The run took 4,193 s of wall clock, of which the two top-level builds
+took 1,204 s and 1,263 s. Its compile jobs and simulations got about a sixth of
+a core each, so the CPU times are the better guide (about 4 minutes of compiler
+time per top-level build, 114 s for the longest top-level test that finished,
+``rand_mix`` in the enterprise build). The twelve-minute budget on eight idle
+cores was therefore not measured.
+
+70 of the 76 runs passed, and the three coverage checks passed. Six runs did
+not pass:
+
+- ``top_perf_rand_read_enterprise`` (20,000 commands),
+  ``top_perf_seq_write_enterprise``, ``top_list_cq_wake_enterprise`` and
+  ``unit_arb_ent`` were stopped by the wall-clock limit of 900 s that the
+  script had then. The limit is now 3,600 s, and the testbenches' own cycle
+  watchdogs decide failures. Their coverage is not in the figures, because
+  Verilator writes coverage only at the end of a run. Run again alone on the
+  same build without the limit, ``unit_arb_ent`` passed after 250 s of CPU
+  time (2,060 s of wall clock). ``top_perf_rand_read_enterprise`` run again
+  alone was stopped after 18 minutes of CPU time without finishing, so at
+  ``-O0`` with coverage this one test is longer than the whole run's budget.
+  It needs either a shorter command count in the coverage run or a faster
+  build, and neither has been tried.
+- ``top_rst_pulse_boot`` and ``top_rst_pulse_enterprise`` hung in the first
+  cycle after ``rst_ni``, because the firmware model cleared its APB queue at
+  every clock edge of the reset and so lost the APB read that the test queues
+  in the release cycle. The model now clears it once as ``rst_ni`` falls.
+  With the fix both tests pass in the simulator and in a separate Verilator
+  run of the two tests (37 s and 62 s).
+
+``top_be_done_hold_boot``, a known issue in the simulator, passed in
+Verilator, whose random sequence differs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28
+
+   * - Unit
+     - Lines hit
+     - Branch arms hit
+   * - ``arb``
+     - 157 of 163 (96.3%)
+     - 61 of 63 (96.8%)
+   * - ``beif``
+     - 279 of 301 (92.7%)
+     - 132 of 147 (89.8%)
+   * - ``buf``
+     - 44 of 44 (100.0%)
+     - 15 of 15 (100.0%)
+   * - ``cmb``
+     - 134 of 134 (100.0%)
+     - 38 of 40 (95.0%)
+   * - ``common``
+     - 43 of 43 (100.0%)
+     - 36 of 36 (100.0%)
+   * - ``cpl``
+     - 303 of 304 (99.7%)
+     - 160 of 161 (99.4%)
+   * - ``dma``
+     - 391 of 391 (100.0%)
+     - 168 of 169 (99.4%)
+   * - ``fetch``
+     - 466 of 468 (99.6%)
+     - 192 of 194 (99.0%)
+   * - ``intr``
+     - 175 of 176 (99.4%)
+     - 87 of 88 (98.9%)
+   * - ``mport``
+     - 79 of 88 (89.8%)
+     - 43 of 52 (82.7%)
+   * - ``prp``
+     - 736 of 739 (99.6%)
+     - 332 of 337 (98.5%)
+   * - ``qctx``
+     - 702 of 717 (97.9%)
+     - 255 of 270 (94.4%)
+   * - ``qm``
+     - 534 of 548 (97.4%)
+     - 256 of 265 (96.6%)
+   * - ``regs``
+     - 203 of 204 (99.5%)
+     - 129 of 130 (99.2%)
+   * - ``rst``
+     - 134 of 145 (92.4%)
+     - 97 of 110 (88.2%)
+   * - ``trk``
+     - 445 of 446 (99.8%)
+     - 167 of 171 (97.7%)
+   * - overall
+     - 4,825 of 4,911 (98.2%)
+     - 2,168 of 2,248 (96.4%)
+
+
+The line and branch holes, for tests still to be written, are in these
+files (line numbers of this revision):
+
+- ``rtl/beif/hn_beif_apb.sv`` 192, 193, 216 to 218, 371 to 373, 380 to 383,
+  444, 447, 462, 463, and ``rtl/beif/hn_beif.sv`` 325 to 330
+- ``rtl/rst/hn_rst.sv`` 206, 226, 234 to 236, 283, 286, 368 to 371
+- ``rtl/mport/hn_mport.sv`` 107 to 112, 118 to 120
+- ``rtl/qm/hn_qm.sv`` 471, 472, 506, 507, 545, 546, 564, 565, 575, 576, 625,
+  ``rtl/qm/hn_qm_check.sv`` 247, 248, ``rtl/qm/hn_qm_walk.sv`` 264
+- ``rtl/qctx/hn_qctx_cqpipe.sv`` 61 to 63, 233, 364 to 366, 482, 483, and
+  ``rtl/qctx/hn_qctx_sqpipe.sv`` 68 to 70, 237, 563, 564
+- ``rtl/arb/hn_arb.sv`` 256 to 261
+- single lines in ``hn_cpl_wait.sv`` (231), ``hn_fetch_claim.sv`` (180, 181),
+  ``hn_intr.sv`` (486), ``hn_prp_fill.sv`` (146), ``hn_prp_sgl.sv`` (307,
+  499), ``hn_regs.sv`` (494) and ``hn_trk.sv`` (702)
+
+The full list of lines and branch arms is written to ``holes.txt`` in the
+build folder. No line or branch is excluded. These covergroup bins are
+excluded, each with its reason in ``dv/coverage_waivers.txt``:
+
+- ``cg_cq_entry.cp_status.abort_sq_deleted``: in ``delete_sq_load`` and
+  ``delete_sq_held`` the queue in front of ``be_cmd`` takes every fetched
+  command of the deleted SQ before the flush (see the README's known issues).
+- ``cg_fetch.x_count_end.eight_x_queue_end``: no test rings eight entries at
+  once while the fetch pointer is eight slots before the end of the queue. A
+  directed test is still to be written.
+- ``cg_list.x_client_chain.queue_create_x_chain_entry`` and
+  ``queue_walk_x_chain_entry``: a queue list chains only past 511 pages, and
+  no test creates a PRP-list queue that large.
+- ``cg_sgl.cp_segments.two``: the ``sgl`` test builds chains of one and of
+  three segments and a segment that points to itself, none of exactly two.
+
+Covergroup bins of the same run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Coverpoint or cross
+     - Bins and their counts
+   * - ``cg_cmd.cp_dir``
+     - from_host 2,336, to_host 2,369
+   * - ``cg_cmd.cp_offset``
+     - offset 1,848, page 2,857
+   * - ``cg_cmd.cp_shape``
+     - chained_list 235, list 774, prp1 2,663, prp2 1,026, sgl 7
+   * - ``cg_cmd.x_dir_shape``
+     - from_host_x_chained_list 116, from_host_x_list 398, from_host_x_prp1 1,332, from_host_x_prp2 486, from_host_x_sgl 4, to_host_x_chained_list 119, to_host_x_list 376, to_host_x_prp1 1,331, to_host_x_prp2 540, to_host_x_sgl 3
+   * - ``cg_cq_entry.cp_bytes``
+     - bytes16 5,214, bytes32 800
+   * - ``cg_cq_entry.cp_full``
+     - full 97, room 5,917
+   * - ``cg_cq_entry.cp_phase``
+     - one 4,790, zero 1,224
+   * - ``cg_cq_entry.cp_queue``
+     - admin 403, io 5,611
+   * - ``cg_cq_entry.cp_status``
+     - abort_requested 40, abort_sq_deleted 0 (waived), data_xfer_error 39, invalid_field 19, other_error 265, success 5,651
+   * - ``cg_cq_entry.x_full_queue``
+     - full_x_admin 28, full_x_io 69, room_x_admin 375, room_x_io 5,542
+   * - ``cg_cq_entry.x_phase_bytes``
+     - one_x_bytes16 4,208, one_x_bytes32 582, zero_x_bytes16 1,006, zero_x_bytes32 218
+   * - ``cg_ctl.cp_kind``
+     - abort 42, flush_all 74, flush_sq 26, shutdown 2, shutdown_abrupt 2
+   * - ``cg_done.cp_status``
+     - aborted 27, ok 32,563, xfer_err 406
+   * - ``cg_fetch.cp_at_end``
+     - inside_queue 4,308, queue_end 139
+   * - ``cg_fetch.cp_count``
+     - eight 18, one 3,252, some 1,177
+   * - ``cg_fetch.cp_queue``
+     - admin 403, io 4,044
+   * - ``cg_fetch.cp_wrap``
+     - after_wrap 110, first_lap 4,337
+   * - ``cg_fetch.x_count_end``
+     - eight_x_inside_queue 18, eight_x_queue_end 0 (waived), one_x_inside_queue 3,122, one_x_queue_end 130, some_x_inside_queue 1,168, some_x_queue_end 9
+   * - ``cg_list.cp_chain``
+     - chain_entry 3,350, entries 12,401
+   * - ``cg_list.cp_client``
+     - data_list 15,746, queue_create 3, queue_walk 2
+   * - ``cg_list.x_client_chain``
+     - data_list_x_chain_entry 3,350, data_list_x_entries 12,396, queue_create_x_chain_entry 0 (waived), queue_create_x_entries 3, queue_walk_x_chain_entry 0 (waived), queue_walk_x_entries 2
+   * - ``cg_msix.cp_held``
+     - held 1,613, taken_at_once 3,599
+   * - ``cg_pba.cp_set``
+     - clear 2, set 2
+   * - ``cg_read.cp_error``
+     - okay 606,110, slverr 21
+   * - ``cg_read.cp_interleaved``
+     - in_burst 514,891, interleaved 91,240
+   * - ``cg_read.x_error_interleaved``
+     - okay_x_in_burst 514,876, okay_x_interleaved 91,234, slverr_x_in_burst 15, slverr_x_interleaved 6
+   * - ``cg_sgl.cp_segments``
+     - data_block 2, one 1, three_or_more 4, two 0 (waived)
+
+
+The report also lists the design's own cover properties, which are not a
+check. Seven were never hit in this run: ``hn_beif.abort_data_c``,
+``hn_beif.bad_kind_c``, ``hn_beif_apb.evt_overflow_c``,
+``hn_beif_apb.mbx_full_c``, ``hn_dma.ring_full_c``,
+``hn_rst.reset_from_fatal_c`` and ``hn_trk.data_gate_cover_c``.
+
+
+Verilator notes
+~~~~~~~~~~~~~~~
+
+- Verilator inlines every task at every call site. ``run_test`` calls each test
+  inside its own ``fork ... join``, so each test compiles as a function of its
+  own and the build spreads over many files. Tests in the other dispatch tasks
+  should be called the same way. The top-level build takes about four minutes
+  of compiler time at ``-O0``.
+- A variable declared inside a loop of an ``initial`` or ``always`` block is a
+  single static variable in Verilator, so processes forked in such a loop all
+  see its last value. This made the old FTL model send a second COMPLETE for
+  one tag under Verilator alone, and the models therefore fork nothing.
+- Verilator cannot write an element of an associative array of the parent
+  task from a fork, so such arrays are kept at module scope.
+- After ``$finish`` the process runs on to the end of the time step, so code
+  that must not run after it sits in an ``else``.
+- A function cannot call a task. Covergroups need explicit bins, because
+  automatic bins, and crosses that use them, are dropped. A comment that
+  begins with the word ``verilator`` is read as a directive.
+- In a task that waits on the clock, Verilator was seen to keep the earlier of
+  two nonblocking writes to one signal in one time step. The drivers never
+  write a signal twice in one time step.
+
 Fault injection
 ---------------
 
@@ -563,19 +883,6 @@ Known limits
 - Queues in the CMB are driven by ``cmb_queues`` with IEN 0 only, so MSI-X
   messages for a CMB CQ are not checked. SGLs are driven by ``sgl`` only, with
   fixed shapes.
-- In a task that waits on the clock, Verilator was seen to keep the earlier
-  of two nonblocking writes to one signal in one time step (``psel`` dropped
-  between back-to-back APB accesses). The APB and BAR0 drivers now never write
-  a signal twice in one time step, and ``smoke`` and ``latency`` pass under
-  Verilator. Tests with many FTL commands at once (``rand_mix``,
-  ``admin_checks``, ``abort``, ``delete_sq_load``, ``en_clear``,
-  ``prp_contexts``) still fail under Verilator only. The design reports a
-  second COMPLETE and DATA after COMPLETE for one tag, as if concurrent
-  command processes of the FTL model shared their local variables there. This
-  is not resolved, and the simulator's results are the reference.
-- Only one random initial state is run per build (seed 1). The enterprise
-  build fails there, and with seeds 2 and 3, on a completion engine
-  assertion, so it is a listed known issue.
 - The 65,536-entry queue is created and used but not wrapped, because that
   takes 65,536 commands.
 - Abort Command Limit Exceeded is not provoked, because the number of Aborts
