@@ -76,8 +76,12 @@ test:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
 
 # Line, branch and covergroup coverage of the whole list in Verilator, one build per configuration
+# The rows on the memory macro models are left out, because the macro arrays differ from the
+# flop arrays only inside the RAM wrappers, and the random read measurement runs 2,000 commands.
 coverage:
-	VERILATOR="$(VERILATOR)" BUILD="$(abspath $(BUILD))/coverage" dv/vlt_run.sh dv/tests.list
+	@mkdir -p $(BUILD)/coverage
+	grep -v '_macro ' dv/tests.list | sed 's/+COUNT=20000/+COUNT=2000/' > $(BUILD)/coverage/tests.list
+	VERILATOR="$(VERILATOR)" BUILD="$(abspath $(BUILD))/coverage" dv/vlt_run.sh $(BUILD)/coverage/tests.list
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
 MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif rst

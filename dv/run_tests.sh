@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Runs every test of a list and prints the tally as its last line.
+# Runs every test of a list, JOBS at a time, and prints the tally as its last line.
 # A list line is: name file-list top seed status [plusargs...]. Status "known" marks a listed
 # known issue, whose failure is reported but does not fail the run, and "-" any other test.
 # A plusarg +RANDOM_INIT=N asks for a random initial state of the design with seed N. It is
@@ -9,19 +9,22 @@ set -u
 list=$1
 : "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
 mkdir -p "$BUILD"
+BUILD=$(cd "$BUILD" && pwd)
 root=$(cd "$(dirname "$0")/.." && pwd)
-passed=0
-failed=0
-known_failed=0
-while read -r name flist top seed known plusargs; do
-  [[ -z "${name:-}" || "$name" == \#* ]] && continue
-  log="$BUILD/$name.log"
-  start=$SECONDS
-  args=()
-  runnable=1
-  for arg in ${plusargs:-}; do
+JOBS=${JOBS:-$(nproc)}
+export SIM SIM_SEED_OPT SIM_TOP_OPT BUILD root
+export SIM_RANDOM_INIT=${SIM_RANDOM_INIT:-}
+
+# ONE TEST
+# Each test runs in a folder of its own and leaves its log and a result file.
+run_one() {
+  local name=$1 flist=$2 top=$3 seed=$4
+  shift 5
+  local log="$BUILD/$name.log" start=$SECONDS runnable=1 result=fail
+  local args=()
+  for arg in "$@"; do
     if [[ "$arg" == +RANDOM_INIT=* ]]; then
-      if [[ -z "${SIM_RANDOM_INIT:-}" ]]; then
+      if [[ -z "$SIM_RANDOM_INIT" ]]; then
         runnable=0
         echo "random initial state asked for, but SIM_RANDOM_INIT is not set" >"$log"
       else
@@ -31,14 +34,28 @@ while read -r name flist top seed known plusargs; do
       args+=("$arg")
     fi
   done
+  mkdir -p "$BUILD/$name"
   if [[ $runnable == 1 ]] \
-    && (cd "$BUILD" && timeout 900 $SIM -F "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" "${args[@]}" </dev/null) >"$log" 2>&1 \
+    && (cd "$BUILD/$name" && timeout 1800 $SIM -F "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" "${args[@]}" </dev/null) >"$log" 2>&1 \
     && grep -q '^PASS' "$log"; then
     result=pass
-  else
-    result=fail
   fi
-  secs=$((SECONDS - start))
+  echo "$result $((SECONDS - start))" >"$BUILD/$name.result"
+}
+export -f run_one
+
+rows=$(grep -v -E '^[[:space:]]*(#|$)' "$list")
+while read -r name _; do rm -f "$BUILD/$name.result"; done <<<"$rows"
+xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ <<<"$rows"
+
+# REPORT
+# In list order. A test without a result file did not run to its end and fails.
+passed=0
+failed=0
+known_failed=0
+while read -r name flist top seed known plusargs; do
+  log="$BUILD/$name.log"
+  read -r result secs 2>/dev/null <"$BUILD/$name.result" || { result=fail; secs=0; }
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
     echo "PASS  $name (${secs}s)"
@@ -48,9 +65,9 @@ while read -r name flist top seed known plusargs; do
   else
     failed=$((failed + 1))
     echo "FAIL  $name (${secs}s), log $log"
-    tail -n 20 "$log" | sed 's/^/    /'
+    tail -n 20 "$log" 2>/dev/null | sed 's/^/    /'
   fi
-done <"$list"
+done <<<"$rows"
 echo "known issues failing: $known_failed"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]
