@@ -351,11 +351,10 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - ``EvtProtocol`` with cause 7, CSTS.CFS, no fetch in the fatal state,
        traffic after the controller reset.
    * - ``random_init``
-     - from a random initial state of ``hn_top`` (``+RANDOM_INIT=1``),
-       enable, Identify, a read and a write, three SQs with 100 commands, every
-       queue deleted
-     - all invariants and design assertions. Known issue in the enterprise
-       build: a completion engine assertion fails.
+     - from a random initial state of ``hn_top`` (``+RANDOM_INIT=1``, and
+       seeds 2 and 3 in the enterprise build), enable, Identify, a read and a
+       write, three SQs with 100 commands, every queue deleted
+     - all invariants and design assertions.
    * - ``reset_full``
      - CC.EN cleared with the FTL holding commands. Boot: every I/O tag at the
        FTL, every admin tag held by an Asynchronous Event Request at the
@@ -576,9 +575,9 @@ Known limits
   second COMPLETE and DATA after COMPLETE for one tag, as if concurrent
   command processes of the FTL model shared their local variables there. This
   is not resolved, and the simulator's results are the reference.
-- Only one random initial state is run per build (seed 1). The enterprise
-  build fails there, and with seeds 2 and 3, on a completion engine
-  assertion, so it is a listed known issue.
+- Random initial states are run with seed 1 in the boot build and seeds 1
+  to 3 in the enterprise build. Seeds 1 to 5 of both builds passed when they
+  were last run by hand.
 - The 65,536-entry queue is created and used but not wrapped, because that
   takes 65,536 commands.
 - Abort Command Limit Exceeded is not provoked, because the number of Aborts

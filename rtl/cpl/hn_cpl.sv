@@ -454,9 +454,18 @@ module hn_cpl
     end
   end
 
+  // The post issue head reads a slot before it is filled, and its CQ number
+  // indexes the wait bitmaps, so the slots are reset to stay in range.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < RingDepth; i++) ring_q[i] <= '0;
+    end else if (ins_new || ins_repost) begin
+      ring_q[wr_ptr_q[RingW-1:0]] <= ins_slot;
+    end
+  end
+
   // RING DATA
   always_ff @(posedge clk_i) begin
-    if (ins_new || ins_repost) ring_q[wr_ptr_q[RingW-1:0]] <= ins_slot;
     if (cq_live) begin
       post_q[cq_track.idx].phase <= cq_rsp_i.phase;
       post_q[cq_track.idx].addr <= cq_rsp_i.addr;
