@@ -40,7 +40,9 @@ module hn_cpl_wait
   localparam int unsigned GroupW = 32;
   localparam int unsigned NumGroups = (NumQueues + GroupW - 1) / GroupW;
   localparam int unsigned GroupIdxW = (NumGroups > 1) ? $clog2(NumGroups) : 1;
-  localparam int unsigned PadQueues = NumGroups * GroupW;
+  localparam int unsigned QidSpace = 1 << QidW;
+  localparam int unsigned GroupSpace = (1 << GroupIdxW) * GroupW;
+  localparam int unsigned MapBits = (QidSpace > GroupSpace) ? QidSpace : GroupSpace;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -64,8 +66,10 @@ module hn_cpl_wait
   logic was_waiting_q;
   logic drain_busy_q;
 
-  logic [PadQueues-1:0] waiting_q;
-  logic [PadQueues-1:0] blocked_q;
+  // The bitmaps cover every CQ number and group index, and the bits past the
+  // last CQ are held at zero, so no lookup can leave them.
+  logic [MapBits-1:0] waiting_q;
+  logic [MapBits-1:0] blocked_q;
 
   logic drain_valid_q;
   logic [QidW-1:0] drain_qid_q;
@@ -249,6 +253,12 @@ module hn_cpl_wait
       if (op_valid_i && op_ready_o && (op_kind_i == ListAppend)) waiting_q[op_qid_i] <= 1'b1;
       if ((state_q == StPopNext) && (head_q == tail_q)) waiting_q[qid_q] <= 1'b0;
       if (evt_valid_i) blocked_q[evt_qid_i] <= evt_block_i;
+
+      // padding past the last CQ
+      for (int q = NumQueues; q < MapBits; q++) begin
+        waiting_q[q] <= 1'b0;
+        blocked_q[q] <= 1'b0;
+      end
     end
   end
 

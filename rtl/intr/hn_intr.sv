@@ -34,7 +34,10 @@ module hn_intr
   `include "hn_assert.svh"
 
   localparam int unsigned PbaWords = (NumVectors + 63) / 64;
-  localparam int unsigned PadVectors = PbaWords * 64;
+  localparam int unsigned PbaIdxW = (PbaWords > 1) ? $clog2(PbaWords) : 1;
+  localparam int unsigned VecSpace = 1 << VecW;
+  localparam int unsigned PbaSpace = (1 << PbaIdxW) * 64;
+  localparam int unsigned PbaBits = (VecSpace > PbaSpace) ? VecSpace : PbaSpace;
   localparam int unsigned TickW = 16;
   localparam int unsigned FireDepth = 4;
   localparam int unsigned FireLevelW = $clog2(FireDepth + 1);
@@ -62,10 +65,13 @@ module hn_intr
   // ---------------------------------------------------------------------------
   // PER-VECTOR FLAGS
   // ---------------------------------------------------------------------------
-  logic [PadVectors-1:0] pba_q;
-  logic [NumVectors-1:0] due_q;  // message due and not offered yet
-  logic [NumVectors-1:0] mask_q;  // copy of each table entry's mask bit
-  logic [NumVectors-1:0] cd_q;  // coalescing disable from firmware
+  // The flags cover every value of a vector or PBA word index, and the bits
+  // past the last vector are held constant, so no read can leave the array.
+  logic [VecSpace-1:0] pba_q;
+  logic [PbaBits-1:0] pba_words;  // PBA qwords as the window reads them
+  logic [VecSpace-1:0] due_q;  // message due and not offered yet
+  logic [VecSpace-1:0] mask_q;  // copy of each table entry's mask bit
+  logic [VecSpace-1:0] cd_q;  // coalescing disable from firmware
 
   // ---------------------------------------------------------------------------
   // TIMER
@@ -299,9 +305,12 @@ module hn_intr
   logic [VecW-1:0] win_vec;
   logic [11:0] win_entry;
   logic [10:0] pba_idx;
+  logic [PbaIdxW-1:0] pba_word;
 
   assign win_entry = win_req_i.addr[15:4];
   assign pba_idx = 11'((win_req_i.addr - PbaOffset) >> 3);
+  assign pba_word = pba_idx[PbaIdxW-1:0];
+  assign pba_words = PbaBits'(pba_q);
   assign win_vec = VecW'(win_entry);
   assign win_table = (win_req_i.addr < PbaOffset) && (32'(win_entry) < NumVectors);
   assign win_pba = (win_req_i.addr >= PbaOffset) && (win_req_i.addr < WinEnd) &&
@@ -414,7 +423,7 @@ module hn_intr
         w1_strb_q <= win_req_i.strb;
         w1_err_q <= win_err;
         w1_rdata_q <= '0;
-        if (win_pba && !win_req_i.we) w1_rdata_q <= pba_q[pba_idx*64+:64];
+        if (win_pba && !win_req_i.we) w1_rdata_q <= pba_words[pba_word*64+:64];
       end
     end
   end
@@ -490,6 +499,14 @@ module hn_intr
       if (w1_write && w1_half_q && w1_strb_q[4]) mask_q[w1_vec_q] <= w1_wdata_q[32];
       if (vec_cfg_valid_i && (32'(vec_cfg_i.vector) < NumVectors)) begin
         cd_q[vec_cfg_i.vector] <= vec_cfg_i.cd;
+      end
+
+      // padding past the last vector
+      for (int v = NumVectors; v < VecSpace; v++) begin
+        pba_q[v]  <= 1'b0;
+        due_q[v]  <= 1'b0;
+        mask_q[v] <= 1'b1;
+        cd_q[v]   <= 1'b0;
       end
     end
   end
