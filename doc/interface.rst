@@ -667,10 +667,10 @@ values only with ``rst_ni``. Firmware writes them when it runs Set Features
      - bits set for each failed check at CC.EN 0 to 1: [0] MPS, [1] CSS, [2] AMS, [3] ASQS 0, [4] ACQS 0
    * - ``EvtCmbError``
      - 06h
-     - [14:0] CMB offset of an internal queue access that fell outside the CMB
+     - [14:0] address minus CBA, modulo 32 KiB, of a CMB queue access that fell outside the CMB. Other bits are 0.
 
 The queue holds 16 events. Sources are never held back by it. Each source
-(the doorbell checks, the tracker, the reset and error controller and the
+(the doorbell checks, the tracker, the reset and error controller, the CMB and the
 ``be_rsp`` kind check) has a staging slot for one event, and the slots enter
 the queue one event a cycle in round-robin order. An event is dropped and sets
 the overflow flag when the queue is full as it enters, or when it is raised
@@ -921,8 +921,10 @@ enable.
 The CMB is at BAR0 offset 10000h and, while CMBMSC.CRE and CMBMSC.CMSE are 1
 and CMBSTS.CBAI is 0, at host addresses CBA to CBA + 7FFFh. A queue whose PRP1 falls in that
 host range is a CMB queue. Every access to a CMB queue is decoded against the
-CBA in force at that moment, so a host that moves the CMB while CMB queues
-exist makes those accesses fall outside it, and they end as a fatal error.
+CBA and CMSE in force at that moment, so a host that moves the CMB or clears
+CMSE while CMB queues exist makes those accesses fall outside it. Each such
+access queues ``EvtCmbError`` and then ends as an AXI error (SLVERR) of that
+access, which is fatal.
 Data pointers and PRP lists are never compared
 with the CMB range (CMBSZ.LISTS, RDS and WDS are 0) and always go to host
 memory. The BAR0 window of the CMB is always open in the enterprise build,

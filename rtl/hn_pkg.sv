@@ -393,10 +393,11 @@ package hn_pkg;
   } hn_event_t;
 
   // Event inputs of hn_beif, which also queues events of its own
-  localparam int unsigned NumEvtSrc = 3;
+  localparam int unsigned NumEvtSrc = 4;
   localparam int unsigned EvtSrcQctx = 0;
   localparam int unsigned EvtSrcTrk = 1;
   localparam int unsigned EvtSrcRst = 2;
+  localparam int unsigned EvtSrcCmb = 3;
 
   // ---------------------------------------------------------------------------
   // REGISTER WINDOWS

@@ -787,7 +787,10 @@ module hn_top
         .w_i            (cmb_w),
         .b_valid_o      (cmb_b_valid),
         .b_ready_i      (cmb_b_ready),
-        .b_o            (cmb_b)
+        .b_o            (cmb_b),
+        .evt_valid_o    (evt_valid[EvtSrcCmb]),
+        .evt_ready_i    (evt_ready[EvtSrcCmb]),
+        .evt_o          (evt[EvtSrcCmb])
     );
   end else begin : g_no_cmb
     hn_win_null u_cmb_null (
@@ -806,10 +809,12 @@ module hn_top
     assign cmb_w_ready = 1'b0;
     assign cmb_b_valid = 1'b0;
     assign cmb_b = '0;
+    assign evt_valid[EvtSrcCmb] = 1'b0;
+    assign evt[EvtSrcCmb] = '{code: EvtCmbError, arg: '0};
 
     logic unused_cmb;
     assign unused_cmb = ^{cmb_ar_valid, cmb_ar, cmb_r_ready, cmb_aw_valid, cmb_aw, cmb_w_valid, cmb_w,
-                          cmb_b_ready};
+                          cmb_b_ready, evt_ready[EvtSrcCmb]};
   end
 
   // ---------------------------------------------------------------------------

@@ -28,7 +28,12 @@ module hn_cmb
     input  hn_w_t  w_i,
     output logic   b_valid_o,
     input  logic   b_ready_i,
-    output hn_b_t  b_o
+    output hn_b_t  b_o,
+
+    // Accesses that fell outside the CMB
+    output logic      evt_valid_o,
+    input  logic      evt_ready_i,
+    output hn_event_t evt_o
 );
   `include "hn_assert.svh"
 
@@ -48,19 +53,21 @@ module hn_cmb
   // The high half must be zero, so it is compared against the base, or with the
   // borrow tested for being the base plus one, bit by bit, and never subtracted.
   typedef struct packed {
+    logic                 on;         // CMSE set and CBAI clear
     logic [LowPageW:0]    low;        // borrow in the top bit
     logic [HighPageW-1:0] addr_high;
     logic [HighPageW-1:0] base_high;
-    logic [11:5]          page_line;
+    logic [11:0]          page_off;
   } chk_t;
 
-  function automatic chk_t check_low(input logic [MAxiAddrW-1:5] addr,
-                                     input logic [PageW-1:0] base);
+  function automatic chk_t check_low(input logic [MAxiAddrW-1:0] addr,
+                                     input logic [PageW-1:0] base, input logic on);
     chk_t c;
+    c.on = on;
     c.low = {1'b0, addr[12+:LowPageW]} - {1'b0, base[LowPageW-1:0]};
     c.addr_high = addr[MAxiAddrW-1-:HighPageW];
     c.base_high = base[PageW-1-:HighPageW];
-    c.page_line = addr[11:5];
+    c.page_off = addr[11:0];
     return c;
   endfunction
 
@@ -92,12 +99,18 @@ module hn_cmb
 
   logic [PageW-1:0] base;
   logic cmse;
+  logic cbai;
+  logic cmb_on;
   assign base = cmbmsc_i[63:12];
   assign cmse = cmbmsc_i[1];
 
+  // Queue accesses follow CMSE as the queue checks do, and CRE only gates
+  // register reads. A CMB that ends past 2^64 holds no queue.
+  assign cbai = (&cmbmsc_i[63:OffW]) && (cmbmsc_i[OffW-1:12] != '0);
+  assign cmb_on = cmse && !cbai;
+
   logic unused_inputs;
-  assign unused_inputs = ^{cmbmsc_i[11:2], cmbmsc_i[0], ar_i.addr[4:0], ar_i.cmb, aw_i.addr[4:0],
-                           aw_i.cmb};
+  assign unused_inputs = ^{cmbmsc_i[11:2], cmbmsc_i[0], ar_i.cmb, aw_i.cmb};
 
   // ---------------------------------------------------------------------------
   // SRAM PORT
@@ -201,6 +214,8 @@ module hn_cmb
   chk_t rd_chk_q;
   logic rd_err_q;
   logic rd_err_d;
+  logic [OffW-1:0] rd_off;
+  logic rd_evt_q;  // event of an access outside the CMB waits
   logic [LineW-1:0] rd_line_q;
   logic [AxiLenW-1:0] rd_left_q;
   logic rd_issue;
@@ -221,7 +236,9 @@ module hn_cmb
   assign rd_issue = (rd_state_q == RdRun) && !win_busy && !wr_ram &&
       ((r_level + RCntW'(rd_pend_q)) < RCntW'(RDepth));
   assign rd_ram = rd_issue && !rd_err_q;
-  assign rd_err_d = !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high);
+  assign rd_err_d = !check_high(rd_chk_q.low, rd_chk_q.addr_high, rd_chk_q.base_high) ||
+      !rd_chk_q.on;
+  assign rd_off = {rd_chk_q.low[OffW-13:0], rd_chk_q.page_off};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -244,14 +261,16 @@ module hn_cmb
             rd_state_q <= RdCheck;
             rd_id_q <= ar_i.id;
             rd_len_q <= ar_i.len;
-            rd_chk_q <= check_low(ar_i.addr[MAxiAddrW-1:5], base);
+            rd_chk_q <= check_low(ar_i.addr, base, cmb_on);
           end
         end
         RdCheck: begin
-          rd_state_q <= RdRun;
-          rd_err_q   <= rd_err_d;
-          rd_line_q  <= {rd_chk_q.low[OffW-13:0], rd_chk_q.page_line};
-          rd_left_q  <= rd_len_q;
+          if (!rd_evt_q) begin
+            rd_state_q <= RdRun;
+            rd_err_q   <= rd_err_d;
+            rd_line_q  <= rd_off[OffW-1:5];
+            rd_left_q  <= rd_len_q;
+          end
         end
         default: begin
           if (rd_issue) begin
@@ -311,6 +330,8 @@ module hn_cmb
   chk_t wr_chk_q;
   logic wr_err_q;
   logic wr_err_d;
+  logic [OffW-1:0] wr_off;
+  logic wr_evt_q;
   logic [LineW-1:0] wr_line_q;
   logic [AxiLenW-1:0] wr_beat_q;
   logic w_go;
@@ -322,7 +343,9 @@ module hn_cmb
   assign w_ready_o = rst_ni && (wr_state_q == WrRun) && !win_busy;
   assign w_go = w_valid_i && w_ready_o;
   assign wr_ram = w_go && !wr_err_q;
-  assign wr_err_d = !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high);
+  assign wr_err_d = !check_high(wr_chk_q.low, wr_chk_q.addr_high, wr_chk_q.base_high) ||
+      !wr_chk_q.on;
+  assign wr_off = {wr_chk_q.low[OffW-13:0], wr_chk_q.page_off};
 
   always_comb begin
     for (int lane = 0; lane < LineDws; lane++) w_den[lane] = &w_i.strb[lane*4+:4];
@@ -346,14 +369,16 @@ module hn_cmb
             wr_state_q <= WrCheck;
             wr_id_q <= aw_i.id;
             wr_len_q <= aw_i.len;
-            wr_chk_q <= check_low(aw_i.addr[MAxiAddrW-1:5], base);
+            wr_chk_q <= check_low(aw_i.addr, base, cmb_on);
           end
         end
         WrCheck: begin
-          wr_state_q <= WrRun;
-          wr_err_q   <= wr_err_d;
-          wr_line_q  <= {wr_chk_q.low[OffW-13:0], wr_chk_q.page_line};
-          wr_beat_q  <= '0;
+          if (!wr_evt_q) begin
+            wr_state_q <= WrRun;
+            wr_err_q   <= wr_err_d;
+            wr_line_q  <= wr_off[OffW-1:5];
+            wr_beat_q  <= '0;
+          end
         end
         WrRun: begin
           if (w_go) begin
@@ -378,6 +403,59 @@ module hn_cmb
 
   assign b_valid_o = b_valid_q;
   assign b_o = b_q;
+
+  // ---------------------------------------------------------------------------
+  // EVENTS
+  // ---------------------------------------------------------------------------
+  // Each side keeps one waiting event, and its next check waits until that
+  // event has been taken, so no event is lost when both sides fail together.
+  logic [OffW-1:0] rd_evt_off_q;
+  logic [OffW-1:0] wr_evt_off_q;
+  logic rd_evt_set;
+  logic wr_evt_set;
+  logic evt_free;
+  logic evt_valid_q;
+  hn_event_t evt_q;
+
+  assign rd_evt_set = (rd_state_q == RdCheck) && !rd_evt_q && rd_err_d;
+  assign wr_evt_set = (wr_state_q == WrCheck) && !wr_evt_q && wr_err_d;
+  assign evt_free = !evt_valid_q || evt_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_evt_q <= 1'b0;
+      rd_evt_off_q <= '0;
+      wr_evt_q <= 1'b0;
+      wr_evt_off_q <= '0;
+      evt_valid_q <= 1'b0;
+      evt_q <= '{code: EvtCmbError, arg: '0};
+    end else begin
+      if (rd_evt_set) begin
+        rd_evt_q <= 1'b1;
+        rd_evt_off_q <= rd_off;
+      end
+      if (wr_evt_set) begin
+        wr_evt_q <= 1'b1;
+        wr_evt_off_q <= wr_off;
+      end
+
+      // reads first
+      if (evt_free) begin
+        evt_valid_q <= rd_evt_q || wr_evt_q;
+        evt_q.code  <= EvtCmbError;
+        if (rd_evt_q) begin
+          rd_evt_q <= 1'b0;
+          evt_q.arg <= 32'(rd_evt_off_q);
+        end else if (wr_evt_q) begin
+          wr_evt_q <= 1'b0;
+          evt_q.arg <= 32'(wr_evt_off_q);
+        end
+      end
+    end
+  end
+
+  assign evt_valid_o = evt_valid_q;
+  assign evt_o = evt_q;
 
   // ---------------------------------------------------------------------------
   // SRAM SELECT
@@ -416,15 +494,17 @@ module hn_cmb
   `HN_ASSERT_STABLE(b_stable_a, b_valid_o, b_ready_i, b_o)
   `HN_ASSERT(r_room_a, rd_pend_q |-> r_push_ready)
   `HN_ASSERT(rd_high_check_a,
-             rd_state_q == RdCheck |-> (rd_err_d == !subtract_check(rd_chk_q.low, rd_chk_q.addr_high,
-                                                                   rd_chk_q.base_high)))
+             rd_state_q == RdCheck |-> (rd_err_d == (!subtract_check(rd_chk_q.low, rd_chk_q.addr_high,
+                                                                    rd_chk_q.base_high) || !rd_chk_q.on)))
   `HN_ASSERT(wr_high_check_a,
-             wr_state_q == WrCheck |-> (wr_err_d == !subtract_check(wr_chk_q.low, wr_chk_q.addr_high,
-                                                                   wr_chk_q.base_high)))
+             wr_state_q == WrCheck |-> (wr_err_d == (!subtract_check(wr_chk_q.low, wr_chk_q.addr_high,
+                                                                    wr_chk_q.base_high) || !wr_chk_q.on)))
+  `HN_ASSERT_STABLE(evt_stable_a, evt_valid_o, evt_ready_i, evt_o)
   `HN_ASSERT(one_ram_user_a, $onehot0({win_ram, wr_ram, rd_ram}))
   `HN_ASSERT(win_one_rsp_a, win_go |-> ##3 win_rsp_valid_o)
   `HN_ASSERT(w_last_matches_a, w_go |-> (w_i.last == (wr_beat_q == wr_len_q)))
   `HN_ASSERT_KNOWN(win_rsp_known_a, win_rsp_valid_o)
   `HN_COVER(cmb_out_of_range_c, (rd_state_q == RdRun) && rd_err_q)
+  `HN_COVER(evt_both_sides_c, rd_evt_set && wr_evt_set)
 
 endmodule

@@ -70,6 +70,9 @@ module tb_hn_cmb;
   logic m_rready;
   logic m_bready;
   logic r_stall = 1'b0;
+  logic evt_valid;
+  logic evt_ready = 1'b1;
+  hn_event_t evt;
 
   assign r_ready = {NumArClients{!r_stall}};
   assign b_ready = '1;
@@ -161,12 +164,16 @@ module tb_hn_cmb;
       .w_i            (cmb_w),
       .b_valid_o      (cmb_b_valid),
       .b_ready_i      (cmb_b_ready),
-      .b_o            (cmb_b)
+      .b_o            (cmb_b),
+      .evt_valid_o    (evt_valid),
+      .evt_ready_i    (evt_ready),
+      .evt_o          (evt)
   );
 
   always @(posedge clk) begin
     if (m_awvalid || m_wvalid || m_arvalid) fail("CMB access reached host memory");
-    r_stall <= ($urandom_range(3, 0) == 0);
+    r_stall   <= ($urandom_range(3, 0) == 0);
+    evt_ready <= ($urandom_range(3, 0) != 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -181,6 +188,36 @@ module tb_hn_cmb;
   function automatic longint unsigned cba();
     return {cmbmsc[63:12], 12'h000};
   endfunction
+
+  // Every manager access outside the CMB raises one EvtCmbError whose argument
+  // is its address minus CBA, modulo the CMB size. A read and a write may fail
+  // together, so the events are matched in any order.
+  logic [31:0] evt_expected[$];
+  int unsigned evt_seen = 0;
+
+  function automatic void expect_event(input longint unsigned addr);
+    evt_expected.push_back(32'((addr - cba()) & 64'(CmbBytes - 1)));
+  endfunction
+
+  always @(posedge clk) begin
+    if (evt_valid && evt_ready) begin
+      int idx[$];
+      idx = evt_expected.find_first_index(x) with (x == evt.arg);
+      if (evt.code != EvtCmbError) fail($sformatf("event code %h", evt.code));
+      if (idx.size() == 0) fail($sformatf("unexpected EvtCmbError %h", evt.arg));
+      else evt_expected.delete(idx[0]);
+      evt_seen++;
+    end
+  end
+
+  task automatic expect_no_event_left();
+    repeat (20) @(posedge clk);
+    if (evt_expected.size() != 0) begin
+      fail($sformatf("%0d EvtCmbError events missing, first %h", evt_expected.size(),
+                     evt_expected[0]));
+      evt_expected.delete();
+    end
+  endtask
 
   task automatic win_access(input bit we, input int unsigned addr, input logic [63:0] data,
                             input logic [7:0] strb, output logic [63:0] rdata, output bit err);
@@ -293,6 +330,40 @@ module tb_hn_cmb;
     end
   endtask
 
+  // CMSE clear, then a CMB that ends past 2^64 (CMBSTS.CBAI): accesses at CBA are refused
+  task automatic step_cmb_off();
+    logic [63:0] rdata;
+    bit err;
+    logic [63:0] saved;
+    saved = cmbmsc;
+    cmbmsc <= saved & ~64'h2;
+    @(posedge clk);
+    expect_event(cba() + 64);
+    mgr_read(cba() + 64, 2, 1'b1);
+    expect_event(cba() + 32);
+    mgr_write(cba() + 32, 1, err);
+    if (!err) fail("CMB write with CMSE clear not refused");
+    range_errors += 2;
+    expect_no_event_left();
+
+    cmbmsc <= 64'hFFFF_FFFF_FFFF_9002;
+    @(posedge clk);
+    expect_event(cba());
+    mgr_read(cba(), 1, 1'b1);
+    expect_event(cba() + 96);
+    mgr_write(cba() + 96, 2, err);
+    if (!err) fail("CMB write past 2^64 not refused");
+    range_errors += 2;
+    expect_no_event_left();
+
+    // The window stays open and the contents are kept
+    cmbmsc <= saved;
+    @(posedge clk);
+    win_access(1'b0, 64, '0, '0, rdata, err);
+    if (err || rdata !== {model[17], model[16]}) fail("window read after the CMB was off");
+    mgr_read(cba(), 4, 1'b0);
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -392,6 +463,7 @@ module tb_hn_cmb;
             addr = ($urandom_range(
                 1, 0
             ) != 0) ? cba() + CmbBytes + line * 32 : cba() - 4096 + (line % 128) * 32;
+          if (outside) expect_event(addr);
           mgr_write(addr, beats, err);
           if (err != outside) fail($sformatf("CMB write at %h: err %0d", addr, err));
           if (err) range_errors++;
@@ -403,6 +475,7 @@ module tb_hn_cmb;
           automatic bit outside = ($urandom_range(9, 0) == 0);
           automatic longint unsigned addr = cba() + line * 32 + 4 * $urandom_range(7, 0);
           if (outside) addr = cba() + CmbBytes + line * 32;
+          if (outside) expect_event(addr);
           mgr_read(addr, beats, outside);
           if (outside) range_errors++;
           mgr_reads++;
@@ -410,8 +483,38 @@ module tb_hn_cmb;
       endcase
     end
 
-    $display("window %0d, manager reads %0d, writes %0d, refused %0d", win_ops, mgr_reads,
-             mgr_writes, range_errors);
+    expect_no_event_left();
+
+    // A disabled CMB holds no queue: every manager access is refused with an event
+    step_cmb_off();
+
+    // A read and a write outside the CMB at once both raise their event
+    for (int i = 0; i < 40; i++) begin
+      automatic longint unsigned rd_addr = cba() + CmbBytes + $urandom_range(255, 0) * 32;
+      automatic longint unsigned wr_addr = cba() - 32 * $urandom_range(64, 1);
+      automatic int unsigned rd_delay = $urandom_range(2, 0);
+      automatic int unsigned wr_delay = $urandom_range(2, 0);
+      expect_event(rd_addr);
+      expect_event(wr_addr);
+      fork
+        begin
+          repeat (rd_delay) @(posedge clk);
+          mgr_read(rd_addr, $urandom_range(2, 1), 1'b1);
+        end
+        begin
+          bit wr_err;
+          repeat (wr_delay) @(posedge clk);
+          mgr_write(wr_addr, $urandom_range(2, 1), wr_err);
+          if (!wr_err) fail($sformatf("CMB write at %h below the CMB not refused", wr_addr));
+        end
+      join
+      range_errors += 2;
+    end
+    expect_no_event_left();
+
+    $display("window %0d, manager reads %0d, writes %0d, refused %0d, events %0d", win_ops,
+             mgr_reads, mgr_writes, range_errors, evt_seen);
+    if (evt_seen != range_errors) fail("events and refused accesses differ in number");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL with %0d errors", errors);
     $finish;
