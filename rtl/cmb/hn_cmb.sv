@@ -158,7 +158,7 @@ module hn_cmb
 
   assign win_req_ready_o = rst_ni && (win_state_q == WinIdle);
   assign win_go = win_req_valid_i && win_req_ready_o;
-  assign win_ram = (win_state_q == WinAccess) && !win_err_q && cmse;
+  assign win_ram = (win_state_q == WinAccess) && !win_err_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -333,11 +333,16 @@ module tb_hn_cmb;
   // CMSE clear, then a CMB that ends past 2^64 (CMBSTS.CBAI): accesses at CBA are refused
   task automatic step_cmb_off();
     logic [63:0] rdata;
+    logic [63:0] wdata;
     bit err;
     logic [63:0] saved;
     saved = cmbmsc;
     cmbmsc <= saved & ~64'h2;
     @(posedge clk);
+    wdata = {$urandom(), $urandom()};
+    win_access(1'b1, 64, wdata, 8'hFF, rdata, err);
+    if (err) fail("window write with CMSE clear refused");
+    {model[17], model[16]} = wdata;
     expect_event(cba() + 64);
     mgr_read(cba() + 64, 2, 1'b1);
     expect_event(cba() + 32);
@@ -356,7 +361,7 @@ module tb_hn_cmb;
     range_errors += 2;
     expect_no_event_left();
 
-    // The window stays open and the contents are kept
+    // The window stays open, and the contents are kept
     cmbmsc <= saved;
     @(posedge clk);
     win_access(1'b0, 64, '0, '0, rdata, err);
@@ -379,12 +384,13 @@ module tb_hn_cmb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // CMSE clear: reads return zero and writes are dropped
+    // The window is open with CMBMSC clear
     cmbmsc <= 64'h0000_0000_FFFF_C000;
     @(posedge clk);
     win_access(1'b1, 'h100, 64'h1122_3344_5566_7788, 8'hFF, rdata, err);
+    if (err) fail("window write with CMSE clear refused");
     win_access(1'b0, 'h100, '0, '0, rdata, err);
-    if (rdata != 0 || err) fail("window read with CMSE clear");
+    if (rdata != 64'h1122_3344_5566_7788 || err) fail("window read with CMSE clear");
 
     // Fill the CMB through the window with CMSE set
     cmbmsc <= 64'h0000_003F_FFFF_C002;  // the window straddles 2^38, the split of the check
