@@ -115,8 +115,6 @@ module hn_qctx_cqpipe
   // ---------------------------------------------------------------------------
   logic d_valid_q;
   logic [QidW-1:0] d_qid_q;
-  logic d_cfg_we_q;
-  logic d_ptr_we_q;
   hn_cq_cfg_t d_cfg_q;
   hn_cq_ptr_t d_ptr_q;
 
@@ -126,9 +124,7 @@ module hn_qctx_cqpipe
   logic b_fwd_q;  // stage D will hold the queue of stage B
   logic b_qvalid;
   logic [SizeW-1:0] b_size;
-  logic [DiffW-1:0] b_fill;
   logic [SizeW-1:0] b_occupied;
-  logic [DiffW-1:0] b_move;
   logic [SizeW-1:0] b_released;
   logic b_head_ok;
   logic [DiffW-1:0] b_want_total;
@@ -139,9 +135,11 @@ module hn_qctx_cqpipe
   logic [21:0] b_addr_low;
   logic [11:0] b_base_inc;
 
+  // Stage D holds the context as it is after its op, written or not, so the
+  // copy is taken whenever the queue matches and the select is a flop alone.
   assign b_fwd = b_fwd_q;
-  assign b_cfg = (b_fwd && d_cfg_we_q) ? d_cfg_q : cfg_rdata;
-  assign b_ptr = (b_fwd && d_ptr_we_q) ? d_ptr_q : ptr_rdata;
+  assign b_cfg = b_fwd ? d_cfg_q : cfg_rdata;
+  assign b_ptr = b_fwd ? d_ptr_q : ptr_rdata;
   always_comb begin
     b_qvalid = 1'b0;
     for (int q = 0; q < int'(NumQueues); q++) begin
@@ -168,10 +166,13 @@ module hn_qctx_cqpipe
   );
 
   assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
-  assign b_fill = DiffW'(b_ptr.tail) - DiffW'(b_ptr.head);
-  assign b_occupied = b_fill[DiffW-1] ? SizeW'(b_fill) + b_size : SizeW'(b_fill);
-  assign b_move = DiffW'(b_op_q.value) - DiffW'(b_ptr.head);
-  assign b_released = b_move[DiffW-1] ? SizeW'(b_move) + b_size : SizeW'(b_move);
+  // Distances around the ring, each one sum deep, with the wrap picked by a compare
+  assign b_occupied = (b_ptr.tail < b_ptr.head) ?
+      SizeW'(b_ptr.tail) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
+      SizeW'(b_ptr.tail) - SizeW'(b_ptr.head);
+  assign b_released = (b_op_q.value < SizeW'(b_ptr.head)) ?
+      SizeW'(b_op_q.value) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
+      SizeW'(b_op_q.value) - SizeW'(b_ptr.head);
   assign b_head_ok = (b_op_q.value < b_size);
   assign b_want_total = DiffW'(b_ptr.reserved) + DiffW'(b_op_q.value);
   assign b_unreserved = DiffW'(b_ptr.reserved) - DiffW'(b_op_q.value);
@@ -475,8 +476,6 @@ module hn_qctx_cqpipe
     if (!rst_ni) begin
       d_valid_q <= 1'b0;
       d_qid_q <= '0;
-      d_cfg_we_q <= 1'b0;
-      d_ptr_we_q <= 1'b0;
       d_cfg_q <= '0;
       d_ptr_q <= '0;
       d_rsp_q <= '0;
@@ -488,8 +487,6 @@ module hn_qctx_cqpipe
       d_evt_q   <= c_valid_q && c_bad_db;
       if (c_valid_q) begin
         d_qid_q <= c_op_q.qid;
-        d_cfg_we_q <= c_cfg_we;
-        d_ptr_we_q <= c_ptr_we;
         d_cfg_q <= c_cfg_new;
         d_ptr_q <= c_ptr_new;
         d_rsp_q <= c_rsp;
@@ -587,6 +584,8 @@ module hn_qctx_cqpipe
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd == (d_valid_q && (d_qid_q == b_op_q.qid))))
+  `HN_ASSERT(cfg_kept_unwritten_a, c_valid_q && !c_cfg_we |-> (c_cfg_new == c_cfg_q))
+  `HN_ASSERT(ptr_kept_unwritten_a, c_valid_q && !c_ptr_we |-> (c_ptr_new == c_ptr_q))
   `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && c_valid_q |-> b_op_q.qid != c_op_q.qid)
   `HN_ASSERT(no_op_in_init_a, init_busy |-> !b_valid_q && !c_valid_q)
   `HN_ASSERT(
