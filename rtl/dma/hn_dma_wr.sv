@@ -259,19 +259,34 @@ module hn_dma_wr
       .level_o     (plan_level)
   );
 
-  // The plan of the burst being assembled sits in a register, because its shift
-  // steers every data lane.
-  assign plan_load = plan_queued && (!plan_valid || plan_pop);
+  // The plan of the burst being assembled and the next one sit in two slots,
+  // because the shift steers every data lane. A slot is filled whenever it is
+  // free, and the end of a burst only flips the select, so the write ready
+  // never reaches the load of a plan register.
+  logic [1:0] slot_valid_q;
+  plan_t [1:0] slot_plan_q;
+  logic slot_sel_q;  // slot of the burst being assembled
+  logic load_slot;
+
+  assign load_slot = slot_valid_q[slot_sel_q] ? !slot_sel_q : slot_sel_q;
+  assign plan_load = plan_queued && !slot_valid_q[load_slot];
+  assign plan_valid = slot_valid_q[slot_sel_q];
+  assign plan_head = slot_plan_q[slot_sel_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      plan_valid <= 1'b0;
-      plan_head  <= '0;
-    end else if (plan_load) begin
-      plan_valid <= 1'b1;
-      plan_head  <= plan_next;
-    end else if (plan_pop) begin
-      plan_valid <= 1'b0;
+      slot_valid_q <= '0;
+      slot_plan_q <= '0;
+      slot_sel_q <= 1'b0;
+    end else begin
+      if (plan_load) begin
+        slot_valid_q[load_slot] <= 1'b1;
+        slot_plan_q[load_slot]  <= plan_next;
+      end
+      if (plan_pop) begin
+        slot_valid_q[slot_sel_q] <= 1'b0;
+        slot_sel_q <= !slot_sel_q;
+      end
     end
   end
 
@@ -381,6 +396,7 @@ module hn_dma_wr
   `HN_ASSERT(id_free_no_overflow_a, b_go |-> id_free_ready)
   `HN_ASSERT(w_strobe_nonzero_a, w_valid_o |-> (w_o.strb != '0))
   `HN_ASSERT(line_for_plan_a, line_valid |-> plan_valid || plan_queued)
+  `HN_ASSERT(next_slot_behind_current_a, slot_valid_q[!slot_sel_q] |-> slot_valid_q[slot_sel_q])
   `HN_COVER(shifted_write_c, beat_go && (plan_head.shift != '0))
   `HN_COVER(w_backpressure_c, w_valid_o && !w_ready_i)
 
