@@ -196,6 +196,21 @@ module hn_prp_expand
     end
   end
 
+  // The pointer checks are split by source here, so the address stage only
+  // tests the list entry lanes and the kill stays short.
+  logic [EntryBanks-1:0] gen_list_lane;
+  logic gen_dptr2_bad;
+
+  always_comb begin
+    for (int bank = 0; bank < EntryBanks; bank++) begin
+      gen_list_lane[bank] = gen_item_q.list && (gen_page_q != '0) &&
+          (entry[BankW-1:0] == BankW'(bank));
+    end
+  end
+
+  assign gen_dptr2_bad = !gen_item_q.list && (gen_page_q != '0) &&
+      ((gen_item_q.dptr2[InPageW-1:0] & mask) != '0);
+
   // List entry read for pages past the first
   always_comb begin
     for (int bank = 0; bank < EntryBanks; bank++) begin
@@ -228,6 +243,8 @@ module hn_prp_expand
         piece_q.last     <= gen_last;
         piece_q.err      <= gen_err_q;
         piece_q.err_sc   <= gen_err_sc_q;
+        piece_q.list_lane <= gen_list_lane;
+        piece_q.dptr2_bad <= gen_dptr2_bad;
       end else if (piece_move) begin
         piece_valid_q <= 1'b0;
       end
@@ -247,11 +264,19 @@ module hn_prp_expand
   assign piece_bank = BankW'(piece_q.page - 1'b1);
   assign piece_move = piece_valid_q && (!desc_valid_q || desc_ready_i);
 
+  logic [EntryBanks-1:0] lane_offset;
+
+  always_comb begin
+    for (int bank = 0; bank < EntryBanks; bank++) begin
+      lane_offset[bank] = (rd_data_i[bank][InPageW-1:0] & mask) != '0;
+    end
+  end
+
   always_comb begin
     if (piece_q.page == '0) base = piece_q.dptr1;
     else if (!piece_q.list) base = piece_q.dptr2;
     else base = rd_data_i[piece_bank];
-    bad = !piece_q.err && (piece_q.page != '0) && ((base[InPageW-1:0] & mask) != '0);
+    bad = !piece_q.err && (piece_q.dptr2_bad || ((piece_q.list_lane & lane_offset) != '0));
 
     desc_d = '0;
     desc_d.tag = piece_q.owner.tag;
@@ -323,6 +348,8 @@ module hn_prp_expand
   `HN_ASSERT(entry_in_window_a, entry_read |-> (32'(gen_page_q) <= MaxEntries))
   `HN_ASSERT(take_only_ready_a, take_valid_o |-> ready_i[take_ctx_o])
   `HN_ASSERT(kill_only_active_a, kill |-> gen_active_q)
+  `HN_ASSERT(bad_split_a, piece_valid_q |-> (bad == (!piece_q.err && (piece_q.page != '0) &&
+                                                     ((base[InPageW-1:0] & mask) != '0))))
   `HN_COVER(back_to_back_c, piece_move && desc_ready_i && desc_valid_q)
   `HN_COVER(bad_entry_c, piece_move && bad && piece_q.list)
 

@@ -81,6 +81,8 @@ package hn_prp_pkg;
     logic                 last;
     logic                 err;
     logic [7:0]           err_sc;
+    logic [EntryBanks-1:0] list_lane;  // entry lane when the page comes from the list
+    logic                 dptr2_bad;  // DPTR2 names the page and has an offset
   } hn_prp_piece_t;
 
   // Result of one list read
