@@ -84,7 +84,7 @@ The SGL walker takes one more cycle per DATA request, per block and per page ins
 
 Each line is a listed known issue or a part not built, with its reason.
 
-- Timing meets 533 MHz before layout in all three runs of `make synth`, but not with the 100 ps margin that routing needs. The paths under 100 ps lie in the arbiter's pick (`u_arb.pick_o`, +7 ps at 512 queue pairs), the fetch claim and dispatch (`u_fetch`), the backend interface's APB response (`fw_apb_paddr_i` to `fw_apb_pslverr_o`, +25 to +148 ps), the queue management CMB check (`u_qm.u_check`, +68 ps) and, in the boot build, the CQ pipe's forward select (`u_qctx.u_cqpipe`, +59 ps).
+- Timing does not meet 533 MHz with the 100 ps margin that routing needs. In the latest runs, `make synth-boot` gave +119 ps worst slack (the backend interface's APB response), with 140 ps or more on every path that ends in the queue context, PRP, data mover, completion or interrupt unit. `make synth-enterprise_ioq64` gave -41 ps in the PRP position queue (`u_prp.u_pos_fifo`, where synthesis built the request's start and total sums as ripple adders behind the queue's write select), and under 100 ps also in the queue management CMB check (`u_qm.u_check`, +45 ps), the SGL walker's line index (`u_prp.g_sgl`, +45 ps), the fetch claim (`u_fetch`, +87 ps) and the completion engine's post issue copies after a controller clear (`u_cpl.cq_match_q`, +90 ps). The full enterprise run (`make synth-enterprise`) was not repeated. The CQ pipe's forward select, which missed the margin in an earlier boot run, had 195 ps or more in both runs.
 - Synthesis times the RAM black boxes' pins at fixed fractions of the period. In the enterprise runs its own estimate therefore rates the mailbox RAM to `fw_apb_pslverr_o` as the worst path, calls the clock missed by 3 to 5 % and builds every path for that looser clock, while the timing step, with the macros' pin timing, finds those RAM paths short. Timing models for the boxes in synthesis, or a registered APB response, should give the other paths back that margin. This was not tried.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
 - Layout (`make pnr`), equivalence of the routed netlist, the gate-level test from X and the fast-corner hold check have not been run. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
@@ -93,4 +93,4 @@ Each line is a listed known issue or a part not built, with its reason.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - Of the 30 mutants of `make mutants`, 22 are killed, four are proved equivalent, and four survive without a finished proof. Two of these are waived (m19, m23) and two more (m09, m12), argued equivalent, exceed the limit of two waivers and stay here as known issues. Reasons are in `dv/mutants/known.tsv`.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin.
-- The synthesis figures above were taken before the SQ sleep logic was added to the arbiter. A later `make synth-enterprise` alone gave 281,182 cells and -18 ps worst slack (in `hn_prp`), with the arbiter at 50,954 cells against 21,866 before, because every SQ keeps its sleep bit and bound CQ in flops. The boot and 64-queue-pair runs were not repeated.
+- The synthesis figures above were taken before the SQ sleep logic was added to the arbiter. A later `make synth-enterprise` alone gave 281,182 cells and -18 ps worst slack (in `hn_prp`), with the arbiter at 50,954 cells against 21,866 before, because every SQ keeps its sleep bit and bound CQ in flops. The boot and 64-queue-pair figures of the first known issue above are from later runs than the tables.
