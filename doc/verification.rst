@@ -360,11 +360,10 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - ``EvtProtocol`` with cause 7, CSTS.CFS, no fetch in the fatal state,
        traffic after the controller reset.
    * - ``random_init``
-     - from a random initial state of ``hn_top`` (``+RANDOM_INIT=1``),
-       enable, Identify, a read and a write, three SQs with 100 commands, every
-       queue deleted
-     - all invariants and design assertions. Known issue in the enterprise
-       build: a completion engine assertion fails.
+     - from a random initial state of ``hn_top`` (``+RANDOM_INIT=1``, and
+       seeds 2 and 3 in the enterprise build), enable, Identify, a read and a
+       write, three SQs with 100 commands, every queue deleted
+     - all invariants and design assertions.
    * - ``reset_full``
      - CC.EN cleared with the FTL holding commands. Boot: every I/O tag at the
        FTL, every admin tag held by an Asynchronous Event Request at the
@@ -883,6 +882,9 @@ Known limits
 - Queues in the CMB are driven by ``cmb_queues`` with IEN 0 only, so MSI-X
   messages for a CMB CQ are not checked. SGLs are driven by ``sgl`` only, with
   fixed shapes.
+- Random initial states are run with seed 1 in the boot build and seeds 1
+  to 3 in the enterprise build. Seeds 1 to 5 of both builds passed when they
+  were last run by hand.
 - The 65,536-entry queue is created and used but not wrapped, because that
   takes 65,536 commands.
 - Abort Command Limit Exceeded is not provoked, because the number of Aborts
