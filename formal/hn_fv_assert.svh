@@ -11,4 +11,18 @@
 `define HN_FV_COVER(name, expr) \
   name: cover property (@(posedge clk_i) (expr));
 
+// A proof split into groups proves the checks of one group and takes every
+// other check as held in all earlier cycles, so each group's induction still
+// rests only on earlier cycles. Group 0 proves everything at once.
+`ifndef HN_FV_GROUP
+`define HN_FV_GROUP 0
+`endif
+
+`define HN_FV_PROVE(group, name, expr) \
+  if ((`HN_FV_GROUP == 0) || (`HN_FV_GROUP == (group))) begin : name``_g \
+    name: assert property (@(posedge clk_i) (expr)); \
+  end else begin : name``_h \
+    name: assume property (@(posedge clk_i) (first_q || $past(expr))); \
+  end
+
 `endif

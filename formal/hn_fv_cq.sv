@@ -21,7 +21,7 @@ module hn_fv_cq
 
   localparam int unsigned Latency = 3;  // accept to response
   localparam int unsigned BoundCntW = BoundW;
-  localparam int unsigned SmallQueues = 4;
+  localparam int unsigned DiffW = QCntW + 1;
 
   // ---------------------------------------------------------------------------
   // UNIT
@@ -77,143 +77,190 @@ module hn_fv_cq
   // ---------------------------------------------------------------------------
   // REFERENCE MODEL
   // ---------------------------------------------------------------------------
+  function automatic logic [QCntW-1:0] occupied_of(hn_fv_cq_state_t s);
+    return (s.tail >= s.head) ? QCntW'(s.tail) - QCntW'(s.head) :
+        QCntW'(s.tail) + s.size - QCntW'(s.head);
+  endfunction
+
+  // Outcome of an op on a queue in state s
+  function automatic hn_fv_cq_expect_t cq_expect(hn_cq_op_t op, hn_fv_cq_state_t s);
+    hn_fv_cq_expect_t e;
+    logic [QCntW-1:0] occupied;
+    logic [QCntW-1:0] room;  // size - 1 - occupied - reserved
+    logic [QCntW-1:0] head_move;
+    logic [QCntW-1:0] grant;
+    occupied = occupied_of(s);
+    room = s.size - 1'b1 - occupied - s.reserved;
+    head_move = (QCntW'(op.value) >= QCntW'(s.head)) ? QCntW'(op.value) - QCntW'(s.head) :
+        QCntW'(op.value) + s.size - QCntW'(s.head);
+    grant = (op.value < room) ? op.value : room;
+
+    e = '0;
+    e.valid = 1'b1;
+    e.kind = op.kind;
+    e.src = op.src;
+    e.qid = op.qid;
+    e.tag = op.tag;
+    e.qvalid = s.valid;
+    e.size = s.size;
+    e.head = s.head;
+    e.tail = s.tail;
+    e.tail_phase = s.phase;
+    e.reserved = s.reserved;
+    e.bound = s.bound;
+    e.occupied = occupied;
+    unique case (op.kind)
+      CqOpHead: e.ok = s.valid && (op.value < s.size) && (head_move <= occupied);
+      CqOpReserve: begin
+        e.ok = s.valid && (grant != '0);
+        e.count = s.valid ? grant : '0;
+      end
+      CqOpUnreserve: begin
+        e.ok = s.valid;
+        e.count = s.valid ? s.reserved - op.value : '0;
+      end
+      CqOpPost: begin
+        e.ok = s.valid && ((op.qid == '0) ? (occupied + 1'b1 < s.size) : (s.reserved != '0));
+        e.index = s.tail;
+        e.phase = s.phase;
+      end
+      CqOpCreate: e.ok = 1'b1;
+      CqOpDelete: e.ok = s.valid;
+      CqOpBind: begin
+        e.ok = s.valid;
+        e.count = s.valid ? QCntW'(s.bound + 1'b1) : '0;
+      end
+      CqOpUnbind: begin
+        e.ok = s.valid;
+        e.count = s.valid ? QCntW'(s.bound - 1'b1) : '0;
+      end
+      CqOpQuery: begin
+        e.ok = s.valid;
+        e.count = s.valid ? QCntW'(s.bound) : '0;
+      end
+      default: e.ok = 1'b0;
+    endcase
+    return e;
+  endfunction
+
+  // State of the queue after the op
+  function automatic hn_fv_cq_state_t cq_next(hn_cq_op_t op, hn_fv_cq_state_t s);
+    hn_fv_cq_state_t n;
+    hn_fv_cq_expect_t e;
+    logic [QIdxW-1:0] tail_next;
+    e = cq_expect(op, s);
+    tail_next = (QCntW'(s.tail) + 1'b1 == s.size) ? '0 : s.tail + 1'b1;
+    n = s;
+    unique case (op.kind)
+      CqOpHead: if (e.ok) n.head = QIdxW'(op.value);
+      CqOpReserve: if (s.valid) n.reserved = s.reserved + e.count;
+      CqOpUnreserve: if (s.valid) n.reserved = e.count;
+      CqOpPost: begin
+        if (e.ok) begin
+          n.tail = tail_next;
+          if (tail_next == '0) n.phase = !s.phase;
+          if (op.qid != '0) n.reserved = s.reserved - 1'b1;
+        end
+      end
+      CqOpCreate: begin
+        n.valid = 1'b1;
+        n.size = QCntW'(op.create.qsize) + 1'b1;
+        n.head = '0;
+        n.tail = '0;
+        n.phase = 1'b1;
+        n.reserved = '0;
+        n.bound = '0;
+      end
+      CqOpDelete: n.valid = 1'b0;
+      CqOpBind: if (s.valid) n.bound = s.bound + 1'b1;
+      CqOpUnbind: if (s.valid) n.bound = s.bound - 1'b1;
+      default: ;
+    endcase
+    return n;
+  endfunction
+
+  // Ops a client may send to a queue in state s: create a missing queue with
+  // QSIZE 1 or more, delete only an unbound queue with nothing reserved,
+  // unbind only a bound one, give back and post only what was reserved. The
+  // admin CQ reserves nothing.
+  function automatic logic cq_legal(hn_cq_op_t op, hn_fv_cq_state_t s);
+    unique case (op.kind)
+      CqOpHead: return op.value[QCntW-1:QIdxW] == '0;
+      CqOpReserve: return s.valid && (op.qid != '0) && (op.value != '0) &&
+          (op.value <= QCntW'(MaxBatch));
+      CqOpUnreserve: return s.valid && (op.qid != '0) && (op.value <= s.reserved);
+      CqOpPost: return s.valid && ((op.qid == '0) || (s.reserved != '0));
+      CqOpCreate: return !s.valid && (op.create.qsize != '0) && op.create.pc;
+      CqOpDelete: return s.valid && (s.bound == '0) && (s.reserved == '0);
+      CqOpBind: return s.valid && (32'(s.bound) < NumQueues - 1);
+      CqOpUnbind: return s.valid && (s.bound != '0);
+      CqOpQuery: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Bounds every created queue keeps. The admin CQ holds no reservation.
+  function automatic logic cq_sane(hn_fv_cq_state_t s, logic admin);
+    return !s.valid || ((DiffW'(occupied_of(s)) + DiffW'(s.reserved) < DiffW'(s.size)) &&
+                        (!admin || (s.reserved == '0)) &&
+                        (s.head < s.size) && (s.tail < s.size) && (s.size > QCntW'(1)) &&
+                        (32'(s.bound) < NumQueues));
+  endfunction
+
+  // Queue state held in an expected outcome
+  function automatic hn_fv_cq_state_t before_of(hn_fv_cq_expect_t e);
+    hn_fv_cq_state_t s;
+    s.valid = e.qvalid;
+    s.size = e.size;
+    s.head = e.head;
+    s.tail = e.tail;
+    s.phase = e.tail_phase;
+    s.reserved = e.reserved;
+    s.bound = e.bound;
+    return s;
+  endfunction
+
   logic first_q = 1'b1;
+  hn_fv_cq_state_t model_q[NumQueues];
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int q = 0; q < NumQueues; q++) model_q[q] <= '0;
+    end else if (clear_i) begin
+      for (int q = 0; q < NumQueues; q++) model_q[q].valid <= 1'b0;
+    end else if (take) begin
+      model_q[op.qid] <= cq_next(op, model_q[op.qid]);
+    end
+  end
+
+  // Model fields by name, for the testbench
   logic [NumQueues-1:0] valid_q;
   logic [QCntW-1:0] size_q[NumQueues];
   logic [QIdxW-1:0] head_q[NumQueues];
   logic [QIdxW-1:0] tail_q[NumQueues];
-  logic phase_q[NumQueues];
   logic [QCntW-1:0] reserved_q[NumQueues];
   logic [BoundCntW-1:0] bound_q[NumQueues];
 
-  always_ff @(posedge clk_i) first_q <= 1'b0;
-
-  // State of the op's queue before the op
-  logic m_valid;
-  logic [QCntW-1:0] m_size;
-  logic [QIdxW-1:0] m_head;
-  logic [QIdxW-1:0] m_tail;
-  logic m_phase;
-  logic [QCntW-1:0] m_reserved;
-  logic [BoundCntW-1:0] m_bound;
-  logic [QCntW-1:0] m_occupied;
-  logic [QCntW-1:0] m_room;  // size - 1 - occupied - reserved
-
   always_comb begin
-    m_valid = valid_q[op.qid];
-    m_size = size_q[op.qid];
-    m_head = head_q[op.qid];
-    m_tail = tail_q[op.qid];
-    m_phase = phase_q[op.qid];
-    m_reserved = reserved_q[op.qid];
-    m_bound = bound_q[op.qid];
-    m_occupied = (m_tail >= m_head) ? QCntW'(m_tail) - QCntW'(m_head) :
-        QCntW'(m_tail) + m_size - QCntW'(m_head);
-    m_room = m_size - 1'b1 - m_occupied - m_reserved;
-  end
-
-
-  hn_fv_cq_expect_t expect_d;
-  logic [QCntW-1:0] head_move;
-  logic [QCntW-1:0] grant;
-  logic post_ok;
-  logic [QIdxW-1:0] tail_next;
-
-  always_comb begin
-    head_move = (QCntW'(op.value) >= QCntW'(m_head)) ? QCntW'(op.value) - QCntW'(m_head) :
-        QCntW'(op.value) + m_size - QCntW'(m_head);
-    grant = (op.value < m_room) ? op.value : m_room;
-    post_ok = m_valid && ((op.qid == '0) ? (m_occupied + 1'b1 < m_size) : (m_reserved != '0));
-    tail_next = (QCntW'(m_tail) + 1'b1 == m_size) ? '0 : m_tail + 1'b1;
-
-    expect_d = '0;
-    expect_d.valid = take;
-    expect_d.kind = op.kind;
-    expect_d.src = op.src;
-    expect_d.qid = op.qid;
-    expect_d.tag = op.tag;
-    expect_d.qvalid = m_valid;
-    expect_d.size = m_size;
-    expect_d.head = m_head;
-    expect_d.tail = m_tail;
-    expect_d.tail_phase = m_phase;
-    expect_d.reserved = m_reserved;
-    expect_d.occupied = m_occupied;
-    unique case (op.kind)
-      CqOpHead: begin
-        expect_d.ok = m_valid && (op.value < m_size) && (head_move <= m_occupied);
-      end
-      CqOpReserve: begin
-        expect_d.ok = m_valid && (grant != '0);
-        expect_d.count = m_valid ? grant : '0;
-      end
-      CqOpUnreserve: begin
-        expect_d.ok = m_valid;
-        expect_d.count = m_valid ? m_reserved - op.value : '0;
-      end
-      CqOpPost: begin
-        expect_d.ok = post_ok;
-        expect_d.index = m_tail;
-        expect_d.phase = m_phase;
-      end
-      CqOpCreate: expect_d.ok = 1'b1;
-      CqOpDelete: expect_d.ok = m_valid;
-      CqOpBind: begin
-        expect_d.ok = m_valid;
-        expect_d.count = m_valid ? QCntW'(m_bound + 1'b1) : '0;
-      end
-      CqOpUnbind: begin
-        expect_d.ok = m_valid;
-        expect_d.count = m_valid ? QCntW'(m_bound - 1'b1) : '0;
-      end
-      CqOpQuery: begin
-        expect_d.ok = m_valid;
-        expect_d.count = m_valid ? QCntW'(m_bound) : '0;
-      end
-      default: expect_d.ok = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      for (int q = 0; q < NumQueues; q++) begin
-        size_q[q] <= '0;
-        head_q[q] <= '0;
-        tail_q[q] <= '0;
-        phase_q[q] <= 1'b0;
-        reserved_q[q] <= '0;
-        bound_q[q] <= '0;
-      end
-    end else if (clear_i) begin
-      valid_q <= '0;
-    end else if (take) begin
-      unique case (op.kind)
-        CqOpHead: if (expect_d.ok) head_q[op.qid] <= QIdxW'(op.value);
-        CqOpReserve: if (m_valid) reserved_q[op.qid] <= m_reserved + grant;
-        CqOpUnreserve: if (m_valid) reserved_q[op.qid] <= m_reserved - op.value;
-        CqOpPost: begin
-          if (post_ok) begin
-            tail_q[op.qid] <= tail_next;
-            if (tail_next == '0) phase_q[op.qid] <= !m_phase;
-            if (op.qid != '0) reserved_q[op.qid] <= m_reserved - 1'b1;
-          end
-        end
-        CqOpCreate: begin
-          valid_q[op.qid] <= 1'b1;
-          size_q[op.qid] <= QCntW'(op.create.qsize) + 1'b1;
-          head_q[op.qid] <= '0;
-          tail_q[op.qid] <= '0;
-          phase_q[op.qid] <= 1'b1;
-          reserved_q[op.qid] <= '0;
-          bound_q[op.qid] <= '0;
-        end
-        CqOpDelete: valid_q[op.qid] <= 1'b0;
-        CqOpBind: if (m_valid) bound_q[op.qid] <= m_bound + 1'b1;
-        CqOpUnbind: if (m_valid) bound_q[op.qid] <= m_bound - 1'b1;
-        default: ;
-      endcase
+    for (int q = 0; q < NumQueues; q++) begin
+      valid_q[q] = model_q[q].valid;
+      size_q[q] = model_q[q].size;
+      head_q[q] = model_q[q].head;
+      tail_q[q] = model_q[q].tail;
+      reserved_q[q] = model_q[q].reserved;
+      bound_q[q] = model_q[q].bound;
     end
+  end
+
+  hn_fv_cq_state_t m_state;
+  hn_fv_cq_expect_t expect_d;
+
+  always_comb begin
+    m_state = model_q[op.qid];
+    expect_d = cq_expect(op, m_state);
+    expect_d.valid = take;
   end
 
   // Expected outcomes on their way down the pipe
@@ -271,71 +318,202 @@ module hn_fv_cq
                                                       (op_i[InDoorbell].value[QCntW-1:QIdxW] == '0)))
   `HN_FV_ASSUME(no_page_m, !op_valid_i[InPage])
 
-  // Legal sequences, judged when the op enters the pipe: create a missing queue
-  // with QSIZE 1 or more, delete only an unbound queue with nothing reserved,
-  // unbind only a bound one, give back and post only what was reserved. The
-  // admin CQ reserves nothing.
-  `HN_FV_ASSUME(create_legal_m, !take || (op.kind != CqOpCreate) ||
-                                (!m_valid && (op.create.qsize != '0) && op.create.pc))
-
-  // The proof takes small sizes, so that queues wrap inside its depth, and the
-  // largest, so that every size bit is used. Entry addresses are not checked.
-`ifdef FORMAL
-  `HN_FV_ASSUME(create_size_m, !take || (op.kind != CqOpCreate) ||
-                               (op.create.qsize < QSizeW'(SmallQueues)) ||
-                               (op.create.qsize == '1))
-  `HN_FV_ASSUME(create_base_m, !take || (op.kind != CqOpCreate) || (op.create.base == '0))
-`endif
-  `HN_FV_ASSUME(delete_legal_m, !take || (op.kind != CqOpDelete) ||
-                                (m_valid && (m_bound == '0) && (m_reserved == '0)))
-  `HN_FV_ASSUME(bind_legal_m, !take || (op.kind != CqOpBind) ||
-                              (m_valid && (32'(m_bound) < NumQueues - 1)))
-  `HN_FV_ASSUME(unbind_legal_m, !take || (op.kind != CqOpUnbind) || (m_valid && (m_bound != '0)))
-  `HN_FV_ASSUME(reserve_legal_m, !take || (op.kind != CqOpReserve) || m_valid)
-  `HN_FV_ASSUME(unreserve_legal_m, !take || (op.kind != CqOpUnreserve) ||
-                                   (m_valid && (op.value <= m_reserved)))
-  `HN_FV_ASSUME(post_legal_m, !take || (op.kind != CqOpPost) ||
-                              (m_valid && ((op.qid == '0) || (m_reserved != '0))))
+  // Legal sequences, judged when the op enters the pipe
+  `HN_FV_ASSUME(legal_m, !take || cq_legal(op, m_state))
 
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
   // One response per op, in pipe order
-  `HN_FV_ASSERT(one_rsp_a, !rst_ni || (rsp_valid_o == at_rsp.valid))
-  `HN_FV_ASSERT(rsp_order_a, !rst_ni || !rsp_valid_o ||
+  `HN_FV_PROVE(1, one_rsp_a, !rst_ni || (rsp_valid_o == at_rsp.valid))
+  `HN_FV_PROVE(1, rsp_order_a, !rst_ni || !rsp_valid_o ||
                              ((rsp_o.kind == at_rsp.kind) && (rsp_o.src == at_rsp.src) &&
                               (rsp_o.qid == at_rsp.qid) && (rsp_o.tag == at_rsp.tag)))
 
   // Posts: never into a full CQ, slot and phase follow the tail
-  `HN_FV_ASSERT(post_room_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) || !rsp_o.ok ||
+  `HN_FV_PROVE(1, post_room_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) || !rsp_o.ok ||
                              (at_rsp.occupied + 1'b1 < at_rsp.size))
-  `HN_FV_ASSERT(post_grant_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) ||
+  `HN_FV_PROVE(1, post_grant_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) ||
                               (rsp_o.ok == at_rsp.ok))
-  `HN_FV_ASSERT(post_phase_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) || !rsp_o.ok ||
+  `HN_FV_PROVE(1, post_phase_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) || !rsp_o.ok ||
                               ((rsp_o.index == at_rsp.index) && (rsp_o.phase == at_rsp.phase)))
 
   // Head doorbells outside the occupied range are refused
-  `HN_FV_ASSERT(head_check_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpHead) ||
+  `HN_FV_PROVE(6, head_check_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpHead) ||
                               (rsp_o.ok == at_rsp.ok))
 
   // Reservations grant at most the room and give back only what is held
-  `HN_FV_ASSERT(reserve_grant_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpReserve) ||
+  `HN_FV_PROVE(6, reserve_grant_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpReserve) ||
                                  ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
-  `HN_FV_ASSERT(unreserve_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpUnreserve) ||
+  `HN_FV_PROVE(6, unreserve_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpUnreserve) ||
                              ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
-  `HN_FV_ASSERT(bound_count_a, !rst_ni || !rsp_valid_o ||
+  `HN_FV_PROVE(6, bound_count_a, !rst_ni || !rsp_valid_o ||
                                !((rsp_o.kind == CqOpBind) || (rsp_o.kind == CqOpUnbind) ||
                                  (rsp_o.kind == CqOpQuery)) ||
                                ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
 
   // The pipe writes a post's phase inverted exactly when its tail wraps, and
   // keeps reservations within the room
-  `HN_FV_ASSERT(phase_wrap_a, !rst_ni || !u_cq.c_valid_q || (u_cq.c_op_q.kind != CqOpPost) ||
+  `HN_FV_PROVE(1, phase_wrap_a, !rst_ni || !u_cq.c_valid_q || (u_cq.c_op_q.kind != CqOpPost) ||
                               !u_cq.c_can_post ||
                               (u_cq.c_ptr_new.phase == (u_cq.c_ptr_q.phase ^ (u_cq.c_ptr_new.tail == '0))))
-  `HN_FV_ASSERT(reserved_in_room_a, !rst_ni || !u_cq.c_valid_q || !u_cq.c_qvalid_q ||
+  `HN_FV_PROVE(1, reserved_in_room_a, !rst_ni || !u_cq.c_valid_q || !u_cq.c_qvalid_q ||
                                     (QCntW'(u_cq.c_occupied_q) + u_cq.c_ptr_q.reserved <
                                      u_cq.c_size_q))
+
+  // ---------------------------------------------------------------------------
+  // RESERVATION RULE AND PROGRESS
+  // ---------------------------------------------------------------------------
+  // Stage registers and context RAMs read by the invariants below
+  logic pending;  // initializer due or running, no op enters
+  logic b_valid;
+  hn_cq_op_t b_op;
+  logic c_valid;
+  hn_cq_op_t c_op;
+  hn_cq_cfg_t cfg_mem[NumQueues];
+  hn_cq_ptr_t ptr_mem[NumQueues];
+
+  assign pending = u_cq.init_waiting || u_cq.init_busy;
+  assign b_valid = u_cq.b_valid_q;
+  assign b_op = u_cq.b_op_q;
+  assign c_valid = u_cq.c_valid_q;
+  assign c_op = u_cq.c_op_q;
+  for (genvar q = 0; q < NumQueues; q++) begin : g_mem
+    assign cfg_mem[q] = u_cq.u_cfg_ram.mem_q[q];
+    assign ptr_mem[q] = u_cq.u_ptr_ram.mem_q[q];
+  end
+
+  // Cycles an offered op that is not held has waited, and ops of other
+  // inputs taken meanwhile, counted outside initialization
+  localparam int unsigned WaitW = 4;
+  localparam int unsigned AcceptBound = 2 * CqInputs;
+
+  logic [WaitW-1:0] wait_q[CqInputs];
+  logic [WaitW-1:0] others_q[CqInputs];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < int'(CqInputs); i++) begin
+        wait_q[i] <= '0;
+        others_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < int'(CqInputs); i++) begin
+        if (op_valid_i[i] && !hold_i[i] && !op_ready_o[i] && !pending &&
+            (wait_q[i] != '1)) begin
+          wait_q[i] <= wait_q[i] + 1'b1;
+          others_q[i] <= others_q[i] + WaitW'(take);
+        end else begin
+          wait_q[i] <= '0;
+          others_q[i] <= '0;
+        end
+      end
+    end
+  end
+
+  `HN_FV_PROVE(3, inv_last_a, !rst_ni || (32'(u_cq.last_q) < CqInputs))
+
+  for (genvar i = 0; i < CqInputs; i++) begin : g_progress
+    // Inputs ahead of this one in the round-robin order, itself included
+    logic [WaitW-1:0] turn;
+
+    assign turn = (32'(u_cq.last_q) < i) ? WaitW'(i - 32'(u_cq.last_q)) :
+        WaitW'(i + CqInputs - 32'(u_cq.last_q));
+
+    // An op offered without hold is taken within 2 * CqInputs cycles
+    `HN_FV_PROVE(5, accept_bound_a, !rst_ni || (32'(wait_q[i]) < AcceptBound))
+
+    // Every other input is served at most once ahead of it, and a cycle
+    // without a take follows a take
+    `HN_FV_PROVE(5, inv_turn_a, !rst_ni || ((wait_q[i] == '0) ? (others_q[i] == '0) :
+                                          (32'(others_q[i]) + 32'(turn) <= CqInputs)))
+    `HN_FV_PROVE(5, inv_wait_a, !rst_ni || (32'(wait_q[i]) <= 2 * 32'(others_q[i]) +
+                                          (b_valid ? 0 : 1)))
+  end
+
+  logic [NumQueues-1:0] rule;  // reservation rule of each queue, as the RAMs hold it
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_queue
+    // State the RAMs must hold: before the op of the queue still in stage B
+    // or C, else the model
+    logic in_b;
+    logic in_c;
+    hn_fv_cq_state_t ram_state;
+    logic [QCntW-1:0] ram_occupied;
+
+    assign in_b = b_valid && (b_op.qid == QidW'(q));
+    assign in_c = c_valid && (c_op.qid == QidW'(q));
+    assign ram_state = in_b ? before_of(expect_q[0]) : in_c ? before_of(expect_q[1]) : model_q[q];
+    assign ram_occupied = (ptr_mem[q].tail >= ptr_mem[q].head) ?
+        QCntW'(ptr_mem[q].tail) - QCntW'(ptr_mem[q].head) :
+        QCntW'(ptr_mem[q].tail) + QCntW'(cfg_mem[q].qsize) + 1'b1 - QCntW'(ptr_mem[q].head);
+
+    // Reserved plus posted entries never exceed the size less one, outside
+    // the initialization that follows a controller reset
+    assign rule[q] = (DiffW'(ram_occupied) + DiffW'(ptr_mem[q].reserved) <=
+                      DiffW'(cfg_mem[q].qsize));
+
+    `HN_FV_PROVE(2, reserve_rule_a, !rst_ni || pending || !u_cq.valid_q[q] || rule[q])
+
+    // Strengthening invariants of the induction
+    `HN_FV_PROVE(7, inv_valid_a, !rst_ni || pending || (u_cq.valid_q[q] == ram_state.valid))
+    `HN_FV_PROVE(2, inv_ram_a, !rst_ni || !ram_state.valid ||
+                             ((QCntW'(cfg_mem[q].qsize) + 1'b1 == ram_state.size) &&
+                              (ptr_mem[q].head == ram_state.head) &&
+                              (ptr_mem[q].tail == ram_state.tail) &&
+                              (ptr_mem[q].phase == ram_state.phase) &&
+                              (ptr_mem[q].reserved == ram_state.reserved) &&
+                              (BoundCntW'(ptr_mem[q].bound) == ram_state.bound) &&
+                              cfg_mem[q].pc))
+    `HN_FV_PROVE(7, inv_pending_a, !rst_ni || !pending || !model_q[q].valid)
+    `HN_FV_PROVE(7, inv_model_sane_a, !rst_ni || cq_sane(model_q[q], q == 0))
+  end
+
+  // Stage B holds the RAM words of its queue, forwarded or read
+  `HN_FV_PROVE(3, inv_b_read_a, !rst_ni || !b_valid ||
+                              ((u_cq.b_cfg == cfg_mem[b_op.qid]) && (u_cq.b_ptr == ptr_mem[b_op.qid])))
+  `HN_FV_PROVE(3, inv_b_expect_a, !rst_ni || (b_valid ? (expect_q[0] ==
+                                cq_expect(b_op, before_of(expect_q[0]))) : !expect_q[0].valid))
+  `HN_FV_PROVE(3, inv_b_legal_a, !rst_ni || !b_valid || (cq_legal(b_op, before_of(expect_q[0])) &&
+                                                       cq_sane(before_of(expect_q[0]), b_op.qid == '0)))
+  `HN_FV_PROVE(3, inv_b_model_a, !rst_ni || pending || !b_valid ||
+                               (model_q[b_op.qid] == cq_next(b_op, before_of(expect_q[0]))))
+  `HN_FV_PROVE(3, inv_b_c_apart_a, !rst_ni || !b_valid || !c_valid || (b_op.qid != c_op.qid))
+  `HN_FV_PROVE(3, inv_b_valid_a, !rst_ni || !b_valid || (expect_q[0].qvalid ==
+                                                       u_cq.valid_q[b_op.qid]))
+
+  // Stage C holds the RAM words of its queue and sums made from them
+  `HN_FV_PROVE(4, inv_c_read_a, !rst_ni || !c_valid ||
+                              ((u_cq.c_cfg_q == cfg_mem[c_op.qid]) &&
+                               (u_cq.c_ptr_q == ptr_mem[c_op.qid])))
+  `HN_FV_PROVE(4, inv_c_expect_a, !rst_ni || (c_valid ? (expect_q[1] ==
+                                cq_expect(c_op, before_of(expect_q[1]))) : !expect_q[1].valid))
+  `HN_FV_PROVE(4, inv_c_legal_a, !rst_ni || !c_valid || (cq_legal(c_op, before_of(expect_q[1])) &&
+                                                       cq_sane(before_of(expect_q[1]), c_op.qid == '0)))
+  `HN_FV_PROVE(4, inv_c_model_a, !rst_ni || pending || !c_valid ||
+                               (model_q[c_op.qid] == cq_next(c_op, before_of(expect_q[1]))))
+  `HN_FV_PROVE(4, inv_c_valid_a, !rst_ni || !c_valid || ((u_cq.c_qvalid_q == expect_q[1].qvalid) &&
+                                                       (u_cq.c_qvalid_q == u_cq.valid_q[c_op.qid])))
+  `HN_FV_PROVE(4, inv_c_sums_a, !rst_ni || !c_valid ||
+                              ((u_cq.c_size_q == QCntW'(u_cq.c_cfg_q.qsize) + 1'b1) &&
+                               (u_cq.c_tail_inc_q == QCntW'(u_cq.c_ptr_q.tail) + 1'b1) &&
+                               (u_cq.c_want_total_q == DiffW'(u_cq.c_ptr_q.reserved) +
+                                                       DiffW'(c_op.value)) &&
+                               (u_cq.c_unreserved_q == DiffW'(u_cq.c_ptr_q.reserved) -
+                                                       DiffW'(c_op.value)) &&
+                               (u_cq.c_head_ok_q == (c_op.value < u_cq.c_size_q)) &&
+                               !u_cq.c_list_q))
+  `HN_FV_PROVE(4, inv_c_occupied_a, !rst_ni || !c_valid ||
+                                  (u_cq.c_occupied_q == ((u_cq.c_ptr_q.tail >= u_cq.c_ptr_q.head) ?
+                                   QCntW'(u_cq.c_ptr_q.tail) - QCntW'(u_cq.c_ptr_q.head) :
+                                   QCntW'(u_cq.c_ptr_q.tail) + u_cq.c_size_q -
+                                   QCntW'(u_cq.c_ptr_q.head))))
+  `HN_FV_PROVE(4, inv_c_released_a, !rst_ni || !c_valid ||
+                                  (u_cq.c_released_q == ((c_op.value >= QCntW'(u_cq.c_ptr_q.head)) ?
+                                   c_op.value - QCntW'(u_cq.c_ptr_q.head) :
+                                   c_op.value + u_cq.c_size_q - QCntW'(u_cq.c_ptr_q.head))))
+  `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
+                                                         !c_valid))
 
   // ---------------------------------------------------------------------------
   // REACHABILITY

@@ -20,7 +20,12 @@ module hn_fv_cq_sim
     input hn_fv_cq_expect_t write_expect_i,
     input logic             write_post_i,  // a granted post
     input logic             write_new_phase_i,
-    input logic [QIdxW-1:0] write_new_tail_i
+    input logic [QIdxW-1:0] write_new_tail_i,
+    input logic             pending_i,  // initializer due or running
+    input logic [CqInputs-1:0] offer_i,  // op on offer and not held
+    input logic [CqInputs-1:0] ready_i,
+    input logic [NumQueues-1:0] qvalid_i,  // queues the pipe holds valid
+    input logic [NumQueues-1:0] rule_i  // occupied plus reserved below the size, from the RAMs
 );
   `include "hn_assert.svh"
 
@@ -67,5 +72,17 @@ module hn_fv_cq_sim
              (write_new_phase_i == (write_ptr_i.phase ^ (write_new_tail_i == '0))))
   `HN_ASSERT(cq_reserved_in_room_a, write_valid_i && write_qvalid_i |->
              (write_occupied_i + write_ptr_i.reserved < write_size_i))
+
+
+  // RESERVATION RULE
+  for (genvar q = 0; q < NumQueues; q++) begin : g_rule
+    `HN_ASSERT(cq_reserve_rule_a, !pending_i && qvalid_i[q] |-> rule_i[q])
+  end
+
+  // PROGRESS: no op waits 2 * CqInputs cycles outside initialization
+  for (genvar i = 0; i < CqInputs; i++) begin : g_progress
+    `HN_ASSERT(cq_accept_bound_a, (offer_i[i] && !ready_i[i] && !pending_i) [* 2 * CqInputs - 1]
+               |=> !(offer_i[i] && !ready_i[i] && !pending_i))
+  end
 
 endmodule

@@ -28,7 +28,19 @@ package hn_fv_pkg;
     logic [QIdxW-1:0] tail;
     logic             tail_phase;
     logic [QCntW-1:0] reserved;
+    logic [QidW:0]    bound;
     logic [QCntW-1:0] occupied;
   } hn_fv_cq_expect_t;
+
+  // Model of one CQ
+  typedef struct packed {
+    logic              valid;
+    logic [QCntW-1:0]  size;
+    logic [QIdxW-1:0]  head;
+    logic [QIdxW-1:0]  tail;
+    logic              phase;
+    logic [QCntW-1:0]  reserved;
+    logic [QidW:0]     bound;  // as wide as the pipe keeps it
+  } hn_fv_cq_state_t;
 
 endpackage

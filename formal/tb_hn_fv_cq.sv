@@ -50,7 +50,12 @@ module tb_hn_fv_cq;
       .write_expect_i   (u_fv.at_write),
       .write_post_i     ((u_fv.u_cq.c_op_q.kind == CqOpPost) && u_fv.u_cq.c_can_post),
       .write_new_phase_i(u_fv.u_cq.c_ptr_new.phase),
-      .write_new_tail_i (u_fv.u_cq.c_ptr_new.tail)
+      .write_new_tail_i (u_fv.u_cq.c_ptr_new.tail),
+      .pending_i        (u_fv.pending),
+      .offer_i          (op_valid & ~hold),
+      .ready_i          (op_ready),
+      .qvalid_i         (u_fv.u_cq.valid_q),
+      .rule_i           (u_fv.rule)
   );
 
   // STIMULUS
