@@ -183,6 +183,9 @@ module hn_fv_trk
   logic err_q[NumTags];
   hn_status_t status_q[NumTags];
   logic [31:0] dw0_q[NumTags];
+  logic [QidW-1:0] sqid_q[NumTags];  // from the record
+  logic [QidW-1:0] cqid_q[NumTags];
+  logic [15:0] cid_q[NumTags];
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
@@ -210,6 +213,9 @@ module hn_fv_trk
         err_q[t] <= 1'b0;
         status_q[t] <= '0;
         dw0_q[t] <= '0;
+        sqid_q[t] <= '0;
+        cqid_q[t] <= '0;
+        cid_q[t] <= '0;
       end
     end else if (clear_i) begin
       for (int t = 0; t < NumTags; t++) begin
@@ -228,6 +234,9 @@ module hn_fv_trk
         has_data_q[rec_wr_i.tag] <= (rec_wr_i.rec.opcode[1:0] == XferHostToCtrl) ||
             (rec_wr_i.rec.opcode[1:0] == XferCtrlToHost);
         err_q[rec_wr_i.tag] <= 1'b0;
+        sqid_q[rec_wr_i.tag] <= rec_wr_i.rec.sqid;
+        cqid_q[rec_wr_i.tag] <= rec_wr_i.rec.cqid;
+        cid_q[rec_wr_i.tag] <= rec_wr_i.rec.cid;
       end
 
       // transfers are counted per tag, one update per event
@@ -429,6 +438,9 @@ module hn_fv_trk
   // A completion leaves once per COMPLETE, after every be_done of its tag
   `HN_FV_ASSERT(cpl_data_done_a, !rst_ni || !cpl_valid_o || (open_q[cpl_o.tag] == '0))
   `HN_FV_ASSERT(cpl_once_a, !rst_ni || !cpl_valid_o || (phase_q[cpl_o.tag] == ShCompleted))
+  `HN_FV_ASSERT(cpl_ids_a, !rst_ni || !cpl_valid_o || ((cpl_o.cid == cid_q[cpl_o.tag]) &&
+                                                      (cpl_o.sqid == sqid_q[cpl_o.tag]) &&
+                                                      (cpl_o.cqid == cqid_q[cpl_o.tag])))
   `HN_FV_ASSERT(cpl_status_a, !rst_ni || !cpl_valid_o || err_q[cpl_o.tag] ||
                               ((cpl_o.status == status_q[cpl_o.tag]) &&
                                (cpl_o.dw0 == dw0_q[cpl_o.tag])))

@@ -13,6 +13,9 @@ module hn_fv_trk_sim
     input logic         [NumTags-1:0]          err_i,
     input hn_status_t   [NumTags-1:0]          status_i,  // accepted COMPLETE
     input logic         [NumTags-1:0][    31:0] dw0_i,
+    input logic         [NumTags-1:0][    15:0] cid_i,  // from the record
+    input logic         [NumTags-1:0][QidW-1:0] sqid_i,
+    input logic         [NumTags-1:0][QidW-1:0] cqid_i,
     input logic                                io_tag_valid_i,
     input hn_tag_t                             io_tag_i,
     input logic                                adm_tag_valid_i,
@@ -52,6 +55,8 @@ module hn_fv_trk_sim
   // COMPLETIONS
   `HN_ASSERT(trk_cpl_data_done_a, cpl_valid_i |-> (open_i[cpl_i.tag] == '0))
   `HN_ASSERT(trk_cpl_once_a, cpl_valid_i |-> (phase_i[cpl_i.tag] == ShCompleted))
+  `HN_ASSERT(trk_cpl_ids_a, cpl_valid_i |-> (cpl_i.cid == cid_i[cpl_i.tag]) &&
+             (cpl_i.sqid == sqid_i[cpl_i.tag]) && (cpl_i.cqid == cqid_i[cpl_i.tag]))
   `HN_ASSERT(trk_cpl_status_a, cpl_valid_i && !err_i[cpl_i.tag] |->
              (cpl_i.status == status_i[cpl_i.tag]) && (cpl_i.dw0 == dw0_i[cpl_i.tag]))
 

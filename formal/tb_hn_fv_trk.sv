@@ -123,6 +123,9 @@ module tb_hn_fv_trk;
   logic [NumTags-1:0] errs;
   hn_status_t [NumTags-1:0] statuses;
   logic [NumTags-1:0][31:0] dw0s;
+  logic [NumTags-1:0][15:0] cids;
+  logic [NumTags-1:0][QidW-1:0] sqids;
+  logic [NumTags-1:0][QidW-1:0] cqids;
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
@@ -132,6 +135,9 @@ module tb_hn_fv_trk;
       errs[t] = u_fv.err_q[t];
       statuses[t] = u_fv.status_q[t];
       dw0s[t] = u_fv.dw0_q[t];
+      cids[t] = u_fv.cid_q[t];
+      sqids[t] = u_fv.sqid_q[t];
+      cqids[t] = u_fv.cqid_q[t];
     end
   end
 
@@ -146,6 +152,9 @@ module tb_hn_fv_trk;
       .err_i          (errs),
       .status_i       (statuses),
       .dw0_i          (dw0s),
+      .cid_i          (cids),
+      .sqid_i         (sqids),
+      .cqid_i         (cqids),
       .io_tag_valid_i (io_tag_valid),
       .io_tag_i       (io_tag),
       .adm_tag_valid_i(adm_tag_valid),
