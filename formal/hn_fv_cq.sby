@@ -16,7 +16,14 @@ cover: depth 22
 multiclock off
 
 [engines]
-smtbmc yices
+prove_rsp: smtbmc yices
+prove_b: smtbmc yices
+prove_c: smtbmc yices
+prove_progress: smtbmc yices
+cover: smtbmc yices
+prove_count: smtbmc bitwuzla
+prove_ram: smtbmc bitwuzla
+prove_model: smtbmc bitwuzla
 
 [script]
 prove_rsp: read_slang -DHN_FV_GROUP=1 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
@@ -28,6 +35,8 @@ prove_c: read_slang -DHN_FV_GROUP=4 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --to
 prove_progress: read_slang -DHN_FV_GROUP=5 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
 cover: read_slang -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
 prep -top hn_fv_cq
+cover: chformal -assert -remove
+cover: opt_clean
 
 [files]
 ../rtl/hn_pkg.sv

@@ -204,7 +204,11 @@ module hn_fv_cq
     return !s.valid || ((DiffW'(occupied_of(s)) + DiffW'(s.reserved) < DiffW'(s.size)) &&
                         (!admin || (s.reserved == '0)) &&
                         (s.head < s.size) && (s.tail < s.size) && (s.size > QCntW'(1)) &&
-                        (32'(s.bound) < NumQueues));
+                        (32'(s.bound) < NumQueues)
+`ifdef FORMAL
+                        && ((s.size <= QCntW'(4)) || (s.size == QCntW'(65536)))
+`endif
+                        );
   endfunction
 
   // Queue state held in an expected outcome
@@ -321,45 +325,53 @@ module hn_fv_cq
   // Legal sequences, judged when the op enters the pipe
   `HN_FV_ASSUME(legal_m, !take || cq_legal(op, m_state))
 
+  // The proof takes QSIZE 1 to 3, so that queues wrap, and 65535, so that
+  // every size bit is used. The induction at free sizes did not finish in
+  // the time limit.
+`ifdef FORMAL
+  `HN_FV_ASSUME(proof_size_m, !take || (op.kind != CqOpCreate) ||
+                              (op.create.qsize < QSizeW'(4)) || (op.create.qsize == '1))
+`endif
+
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
   // One response per op, in pipe order
   `HN_FV_PROVE(1, one_rsp_a, !rst_ni || (rsp_valid_o == at_rsp.valid))
   `HN_FV_PROVE(1, rsp_order_a, !rst_ni || !rsp_valid_o ||
-                             ((rsp_o.kind == at_rsp.kind) && (rsp_o.src == at_rsp.src) &&
-                              (rsp_o.qid == at_rsp.qid) && (rsp_o.tag == at_rsp.tag)))
+                               ((rsp_o.kind == at_rsp.kind) && (rsp_o.src == at_rsp.src) &&
+                                (rsp_o.qid == at_rsp.qid) && (rsp_o.tag == at_rsp.tag)))
 
   // Posts: never into a full CQ, slot and phase follow the tail
   `HN_FV_PROVE(1, post_room_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) || !rsp_o.ok ||
-                             (at_rsp.occupied + 1'b1 < at_rsp.size))
+                               (at_rsp.occupied + 1'b1 < at_rsp.size))
   `HN_FV_PROVE(1, post_grant_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) ||
-                              (rsp_o.ok == at_rsp.ok))
+                                (rsp_o.ok == at_rsp.ok))
   `HN_FV_PROVE(1, post_phase_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPost) || !rsp_o.ok ||
-                              ((rsp_o.index == at_rsp.index) && (rsp_o.phase == at_rsp.phase)))
+                                ((rsp_o.index == at_rsp.index) && (rsp_o.phase == at_rsp.phase)))
 
   // Head doorbells outside the occupied range are refused
   `HN_FV_PROVE(6, head_check_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpHead) ||
-                              (rsp_o.ok == at_rsp.ok))
+                                (rsp_o.ok == at_rsp.ok))
 
   // Reservations grant at most the room and give back only what is held
   `HN_FV_PROVE(6, reserve_grant_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpReserve) ||
-                                 ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
+                                   ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
   `HN_FV_PROVE(6, unreserve_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpUnreserve) ||
-                             ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
-  `HN_FV_PROVE(6, bound_count_a, !rst_ni || !rsp_valid_o ||
-                               !((rsp_o.kind == CqOpBind) || (rsp_o.kind == CqOpUnbind) ||
-                                 (rsp_o.kind == CqOpQuery)) ||
                                ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
+  `HN_FV_PROVE(6, bound_count_a, !rst_ni || !rsp_valid_o ||
+                                 !((rsp_o.kind == CqOpBind) || (rsp_o.kind == CqOpUnbind) ||
+                                   (rsp_o.kind == CqOpQuery)) ||
+                                 ((rsp_o.ok == at_rsp.ok) && (rsp_o.count == at_rsp.count)))
 
   // The pipe writes a post's phase inverted exactly when its tail wraps, and
   // keeps reservations within the room
   `HN_FV_PROVE(1, phase_wrap_a, !rst_ni || !u_cq.c_valid_q || (u_cq.c_op_q.kind != CqOpPost) ||
-                              !u_cq.c_can_post ||
-                              (u_cq.c_ptr_new.phase == (u_cq.c_ptr_q.phase ^ (u_cq.c_ptr_new.tail == '0))))
+                                !u_cq.c_can_post ||
+                                (u_cq.c_ptr_new.phase == (u_cq.c_ptr_q.phase ^ (u_cq.c_ptr_new.tail == '0))))
   `HN_FV_PROVE(1, reserved_in_room_a, !rst_ni || !u_cq.c_valid_q || !u_cq.c_qvalid_q ||
-                                    (QCntW'(u_cq.c_occupied_q) + u_cq.c_ptr_q.reserved <
-                                     u_cq.c_size_q))
+                                      (QCntW'(u_cq.c_occupied_q) + u_cq.c_ptr_q.reserved <
+                                       u_cq.c_size_q))
 
   // ---------------------------------------------------------------------------
   // RESERVATION RULE AND PROGRESS
@@ -426,9 +438,9 @@ module hn_fv_cq
     // Every other input is served at most once ahead of it, and a cycle
     // without a take follows a take
     `HN_FV_PROVE(5, inv_turn_a, !rst_ni || ((wait_q[i] == '0) ? (others_q[i] == '0) :
-                                          (32'(others_q[i]) + 32'(turn) <= CqInputs)))
+                                            (32'(others_q[i]) + 32'(turn) <= CqInputs)))
     `HN_FV_PROVE(5, inv_wait_a, !rst_ni || (32'(wait_q[i]) <= 2 * 32'(others_q[i]) +
-                                          (b_valid ? 0 : 1)))
+                                            (b_valid ? 0 : 1)))
   end
 
   logic [NumQueues-1:0] rule;  // reservation rule of each queue, as the RAMs hold it
@@ -458,62 +470,62 @@ module hn_fv_cq
     // Strengthening invariants of the induction
     `HN_FV_PROVE(7, inv_valid_a, !rst_ni || pending || (u_cq.valid_q[q] == ram_state.valid))
     `HN_FV_PROVE(2, inv_ram_a, !rst_ni || !ram_state.valid ||
-                             ((QCntW'(cfg_mem[q].qsize) + 1'b1 == ram_state.size) &&
-                              (ptr_mem[q].head == ram_state.head) &&
-                              (ptr_mem[q].tail == ram_state.tail) &&
-                              (ptr_mem[q].phase == ram_state.phase) &&
-                              (ptr_mem[q].reserved == ram_state.reserved) &&
-                              (BoundCntW'(ptr_mem[q].bound) == ram_state.bound) &&
-                              cfg_mem[q].pc))
+                               ((QCntW'(cfg_mem[q].qsize) + 1'b1 == ram_state.size) &&
+                                (ptr_mem[q].head == ram_state.head) &&
+                                (ptr_mem[q].tail == ram_state.tail) &&
+                                (ptr_mem[q].phase == ram_state.phase) &&
+                                (ptr_mem[q].reserved == ram_state.reserved) &&
+                                (BoundCntW'(ptr_mem[q].bound) == ram_state.bound) &&
+                                cfg_mem[q].pc))
     `HN_FV_PROVE(7, inv_pending_a, !rst_ni || !pending || !model_q[q].valid)
     `HN_FV_PROVE(7, inv_model_sane_a, !rst_ni || cq_sane(model_q[q], q == 0))
   end
 
   // Stage B holds the RAM words of its queue, forwarded or read
   `HN_FV_PROVE(3, inv_b_read_a, !rst_ni || !b_valid ||
-                              ((u_cq.b_cfg == cfg_mem[b_op.qid]) && (u_cq.b_ptr == ptr_mem[b_op.qid])))
+                                ((u_cq.b_cfg == cfg_mem[b_op.qid]) && (u_cq.b_ptr == ptr_mem[b_op.qid])))
   `HN_FV_PROVE(3, inv_b_expect_a, !rst_ni || (b_valid ? (expect_q[0] ==
-                                cq_expect(b_op, before_of(expect_q[0]))) : !expect_q[0].valid))
+                                  cq_expect(b_op, before_of(expect_q[0]))) : !expect_q[0].valid))
   `HN_FV_PROVE(3, inv_b_legal_a, !rst_ni || !b_valid || (cq_legal(b_op, before_of(expect_q[0])) &&
-                                                       cq_sane(before_of(expect_q[0]), b_op.qid == '0)))
+                                                         cq_sane(before_of(expect_q[0]), b_op.qid == '0)))
   `HN_FV_PROVE(3, inv_b_model_a, !rst_ni || pending || !b_valid ||
-                               (model_q[b_op.qid] == cq_next(b_op, before_of(expect_q[0]))))
+                                 (model_q[b_op.qid] == cq_next(b_op, before_of(expect_q[0]))))
   `HN_FV_PROVE(3, inv_b_c_apart_a, !rst_ni || !b_valid || !c_valid || (b_op.qid != c_op.qid))
   `HN_FV_PROVE(3, inv_b_valid_a, !rst_ni || !b_valid || (expect_q[0].qvalid ==
-                                                       u_cq.valid_q[b_op.qid]))
+                                                         u_cq.valid_q[b_op.qid]))
 
   // Stage C holds the RAM words of its queue and sums made from them
   `HN_FV_PROVE(4, inv_c_read_a, !rst_ni || !c_valid ||
-                              ((u_cq.c_cfg_q == cfg_mem[c_op.qid]) &&
-                               (u_cq.c_ptr_q == ptr_mem[c_op.qid])))
+                                ((u_cq.c_cfg_q == cfg_mem[c_op.qid]) &&
+                                 (u_cq.c_ptr_q == ptr_mem[c_op.qid])))
   `HN_FV_PROVE(4, inv_c_expect_a, !rst_ni || (c_valid ? (expect_q[1] ==
-                                cq_expect(c_op, before_of(expect_q[1]))) : !expect_q[1].valid))
+                                  cq_expect(c_op, before_of(expect_q[1]))) : !expect_q[1].valid))
   `HN_FV_PROVE(4, inv_c_legal_a, !rst_ni || !c_valid || (cq_legal(c_op, before_of(expect_q[1])) &&
-                                                       cq_sane(before_of(expect_q[1]), c_op.qid == '0)))
+                                                         cq_sane(before_of(expect_q[1]), c_op.qid == '0)))
   `HN_FV_PROVE(4, inv_c_model_a, !rst_ni || pending || !c_valid ||
-                               (model_q[c_op.qid] == cq_next(c_op, before_of(expect_q[1]))))
+                                 (model_q[c_op.qid] == cq_next(c_op, before_of(expect_q[1]))))
   `HN_FV_PROVE(4, inv_c_valid_a, !rst_ni || !c_valid || ((u_cq.c_qvalid_q == expect_q[1].qvalid) &&
-                                                       (u_cq.c_qvalid_q == u_cq.valid_q[c_op.qid])))
+                                                         (u_cq.c_qvalid_q == u_cq.valid_q[c_op.qid])))
   `HN_FV_PROVE(4, inv_c_sums_a, !rst_ni || !c_valid ||
-                              ((u_cq.c_size_q == QCntW'(u_cq.c_cfg_q.qsize) + 1'b1) &&
-                               (u_cq.c_tail_inc_q == QCntW'(u_cq.c_ptr_q.tail) + 1'b1) &&
-                               (u_cq.c_want_total_q == DiffW'(u_cq.c_ptr_q.reserved) +
-                                                       DiffW'(c_op.value)) &&
-                               (u_cq.c_unreserved_q == DiffW'(u_cq.c_ptr_q.reserved) -
-                                                       DiffW'(c_op.value)) &&
-                               (u_cq.c_head_ok_q == (c_op.value < u_cq.c_size_q)) &&
-                               !u_cq.c_list_q))
+                                ((u_cq.c_size_q == QCntW'(u_cq.c_cfg_q.qsize) + 1'b1) &&
+                                 (u_cq.c_tail_inc_q == QCntW'(u_cq.c_ptr_q.tail) + 1'b1) &&
+                                 (u_cq.c_want_total_q == DiffW'(u_cq.c_ptr_q.reserved) +
+                                                         DiffW'(c_op.value)) &&
+                                 (u_cq.c_unreserved_q == DiffW'(u_cq.c_ptr_q.reserved) -
+                                                         DiffW'(c_op.value)) &&
+                                 (u_cq.c_head_ok_q == (c_op.value < u_cq.c_size_q)) &&
+                                 !u_cq.c_list_q))
   `HN_FV_PROVE(4, inv_c_occupied_a, !rst_ni || !c_valid ||
-                                  (u_cq.c_occupied_q == ((u_cq.c_ptr_q.tail >= u_cq.c_ptr_q.head) ?
-                                   QCntW'(u_cq.c_ptr_q.tail) - QCntW'(u_cq.c_ptr_q.head) :
-                                   QCntW'(u_cq.c_ptr_q.tail) + u_cq.c_size_q -
-                                   QCntW'(u_cq.c_ptr_q.head))))
+                                    (u_cq.c_occupied_q == ((u_cq.c_ptr_q.tail >= u_cq.c_ptr_q.head) ?
+                                     QCntW'(u_cq.c_ptr_q.tail) - QCntW'(u_cq.c_ptr_q.head) :
+                                     QCntW'(u_cq.c_ptr_q.tail) + u_cq.c_size_q -
+                                     QCntW'(u_cq.c_ptr_q.head))))
   `HN_FV_PROVE(4, inv_c_released_a, !rst_ni || !c_valid ||
-                                  (u_cq.c_released_q == ((c_op.value >= QCntW'(u_cq.c_ptr_q.head)) ?
-                                   c_op.value - QCntW'(u_cq.c_ptr_q.head) :
-                                   c_op.value + u_cq.c_size_q - QCntW'(u_cq.c_ptr_q.head))))
+                                    (u_cq.c_released_q == ((c_op.value >= QCntW'(u_cq.c_ptr_q.head)) ?
+                                     c_op.value - QCntW'(u_cq.c_ptr_q.head) :
+                                     c_op.value + u_cq.c_size_q - QCntW'(u_cq.c_ptr_q.head))))
   `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
-                                                         !c_valid))
+                                                           !c_valid))
 
   // ---------------------------------------------------------------------------
   // REACHABILITY

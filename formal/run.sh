@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
-# A proof counts as passed only when SymbiYosys reports PASS, so FAIL, UNKNOWN, TIMEOUT
-# and ERROR all fail the run.
+# A proof counts as passed only when SymbiYosys reports PASS, so FAIL, UNKNOWN,
+# TIMEOUT and ERROR all fail the run. Each proof also has its own wall-clock limit.
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/.." && pwd)
@@ -8,13 +8,22 @@ root=$(cd "$here/.." && pwd)
 BUILD=${BUILD:-$root/build/formal}
 mkdir -p "$BUILD"
 
-# proof file and task
+# proof file, task, folder the proof runs in and limit in seconds
 proofs=(
-  "hn_fv_trk bmc"
-  "hn_fv_trk cover"
-  "hn_fv_cq bmc"
-  "hn_fv_cq cover"
+  "hn_fv_trk bmc $here 1500"
+  "hn_fv_cq cover $here 900"
+  "hn_fv_trk cover $here 900"
+  "hn_fv_cq prove_ram $here 600"
+  "hn_fv_cq prove_model $here 600"
+  "hn_fv_cq prove_b $here 600"
+  "hn_fv_cq prove_c $here 600"
+  "hn_fv_cq prove_count $here 600"
+  "hn_fv_cq prove_rsp $here 600"
+  "hn_fv_cq prove_progress $here 600"
+  "hn_eq_sgl m09 $BUILD/eq 600"
+  "hn_eq_sgl m12 $BUILD/eq 600"
 )
+jobs_max=${FORMAL_JOBS:-8}
 
 # file list, top and seed of each simulation
 sims=(
@@ -27,29 +36,40 @@ sims=(
 passed=0
 failed=0
 
-# Proofs run side by side, and each is judged once all have ended
+# The mutant miters need the unit beside its mutated copies
+rm -rf "$BUILD/eq"
+if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m09 m12 >"$BUILD/eq_stage.log" 2>&1; then
+  echo "FAIL  staging of the mutant miters, log $BUILD/eq_stage.log"
+  sed 's/^/    /' "$BUILD/eq_stage.log"
+  failed=$((failed + 1))
+fi
+
+# Proofs run side by side, at most FORMAL_JOBS at a time, and each is judged
+# once all have ended
 for entry in "${proofs[@]}"; do
-  read -r name task <<<"$entry"
-  dir="$BUILD/${name}_$task"
+  read -r name task dir limit <<<"$entry"
+  out="$BUILD/${name}_$task"
+  while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
   (
     start=$SECONDS
-    cd "$here" && sby -f -d "$dir" "$name.sby" "$task" >"$dir.log" 2>&1
-    echo "$? $((SECONDS - start))" >"$dir.rc"
+    cd "$dir" && timeout --kill-after=30 "$limit" sby -f -d "$out" "$name.sby" "$task" >"$out.log" 2>&1
+    echo "$? $((SECONDS - start))" >"$out.rc"
   ) &
 done
 wait
 
 for entry in "${proofs[@]}"; do
-  read -r name task <<<"$entry"
-  dir="$BUILD/${name}_$task"
-  read -r rc secs <"$dir.rc" || { rc=255; secs=0; }
-  if [[ $rc -eq 0 ]] && grep -q '^PASS' "$dir/status" 2>/dev/null; then
+  read -r name task dir limit <<<"$entry"
+  out="$BUILD/${name}_$task"
+  read -r rc secs <"$out.rc" || { rc=255; secs=0; }
+  if [[ $rc -eq 0 ]] && grep -q '^PASS' "$out/status" 2>/dev/null; then
     passed=$((passed + 1))
     echo "PASS  $name $task (${secs}s)"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name $task (${secs}s, rc $rc), log $dir.log"
-    grep -E 'summary:|DONE' "$dir.log" | tail -n 8 | sed 's/^/    /'
+    [[ $rc -eq 124 || $rc -eq 137 ]] && rc="$rc, over the ${limit}s limit"
+    echo "FAIL  $name $task (${secs}s, rc $rc), log $out.log"
+    grep -E 'summary:|DONE' "$out.log" | tail -n 8 | sed 's/^/    /'
   fi
 done
 

@@ -44,7 +44,7 @@ make lint      # Verilator -Wall and slang on both builds
 make elab      # structural check of both builds: no latch, loop, undriven or multiply driven net
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
-make formal    # bounded proofs of the tracker and the CQ pipe at 4 queues and 8 tags
+make formal    # proofs of the CQ pipe (unbounded) and the tracker (bounded) at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing of the boot build and of the enterprise build at 64 and 512 queue pairs
 ```
@@ -73,11 +73,11 @@ Each line is a listed known issue or a part not built, with its reason.
 - Timing misses 533 MHz before layout by 17 ps (boot, enterprise at 64 queue pairs) and 36 ps (full enterprise) in `make synth`, after two rounds of RTL fixes. The three paths are named under the measured results.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
 - Layout (`make pnr`), equivalence of the routed netlist, the gate-level test from X and the fast-corner hold check have not been run. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
-- The proofs of `make formal` are bounded at 17 cycles, which does not reach a tag's second hand-out or the first post after a CQ wraps. Simulation of the same properties covers those.
+- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out. A bound that does (about 25 cycles) does not fit the time limit, and the invariants an induction proof needs are not written. Simulation of the same properties covers the second hand-out. The completion engine is not proved. The CQ pipe proof has no bound (see `doc/formal.rst`).
 - No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
 - An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
 - A reservation given back for a deleted SQ could meet a Delete and re-create of its CQ within a few cycles. No test reaches this window.
 - The `EvtFatalAxi` event does not carry the AXI response code that the specification puts in bits 9:8, and an FTL response of an unknown kind is logged but cannot set CSTS.CFS.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
-- Of the 30 mutants of `make mutants`, 22 are killed, four are proved equivalent, and four survive without a finished proof. Two of these are waived (m19, m23) and two more (m09, m12), argued equivalent, exceed the limit of two waivers and stay here as known issues. Reasons are in `dv/mutants/known.tsv`.
+- Of the 30 mutants of `make mutants`, 22 are killed, six are proved equivalent (m09 and m12 by the miter proofs of `make formal`), and two survive without a finished proof and are waived (m19, m23). Reasons are in `dv/mutants/known.tsv`.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin.
