@@ -1,19 +1,23 @@
 Formal verification
 ===================
 
-The command tracker (``hn_trk``) and the CQ pipe of the queue context store
-(``hn_qctx_cqpipe``) are checked by bounded proofs in SymbiYosys at 4 queues
-and 8 tags. The proofs build the boot configuration with ``HN_NUM_IOQ=3`` and
-``HN_NUM_TAGS=8``, which gives the admin pair plus three I/O queue pairs, two
-admin tags (0 and 1) and six I/O tags (2 to 7).
+The CQ pipe of the queue context store (``hn_qctx_cqpipe``) is proved without
+a bound by k-induction, and the command tracker (``hn_trk``) by a bounded
+proof, both in SymbiYosys at 4 queues and 8 tags. The proofs build the boot
+configuration with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which gives the
+admin pair plus three I/O queue pairs, two admin tags (0 and 1) and six I/O
+tags (2 to 7). Two mutants of the SGL walker are proved equivalent to the unit
+by the same flow.
 
-Each proof has a harness that instantiates the unit, drives every input through
-assumptions that follow the interface rules, keeps a shadow of what the unit's
-users can see and asserts against it. The proof flow reads SystemVerilog
-through the slang front end of Yosys, which takes immediate assertions or a
-clocked ``assert property`` of one expression. The harness assertions are
-written in that form, and every one of them is written again as a concurrent
-assertion in a checker module that runs in simulation under a random testbench.
+Each proof has a harness that instantiates the unit, drives every input
+through assumptions that follow the interface rules, keeps a shadow of what
+the unit's users can see and asserts against it. The proof flow reads
+SystemVerilog through the slang front end of Yosys, which takes immediate
+assertions or a clocked ``assert property`` of one expression. The harness
+assertions are written in that form, and every property is written again as a
+concurrent assertion in a checker module that runs in simulation under a
+random testbench. The harness assertions, the strengthening invariants
+included, run in that simulation as well.
 
 .. list-table::
    :header-rows: 1
@@ -22,30 +26,165 @@ assertion in a checker module that runs in simulation under a random testbench.
    * - File
      - Content
    * - ``formal/hn_fv_pkg.sv``
-     - shadow tag phases and the predicted CQ pipe outcome
+     - shadow tag phases, the CQ model state and the predicted CQ pipe outcome
    * - ``formal/hn_fv_assert.svh``
-     - clocked one-expression assertion, assumption and cover macros
+     - clocked one-expression assertion, assumption and cover macros, and the
+       macro that splits a proof into groups
    * - ``formal/hn_fv_trk.sv``, ``formal/hn_fv_trk.sby``
      - tracker harness and its proof
    * - ``formal/hn_fv_cq.sv``, ``formal/hn_fv_cq.sby``
-     - CQ pipe harness and its proof
+     - CQ pipe harness, its invariants and its proof
    * - ``formal/hn_fv_trk_sim.sv``, ``formal/tb_hn_fv_trk.sv``, ``formal/hn_fv_trk.f``
      - tracker properties as concurrent assertions, random testbench, file list
    * - ``formal/hn_fv_cq_sim.sv``, ``formal/tb_hn_fv_cq.sv``, ``formal/hn_fv_cq.f``
      - CQ pipe properties as concurrent assertions, random testbench, file list
+   * - ``formal/hn_eq_sgl.sv``, ``formal/hn_eq_sgl.sby``, ``formal/eq_stage.sh``
+     - miter of the SGL walker against a mutated copy, its proof, and the
+       script that makes the copies from the mutant table
    * - ``formal/run.sh``
-     - runs every proof and both testbenches on two seeds, exits non-zero unless all pass
+     - runs every proof and both testbenches on two seeds
 
 Running
 -------
 
-``formal/run.sh`` takes the simulator command from ``SIM``, its top and seed
-options from ``SIM_TOP_OPT`` and ``SIM_SEED_OPT`` (the values of the tool
-include in ``tools/``), and writes into ``BUILD`` (``build/formal`` by
-default). The four proof tasks run side by side, and each is judged only when
-all have ended. A task passes when SymbiYosys reports PASS. FAIL, UNKNOWN,
-TIMEOUT and ERROR are failures, and so is a simulation that exits non-zero or
-prints no ``PASS`` line.
+``make formal`` calls ``formal/run.sh``, which takes the simulator command
+from ``SIM``, its top and seed options from ``SIM_TOP_OPT`` and
+``SIM_SEED_OPT`` (the values of the tool include in ``tools/``), and writes
+into ``BUILD`` (``build/formal`` by default). The proof tasks run side by
+side, at most ``FORMAL_JOBS`` at once (8 by default), each under its own
+wall-clock limit, and each is judged only when all have ended.
+The script prints one ``PASS`` or ``FAIL`` line per proof and per simulation
+and ends with ``N passed, N failed``. A task passes only when SymbiYosys
+reports PASS. FAIL, UNKNOWN, TIMEOUT, ERROR and a task stopped at its limit are
+failures, and so is a simulation that exits non-zero or prints no ``PASS``
+line.
+
+The cover tasks remove every assertion before they search, because the
+assertions play no part in reaching a cover and only slow the solver. Each
+task names its solver in its ``.sby`` file: Boolector for the tracker,
+Bitwuzla for the mutant miters and the CQ groups that relate counts
+(``prove_count``, ``prove_ram``, ``prove_model``), and Yices for the rest. In
+our runs Boolector took the tracker cover in under a third of the time Yices
+needed, and Bitwuzla the m09 miter in about a fifth.
+
+CQ pipe proof
+-------------
+
+The harness holds a reference model of each CQ (created, size, head, tail,
+phase, reserved slots and bound SQs), written from the specification's rules
+for doorbells, posts and slot reservation. When an op enters the pipe the
+model predicts its response and updates itself, and the prediction travels
+with the op for the pipe's three cycles. The admin CQ takes no reservations,
+and a post to it is granted only while room is left.
+
+The environment obeys these rules:
+
+- ``rst_ni`` is low in the first cycle only. A controller reset comes one
+  cycle at a time and with no op on offer. Ops already in the pipe may still
+  be there.
+- Every op offer stays valid and unchanged until taken. ``hold_i`` is free.
+- Each client sends only its own ops: fetch sends Reserve (1 to 8 slots) and
+  Unreserve on I/O CQs, the completion engine sends Post, the admin engine
+  sends Create, Delete, Bind, Unbind and Query, the reset controller creates
+  CQ 0, and doorbells send Head with any 16-bit value. No page op arrives.
+- When an op enters the pipe it is legal for the model's state: Create names a
+  missing CQ with QSIZE of 1 or more, Delete an unbound CQ with nothing
+  reserved, Bind a CQ with fewer than 3 bound SQs, Unbind a bound one,
+  Unreserve at most what is reserved, and a Post to an I/O CQ has a
+  reservation to consume.
+
+- QSIZE is 1 to 3 or 65535, so that small queues wrap and every size bit is
+  used. The queue base address is free.
+
+With QSIZE free, the groups that relate head, tail and reservation counts
+(``prove_count``, ``prove_ram``, ``prove_model``) did not finish within 9 to
+10 minutes each, so the proof takes the four sizes above. The simulation
+below runs sizes of 2 to 65,536 entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``one_rsp_a``, ``rsp_order_a``
+     - Every op gets exactly one response, three cycles after it entered, with
+       its kind, source, queue and tag, so responses come in pipe order.
+   * - ``post_room_a``
+     - No post is granted into a CQ whose occupied entries have reached size - 1.
+   * - ``post_grant_a``, ``post_phase_a``
+     - A post is granted exactly when the model grants it, at the model's tail
+       slot and with its phase, and the model inverts the phase when the tail
+       wraps from size - 1 to 0.
+   * - ``phase_wrap_a``
+     - The pipe writes the phase of a granted post inverted exactly when its
+       new tail is 0.
+   * - ``head_check_a``
+     - A head doorbell is refused exactly when the queue is missing, the value
+       is not below the size or it moves the head past the posted tail.
+   * - ``reserve_grant_a``, ``unreserve_a``
+     - A reservation grants min(request, size - 1 - occupied - reserved) and an
+       unreservation returns the count left.
+   * - ``reserve_rule_a``, ``reserved_in_room_a``
+     - For every queue the pipe holds valid, posted plus reserved entries in
+       the context RAMs never exceed size - 1 (outside the initialization that
+       follows a controller reset), and the same holds for the op in the write
+       stage.
+   * - ``bound_count_a``
+     - Bind, Unbind and Query report the model's count of bound SQs.
+   * - ``accept_bound_a``
+     - An op offered with ``hold_i`` low is taken within 12 cycles
+       (2 x 6 inputs), counted outside initialization. The fairness
+       assumption is that the op stays unheld. The bound comes from the
+       round-robin pick, which serves every other input at most once first,
+       and from the same-queue spacing, which costs at most one cycle after
+       each take.
+
+The induction rests on these invariants, each also an assertion:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Invariant
+     - Rule
+   * - ``inv_ram_a``, ``inv_valid_a``
+     - For each queue the context RAMs and the valid bit hold the model's
+       state, or, while an op of the queue is in stage B or C, the state the
+       model had when that op entered.
+   * - ``inv_b_model_a``, ``inv_c_model_a``
+     - The model of a queue with an op in stage B or C is that op applied to
+       the state it entered with.
+   * - ``inv_b_read_a``, ``inv_c_read_a``
+     - Stage B (RAM read or forward from stage D) and stage C hold the RAM
+       words of their queue.
+   * - ``inv_b_expect_a``, ``inv_c_expect_a``, ``inv_b_legal_a``, ``inv_c_legal_a``, ``inv_b_valid_a``, ``inv_c_valid_a``
+     - The prediction travelling with an op is the model's outcome of that op
+       from its entry state, the op was legal there, and the valid bit the
+       stage read matches.
+   * - ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``
+     - The sums stage B prepares for stage C follow from the RAM words.
+   * - ``inv_b_c_apart_a``, ``inv_init_a``, ``inv_pending_a``
+     - Stages B and C never hold the same queue, the initializer runs with an
+       empty pipe and all valid bits clear, and the model holds no queue while
+       initialization is due.
+   * - ``inv_model_sane_a``
+     - Every created queue in the model keeps occupied + reserved below its
+       size, head and tail below its size, one of the four proof sizes, fewer
+       than 4 bound SQs, and no reservation on the admin CQ.
+   * - ``inv_last_a``, ``inv_turn_a``, ``inv_wait_a``
+     - The round-robin pointer names an input, and the wait count of an input
+       is at most twice the takes of other inputs since it began waiting, of
+       which there are fewer than the inputs ahead of it.
+
+The induction depth is 2. The proof is split into seven groups (``prove_rsp``,
+``prove_count``, ``prove_ram``, ``prove_model``, ``prove_b``, ``prove_c`` and
+``prove_progress``) that run as separate tasks. Each proves its own assertions
+and assumes every other assertion of the harness in all earlier cycles, which
+is the same hypothesis the undivided induction uses, so the groups together
+prove every assertion at every cycle. The cover task (bound 22) reaches a
+granted admin post, a refused head doorbell, a refused reservation on a full
+CQ and a post with phase 0 after a wrap.
 
 Tracker proof
 -------------
@@ -103,6 +242,8 @@ The environment obeys these rules:
    * - ``cpl_once_a``, ``cpl_status_a``
      - A completion is offered once per accepted COMPLETE, with its status and
        DW0 unless a transfer error replaced them.
+   * - ``cpl_ids_a``
+     - A completion carries the CID, SQ ID and CQ ID of its tag's record.
    * - ``stale_no_write_a``
      - A DATA or COMPLETE with a stale generation writes no tag state.
    * - ``stale_done_a``, ``xfer_live_a``
@@ -112,81 +253,59 @@ The environment obeys these rules:
      - While a tag of the stream is free, one is offered within 10 cycles
        (``NumTags`` + 2, the initializer pass and the free-list read).
 
-The proof is bounded at 17 cycles. The initializer holds every tag for the
-first 9 cycles, so the first tags are offered in cycle 9. Within the bound
-every I/O tag can be handed out, a tag can be recorded and sent DATA whose
-transfer result comes back, a command without DATA can complete and free its
-tag, and stale requests can arrive. A completion that waited for DATA, the
-second hand-out of a tag and the initializer pass after a controller reset
-need more cycles and fall outside the bound. The simulation below covers all
-three. The cover task (bound 17) reaches a stale DATA request, all six I/O
-tags in use, a freed tag and a transfer result.
+The tracker proof is bounded at 17 cycles and was not closed by induction. The
+initializer holds every tag for the first 9 cycles, so the first tags are
+offered in cycle 9. Within the bound every I/O tag can be handed out, a tag
+can be recorded and sent DATA whose transfer result comes back, a command
+without DATA can complete and free its tag, and stale requests can arrive. A
+completion that waited for DATA, the second hand-out of a tag and the
+initializer pass after a controller reset need more cycles and fall outside
+the bound. A bound that covers two hand-outs of every tag (about 25 cycles)
+does not fit the time limit of ``make formal``. The simulation below covers
+all three. The cover task (bound 17) reaches a stale DATA request, all six
+I/O tags in use, a freed tag and a transfer result.
 
-CQ pipe proof
--------------
+An induction proof of the tracker needs invariants that tie the state RAM,
+the record RAM, both free-tag queues (a RAM and an output buffer each) and the
+output queues to the shadow, tag by tag. They are not written. A PDR run (abc
+``pdr``) on the same harness without them reached frame 16 in about
+20 minutes with 14 of its outputs still open, and was stopped.
 
-The harness holds a reference model of each CQ (created, size, head, tail,
-phase, reserved slots and bound SQs), written from the specification's rules
-for doorbells, posts and slot reservation. When an op enters the pipe the
-model predicts its response and updates itself, and the prediction travels
-with the op for the pipe's three cycles. The admin CQ takes no reservations,
-and a post to it is granted only while room is left.
+Completion engine
+-----------------
 
-The environment obeys these rules:
+The completion engine (``hn_cpl`` with ``hn_cpl_wait``) is not proved. Its
+post, park, wake and retire path, and the pair of engine and CQ pipe, are
+covered by the unit and top-level tests only.
 
-- ``rst_ni`` is low in the first cycle only. A controller reset comes with no
-  op on offer.
-- Every op offer stays valid and unchanged until taken.
-- Each client sends only its own ops: fetch sends Reserve (1 to 8 slots) and
-  Unreserve on I/O CQs, the completion engine sends Post, the admin engine
-  sends Create, Delete, Bind, Unbind and Query, the reset controller creates
-  CQ 0, and doorbells send Head with any 16-bit value. No page op arrives.
-- When an op enters the pipe it is legal for the model's state: Create names a
-  missing CQ with QSIZE of 1 or more, Delete an unbound CQ with nothing
-  reserved, Unbind a bound one, Unreserve at most what is reserved, and a Post
-  to an I/O CQ has a reservation to consume.
-- QSIZE is 1 to 3 or 65535, so that small queues wrap within the bound and
-  every size bit is used, and queue base addresses are zero.
+Mutant equivalence
+------------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
+Mutants m09 and m12 of the mutant table change lines of ``hn_prp_sgl`` that
+only matter in states where the changed value is never read (the reasons are
+in the mutant list). ``formal/eq_stage.sh`` copies the unit and writes one
+copy per mutant with the table's new text on the table's line, checking that
+the line still holds the old text. The miter ``hn_eq_sgl`` drives the unit and
+the copy from the same inputs, with the walk RAM and its read register equal
+at power-up, and asserts that every output is equal in every cycle after
+reset.
 
-   * - Property
-     - Rule
-   * - ``one_rsp_a``, ``rsp_order_a``
-     - Every op gets exactly one response, three cycles after it entered, with
-       its kind, source, queue and tag, so responses come in pipe order.
-   * - ``post_room_a``
-     - No post is granted into a CQ whose occupied entries have reached size - 1.
-   * - ``post_grant_a``, ``post_phase_a``
-     - A post is granted exactly when the model grants it, at the model's tail
-       slot and with its phase, and the model inverts the phase when the tail
-       wraps from size - 1 to 0.
-   * - ``phase_wrap_a``
-     - The pipe writes the phase of a granted post inverted exactly when its
-       new tail is 0.
-   * - ``head_check_a``
-     - A head doorbell is refused exactly when the queue is missing, the value
-       is not below the size or it moves the head past the posted tail.
-   * - ``reserve_grant_a``, ``unreserve_a``
-     - A reservation grants min(request, size - 1 - occupied - reserved) and an
-       unreservation returns the count left, so reservations never go negative
-       and never exceed the room.
-   * - ``reserved_in_room_a``
-     - In the write stage, occupied plus reserved is below the size for every
-       created queue.
-   * - ``bound_count_a``
-     - Bind, Unbind and Query report the model's count of bound SQs.
+The proof is k-induction at depth 3 in the enterprise build, with the context
+count ``NumCtx`` cut from 16 to 2 in a copy of the package so that the walk
+RAM stays small. Its invariant (``same_state_a``) states that every register
+and RAM word of the two copies is equal, except the one the mutated line
+writes:
 
-The proof is bounded at 17 cycles. The initializer takes the first 6 cycles,
-so ops enter from cycle 6 on, and a CQ of two entries can take a post, a head
-doorbell and a second post that wraps its tail within the bound. That wrap is
-checked in the write stage (``phase_wrap_a``). The response of the next post,
-which carries the inverted phase, comes after the bound and is checked in
-simulation. The cover task (bound 22) reaches a granted admin post and a
-refused head doorbell at step 12, a refused reservation on a full CQ at step
-14 and a post with phase 0 after a wrap at step 20.
+- m09: the descriptor index of the walk may differ only in the error, idle
+  and load states, and the load replaces the whole walk.
+- m12: the window valid bit may be set in the copy and clear in the unit only
+  for the context of the window while that context's saved walk (if any)
+  stands at its root descriptor, or while that context walks from its root.
+  A walk at its root never looks the window up (``root_no_read_a``), and the
+  segment step that leaves the root clears the bit in both.
+
+To check that the miter can fail, the m09 task was run as a bounded check
+against mutant m06 (killed by its unit test), which it failed at step 9.
 
 Simulation of the same properties
 ---------------------------------
@@ -204,145 +323,193 @@ Each testbench fails unless it reached tag reuse, completions after DATA,
 stale requests and resets (tracker) or phase 0 posts, granted admin posts,
 refused reservations and refused doorbells (CQ pipe). The CQ testbench also
 checks ``cq_state_match_a``, which compares head, tail, phase, reserved count
-and size in the write stage with the model. It is left out of the proof
-because it makes every step several times slower.
+and size in the write stage with the model.
 
 Results
 -------
 
-The four proof tasks ran side by side on an 8-core machine that other jobs
-shared, so run times are wall-clock and vary with load.
+The figures come from one ``make formal`` run with ``FORMAL_JOBS=4`` on an
+8-core machine that other jobs shared (load average 35 to 50), so run times
+are wall-clock and vary with load. The run took 17 minutes and ended with ``16 passed, 0 failed``. On this machine
+the tracker proof and the CQ pipe cover alone take longer than the 8 minutes
+the target aims at, so their limits are 25 and 20 minutes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 16 12 14 28
+   :widths: 30 18 12 14 26
 
    * - Check
      - Mode
-     - Bound
+     - Depth
      - Run time
      - Result
-   * - Tracker proof
-     - BMC
-     - 17
-     - 541 s
+   * - CQ pipe, ``prove_rsp``
+     - k-induction
+     - 2
+     - 27 s
      - PASS
-   * - Tracker cover
-     - cover
-     - 17
-     - 350 s
-     - PASS, all 4 reached
-   * - CQ pipe proof
-     - BMC
-     - 17
-     - 557 s
+   * - CQ pipe, ``prove_count``
+     - k-induction
+     - 2
+     - 108 s
+     - PASS
+   * - CQ pipe, ``prove_ram``
+     - k-induction
+     - 2
+     - 387 s
+     - PASS
+   * - CQ pipe, ``prove_model``
+     - k-induction
+     - 2
+     - 216 s
+     - PASS
+   * - CQ pipe, ``prove_b``
+     - k-induction
+     - 2
+     - 125 s
+     - PASS
+   * - CQ pipe, ``prove_c``
+     - k-induction
+     - 2
+     - 113 s
+     - PASS
+   * - CQ pipe, ``prove_progress``
+     - k-induction
+     - 2
+     - 21 s
      - PASS
    * - CQ pipe cover
      - cover
      - 22
-     - 180 s
-     - PASS, all 4 reached
+     - 836 s
+     - PASS, all 4 reached (steps 12 to 20)
+   * - Mutant m09 miter
+     - k-induction
+     - 3
+     - 98 s
+     - PASS
+   * - Mutant m12 miter
+     - k-induction
+     - 3
+     - 123 s
+     - PASS
+   * - Tracker proof
+     - BMC
+     - 17
+     - 1,019 s
+     - PASS
+   * - Tracker cover
+     - cover
+     - 17
+     - 231 s
+     - PASS, all 4 reached (steps 10 to 16)
    * - Tracker simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - under 2 s
-     - FAIL, ``cpl_data_done_a``
+     - 1 to 2 s each
+     - PASS
    * - CQ pipe simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - under 2 s
+     - 2 s each
      - PASS
-
-The tracker simulation fails on a completion that leaves while a ``be_done``
-of its tag is still waiting. A DATA request that arrives after a transfer
-error on its tag is answered DoneXferErr at once, without raising the data
-count, so the COMPLETE that follows is passed on before that ``be_done`` has
-been taken. The specification (FTL channels) holds the COMPLETE until every
-``be_done`` of the tag has been taken. With ``done_ready_i`` held low the
-tag can be freed and handed out again while the old ``be_done`` waits, which
-``stale_done_a`` then reports as well. The sequence is longer than the
-tracker proof's bound, which passes. The check stays failing until the
-tracker is fixed.
 
 Deliberate test bugs
 --------------------
 
 Each bug below was planted in a copy of the source outside the repository, and
 the proof was run unchanged against it. The step is the cycle of the first
-failing assertion. The simulation caught every one of them as well.
+failing assertion of the bounded proof. The simulation caught every one of
+them as well. The tracker rows were run before ``cpl_ids_a`` was added. The
+CQ pipe rows were first run against an earlier bounded CQ proof (bound 17),
+and bugs 7 to 10 again against the induction proof, where the induction step
+of the named group failed on the property in the last column (UNKNOWN, which
+``make formal`` counts as a failure).
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 22 40 20 12
+   :widths: 5 18 35 18 8 16
 
    * - #
      - File
      - Change
      - Failing property
      - Step
+     - Induction proof
    * - 1
      - ``hn_trk_free.sv``
      - ``io_push`` loses its tag range check, so admin tags join the I/O list
      - ``io_tag_owned_a``, ``io_count_bound_a``
      - 10
+     - bounded proof only
    * - 2
      - ``hn_trk.sv``
      - the first initializer pass writes generation 1 instead of 0
      - ``io_tag_gen_a``, ``adm_tag_gen_a``
      - 10
+     - bounded proof only
    * - 3
      - ``hn_trk.sv``
      - DATA skips the generation check (``else if (!gen_match)`` becomes ``else if (1'b0)``)
      - ``stale_done_a``
      - 12
+     - bounded proof only
    * - 4
      - ``hn_trk_tag_fifo.sv``
      - ``count_o`` leaves out the read in flight
      - ``io_count_exact_a``
      - 12
+     - bounded proof only
    * - 5
      - ``hn_trk.sv``
      - a COMPLETE posts at once whatever the data count (``if (state_cur.count == '0)`` becomes ``if (1'b1)``)
      - ``cpl_data_done_a``
      - 15
+     - bounded proof only
    * - 6
      - ``hn_trk_free.sv``
      - ``adm_tag_valid_o`` waits for ``adm_tag_ready_i``
      - ``adm_offer_bound_a``
      - 12
+     - bounded proof only
    * - 7
      - ``hn_qctx_cqpipe.sv``
      - a post keeps the phase at wrap (``c_ptr_q.phase ^ c_wrap`` becomes ``c_ptr_q.phase``)
      - ``phase_wrap_a``
      - 15
+     - ``prove_rsp``, ``phase_wrap_a``
    * - 8
      - ``hn_qctx_cqpipe.sv``
      - a head doorbell is no longer checked against the posted tail
      - ``head_check_a``
      - 12
+     - ``prove_count``, ``head_check_a``
    * - 9
      - ``hn_qctx_cqpipe.sv``
      - a reservation takes all slots when one more than the room is asked (``c_want_total_q <= c_fill_limit + 1'b1``)
      - ``reserve_grant_a``
      - 12
+     - ``prove_count``, ``reserve_grant_a``
    * - 10
      - ``hn_qctx_cqpipe.sv``
      - an admin post no longer needs room (``&& (c_fill_limit != '0)`` removed)
      - ``post_room_a``, ``post_grant_a``
      - 14
+     - ``prove_rsp``, ``post_room_a``, ``post_grant_a``
    * - 11
      - ``hn_qctx_cqpipe.sv``
      - the response of a Query op is dropped
      - ``one_rsp_a``
      - 10
+     - not run
 
 What the proofs leave out
 -------------------------
 
-- Both proofs are bounded. The flow cannot relate RAM contents to the shadow,
-  so an induction proof would need invariants that it cannot state.
-- The enterprise build is not proved. PRP-list CQs, page ops and their
-  wake-up responses are outside the CQ proof.
+- The tracker proof is bounded at 17 cycles (see above), and the completion
+  engine is not proved.
+- The enterprise build of the CQ pipe is not proved. PRP-list CQs, page ops
+  and their wake-up responses are outside the CQ proof.
 - Abort lookups are driven in the tracker proof but their answers are not
   checked, and neither are the event queue, ``fatal_o`` and
   ``active_cmds_o``.
@@ -350,6 +517,8 @@ What the proofs leave out
   every current-generation request is legal.
 - Entry addresses are not checked, and ``rst_ni`` is asserted only at the
   start.
-- The harnesses read a few pipe registers by name (the tracker's initializer
-  and second stage, the CQ pipe's write stage), so a rename there must be
-  followed in the harness.
+- The harnesses read registers inside the units by name (the tracker's
+  initializer and second stage, and the CQ pipe's stage registers, context
+  RAM words, initializer and round-robin pointer for the invariants), so a
+  rename there must be followed in the harness. The mutant miter names every
+  register of ``hn_prp_sgl`` in the same way.
