@@ -92,13 +92,13 @@ The environment obeys these rules:
   reserved, Bind a CQ with fewer than 3 bound SQs, Unbind a bound one,
   Unreserve at most what is reserved, and a Post to an I/O CQ has a
   reservation to consume.
-
 - QSIZE is 1 to 3 or 65535, so that small queues wrap and every size bit is
   used. The queue base address is free.
 
 With QSIZE free, the groups that relate head, tail and reservation counts
 (``prove_count``, ``prove_ram``, ``prove_model``) did not finish within 9 to
-10 minutes each, so the proof takes the four sizes above. The simulation
+12 minutes each on the shared machine, so the proof takes the four sizes
+above. The simulation
 below runs sizes of 2 to 65,536 entries.
 
 .. list-table::
@@ -173,9 +173,10 @@ The induction rests on these invariants, each also an assertion:
        size, head and tail below its size, one of the four proof sizes, fewer
        than 4 bound SQs, and no reservation on the admin CQ.
    * - ``inv_last_a``, ``inv_turn_a``, ``inv_wait_a``
-     - The round-robin pointer names an input, and the wait count of an input
-       is at most twice the takes of other inputs since it began waiting, of
-       which there are fewer than the inputs ahead of it.
+     - The round-robin pointer names an input. The wait count of an input is
+       at most twice the takes of other inputs since it began waiting, and
+       those takes plus the inputs still ahead of it in the round-robin order
+       never exceed the number of inputs.
 
 The induction depth is 2. The proof is split into seven groups (``prove_rsp``,
 ``prove_count``, ``prove_ram``, ``prove_model``, ``prove_b``, ``prove_c`` and
@@ -260,8 +261,10 @@ can be recorded and sent DATA whose transfer result comes back, a command
 without DATA can complete and free its tag, and stale requests can arrive. A
 completion that waited for DATA, the second hand-out of a tag and the
 initializer pass after a controller reset need more cycles and fall outside
-the bound. A bound that covers two hand-outs of every tag (about 25 cycles)
-does not fit the time limit of ``make formal``. The simulation below covers
+the bound. A bound that covers two hand-outs of every tag would be about 25
+cycles (the last I/O tag is first offered in cycle 14, and the cover trace
+frees a tag 6 cycles after its first offer), and bound 17 alone takes
+17 minutes here, so the bound was not raised. The simulation below covers
 all three. The cover task (bound 17) reaches a stale DATA request, all six
 I/O tags in use, a freed tag and a transfer result.
 
