@@ -205,7 +205,7 @@ module hn_fv_cq
                         (!admin || (s.reserved == '0)) &&
                         (s.head < s.size) && (s.tail < s.size) && (s.size > QCntW'(1)) &&
                         (32'(s.bound) < NumQueues)
-`ifdef FORMAL
+`ifdef HN_FV_COVER_SIZES
                         && ((s.size <= QCntW'(4)) || (s.size == QCntW'(65536)))
 `endif
                         );
@@ -325,11 +325,10 @@ module hn_fv_cq
   // Legal sequences, judged when the op enters the pipe
   `HN_FV_ASSUME(legal_m, !take || cq_legal(op, m_state))
 
-  // The proof takes QSIZE 1 to 3, so that queues wrap, and 65535, so that
-  // every size bit is used. The induction at free sizes did not finish in
-  // the time limit.
-`ifdef FORMAL
-  `HN_FV_ASSUME(proof_size_m, !take || (op.kind != CqOpCreate) ||
+  // The cover search takes QSIZE 1 to 3, so that queues wrap within its
+  // bound, and 65535, so that every size bit is used
+`ifdef HN_FV_COVER_SIZES
+  `HN_FV_ASSUME(cover_size_m, !take || (op.kind != CqOpCreate) ||
                               (op.create.qsize < QSizeW'(4)) || (op.create.qsize == '1))
 `endif
 
