@@ -92,14 +92,10 @@ The environment obeys these rules:
   reserved, Bind a CQ with fewer than 3 bound SQs, Unbind a bound one,
   Unreserve at most what is reserved, and a Post to an I/O CQ has a
   reservation to consume.
-- QSIZE is 1 to 3 or 65535, so that small queues wrap and every size bit is
-  used. The queue base address is free.
 
-With QSIZE free, the groups that relate head, tail and reservation counts
-(``prove_count``, ``prove_ram``, ``prove_model``) did not finish within 9 to
-12 minutes each on the shared machine, so the proof takes the four sizes
-above. The simulation
-below runs sizes of 2 to 65,536 entries.
+QSIZE and the queue base address are free, so the proof covers every queue
+size from 2 to 65,536 entries. Only the cover task takes QSIZE 1 to 3 or 65535,
+so that small queues wrap within its bound.
 
 .. list-table::
    :header-rows: 1
@@ -170,8 +166,8 @@ The induction rests on these invariants, each also an assertion:
        initialization is due.
    * - ``inv_model_sane_a``
      - Every created queue in the model keeps occupied + reserved below its
-       size, head and tail below its size, one of the four proof sizes, fewer
-       than 4 bound SQs, and no reservation on the admin CQ.
+       size, head and tail below its size, fewer than 4 bound SQs, and no
+       reservation on the admin CQ.
    * - ``inv_last_a``, ``inv_turn_a``, ``inv_wait_a``
      - The round-robin pointer names an input. The wait count of an input is
        at most twice the takes of other inputs since it began waiting, and
@@ -264,7 +260,7 @@ initializer pass after a controller reset need more cycles and fall outside
 the bound. A bound that covers two hand-outs of every tag would be about 25
 cycles (the last I/O tag is first offered in cycle 14, and the cover trace
 frees a tag 6 cycles after its first offer), and bound 17 alone takes
-17 minutes here, so the bound was not raised. The simulation below covers
+about 16 minutes here, so the bound was not raised. The simulation below covers
 all three. The cover task (bound 17) reaches a stale DATA request, all six
 I/O tags in use, a freed tag and a transfer result.
 
@@ -332,10 +328,11 @@ Results
 -------
 
 The figures come from one ``make formal`` run with ``FORMAL_JOBS=4`` on an
-8-core machine that other jobs shared (load average 35 to 50), so run times
-are wall-clock and vary with load. The run took 17 minutes and ended with ``16 passed, 0 failed``. On this machine
-the tracker proof and the CQ pipe cover alone take longer than the 8 minutes
-the target aims at, so their limits are 25 and 20 minutes.
+8-core machine that other jobs shared (load average 30 to 50), so run times
+are wall-clock and vary with load. The run took 18 minutes and ended with ``16 passed, 0 failed``. On this machine the
+tracker proof, the CQ pipe cover and the CQ groups ``prove_ram`` and
+``prove_model`` each take longer than the 8 minutes the target aims at, so
+their limits are 25, 20 and 30 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -349,72 +346,72 @@ the target aims at, so their limits are 25 and 20 minutes.
    * - CQ pipe, ``prove_rsp``
      - k-induction
      - 2
-     - 27 s
+     - 20 s
      - PASS
    * - CQ pipe, ``prove_count``
      - k-induction
      - 2
-     - 108 s
+     - 91 s
      - PASS
    * - CQ pipe, ``prove_ram``
      - k-induction
      - 2
-     - 387 s
+     - 1,014 s
      - PASS
    * - CQ pipe, ``prove_model``
      - k-induction
      - 2
-     - 216 s
+     - 977 s
      - PASS
    * - CQ pipe, ``prove_b``
      - k-induction
      - 2
-     - 125 s
+     - 254 s
      - PASS
    * - CQ pipe, ``prove_c``
      - k-induction
      - 2
-     - 113 s
+     - 48 s
      - PASS
    * - CQ pipe, ``prove_progress``
      - k-induction
      - 2
-     - 21 s
+     - 8 s
      - PASS
    * - CQ pipe cover
      - cover
      - 22
-     - 836 s
+     - 672 s
      - PASS, all 4 reached (steps 12 to 20)
    * - Mutant m09 miter
      - k-induction
      - 3
-     - 98 s
+     - 25 s
      - PASS
    * - Mutant m12 miter
      - k-induction
      - 3
-     - 123 s
+     - 29 s
      - PASS
    * - Tracker proof
      - BMC
      - 17
-     - 1,019 s
+     - 937 s
      - PASS
    * - Tracker cover
      - cover
      - 17
-     - 231 s
+     - 121 s
      - PASS, all 4 reached (steps 10 to 16)
    * - Tracker simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - 1 to 2 s each
+     - 1 s or less each
      - PASS
    * - CQ pipe simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - 2 s each
+     - 1 to 2 s each
      - PASS
 
 Deliberate test bugs

@@ -73,7 +73,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - Timing misses 533 MHz before layout by 17 ps (boot, enterprise at 64 queue pairs) and 36 ps (full enterprise) in `make synth`, after two rounds of RTL fixes. The three paths are named under the measured results.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
 - Layout (`make pnr`), equivalence of the routed netlist, the gate-level test from X and the fast-corner hold check have not been run. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
-- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out. A bound that does (about 25 cycles) does not fit the time limit, and the invariants an induction proof needs are not written. Simulation of the same properties covers the second hand-out. The completion engine is not proved. The CQ pipe proof has no bound but takes QSIZE 1 to 3 or 65535 only (see `doc/formal.rst`). `make formal` took 17 minutes on the shared 8-core machine, above the 8 minutes it aims at, with the tracker proof the longest task.
+- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out. A bound that does (about 25 cycles) does not fit the time limit, and the invariants an induction proof needs are not written. Simulation of the same properties covers the second hand-out. The completion engine is not proved. The CQ pipe proof has no bound (see `doc/formal.rst`). `make formal` took 18 minutes on the shared 8-core machine, above the 8 minutes it aims at, because the tracker proof and two groups of the CQ pipe proof take 16 to 17 minutes each there.
 - No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
 - An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
 - A reservation given back for a deleted SQ could meet a Delete and re-create of its CQ within a few cycles. No test reaches this window.
