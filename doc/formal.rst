@@ -422,7 +422,8 @@ the proof was run unchanged against it. The step is the cycle of the first
 failing assertion of the bounded proof. The simulation caught every one of
 them as well. The tracker rows were run before ``cpl_ids_a`` was added. The
 CQ pipe rows were first run against an earlier bounded CQ proof (bound 17),
-and bugs 7 to 10 again against the induction proof, where the induction step
+and bugs 7 to 10 again against the induction proof (in its version at QSIZE
+1 to 3 or 65535), where the induction step
 of the named group failed on the property in the last column (UNKNOWN, which
 ``make formal`` counts as a failure).
 
