@@ -35,7 +35,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 Both builds take queues of 2 to 65,536 entries, memory pages of 4 KiB to 64 KiB, 64- or 128-byte SQ entries and 16- or 32-byte CQ entries. One 533 MHz clock runs the whole block. The enterprise build is selected by the define `HN_ENTERPRISE` (`rtl/hn_enterprise.f`), the boot build by `rtl/hn_boot.f`.
 
-The ports, registers, admin commands, statuses and reset behaviour are specified in `doc/interface.rst`. The register header for software is `sw/hn_regs.h`. The review of the architecture is kept in `doc/design_review.rst`, the queue protocol model check in `doc/model.rst` and the test plan in `doc/verification.rst`.
+The ports, registers, admin commands, statuses and reset behaviour are specified in `doc/interface.rst`. The register header for software is `sw/hn_regs.h`. The review of the architecture is kept in `doc/design_review.rst`, the queue protocol model check in `doc/model.rst`, the test plan in `doc/verification.rst` and the proofs in `doc/formal.rst`.
 
 ## Building and testing
 
@@ -45,7 +45,7 @@ make elab      # structural check of both builds in both RAM configurations: no 
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make coverage  # the same list in Verilator: line and branch coverage of rtl/ per unit, and the covergroup bins
 make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
-make formal    # bounded proofs of the tracker and the CQ pipe at 4 queues and 8 tags
+make formal    # proofs of the CQ pipe (unbounded) and the tracker (bounded) at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
 ```
@@ -148,5 +148,12 @@ Each line is a listed known issue or a part not built, with its reason.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. No test holds that address back during a shutdown.
 - Of the 30 mutants of `make mutants`, 22 are killed, four are proved equivalent, and four survive without a finished proof. Two of these are waived (m19, m23) and two more (m09, m12), argued equivalent, exceed the limit of two waivers and stay here as known issues. Reasons are in `dv/mutants/known.tsv`.
+- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out. A bound that does (about 25 cycles) does not fit the time limit, and the invariants an induction proof needs are not written. Simulation of the same properties covers the second hand-out. The completion engine is not proved. The CQ pipe proof has no bound (see `doc/formal.rst`). `make formal` took 18 minutes on the shared 8-core machine, above the 8 minutes it aims at, because the tracker proof and two groups of the CQ pipe proof take 16 to 17 minutes each there.
+- No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
+- An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
+- A reservation given back for a deleted SQ could meet a Delete and re-create of its CQ within a few cycles. No test reaches this window.
+- The `EvtFatalAxi` event does not carry the AXI response code that the specification puts in bits 9:8, and an FTL response of an unknown kind is logged but cannot set CSTS.CFS.
+- After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
+- Of the 30 mutants of `make mutants`, 22 are killed, six are proved equivalent (m09 and m12 by the miter proofs of `make formal`), and two survive without a finished proof and are waived (m19, m23). Reasons are in `dv/mutants/known.tsv`.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin.
 - The synthesis figures above were taken before the SQ sleep logic was added to the arbiter. A later `make synth-enterprise` alone gave 281,182 cells and -18 ps worst slack (in `hn_prp`), with the arbiter at 50,954 cells against 21,866 before, because every SQ keeps its sleep bit and bound CQ in flops. The boot and 64-queue-pair figures of the first known issue above are from later runs than the tables.
