@@ -17,3 +17,9 @@ ELAB_MACRO_BOXES = --ours dv/macros/tb_hn_macro_ram.sv --ours dv/macros/tb_hn_ma
 SYNTH = gatesyn
 SYNTH_RUN = $(SYNTH) tools/synth.tcl
 SYNTH_TIMING = $(SYNTH) tools/timing.tcl
+
+# A simulation failed at run time, not at compile time, when its log has one of these
+SIM_RUNTIME_FAIL = ^(ERROR|FATAL):
+
+# Commands every CI target needs
+TEAM_TOOLS = poppy gatesyn
