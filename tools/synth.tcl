@@ -78,7 +78,12 @@ set_thread_count [expr {[info exists env(NUM_CORES)] ? $env(NUM_CORES) : 4}]
 read_sdc $env(SDC_FILE)
 
 # SYNTHESIS
-synthesize -effort medium
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+set synth_options [list -effort medium]
+if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
+  lappend synth_options -stages $outdir/stages
+}
+synthesize {*}$synth_options
 
 # RESULTS
 # The netlist is flat, with the unit in each name, so the timing run can read it

@@ -23,3 +23,15 @@ SIM_RUNTIME_FAIL = ^(ERROR|FATAL):
 
 # Commands every CI target needs
 TEAM_TOOLS = poppy gatesyn
+
+# Layout: the OpenROAD executable that the flow runs
+LAYOUT_EXE = $(shell command -v laypnr)
+
+# Gate-level simulation: cell models without their specify blocks
+SIM_GATE_OPT = -nospecify
+
+# Equivalence of a routed netlist with its RTL: FILELIST NETLIST STAGES WORKDIR [DEFINE ..]
+EQUIV_RUN = tools/eqcheck.sh
+
+# Commands the layout target needs
+PNR_TOOLS = gatesyn laypnr poppy eqcheck
