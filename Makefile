@@ -24,7 +24,7 @@ SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP
 
 OPEN_TOOLS = $(VERILATOR) verilator_coverage $(SLANG) yosys sby eqy python3
 
-.PHONY: all tools-check lint elab test coverage model synth formal mutants clean
+.PHONY: all tools-check lint elab test coverage model synth formal mutants pnr clean
 
 all: lint elab test
 
@@ -68,6 +68,8 @@ synth-%:
 	@cat $(BUILD)/syn/$*/paths_summary.txt
 	@cat $(BUILD)/syn/$*/units.txt
 	@cat $(BUILD)/syn/$*/macros.txt
+
+include syn/pnr/pnr.mk
 
 test:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list

@@ -1,0 +1,1 @@
+-F gate.f

@@ -1,0 +1,35 @@
+# The project Makefile sets PNR_DESIGN, PNR_NETLIST, PNR_SDC, PNR_MACROS and
+# PNR_HOOKS before the flow reads this file.
+export DESIGN_NAME = hn_top
+export DESIGN_NICKNAME = $(PNR_DESIGN)
+export PLATFORM = asap7
+
+# NETLIST AND CONSTRAINTS
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# MEMORY MACROS
+# The macros have a typical corner only, so each corner reads the same model.
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# HOOKS
+# The reset tree is built by repair_design after global placement, so the steps
+# before it time data pins only.
+export PRE_FLOORPLAN_TCL = $(PNR_HOOKS)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_HOOKS)/data_pins_only.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_HOOKS)/figures.tcl

@@ -1,0 +1,76 @@
+# LAYOUT
+# Each placed design runs synthesis with its inner stages, the flow from the
+# synthesis netlist to GDS, the report, the equivalence check of the routed
+# netlist and two gate-level runs of the synthesis netlist.
+PNR_DESIGNS = boot enterprise_ioq64
+PNR_STEPS = synth layout report equiv gate_smoke gate_xcheck
+PNR_NUM_CORES ?= 4
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/$*/base
+PNR_REPORTS = $(PNR_DIR)/$*/reports/asap7/$*/base
+
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_DIR)/$* \
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_NUM_CORES) \
+  PNR_DESIGN=$* PNR_NETLIST=$(abspath $(BUILD))/syn/$*/hn_top.v \
+  PNR_SDC=$(abspath syn/hn_top.sdc) PNR_MACROS="$(SYN_MACROS)" PNR_HOOKS=$(abspath syn/pnr)
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@passed=0; failed=0; \
+	for design in $(PNR_DESIGNS); do \
+	  for step in $(PNR_STEPS); do \
+	    log=$(PNR_DIR)/$$design-$$step.log; start=$$SECONDS; \
+	    if $(MAKE) --no-print-directory pnr-$$step-$$design >$$log 2>&1; then \
+	      passed=$$((passed + 1)); echo "PASS  $$design $$step ($$((SECONDS - start))s)"; \
+	    else \
+	      failed=$$((failed + 1)); echo "FAIL  $$design $$step ($$((SECONDS - start))s), log $$log"; \
+	      tail -n 12 $$log | sed 's/^/    /'; \
+	    fi; \
+	    if [ $$step = report ]; then sed -n '/^  /p' $$log; fi; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+
+pnr-synth-%:
+	SYNTH_STAGES=1 SYN_NUM_CORES=$(PNR_NUM_CORES) $(MAKE) --no-print-directory synth-$*
+
+# The netlist and constraints go in as the flow's synthesis results, and -o
+# keeps the flow from making them again.
+pnr-layout-%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_RESULTS)
+	cp $(BUILD)/syn/$*/hn_top.v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/hn_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
+	test -f $(PNR_RESULTS)/6_final.gds
+
+pnr-report-%:
+	python3 syn/pnr/report.py $(PNR_REPORTS)
+
+# The routed netlist against the RTL of the same file list and defines
+PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+pnr-equiv-%:
+	LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" EQUIV_THREADS=$(PNR_NUM_CORES) \
+	  $(EQUIV_RUN) $(SYN_F_$*) $(PNR_EQUIV_NETLIST) $(BUILD)/syn/$*/stages $(PNR_DIR)/equiv_$* \
+	  $(SYN_DEFINES_$*)
+
+# GATE LEVEL
+# The synthesis netlist with the platform's cell models and the macro models,
+# from unknown state: the smoke test on the top-level testbench, then the reset
+# check of the control outputs.
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+PNR_GATE_SIM = cd $(PNR_DIR)/gate_$* && $(SIM_RUN) $(SIM_GATE_OPT) -F $(abspath dv/gate/gate_$*.f) \
+  $(abspath $(BUILD))/syn/$*/hn_top.v $(PNR_CELL_MODELS) $(SIM_SEED_OPT) 1
+
+pnr-gate_smoke-%:
+	@mkdir -p $(PNR_DIR)/gate_$*
+	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_top +TEST=smoke </dev/null >$(PNR_DIR)/gate_$*/smoke.log 2>&1; \
+	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/smoke.log; \
+	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/smoke.log
+
+pnr-gate_xcheck-%:
+	@mkdir -p $(PNR_DIR)/gate_$*
+	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_xcheck </dev/null >$(PNR_DIR)/gate_$*/xcheck.log 2>&1; \
+	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/xcheck.log; \
+	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/xcheck.log
