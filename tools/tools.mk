@@ -35,3 +35,6 @@ EQUIV_RUN = tools/eqcheck.sh
 
 # Commands the layout target needs
 PNR_TOOLS = gatesyn laypnr poppy eqcheck
+
+# Layout flow variables of the router: virtual clocks follow the clock tree
+LAYOUT_FLOW_VARS = PNR_ALIGN_VIRTUAL_CLOCKS=1
