@@ -1,7 +1,13 @@
 # CLOCK
 set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# The port delays are given against a virtual copy of clk, which stands for the
+# registers on the far side. Their tree is taken to be as long as this block's
+# own, so layout has the virtual clock follow the insertion delay of clk, and
+# the tree does not count against the ports.
+create_clock -name clk_io -period $clk_period
+set_clock_uncertainty 50 [get_clocks {clk clk_io}]
 
 # PORT DELAYS
 # Every interface of the controller is registered on the far side, in the PCIe
@@ -13,10 +19,10 @@ set out_max [expr {0.25 * $clk_period}]
 set out_min 30
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -clock clk -max $in_max $data_inputs
-set_input_delay -clock clk -min $in_min $data_inputs
-set_output_delay -clock clk -max $out_max [all_outputs]
-set_output_delay -clock clk -min $out_min [all_outputs]
+set_input_delay -clock clk_io -max $in_max $data_inputs
+set_input_delay -clock clk_io -min $in_min $data_inputs
+set_output_delay -clock clk_io -max $out_max [all_outputs]
+set_output_delay -clock clk_io -min $out_min [all_outputs]
 
 # PORT LOADS
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
