@@ -11,7 +11,7 @@ PNR_REPORTS = $(PNR_DIR)/$*/reports/asap7/$*/base
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_DIR)/$* \
-  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_NUM_CORES) \
+  OPENROAD_EXE=$(LAYOUT_EXE) $(LAYOUT_FLOW_VARS) NUM_CORES=$(PNR_NUM_CORES) \
   PNR_DESIGN=$* PNR_NETLIST=$(abspath $(BUILD))/syn/$*/hn_top.v \
   PNR_SDC=$(abspath syn/hn_top.sdc) PNR_MACROS="$(SYN_MACROS)" PNR_HOOKS=$(abspath syn/pnr)
 
@@ -74,3 +74,8 @@ pnr-gate_xcheck-%:
 	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_xcheck </dev/null >$(PNR_DIR)/gate_$*/xcheck.log 2>&1; \
 	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/xcheck.log; \
 	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/xcheck.log
+
+# Goes on from the last finished step of an earlier layout run
+pnr-resume-%:
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
+	test -f $(PNR_RESULTS)/6_final.gds
