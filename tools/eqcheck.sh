@@ -49,6 +49,8 @@ if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$work/in/ref.findings"; t
 fi
 
 # JOB
+# Registers start from the reset, in which rst_ni is low, so that state codes
+# that synthesis chose need not match the RTL's power-up values.
 lib_list=$(IFS=,; echo "${libs[*]}")
 cat >"$work/job.yaml" <<JOB
 input_paths:
@@ -61,6 +63,8 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
+reset: {rst_ni: 0}
+reset_cycles: 4
 hints: ['in/stages']
 threads: $threads
 budget_wall_s: $wall
