@@ -20,11 +20,11 @@ pnr:
 	@passed=0; failed=0; \
 	for design in $(PNR_DESIGNS); do \
 	  for step in $(PNR_STEPS); do \
-	    log=$(PNR_DIR)/$$design-$$step.log; start=$$SECONDS; \
+	    log=$(PNR_DIR)/$$design-$$step.log; start=$$(date +%s); \
 	    if $(MAKE) --no-print-directory pnr-$$step-$$design >$$log 2>&1; then \
-	      passed=$$((passed + 1)); echo "PASS  $$design $$step ($$((SECONDS - start))s)"; \
+	      passed=$$((passed + 1)); echo "PASS  $$design $$step ($$(($$(date +%s) - start))s)"; \
 	    else \
-	      failed=$$((failed + 1)); echo "FAIL  $$design $$step ($$((SECONDS - start))s), log $$log"; \
+	      failed=$$((failed + 1)); echo "FAIL  $$design $$step ($$(($$(date +%s) - start))s), log $$log"; \
 	      tail -n 12 $$log | sed 's/^/    /'; \
 	    fi; \
 	    if [ $$step = report ]; then sed -n '/^  /p' $$log; fi; \
@@ -51,7 +51,7 @@ pnr-report-%:
 # The routed netlist against the RTL of the same file list and defines
 PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 pnr-equiv-%:
-	LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" EQUIV_THREADS=$(PNR_NUM_CORES) \
+	@LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" EQUIV_THREADS=$(PNR_NUM_CORES) \
 	  $(EQUIV_RUN) $(SYN_F_$*) $(PNR_EQUIV_NETLIST) $(BUILD)/syn/$*/stages $(PNR_DIR)/equiv_$* \
 	  $(SYN_DEFINES_$*)
 

@@ -54,7 +54,7 @@ def count_drc(path):
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if re.match(r"\s*violation type:", line):
             count += 1
-        elif not re.match(r"\s*(srcs:|congestion information:|bbox\s*=|\S.*\(.*\)|$)", line):
+        elif not re.match(r"\s*(srcs:|congestion information:|bbox\s*=|$)", line):
             fail(f"{path}:{number}: unparsed line: {line!r}")
     return count
 
