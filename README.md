@@ -90,7 +90,7 @@ We changed these flow settings from their defaults:
 
 ### Layout results
 
-Neither layout reached GDS in the session in which `make pnr` was written, so no routed netlist exists yet and the pass criteria are not met. The boot build was laid out whole. Its run was stopped once at the clock tree step to move the port delays onto the virtual clock and went on from the placed design (`make pnr-resume-boot`), because the steps before the clock tree time with ideal clocks and are the same under both SDCs. The enterprise build at 64 queue pairs was synthesized and passed both gate-level runs, but its layout was not started, because layouts run one at a time and the boot layout had not finished. The machine was shared, with a load of 30 to 50 on eight cores, and each step took several times its usual time.
+Neither layout has reached GDS yet, so no routed netlist exists and the pass criteria are not met. The boot build was laid out whole. Its run was stopped once at the clock tree step to move the port delays onto the virtual clock and went on from the placed design (`make pnr-resume-boot`), because the steps before the clock tree time with ideal clocks and are the same under both SDCs. The enterprise build at 64 queue pairs was synthesized and passed both gate-level runs, but its layout was not started, because layouts run one at a time and the boot layout had not finished. The build machine was shared, with a load of 30 to 50 on eight cores, and the layout process got about half a core of the four it asked for.
 
 | Figure | Target | Boot, whole | Enterprise at 64 queue pairs | Make target |
 |---|---|---|---|---|
@@ -107,9 +107,8 @@ Neither layout reached GDS in the session in which `make pnr` was written, so no
 
 The setup miss is the combinational path from the APB address through the register decode of `hn_beif` to `fw_apb_pslverr_o`. The input and output delays take 938 ps of the 1,826 ps that the uncertainty leaves, so it must be registered in the RTL. The hold misses come from the constraints, not the RTL:
 
-- The SDC's 50 ps clock uncertainty counts for hold as well. With ideal clocks 64,574 endpoints miss hold by up to 50 ps at BC, and their repair fills the rows where it is needed, so pass after pass is undone. A hold uncertainty without the clock's jitter is the next thing to try.
-- The virtual clock has one latency for both corners (282 ps early, 577 ps late, from the fastest arrival at BC to the slowest at WC), so ports read worse than they are. The first hold pass reported its worst miss, 289 ps, at `u_regs.id_q`, which is loaded from `s_axi_awid_i` and `s_axi_arid_i`. One timing mode per corner would give each corner its own latency.
-
+- The SDC's 50 ps clock uncertainty counts for hold as well, so a path from one register to the next with less delay than that misses hold. After the clock tree the first layout found 65,816 endpoints that miss hold (`make pnr-layout-boot`). In the second run the router reports that these fixes fill the rows where they are needed, so pass after pass is undone. A hold uncertainty without the clock's jitter is the next thing to try.
+- The virtual clock has one latency for both corners (282 ps early, 577 ps late, from the fastest arrival at BC to the slowest at WC), so ports read worse than they are. The hold repair of the second run began with its worst miss, 289 ps, at `u_regs.id_q`, which is loaded from `s_axi_awid_i` and `s_axi_arid_i`. One timing mode per corner would give each corner its own latency.
 
 ## Known issues
 
