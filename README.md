@@ -107,7 +107,7 @@ Neither layout has reached GDS yet, so no routed netlist exists and the pass cri
 
 The setup miss is the combinational path from the APB address through the register decode of `hn_beif` to `fw_apb_pslverr_o`. The input and output delays take 938 ps of the 1,826 ps that the uncertainty leaves, so it must be registered in the RTL. The hold misses come from the constraints, not the RTL:
 
-- The SDC's 50 ps clock uncertainty counts for hold as well, so a path from one register to the next with less delay than that misses hold. After the clock tree the first layout found 65,816 endpoints that miss hold (`make pnr-layout-boot`). In the second run the router reports that these fixes fill the rows where they are needed, so pass after pass is undone. A hold uncertainty without the clock's jitter is the next thing to try.
+- The SDC's 50 ps clock uncertainty counts for hold as well, so a path from one register to the next with less delay than that misses hold. After the clock tree the first layout found 65,816 endpoints that miss hold (`make pnr-layout-boot`). In the second run about 2,200 of these fixes found no room near their cells, because the rows there are full, and the repair went back and forth without converging. A hold uncertainty without the clock's jitter is the next thing to try.
 - The virtual clock has one latency for both corners (282 ps early, 577 ps late, from the fastest arrival at BC to the slowest at WC), so ports read worse than they are. The hold repair of the second run began with its worst miss, 289 ps, at `u_regs.id_q`, which is loaded from `s_axi_awid_i` and `s_axi_arid_i`. One timing mode per corner would give each corner its own latency.
 
 ## Known issues
