@@ -95,10 +95,12 @@ Neither layout has reached GDS yet, so no routed netlist exists and the pass cri
 | Figure | Target | Boot, whole | Enterprise at 64 queue pairs | Make target |
 |---|---|---|---|---|
 | Cells in the synthesis netlist | | 327,245 (83,990 registers), 138 macros | 379,519 (95,495 registers), 350 macros | `make pnr-synth-NAME` |
+| Cells after the clock tree step | | 444,802 with taps and hold buffers, 138 macros | not laid out | `make pnr-resume-boot` |
 | Die | | 425.7 x 425.7 um at 50% utilization | not laid out | `make pnr-layout-boot` |
 | Worst setup slack, WC, after detailed placement (ideal clock) | 0 ps or more | -190.6 ps (`fw_apb_paddr_i` to `fw_apb_pslverr_o`) | not laid out | `make pnr-layout-boot` |
-| Worst setup slack, WC, after clock tree repair | 0 ps or more | -248.6 ps, 34 endpoints (same path) | not laid out | `make pnr-resume-boot` |
-| Worst hold slack after clock tree repair | 0 ps or more | -86.2 ps at `s_axi_arready_o` after 17 repair passes, not converged when the session ended | not laid out | `make pnr-resume-boot` |
+| Worst setup slack after the clock tree step | 0 ps or more | -225.1 ps, 33 endpoints (same path) | not laid out | `make pnr-resume-boot` |
+| Shortest clock period of register to register paths after the clock tree step | 1,876 ps | 1,862.8 ps (536.8 MHz) | not laid out | `make pnr-resume-boot` |
+| Worst hold slack after the clock tree step | 0 ps or more | -84.2 ps, 18,488 endpoints, after 74,156 hold buffers | not laid out | `make pnr-resume-boot` |
 | Routed nets, router DRC violations | all, 0 | not reached | not reached | `make pnr` |
 | Equivalence of the routed netlist | proved | not run (no routed netlist) | not run | `make pnr` |
 | Equivalence of the synthesis netlist | proved | no answer (exit 2) without a named reset; the run with `rst_ni` named had not ended | not run | `make pnr-equiv-boot PNR_EQUIV_NETLIST=...` |
