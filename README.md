@@ -101,9 +101,9 @@ Neither layout has reached GDS yet, so no routed netlist exists and the pass cri
 | Worst setup slack after the clock tree step | 0 ps or more | -225.1 ps, 33 endpoints (same path) | not laid out | `make pnr-resume-boot` |
 | Shortest clock period of register to register paths after the clock tree step | 1,876 ps | 1,862.8 ps (536.8 MHz) | not laid out | `make pnr-resume-boot` |
 | Worst hold slack after the clock tree step | 0 ps or more | -84.2 ps, 18,488 endpoints, after 74,156 hold buffers | not laid out | `make pnr-resume-boot` |
-| Worst setup slack after global routing | 0 ps or more | -226.5 ps, 35 endpoints | not laid out | `make pnr-resume-boot` |
+| Worst setup slack after global routing | 0 ps or more | -226.5 ps, 35 endpoints (`fw_apb_paddr_i` to `fw_apb_pslverr_o`, WC) | not laid out | `make pnr-resume-boot` |
 | Shortest clock period of register to register paths after global routing | 1,876 ps | 1,747.3 ps (572.3 MHz) | not laid out | `make pnr-resume-boot` |
-| Worst hold slack after global routing | 0 ps or more | -108.8 ps, one endpoint (removal check at BC) | not laid out | `make pnr-resume-boot` |
+| Worst hold slack after global routing | 0 ps or more | -108.8 ps, one endpoint (`fw_apb_pwdata_i` to `fw_apb_pslverr_o`, BC) | not laid out | `make pnr-resume-boot` |
 | Router DRC violations | 0 | 5,485 after the second of the router's iterations, still running | not laid out | `make pnr-resume-boot` |
 | Routed nets, final router DRC count | all, 0 | not reached | not reached | `make pnr` |
 | Equivalence of the routed netlist | proved | not run (no routed netlist) | not run | `make pnr` |
@@ -113,7 +113,7 @@ Neither layout has reached GDS yet, so no routed netlist exists and the pass cri
 
 The setup miss is the combinational path from the APB address through the register decode of `hn_beif` to `fw_apb_pslverr_o`. The input and output delays take 938 ps of the 1,826 ps that the uncertainty leaves, so it must be registered in the RTL. Register to register paths meet the clock with margin after global routing.
 
-After global routing one hold check fails: the removal check of the asynchronous clear of `u_dma.tail_q` from the reset synchronizer `u_rst_sync.sync_q`, at BC. The reset tree is built as a buffered data net, and the flow reports a clock skew of about 180 ps. Two more findings on hold, both from the constraints:
+After global routing one hold check fails at BC, from the APB write data through the same combinational logic to `fw_apb_pslverr_o`. A path from port to port is launched and captured by the virtual clock, whose one latency spans both corners (see below), so it reads about 300 ps of skew. Registering the response removes this path too. We found two more things about hold, both from the constraints:
 
 - The SDC's 50 ps clock uncertainty counts for hold as well, so a path from one register to the next with less delay than that misses hold. After the clock tree the first layout found 65,816 endpoints that miss hold (`make pnr-layout-boot`), and in the second run the clock tree step counts 74,156 hold buffers and the global routing step 27,260. A hold uncertainty without the clock's jitter is the next thing to try.
 - The virtual clock has one latency for both corners (282 ps early, 577 ps late, from the fastest arrival at BC to the slowest at WC), so ports read worse than they are. The hold repair of the second run began with its worst miss, 289 ps, at `u_regs.id_q`, which is loaded from `s_axi_awid_i` and `s_axi_arid_i`. One timing mode per corner would give each corner its own latency.
