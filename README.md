@@ -124,7 +124,7 @@ Each line is a listed known issue or a part not built, with its reason.
 
 - Timing misses 533 MHz before layout by 17 ps (boot, enterprise at 64 queue pairs) and 36 ps (full enterprise) in `make synth`, after two rounds of RTL fixes. The three paths are named under the measured results.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
-- Neither layout has reached GDS, so the routed nets, the final router DRC count, the timing after detailed routing and the equivalence of the routed netlist are not measured, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer, because it paired no register of the RTL with one of the netlist. The layout results list how far each run got and why. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
+- Neither layout has reached GDS, so the routed nets, the final router DRC count, the timing after detailed routing and the equivalence of the routed netlist are not measured, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s: it found no relation between the registers, and 4,469 registers of the RTL had no partner in the netlist. The layout results list how far each run got and why. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
 - The proofs of `make formal` are bounded at 17 cycles, which does not reach a tag's second hand-out or the first post after a CQ wraps. Simulation of the same properties covers those.
 - No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
 - An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
