@@ -90,7 +90,7 @@ We changed these flow settings from their defaults:
 
 ### Layout results
 
-Neither layout has reached GDS yet, so no routed netlist exists and the pass criteria are not met. The boot build was laid out whole up to detailed routing, which was stopped while it still had violations to clear. Its run was stopped once at the clock tree step to move the port delays onto the virtual clock and went on from the placed design (`make pnr-resume-boot`), because the steps before the clock tree time with ideal clocks and are the same under both SDCs. The enterprise build at 64 queue pairs was synthesized and passed both gate-level runs, but its layout was not started, because layouts run one at a time and the boot layout had not finished. The build machine was shared, with a load of 30 to 50 on eight cores, and the layout process got about half a core of the four it asked for.
+Neither layout has reached GDS yet, so no routed netlist exists and the pass criteria are not met. The boot build was laid out whole through detailed routing, which ended with 6,686 violations (475 of them shorts) once their count stopped falling. The final report step then failed, because extraction refuses a layout with shorts, so no GDS and no figures report were written. Its run was stopped once at the clock tree step to move the port delays onto the virtual clock and went on from the placed design (`make pnr-resume-boot`), because the steps before the clock tree time with ideal clocks and are the same under both SDCs. The enterprise build at 64 queue pairs was synthesized and passed both gate-level runs, but its layout was not started, because layouts run one at a time and the boot layout had not finished. The build machine was shared, with a load of 30 to 50 on eight cores, and the layout process got about half a core of the four it asked for.
 
 | Figure | Target | Boot, whole | Enterprise at 64 queue pairs | Make target |
 |---|---|---|---|---|
@@ -104,9 +104,9 @@ Neither layout has reached GDS yet, so no routed netlist exists and the pass cri
 | Worst setup slack after global routing | 0 ps or more | -226.5 ps, 35 endpoints (`fw_apb_paddr_i` to `fw_apb_pslverr_o`, WC) | not laid out | `make pnr-resume-boot` |
 | Shortest clock period of register to register paths after global routing | 1,876 ps | 1,747.3 ps (572.3 MHz) | not laid out | `make pnr-resume-boot` |
 | Worst hold slack after global routing | 0 ps or more | -108.8 ps, one endpoint (`fw_apb_pwdata_i` to `fw_apb_pslverr_o`, BC) | not laid out | `make pnr-resume-boot` |
-| Router DRC violations during detailed routing | 0 | 36,026, 9,429, 5,485, 5,338, 4,524, 3,760, 2,020 and 6,686 over its first reports; stopped while still routing | not laid out | `make pnr-resume-boot` |
-| Routed nets, final router DRC count | all, 0 | not reached | not reached | `make pnr` |
-| Equivalence of the routed netlist | proved | not run (no routed netlist) | not run | `make pnr` |
+| Router DRC violations at the end of detailed routing | 0 | 6,686 (2,895 metal spacing, 1,396 and 1,094 end of line, 574 corner spacing, 475 shorts, 243 cut spacing, 9 cut shorts), down from 36,026 after the first pass | not laid out | `make pnr-resume-boot` |
+| Unrouted nets | 0 | not measured (the final report step failed) | not laid out | `make pnr` |
+| Equivalence of the routed netlist | proved | not run (no time was left) | not run | `make pnr` |
 | Equivalence of the synthesis netlist | proved | no answer (exit 2) in 3,600 s, with 4,469 registers of the RTL paired with none of the netlist | not run | `make pnr-equiv-boot PNR_EQUIV_NETLIST=...` |
 | Top-level `smoke` test on the synthesis netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same | `make pnr-gate_xcheck-NAME` |
@@ -124,7 +124,7 @@ Each line is a listed known issue or a part not built, with its reason.
 
 - Timing misses 533 MHz before layout by 17 ps (boot, enterprise at 64 queue pairs) and 36 ps (full enterprise) in `make synth`, after two rounds of RTL fixes. The three paths are named under the measured results.
 - RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
-- Neither layout has reached GDS, so the routed nets, the final router DRC count, the timing after detailed routing and the equivalence of the routed netlist are not measured, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s: it found no relation between the registers, and 4,469 registers of the RTL had no partner in the netlist. The layout results list how far each run got and why. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
+- Neither layout has reached GDS. The boot layout ends detailed routing with 6,686 DRC violations, so its final report, timing after routing and unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s: it found no relation between the registers, and 4,469 registers of the RTL had no partner in the netlist. The layout results list how far each run got and why. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
 - The proofs of `make formal` are bounded at 17 cycles, which does not reach a tag's second hand-out or the first post after a CQ wraps. Simulation of the same properties covers those.
 - No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
 - An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
