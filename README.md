@@ -90,7 +90,7 @@ We changed these flow settings from their defaults:
 
 ### Layout results
 
-Neither layout has reached GDS yet, so no routed netlist exists and the pass criteria are not met. The boot build was laid out whole through detailed routing, which ended with 6,686 violations (475 of them shorts) once their count stopped falling. The final report step then failed, because extraction refuses a layout with shorts, so no GDS and no figures report were written. Its run was stopped once at the clock tree step to move the port delays onto the virtual clock and went on from the placed design (`make pnr-resume-boot`), because the steps before the clock tree time with ideal clocks and are the same under both SDCs. The enterprise build at 64 queue pairs was synthesized and passed both gate-level runs, but its layout was not started, because layouts run one at a time and the boot layout had not finished. The build machine was shared, with a load of 30 to 50 on eight cores, and the layout process got about half a core of the four it asked for.
+Neither layout has reached GDS yet, and the pass criteria are not met. The boot build was laid out whole through detailed routing, which ended with 6,686 violations (475 of them shorts) once their count stopped falling. The final report step then failed, because extraction refuses a layout with shorts, so no GDS and no figures report were written. Its run was stopped once at the clock tree step to move the port delays onto the virtual clock and went on from the placed design (`make pnr-resume-boot`), because the steps before the clock tree time with ideal clocks and are the same under both SDCs. The enterprise build at 64 queue pairs was synthesized and passed both gate-level runs, but its layout was not started, because layouts run one at a time and the boot layout had not finished. The build machine was shared, with a load of 30 to 50 on eight cores, and the layout process got about half a core of the four it asked for.
 
 | Figure | Target | Boot, whole | Enterprise at 64 queue pairs | Make target |
 |---|---|---|---|---|
