@@ -27,7 +27,7 @@ test: SIM_INIT_SEED = @INIT_SEED@
 
 OPEN_TOOLS = $(VERILATOR) verilator_coverage $(SLANG) yosys sby eqy python3
 
-.PHONY: all tools-check lint elab test coverage model synth formal mutants clean
+.PHONY: all tools-check lint elab test coverage model synth formal mutants pnr clean
 
 all: lint elab test
 
@@ -71,6 +71,8 @@ synth-%:
 	@cat $(BUILD)/syn/$*/paths_summary.txt
 	@cat $(BUILD)/syn/$*/units.txt
 	@cat $(BUILD)/syn/$*/macros.txt
+
+include syn/pnr/pnr.mk
 
 test:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
