@@ -105,7 +105,7 @@ Second round
      - The host stops consuming one CQ. Commands bound to it are fetched, hold tags and wait for room, until every tag is held. Other SQs stop, and admin commands (among them the Delete that would fix it) cannot get a tag.
      - high
      - A CQ slot is reserved when a batch is claimed, so a command never waits for room while holding a tag, and the admin SQ has 16 tags of its own.
-     - ``make test``: ``top_cq_full_*`` (four SQs on a CQ of 3 entries), ``top_sq_sleep_*`` (an SQ stalled on a full CQ of 2 entries while other SQs and admin commands run), ``unit_qctx``, and ``make formal`` (CQ reservation property, bounded)
+     - ``make test``: ``top_cq_full_*`` (four SQs on a CQ of 3 entries), ``top_sq_sleep_*`` (an SQ stalled on a full CQ of 2 entries while other SQs and admin commands run), ``unit_qctx``, and ``make formal`` (the reservation rule of the CQ pipe, proved without a bound)
    * - 5
      - A host builds an SGL whose Segment descriptor points to a segment holding only a Segment descriptor that points back. The walk never ends, its context stays pinned, and other DATA requests starve.
      - high

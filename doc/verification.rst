@@ -885,21 +885,6 @@ Known limits
 - Random initial states are run with seed 1 in the boot build and seeds 1
   to 3 in the enterprise build. Seeds 1 to 5 of both builds passed when they
   were last run by hand.
-- The 65,536-entry queue is created and used but not wrapped, because that
-  takes 65,536 commands.
-- Abort Command Limit Exceeded is not provoked, because the number of Aborts
-  waiting at the engine depends on timing.
-  is not resolved, and the simulator's results are the reference. Of the
-  queue, reset and abort tests, ``abort_states``, ``cq_recreate`` and
-  ``cmb_queues`` were run under Verilator and fail the same way (the others
-  were not run there). That build left out ``delete_sq_held`` and
-  ``reset_cmd_held``, because their forked blocks write associative arrays
-  of the enclosing task, and Verilator's C++ for those writes does not
-  compile.
-- From a random initial state (the simulator's two-state random option on
-  ``hn_top``), some valid outputs are still high at the first clock edge after
-  ``rst_ni`` falls at time 0, and low from the second edge on. Such runs use
-  ``+RST_CHECK_FROM=1``, and ``rand_mix`` passes that way.
 - Whether an Abort of a command fetched and not yet taken by the FTL ends
   with Command Abort Requested or reaches the FTL depends on timing. In
   ``abort_states`` the target always reached the FTL, so the other outcome is
