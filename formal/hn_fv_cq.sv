@@ -390,8 +390,8 @@ module hn_fv_cq
   assign c_valid = u_cq.c_valid_q;
   assign c_op = u_cq.c_op_q;
   for (genvar q = 0; q < NumQueues; q++) begin : g_mem
-    assign cfg_mem[q] = u_cq.u_cfg_ram.mem_q[q];
-    assign ptr_mem[q] = u_cq.u_ptr_ram.mem_q[q];
+    assign cfg_mem[q] = u_cq.u_cfg_ram.g_flops.g_memory.mem_q[q];
+    assign ptr_mem[q] = u_cq.u_ptr_ram.g_flops.g_memory.mem_q[q];
   end
 
   // Cycles an offered op that is not held has waited, and ops of other
@@ -422,14 +422,14 @@ module hn_fv_cq
     end
   end
 
-  `HN_FV_PROVE(3, inv_last_a, !rst_ni || (32'(u_cq.last_q) < CqInputs))
+  `HN_FV_PROVE(3, inv_last_a, !rst_ni || (32'(u_cq.u_pick.last_q) < CqInputs))
 
   for (genvar i = 0; i < CqInputs; i++) begin : g_progress
     // Inputs ahead of this one in the round-robin order, itself included
     logic [WaitW-1:0] turn;
 
-    assign turn = (32'(u_cq.last_q) < i) ? WaitW'(i - 32'(u_cq.last_q)) :
-        WaitW'(i + CqInputs - 32'(u_cq.last_q));
+    assign turn = (32'(u_cq.u_pick.last_q) < i) ? WaitW'(i - 32'(u_cq.u_pick.last_q)) :
+        WaitW'(i + CqInputs - 32'(u_cq.u_pick.last_q));
 
     // An op offered without hold is taken within 2 * CqInputs cycles
     `HN_FV_PROVE(5, accept_bound_a, !rst_ni || (32'(wait_q[i]) < AcceptBound))

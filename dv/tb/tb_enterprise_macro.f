@@ -8,4 +8,5 @@
 ../../dv/tb/tb_hn_ftl.sv
 ../../dv/tb/tb_hn_fw.sv
 ../../dv/tb/tb_hn_msix.sv
+../../dv/tb/tb_hn_cover.sv
 ../../dv/tb/tb_hn_top.sv
