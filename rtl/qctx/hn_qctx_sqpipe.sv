@@ -385,8 +385,19 @@ module hn_qctx_sqpipe
   logic c_end_bound;  // the grant reaches the queue end
   logic c_page_bound;  // the grant reaches the page end
   logic c_can_fetch;
-  logic [SizeW-1:0] c_fetch_inc;
+  logic c_take_avail;
+  logic c_take_end;
+  logic c_take_page;
+  logic [SizeW-1:0] c_fetch_by_limit;
+  logic [SizeW-1:0] c_fetch_by_avail;
+  logic [SizeW-1:0] c_fetch_by_end;
+  logic [SizeW-1:0] c_fetch_by_page;
+  logic [QCntW-1:0] c_owed_by_limit;
+  logic [QCntW-1:0] c_owed_by_avail;
+  logic [QCntW-1:0] c_owed_by_end;
+  logic [QCntW-1:0] c_owed_by_page;
   logic [SizeW-1:0] c_fetch_fwd;
+  logic [QCntW-1:0] c_owed_new;
   logic [DiffW-1:0] c_fetch_wrap;
   logic [DiffW-1:0] c_head_wrap;
   logic [QIdxW-1:0] c_fetch_new;
@@ -450,16 +461,52 @@ module hn_qctx_sqpipe
   assign c_can_fetch = c_qvalid_q && !c_deleting_q &&
       (!c_list_q || c_view_q.in_cur || c_view_q.in_next);
 
+  // Fetch pointer and outstanding count are summed for every bound ahead of
+  // the compares, which then only select a sum. An adder behind the compares
+  // did not meet the clock.
+  function automatic logic [SizeW-1:0] fetch_after(
+      input logic [QIdxW-1:0] fetch, input logic [BatchW-1:0] count, input logic [SizeW-1:0] size);
+    logic [SizeW-1:0] sum;
+    sum = SizeW'(fetch) + SizeW'(count);
+    return (sum == size) ? '0 : sum;
+  endfunction
+
+  assign c_fetch_by_limit = fetch_after(c_ptr_q.fetch, c_limit8_q, c_size_q);
+  assign c_fetch_by_avail = fetch_after(c_ptr_q.fetch, c_avail8_q, c_size_q);
+  assign c_fetch_by_end = fetch_after(c_ptr_q.fetch, c_to_end8_q, c_size_q);
+  assign c_fetch_by_page = fetch_after(c_ptr_q.fetch, c_to_page_q, c_size_q);
+
+  assign c_owed_by_limit = c_ptr_q.outstanding + QCntW'(c_limit8_q);
+  assign c_owed_by_avail = c_ptr_q.outstanding + QCntW'(c_avail8_q);
+  assign c_owed_by_end = c_ptr_q.outstanding + QCntW'(c_to_end8_q);
+  assign c_owed_by_page = c_ptr_q.outstanding + QCntW'(c_to_page_q);
+
+  // Tied bounds hold equal values, so the first of them is taken
+  assign c_take_avail = c_avail_bound;
+  assign c_take_end = c_end_bound && !c_avail_bound;
+  assign c_take_page = c_page_bound && !c_avail_bound && !c_end_bound;
+
   always_comb begin
     c_grant = c_limit8_q;
-    if (c_avail8_q < c_grant) c_grant = c_avail8_q;
-    if (c_to_end8_q < c_grant) c_grant = c_to_end8_q;
-    if (c_to_page_q < c_grant) c_grant = c_to_page_q;
+    c_fetch_fwd = c_fetch_by_limit;
+    c_owed_new = c_owed_by_limit;
+    if (c_take_avail) begin
+      c_grant = c_avail8_q;
+      c_fetch_fwd = c_fetch_by_avail;
+      c_owed_new = c_owed_by_avail;
+    end
+    if (c_take_end) begin
+      c_grant = c_to_end8_q;
+      c_fetch_fwd = c_fetch_by_end;
+      c_owed_new = c_owed_by_end;
+    end
+    if (c_take_page) begin
+      c_grant = c_to_page_q;
+      c_fetch_fwd = c_fetch_by_page;
+      c_owed_new = c_owed_by_page;
+    end
     if (!c_can_fetch) c_grant = '0;
   end
-
-  assign c_fetch_inc = SizeW'(c_ptr_q.fetch) + SizeW'(c_grant);
-  assign c_fetch_fwd = (c_fetch_inc == c_size_q) ? '0 : c_fetch_inc;
   assign c_fetch_wrap = c_fetch_back_q[DiffW-1] ? c_fetch_back_q + DiffW'(c_size_q) :
       c_fetch_back_q;
   assign c_head_wrap = (c_head_sum_q >= DiffW'(c_size_q)) ? c_head_sum_q - DiffW'(c_size_q) :
@@ -504,10 +551,10 @@ module hn_qctx_sqpipe
       end
 
       SqOpClaim: begin
-        c_fetch_new = QIdxW'(c_fetch_fwd);
-        if (c_grant != '0) begin
+        if (c_grant_any) begin
+          c_fetch_new = QIdxW'(c_fetch_fwd);
           c_ptr_new.fetch = c_fetch_new;
-          c_ptr_new.outstanding = c_ptr_q.outstanding + QCntW'(c_grant);
+          c_ptr_new.outstanding = c_owed_new;
           c_ptr_we = 1'b1;
         end
         if (c_can_fetch) begin
@@ -518,7 +565,7 @@ module hn_qctx_sqpipe
           c_page_ok_we  = 1'b1;
           c_page_ok_new = !c_crossed || c_view_q.single || c_wflags_new.next_ok;
         end
-        c_rsp.ok = (c_grant != '0);
+        c_rsp.ok = c_grant_any;
         c_rsp.index = c_ptr_q.fetch;
         c_rsp.count = c_grant;
         c_rsp.addr = c_list_q ? c_view_q.slot_addr : {c_addr_hi, c_addr_lo_q[31:0]};
@@ -834,6 +881,13 @@ module hn_qctx_sqpipe
   `HN_ASSERT(consume_below_size_a,
              c_valid_q && c_qvalid_q && c_op_q.kind == SqOpConsume |-> c_op_q.value < c_size_q)
   `HN_ASSERT(grant_in_avail_a, c_valid_q |-> SizeW'(c_grant) <= c_avail_q)
+  `HN_ASSERT(grant_min_a, c_valid_q && c_can_fetch |-> (c_grant <= c_limit8_q) &&
+                          (c_grant <= c_avail8_q) && (c_grant <= c_to_end8_q) &&
+                          (c_grant <= c_to_page_q))
+  `HN_ASSERT(claim_sums_a, c_valid_q && c_grant_any
+                           |-> (c_owed_new == c_ptr_q.outstanding + QCntW'(c_grant)) &&
+                               (c_fetch_fwd == ((SizeW'(c_ptr_q.fetch) + SizeW'(c_grant) == c_size_q) ?
+                                                '0 : SizeW'(c_ptr_q.fetch) + SizeW'(c_grant))))
   `HN_ASSERT(avail_cap_a, c_valid_q && c_qvalid_q |-> (c_avail8_q == min8((QCntW + 1)'(c_avail_q)))
                                                      && (c_avail_big_q == (c_avail_q > SizeW'(MaxBatch))))
   `HN_ASSERT(end_cap_a, c_valid_q && c_qvalid_q |-> (c_to_end8_q == min8((QCntW + 1)'(c_size_q) -
