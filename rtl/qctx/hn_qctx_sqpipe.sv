@@ -388,15 +388,15 @@ module hn_qctx_sqpipe
   logic c_take_avail;
   logic c_take_end;
   logic c_take_page;
-  logic [SizeW-1:0] c_fetch_by_limit;
-  logic [SizeW-1:0] c_fetch_by_avail;
-  logic [SizeW-1:0] c_fetch_by_end;
-  logic [SizeW-1:0] c_fetch_by_page;
-  logic [QCntW-1:0] c_owed_by_limit;
-  logic [QCntW-1:0] c_owed_by_avail;
-  logic [QCntW-1:0] c_owed_by_end;
-  logic [QCntW-1:0] c_owed_by_page;
+  logic [BatchW-1:0] c_bound_min;  // the grant before the fetch check
+  logic [BatchW:0] c_fetch_low;
+  logic [SizeW-BatchW-1:0] c_fetch_high;
+  logic [SizeW-BatchW-1:0] c_fetch_high_inc;
+  logic [SizeW-1:0] c_fetch_inc;
   logic [SizeW-1:0] c_fetch_fwd;
+  logic [BatchW:0] c_owed_low;
+  logic [QCntW-BatchW-1:0] c_owed_high;
+  logic [QCntW-BatchW-1:0] c_owed_high_inc;
   logic [QCntW-1:0] c_owed_new;
   logic [DiffW-1:0] c_fetch_wrap;
   logic [DiffW-1:0] c_head_wrap;
@@ -461,52 +461,37 @@ module hn_qctx_sqpipe
   assign c_can_fetch = c_qvalid_q && !c_deleting_q &&
       (!c_list_q || c_view_q.in_cur || c_view_q.in_next);
 
-  // Fetch pointer and outstanding count are summed for every bound ahead of
-  // the compares, which then only select a sum. An adder behind the compares
-  // did not meet the clock.
-  function automatic logic [SizeW-1:0] fetch_after(
-      input logic [QIdxW-1:0] fetch, input logic [BatchW-1:0] count, input logic [SizeW-1:0] size);
-    logic [SizeW-1:0] sum;
-    sum = SizeW'(fetch) + SizeW'(count);
-    return (sum == size) ? '0 : sum;
-  endfunction
-
-  assign c_fetch_by_limit = fetch_after(c_ptr_q.fetch, c_limit8_q, c_size_q);
-  assign c_fetch_by_avail = fetch_after(c_ptr_q.fetch, c_avail8_q, c_size_q);
-  assign c_fetch_by_end = fetch_after(c_ptr_q.fetch, c_to_end8_q, c_size_q);
-  assign c_fetch_by_page = fetch_after(c_ptr_q.fetch, c_to_page_q, c_size_q);
-
-  assign c_owed_by_limit = c_ptr_q.outstanding + QCntW'(c_limit8_q);
-  assign c_owed_by_avail = c_ptr_q.outstanding + QCntW'(c_avail8_q);
-  assign c_owed_by_end = c_ptr_q.outstanding + QCntW'(c_to_end8_q);
-  assign c_owed_by_page = c_ptr_q.outstanding + QCntW'(c_to_page_q);
-
   // Tied bounds hold equal values, so the first of them is taken
   assign c_take_avail = c_avail_bound;
   assign c_take_end = c_end_bound && !c_avail_bound;
   assign c_take_page = c_page_bound && !c_avail_bound && !c_end_bound;
 
   always_comb begin
-    c_grant = c_limit8_q;
-    c_fetch_fwd = c_fetch_by_limit;
-    c_owed_new = c_owed_by_limit;
-    if (c_take_avail) begin
-      c_grant = c_avail8_q;
-      c_fetch_fwd = c_fetch_by_avail;
-      c_owed_new = c_owed_by_avail;
-    end
-    if (c_take_end) begin
-      c_grant = c_to_end8_q;
-      c_fetch_fwd = c_fetch_by_end;
-      c_owed_new = c_owed_by_end;
-    end
-    if (c_take_page) begin
-      c_grant = c_to_page_q;
-      c_fetch_fwd = c_fetch_by_page;
-      c_owed_new = c_owed_by_page;
-    end
-    if (!c_can_fetch) c_grant = '0;
+    c_bound_min = c_limit8_q;
+    if (c_take_avail) c_bound_min = c_avail8_q;
+    if (c_take_end) c_bound_min = c_to_end8_q;
+    if (c_take_page) c_bound_min = c_to_page_q;
   end
+
+  assign c_grant = c_can_fetch ? c_bound_min : '0;
+
+  // Only the low bits add the grant, and their carry selects an upper part
+  // incremented ahead of the compares. A full adder behind the compares did
+  // not meet the clock. The pointer wraps when the grant reaches the queue
+  // end, which the bound compares already tell.
+  assign c_fetch_low = (BatchW + 1)'(c_ptr_q.fetch[BatchW-1:0]) + (BatchW + 1)'(c_bound_min);
+  assign c_fetch_high = (SizeW - BatchW)'(c_ptr_q.fetch[QIdxW-1:BatchW]);
+  assign c_fetch_high_inc = c_fetch_high + 1'b1;
+  assign c_fetch_inc = {
+    c_fetch_low[BatchW] ? c_fetch_high_inc : c_fetch_high, c_fetch_low[BatchW-1:0]
+  };
+  assign c_fetch_fwd = (!c_end_big_q && c_end_bound) ? '0 : c_fetch_inc;
+
+  assign c_owed_low = (BatchW + 1)'(c_ptr_q.outstanding[BatchW-1:0]) + (BatchW + 1)'(c_bound_min);
+  assign c_owed_high = c_ptr_q.outstanding[QCntW-1:BatchW];
+  assign c_owed_high_inc = c_owed_high + 1'b1;
+  assign c_owed_new = {c_owed_low[BatchW] ? c_owed_high_inc : c_owed_high, c_owed_low[BatchW-1:0]};
+
   assign c_fetch_wrap = c_fetch_back_q[DiffW-1] ? c_fetch_back_q + DiffW'(c_size_q) :
       c_fetch_back_q;
   assign c_head_wrap = (c_head_sum_q >= DiffW'(c_size_q)) ? c_head_sum_q - DiffW'(c_size_q) :
