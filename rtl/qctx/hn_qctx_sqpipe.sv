@@ -266,8 +266,10 @@ module hn_qctx_sqpipe
 
   assign b_head_sum = DiffW'(b_ptr.head) + DiffW'(b_op_q.value);
   assign b_fetch_back = DiffW'(b_ptr.fetch) - DiffW'(b_op_q.value);
-  assign b_tail_back = DiffW'(b_ptr.tail) - DiffW'(b_size);
-  assign b_tail_ok = (b_op_q.value < b_size);
+  // Tail less qsize plus one, written as an add of the inverse to avoid the
+  // size incrementer in series with the subtract
+  assign b_tail_back = DiffW'(b_ptr.tail) + ~DiffW'(b_cfg.qsize);
+  assign b_tail_ok = (b_op_q.value <= QCntW'(b_cfg.qsize));
 
   // Stage C registers
   logic c_valid_q;
