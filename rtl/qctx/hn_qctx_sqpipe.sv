@@ -266,8 +266,10 @@ module hn_qctx_sqpipe
 
   assign b_head_sum = DiffW'(b_ptr.head) + DiffW'(b_op_q.value);
   assign b_fetch_back = DiffW'(b_ptr.fetch) - DiffW'(b_op_q.value);
-  assign b_tail_back = DiffW'(b_ptr.tail) - DiffW'(b_size);
-  assign b_tail_ok = (b_op_q.value < b_size);
+  // Tail less qsize plus one, written as an add of the inverse to avoid the
+  // size incrementer in series with the subtract
+  assign b_tail_back = DiffW'(b_ptr.tail) + ~DiffW'(b_cfg.qsize);
+  assign b_tail_ok = (b_op_q.value <= QCntW'(b_cfg.qsize));
 
   // Stage C registers
   logic c_valid_q;
@@ -385,8 +387,19 @@ module hn_qctx_sqpipe
   logic c_end_bound;  // the grant reaches the queue end
   logic c_page_bound;  // the grant reaches the page end
   logic c_can_fetch;
+  logic c_take_avail;
+  logic c_take_end;
+  logic c_take_page;
+  logic [BatchW-1:0] c_bound_min;  // the grant before the fetch check
+  logic [BatchW:0] c_fetch_low;
+  logic [SizeW-BatchW-1:0] c_fetch_high;
+  logic [SizeW-BatchW-1:0] c_fetch_high_inc;
   logic [SizeW-1:0] c_fetch_inc;
   logic [SizeW-1:0] c_fetch_fwd;
+  logic [BatchW:0] c_owed_low;
+  logic [QCntW-BatchW-1:0] c_owed_high;
+  logic [QCntW-BatchW-1:0] c_owed_high_inc;
+  logic [QCntW-1:0] c_owed_new;
   logic [DiffW-1:0] c_fetch_wrap;
   logic [DiffW-1:0] c_head_wrap;
   logic [QIdxW-1:0] c_fetch_new;
@@ -450,16 +463,37 @@ module hn_qctx_sqpipe
   assign c_can_fetch = c_qvalid_q && !c_deleting_q &&
       (!c_list_q || c_view_q.in_cur || c_view_q.in_next);
 
+  // Tied bounds hold equal values, so the first of them is taken
+  assign c_take_avail = c_avail_bound;
+  assign c_take_end = c_end_bound && !c_avail_bound;
+  assign c_take_page = c_page_bound && !c_avail_bound && !c_end_bound;
+
   always_comb begin
-    c_grant = c_limit8_q;
-    if (c_avail8_q < c_grant) c_grant = c_avail8_q;
-    if (c_to_end8_q < c_grant) c_grant = c_to_end8_q;
-    if (c_to_page_q < c_grant) c_grant = c_to_page_q;
-    if (!c_can_fetch) c_grant = '0;
+    c_bound_min = c_limit8_q;
+    if (c_take_avail) c_bound_min = c_avail8_q;
+    if (c_take_end) c_bound_min = c_to_end8_q;
+    if (c_take_page) c_bound_min = c_to_page_q;
   end
 
-  assign c_fetch_inc = SizeW'(c_ptr_q.fetch) + SizeW'(c_grant);
-  assign c_fetch_fwd = (c_fetch_inc == c_size_q) ? '0 : c_fetch_inc;
+  assign c_grant = c_can_fetch ? c_bound_min : '0;
+
+  // Only the low bits add the grant, and their carry selects an upper part
+  // incremented ahead of the compares. A full adder behind the compares did
+  // not meet the clock. The pointer wraps when the grant reaches the queue
+  // end, which the bound compares already tell.
+  assign c_fetch_low = (BatchW + 1)'(c_ptr_q.fetch[BatchW-1:0]) + (BatchW + 1)'(c_bound_min);
+  assign c_fetch_high = (SizeW - BatchW)'(c_ptr_q.fetch[QIdxW-1:BatchW]);
+  assign c_fetch_high_inc = c_fetch_high + 1'b1;
+  assign c_fetch_inc = {
+    c_fetch_low[BatchW] ? c_fetch_high_inc : c_fetch_high, c_fetch_low[BatchW-1:0]
+  };
+  assign c_fetch_fwd = (!c_end_big_q && c_end_bound) ? '0 : c_fetch_inc;
+
+  assign c_owed_low = (BatchW + 1)'(c_ptr_q.outstanding[BatchW-1:0]) + (BatchW + 1)'(c_bound_min);
+  assign c_owed_high = c_ptr_q.outstanding[QCntW-1:BatchW];
+  assign c_owed_high_inc = c_owed_high + 1'b1;
+  assign c_owed_new = {c_owed_low[BatchW] ? c_owed_high_inc : c_owed_high, c_owed_low[BatchW-1:0]};
+
   assign c_fetch_wrap = c_fetch_back_q[DiffW-1] ? c_fetch_back_q + DiffW'(c_size_q) :
       c_fetch_back_q;
   assign c_head_wrap = (c_head_sum_q >= DiffW'(c_size_q)) ? c_head_sum_q - DiffW'(c_size_q) :
@@ -504,10 +538,10 @@ module hn_qctx_sqpipe
       end
 
       SqOpClaim: begin
-        c_fetch_new = QIdxW'(c_fetch_fwd);
-        if (c_grant != '0) begin
+        if (c_grant_any) begin
+          c_fetch_new = QIdxW'(c_fetch_fwd);
           c_ptr_new.fetch = c_fetch_new;
-          c_ptr_new.outstanding = c_ptr_q.outstanding + QCntW'(c_grant);
+          c_ptr_new.outstanding = c_owed_new;
           c_ptr_we = 1'b1;
         end
         if (c_can_fetch) begin
@@ -518,7 +552,7 @@ module hn_qctx_sqpipe
           c_page_ok_we  = 1'b1;
           c_page_ok_new = !c_crossed || c_view_q.single || c_wflags_new.next_ok;
         end
-        c_rsp.ok = (c_grant != '0);
+        c_rsp.ok = c_grant_any;
         c_rsp.index = c_ptr_q.fetch;
         c_rsp.count = c_grant;
         c_rsp.addr = c_list_q ? c_view_q.slot_addr : {c_addr_hi, c_addr_lo_q[31:0]};
@@ -834,6 +868,13 @@ module hn_qctx_sqpipe
   `HN_ASSERT(consume_below_size_a,
              c_valid_q && c_qvalid_q && c_op_q.kind == SqOpConsume |-> c_op_q.value < c_size_q)
   `HN_ASSERT(grant_in_avail_a, c_valid_q |-> SizeW'(c_grant) <= c_avail_q)
+  `HN_ASSERT(grant_min_a, c_valid_q && c_can_fetch |-> (c_grant <= c_limit8_q) &&
+                          (c_grant <= c_avail8_q) && (c_grant <= c_to_end8_q) &&
+                          (c_grant <= c_to_page_q))
+  `HN_ASSERT(claim_sums_a, c_valid_q && c_grant_any
+                           |-> (c_owed_new == c_ptr_q.outstanding + QCntW'(c_grant)) &&
+                               (c_fetch_fwd == ((SizeW'(c_ptr_q.fetch) + SizeW'(c_grant) == c_size_q) ?
+                                                '0 : SizeW'(c_ptr_q.fetch) + SizeW'(c_grant))))
   `HN_ASSERT(avail_cap_a, c_valid_q && c_qvalid_q |-> (c_avail8_q == min8((QCntW + 1)'(c_avail_q)))
                                                      && (c_avail_big_q == (c_avail_q > SizeW'(MaxBatch))))
   `HN_ASSERT(end_cap_a, c_valid_q && c_qvalid_q |-> (c_to_end8_q == min8((QCntW + 1)'(c_size_q) -
