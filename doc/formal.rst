@@ -306,6 +306,14 @@ writes:
 To check that the miter can fail, the m09 task was run as a bounded check
 against mutant m06 (killed by its unit test), which it failed at step 9.
 
+The SGL walker later registered its descriptor line index and its segment-end
+test for timing. The miter now also holds the new registers (the line index
+and the segment-end flag beside the descriptor index of m09). The m12 proof
+closes on the current walker and runs in ``make formal``. The m09 induction
+no longer closes at depth 3, and depth 6 gave no answer either, so ``make
+formal`` leaves the m09 task out and the mutant list keeps m09 as a survivor
+argued equivalent.
+
 Simulation of the same properties
 ---------------------------------
 

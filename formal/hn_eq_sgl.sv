@@ -133,8 +133,8 @@ module hn_eq_sgl
   hn_sgl_walk_t gate_ram[NumCtx];
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ram
-    assign gold_ram[c] = u_gold.u_walk_ram.mem_q[c];
-    assign gate_ram[c] = u_gate.u_walk_ram.mem_q[c];
+    assign gold_ram[c] = u_gold.u_walk_ram.g_flops.g_memory.mem_q[c];
+    assign gate_ram[c] = u_gate.u_walk_ram.g_flops.g_memory.mem_q[c];
   end
 
   always_comb begin
@@ -156,6 +156,10 @@ module hn_eq_sgl
         (u_gold.block_left_q == u_gate.block_left_q) && (u_gold.take_q == u_gate.take_q) &&
         (u_gold.request_ends_q == u_gate.request_ends_q) && (u_gold.room_q == u_gate.room_q) &&
         (u_gold.desc_valid_q == u_gate.desc_valid_q) && (u_gold.desc_q == u_gate.desc_q) &&
+        (u_gold.entry_low_q == u_gate.entry_low_q) &&
+        (u_gold.host_lo_next_q == u_gate.host_lo_next_q) &&
+        (u_gold.piece_len_q == u_gate.piece_len_q) &&
+        (u_gold.skip_low_q == u_gate.skip_low_q) && (u_gold.take_done_q == u_gate.take_done_q) &&
         (u_gold.u_walk_ram.rdata_q == u_gate.u_walk_ram.rdata_q);
     same_ram = 1'b1;
     for (int c = 0; c < int'(NumCtx); c++) begin
@@ -189,7 +193,9 @@ module hn_eq_sgl
         (u_gold.walk_q.final_seg == u_gate.walk_q.final_seg) &&
         (u_gold.walk_q.empty_run == u_gate.walk_q.empty_run) &&
         (u_gold.win_valid_q == u_gate.win_valid_q);
-    differ_ok = (u_gold.walk_q.index == u_gate.walk_q.index) ||
+    differ_ok = ((u_gold.walk_q.index == u_gate.walk_q.index) &&
+                 (u_gold.line_index_q == u_gate.line_index_q) &&
+                 (u_gold.seg_at_last_q == u_gate.seg_at_last_q)) ||
         (u_gold.state_q inside {SglErr, SglIdle, SglLoad});
   end
 `endif
@@ -202,7 +208,8 @@ module hn_eq_sgl
 
   always_comb begin
     held = u_gold.win_ctx_q;
-    same_walk = (u_gold.walk_q == u_gate.walk_q);
+    same_walk = (u_gold.walk_q == u_gate.walk_q) && (u_gold.line_index_q == u_gate.line_index_q) &&
+        (u_gold.seg_at_last_q == u_gate.seg_at_last_q);
     differ_ok = (u_gold.win_valid_q == u_gate.win_valid_q) ||
         (!u_gold.win_valid_q &&
          (!u_gold.walk_valid_q[held] || gold_ram[held].root ||

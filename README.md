@@ -191,24 +191,16 @@ After global routing one hold check fails at BC, from the APB write data through
 
 Each line is a listed known issue or a part not built, with its reason.
 
-- Timing misses 533 MHz before layout by 53 ps (boot), 108 ps (enterprise at 64 queue pairs) and 101 ps (full enterprise) in `make synth` on the memory macros. The three paths are named under the measured results.
-- The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`). Layout has not been run to check either.
-- On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. The top-level reset tests pass on both configurations (`top_rst_pulse_*_macro`), but no test writes a RAM in that cycle and reads the word after reset without writing it again.
-- Layout (`make pnr`), equivalence of the routed netlist, the gate-level test from X and the fast-corner hold check have not been run. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
-- Timing misses 533 MHz before layout by 17 ps (boot, enterprise at 64 queue pairs) and 36 ps (full enterprise) in `make synth`, after two rounds of RTL fixes. The three paths are named under the measured results.
-- RAM wrappers hold behavioral arrays. Mapping them to the platform's fakeram macros (one macro column per write lane) is not written, so synthesis treats them as black boxes with the macros' pin timing. Two shapes have no macro on this platform (the mailbox, 8 x 527 bits, and the PRP entry banks, 256 x 64 bits).
-- Neither layout has reached GDS. The boot layout ends detailed routing with 6,686 DRC violations, so its final report, timing after routing and unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s: it found no relation between the registers, and 4,469 registers of the RTL had no partner in the netlist. The layout results list how far each run got and why. Coverage is not measured: Verilator builds the top-level testbench but passes only `smoke` and `latency`, because tests with many FTL commands at once fail under Verilator alone.
-- The proofs of `make formal` are bounded at 17 cycles, which does not reach a tag's second hand-out or the first post after a CQ wraps. Simulation of the same properties covers those.
-- No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped and Abort Command Limit Exceeded is never provoked.
+- Timing misses 533 MHz before layout. @SYNTH@ This is after two rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
+- Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin, and single paths above can move by that much.
+- The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
+- Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
+- On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
+- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written, and the completion engine is not proved. The CQ pipe is proved without a bound, in the boot build only. @FORMAL@
+- @COVERAGE@
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. No test holds that address back during a shutdown.
-- Of the 30 mutants of `make mutants`, 22 are killed, four are proved equivalent, and four survive without a finished proof. Two of these are waived (m19, m23) and two more (m09, m12), argued equivalent, exceed the limit of two waivers and stay here as known issues. Reasons are in `dv/mutants/known.tsv`.
-- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out. A bound that does (about 25 cycles) does not fit the time limit, and the invariants an induction proof needs are not written. Simulation of the same properties covers the second hand-out. The completion engine is not proved. The CQ pipe proof has no bound (see `doc/formal.rst`). `make formal` took 18 minutes on the shared 8-core machine, above the 8 minutes it aims at, because the tracker proof and two groups of the CQ pipe proof take 16 to 17 minutes each there.
-- No top-level test runs traffic on queues in the CMB; the queue context unit test covers them. PRP-list queues run at the top level only in `top_list_cq_wake_enterprise`. A 65,536-entry queue is used but never wrapped, Abort Command Limit Exceeded is never provoked, and no test sees a command aborted by SQ deletion, because the queue in front of `be_cmd` takes every held command first.
-- An SQ whose CQ is full is picked again and again, and each claim grants nothing, until the host frees a slot. This costs SQ pipe slots but no correctness. The model check's rule that such an SQ sleeps until its CQ has room is not built.
-- A reservation given back for a deleted SQ could meet a Delete and re-create of its CQ within a few cycles. No test reaches this window.
-- The `EvtFatalAxi` event does not carry the AXI response code that the specification puts in bits 9:8, and an FTL response of an unknown kind is logged but cannot set CSTS.CFS.
-- After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
-- Of the 30 mutants of `make mutants`, 22 are killed, six are proved equivalent (m09 and m12 by the miter proofs of `make formal`), and two survive without a finished proof and are waived (m19, m23). Reasons are in `dv/mutants/known.tsv`.
-- Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin.
-- The synthesis figures above were taken before the SQ sleep logic was added to the arbiter. A later `make synth-enterprise` alone gave 281,182 cells and -18 ps worst slack (in `hn_prp`), with the arbiter at 50,954 cells against 21,866 before, because every SQ keeps its sleep bit and bound CQ in flops. The boot and 64-queue-pair figures of the first known issue above are from later runs than the tables.
+- Whether an Abort of a command fetched and not yet taken by the FTL ends with Command Abort Requested or reaches the FTL depends on timing, and `top_abort_states_*` only sees the second outcome.
+- The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 51,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
+- Elaboration warns that reads of the flop arrays and FIFOs whose depth is not a power of two can pass the end of the array. The pointers never reach those values, but the reads are not clamped.
+- Of the 30 mutants of `make mutants`, two survive and are waived (m19, m23), and the others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
