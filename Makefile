@@ -80,8 +80,8 @@ test:
 # Line, branch and covergroup coverage of the whole list in Verilator, one build per configuration
 # The rows on the memory macro models are left out, because the macro arrays differ from the
 # flop arrays only inside the RAM wrappers. So are the wraps of the 65,536-entry queues, which
-# take most of an hour in the coverage build and reach no line that qwrap does not, and the
-# random read measurement runs 500 commands.
+# take most of an hour in the coverage build (the shorter qwrap test wraps queues there), and
+# the random read measurement runs 500 commands.
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	grep -v -e '_macro ' -e '^top_qwrap_max_' dv/tests.list | sed 's/+COUNT=20000/+COUNT=500/' \

@@ -569,6 +569,13 @@ list.
   it.
 - Exclusions are listed in ``dv/coverage_waivers.txt``, one a line with its
   reason, and the report counts them apart.
+- The run takes the test list without three kinds of row. The rows on the
+  memory macro models are left out, because the macro arrays differ from the
+  flop arrays only inside the RAM wrappers, so the macro arrays themselves are
+  not in the figures. ``qwrap_max`` is left out because its two wraps of
+  65,536-entry queues take most of an hour in the coverage build, and
+  ``qwrap`` wraps queues there. The random read measurement runs 500
+  commands instead of 20,000.
 - When ccache is installed, the Verilator runtime compiles once per run
   instead of once per build.
 

@@ -121,20 +121,21 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test` (`top_perf_rand_read_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.1%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.4%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds, whole test list | 90% each | 98.2% of lines, 96.4% of branch arms (70 of 76 runs finished, see `doc/verification.rst`) | `make coverage` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more | boot -53 ps, enterprise at 64 queue pairs -108 ps, enterprise at 512 queue pairs -101 ps (missed) | `make synth` |
+| Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.004 (0.777, 0.195, 0.028 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
+| Line and branch coverage of `rtl/`, both builds | 90% each | @COVFIG@ | `make coverage` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -102 ps, enterprise at 64 queue pairs -199 ps, enterprise at 512 queue pairs -106 ps (missed) | `make synth` |
 
-`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. It gives these figures, in which the macros count as cells and their Liberty area is included. The macro area is the count of each macro in `macros.txt` times its Liberty area.
+`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
 
-| Build | Cells | Registers | Area (um2) | Of which macros (um2) | Worst setup slack |
-|---|---|---|---|---|---|
-| Boot | 326,956 | 84,001 | 89,281 | 40,783 | -53 ps |
-| Enterprise, 64 queue pairs | 377,148 | 95,505 | 155,887 | 99,526 | -108 ps |
-| Enterprise, 512 queue pairs | 417,858 | 96,851 | 179,373 | 118,504 | -101 ps |
+| Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst path |
+|---|---|---|---|---|---|---|
+| Boot | 331,488 | 84,435 | 89,745 | 138 | -102 ps | SQ pipe consume op to the head field of the SQ pointer flop array (`u_qctx.u_sqpipe`) |
+| Enterprise, 64 queue pairs | 385,742 | 96,669 | 156,616 | 350 | -199 ps | SGL walker state to its line index (`u_prp.g_sgl.u_sgl.line_index_q`), then the interrupt aggregation array (-193 ps) |
+| Enterprise, 512 queue pairs | 450,732 | 103,537 | 184,328 | 411 | -106 ps | completion wait-list candidate to the list RAM read (`u_cpl.u_wait`) |
 
-Before the mapping, synthesis left every RAM wrapper as a black box, so the flop arrays of 4,096 bits or fewer now account for most of the registers. The paths that miss are unit logic, and none runs through a macro array's row select or output mux: the interrupt engine's vector decode into its aggregation flops (boot), the arbiter's pick in `hn_arb` (64 queue pairs) and the SQ claim's availability count in `hn_qctx` (512 queue pairs). Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says.
+Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says. The same paths moved by up to about 150 ps between runs during this work. In the runs before the memory macros were mapped, with the RAM wrappers as black boxes, the three builds met 533 MHz by 23, 53 and 7 ps.
 
 ## Layout
 
@@ -191,7 +192,7 @@ After global routing one hold check fails at BC, from the APB write data through
 
 Each line is a listed known issue or a part not built, with its reason.
 
-- Timing misses 533 MHz before layout. @SYNTH@ This is after two rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
+- Timing misses 533 MHz before layout. `make synth` gives -102 ps (boot), -199 ps (enterprise at 64 queue pairs) and -106 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The synthesis tool reports its own estimate of -0.8 ns to -5.6 ns for the same netlists since the port delays moved onto a virtual clock for layout, so it may have built the netlists for a looser clock; a run with the earlier constraints was not repeated. This is after two rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin, and single paths above can move by that much.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
 - Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
