@@ -569,7 +569,7 @@ list.
   it.
 - Exclusions are listed in ``dv/coverage_waivers.txt``, one a line with its
   reason, and the report counts them apart.
-- The run takes the test list without three kinds of row. The rows on the
+- The run takes the test list without two kinds of row. The rows on the
   memory macro models are left out, because the macro arrays differ from the
   flop arrays only inside the RAM wrappers, so the macro arrays themselves are
   not in the figures. ``qwrap_max`` is left out because its two wraps of
