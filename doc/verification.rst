@@ -634,7 +634,18 @@ before the handshake, so the models have not yet updated their state for it.
 Figures
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` (``JOBS=6``) on a
+The latest run of ``make coverage`` on the integrated RTL (before the wraps of
+the 65,536-entry queues were left out and the random read run shortened to
+500 commands) took 106 runs. We merged the coverage of the 103 that had ended
+(``top_qwrap_max_enterprise`` and the two random read runs of 2,000 commands
+were still running) and reported it with ``dv/cov_report.py``. It gave 98.9%
+of lines (5,083 of 5,138) and 97.1% of branch arms (2,276 of 2,345), and 87 of
+the 91 covergroup bins hit with the other four waived. The lowest units were
+``mport`` (88.6% of lines, 80.9% of branch arms) and ``beif`` (91.2% of branch
+arms). The two ``unit_beif`` runs failed in that build (listed as a known
+issue). The design cover property ``hn_trk.data_gate_cover_c`` was never hit.
+
+The figures below come from an earlier run of ``make coverage`` (``JOBS=6``) on a
 machine shared with other jobs, with a load average of 40 to 60 on eight
 cores. The run took 4,193 s of wall clock, of which the two top-level builds
 took 1,204 s and 1,263 s. Its compile jobs and simulations got about a sixth of
