@@ -181,7 +181,7 @@ Neither layout has reached GDS yet, and the pass criteria are not met. The boot 
 | Top-level `smoke` test on the synthesis netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same | `make pnr-gate_xcheck-NAME` |
 
-The setup miss is the combinational path from the APB address through the register decode of `hn_beif` to `fw_apb_pslverr_o`. The input and output delays take 938 ps of the 1,826 ps that the uncertainty leaves, so it must be registered in the RTL. Register to register paths meet the clock with margin after global routing.
+The setup miss is the combinational path from the APB address through the register decode of `hn_beif` to `fw_apb_pslverr_o`. The input and output delays take 938 ps of the 1,826 ps that the uncertainty leaves, so it must be registered in the RTL. The RTL now drives `pready`, `prdata` and `pslverr` from registers, but the layout has not been run again since. Register to register paths meet the clock with margin after global routing.
 
 After global routing one hold check fails at BC, from the APB write data through the same combinational logic to `fw_apb_pslverr_o`. A path from port to port is launched and captured by the virtual clock, whose one latency spans both corners (see below), so it reads about 300 ps of skew. Registering the response removes this path too. We found two more things about hold, both from the constraints:
 
