@@ -634,9 +634,18 @@ before the handshake, so the models have not yet updated their state for it.
 Figures
 ~~~~~~~
 
-The latest run of ``make coverage`` on the integrated RTL (before the wraps of
-the 65,536-entry queues were left out and the random read run shortened to
-500 commands) took 106 runs. We merged the coverage of the 103 that had ended
+The last run of ``make coverage`` on the final RTL, in a clean clone on eight
+cores that ran nothing else but the other CI targets, took 984 s, of which the
+builds took about five minutes. Every run ended, with 107 passed and 0 failed
+(the two ``unit_beif`` runs fail as listed known issues). It gave 98.9% of
+lines (5,133 of 5,189) and 97.0% of branch arms (2,293 of 2,365), and 87 of
+the 91 covergroup bins hit with the other four waived. ``mport`` is lowest
+(88.6% of lines, 80.9% of branch arms), then ``beif`` (91.2% of branch arms)
+and ``rst`` (92.7% of branch arms).
+
+An earlier run on the integrated RTL (before the wraps of the 65,536-entry
+queues were left out and the random read run shortened to 500 commands) took
+106 runs. We merged the coverage of the 103 that had ended
 (``top_qwrap_max_enterprise`` and the two random read runs of 2,000 commands
 were still running) and reported it with ``dv/cov_report.py``. It gave 98.9%
 of lines (5,083 of 5,138) and 97.1% of branch arms (2,276 of 2,345), and 87 of

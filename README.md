@@ -124,7 +124,7 @@ The targets are the requirements' figures.
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.4%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.004 (0.777, 0.195, 0.028 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 98.9% of lines, 97.1% of branch arms, 87 of 91 covergroup bins hit and 4 waived (from 103 of 106 runs, see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds | 90% each | 98.9% of lines, 97.0% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 984 s on eight cores; see `doc/verification.rst`) | `make coverage` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -102 ps, enterprise at 64 queue pairs -199 ps, enterprise at 512 queue pairs -106 ps (missed) | `make synth` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
@@ -198,7 +198,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
 - The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written, and the completion engine is not proved. The CQ pipe is proved without a bound, in the boot build only. `make formal` ended with 14 passed and 2 failed on the shared machine, where the tracker bound and two CQ proof groups took 16 to 18 minutes each. The two failures were the mutant miters, which no longer matched the RAM wrapper and the SGL walker; the m12 miter was then mended and passes alone, and m09 is listed as a survivor again.
-- The last `make coverage` run was not seen to its end with the final list: its figures come from 103 of 106 runs. Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
+- Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. No test holds that address back during a shutdown.
 - Whether an Abort of a command fetched and not yet taken by the FTL ends with Command Abort Requested or reaches the FTL depends on timing, and `top_abort_states_*` only sees the second outcome.
