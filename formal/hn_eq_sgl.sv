@@ -160,6 +160,9 @@ module hn_eq_sgl
         (u_gold.host_lo_next_q == u_gate.host_lo_next_q) &&
         (u_gold.piece_len_q == u_gate.piece_len_q) &&
         (u_gold.skip_low_q == u_gate.skip_low_q) && (u_gold.take_done_q == u_gate.take_done_q) &&
+        (u_gold.addr_mid_inc_q == u_gate.addr_mid_inc_q) &&
+        (u_gold.addr_mid_max_q == u_gate.addr_mid_max_q) &&
+        (u_gold.addr_hi_inc_q == u_gate.addr_hi_inc_q) &&
         (u_gold.u_walk_ram.rdata_q == u_gate.u_walk_ram.rdata_q);
     same_ram = 1'b1;
     for (int c = 0; c < int'(NumCtx); c++) begin
@@ -209,7 +212,7 @@ module hn_eq_sgl
   always_comb begin
     held = u_gold.win_ctx_q;
     same_walk = (u_gold.walk_q == u_gate.walk_q) && (u_gold.line_index_q == u_gate.line_index_q) &&
-        (u_gold.seg_at_last_q == u_gate.seg_at_last_q);
+        (u_gold.line_inc_q == u_gate.line_inc_q) && (u_gold.seg_at_last_q == u_gate.seg_at_last_q);
     differ_ok = (u_gold.win_valid_q == u_gate.win_valid_q) ||
         (!u_gold.win_valid_q &&
          (!u_gold.walk_valid_q[held] || gold_ram[held].root ||

@@ -72,17 +72,19 @@ module hn_prp
   // POSITIONS
   // ---------------------------------------------------------------------------
   // Byte positions are counted from the start of PRP1's page, so a page index
-  // is a plain shift. The request end is summed in the next stage.
+  // is a plain shift. The request end is summed here beside its start, because
+  // the page stage behind the FIFO select has no time for an add.
   logic pos_valid;
   logic pos_ready;  // taken by the page stage
   hn_prp_pos_t pos_new;
   hn_prp_pos_t pos;
-  logic [PosW-1:0] pos_end;  // last byte of the request
+  logic [PosW-1:0] in_base;  // position of the transfer's first byte
   logic [InPageW-1:0] in_offset;
   logic in_sgl;
 
   assign in_offset = in_xfer.dptr1[InPageW-1:0] & page_mask(ctrl_i.mps);
   assign in_sgl = SglEn && (in_xfer.psdt != PsdtPrp);
+  assign in_base = in_sgl ? '0 : PosW'(in_offset);
 
   always_comb begin
     pos_new = '0;
@@ -90,7 +92,7 @@ module hn_prp
     pos_new.item.reqid = in_xfer.req.reqid;
     pos_new.item.fw = in_xfer.req.fw;
     pos_new.item.to_host = in_xfer.to_host;
-    pos_new.item.start = (in_sgl ? '0 : PosW'(in_offset)) + PosW'(in_xfer.req.offset);
+    pos_new.item.start = in_base + PosW'(in_xfer.req.offset);
     pos_new.item.length = in_xfer.req.length;
     pos_new.item.buf_addr = in_xfer.req.buf_addr;
     pos_new.item.dptr1 = in_xfer.dptr1;
@@ -100,7 +102,7 @@ module hn_prp
     pos_new.item.bad = !in_sgl && (in_xfer.dptr1[1:0] != 2'b00);
     pos_new.item.bad_sc = ScPrpOffsetInvalid;
     pos_new.item.ctx = '0;
-    pos_new.last = in_xfer.req.length - 1'b1;
+    pos_new.finish = in_base + PosW'(in_xfer.req.offset) + PosW'(in_xfer.req.length) - PosW'(1);
     pos_new.total = PosW'(in_offset) + PosW'(in_xfer.req.total) - PosW'(1);
   end
 
@@ -145,8 +147,7 @@ module hn_prp
   logic placed;
 
   assign start_page = page_index(pos.item.start, ctrl_i.mps);
-  assign pos_end    = pos.item.start + PosW'(pos.last);
-  assign end_page   = page_index(pos_end, ctrl_i.mps);
+  assign end_page   = page_index(pos.finish, ctrl_i.mps);
   assign total_page = page_index(pos.total, ctrl_i.mps);
 
   always_comb begin
@@ -574,6 +575,7 @@ module hn_prp
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HN_ASSERT_STABLE(xfer_stable_a, xfer_valid_i, xfer_ready_o, xfer_i)
+  `HN_ASSERT(xfer_not_empty_a, xfer_valid_i |-> (xfer_i.req.length != '0))
   `HN_ASSERT_KNOWN(xfer_valid_known_a, xfer_valid_i)
   `HN_ASSERT_KNOWN(idle_known_a, idle_o)
   `HN_ASSERT(r_only_when_ready_a, r_valid_i |-> r_ready_o)

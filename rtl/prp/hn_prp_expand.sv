@@ -143,11 +143,18 @@ module hn_prp_expand
   end
 
   // The page fit is kept in a flop, because the end of an item decides the
-  // load of the next one
-  logic [XferLenW:0] load_left;
+  // load of the next one. At load it is found for both sources and selected
+  // last, so the wide select of the next item does not delay the sums.
+  logic [XferLenW:0] park_left;
+  logic [XferLenW:0] byp_left;
+  logic park_fit;
+  logic byp_fit;
   logic [XferLenW:0] page_left;
 
-  assign load_left = (XferLenW + 1)'(page_size - PageLenW'(load_in_page));
+  assign park_left = (XferLenW + 1)'(page_size - PageLenW'(park_i.start[InPageW-1:0] & mask));
+  assign byp_left = (XferLenW + 1)'(page_size - PageLenW'(next_byp_q.start[InPageW-1:0] & mask));
+  assign park_fit = (park_left >= {1'b0, park_i.length});
+  assign byp_fit = (byp_left >= {1'b0, next_byp_q.length});
   assign page_left = (XferLenW + 1)'(page_size);
 
   assign piece_free = !piece_valid_q || piece_move;
@@ -181,7 +188,7 @@ module hn_prp_expand
         gen_in_page_q  <= load_in_page;
         gen_left_q     <= page_size - PageLenW'(load_in_page);
         gen_rem_q      <= next_item.length;
-        gen_fit_q      <= (load_left >= {1'b0, next_item.length});
+        gen_fit_q      <= next_from_ctx_q ? park_fit : byp_fit;
         gen_buf_q      <= next_item.buf_addr;
       end else if (kill || (produce && gen_last)) begin
         gen_active_q <= 1'b0;

@@ -261,29 +261,50 @@ module hn_prp_fill
   // ---------------------------------------------------------------------------
   hn_prp_read_t [NumCtx-1:0] read_q;
   logic beat_valid_q;
+  // The beat ID is decoded into beat_ctx_q as the beat arrives.
+  /* verilator lint_off UNUSEDSIGNAL */
   hn_r_t beat_q;
-  logic [CtxW-1:0] beat_ctx;
-  hn_prp_read_t beat_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxW-1:0] r_ctx;
+  hn_prp_read_t r_read;
+  logic [CtxW-1:0] beat_ctx_q;
+  hn_prp_read_t beat_read_q;  // open read of the beat, before the beat counts
   logic beat_last;
   logic beat_err;
   logic owner_ok;
   logic [QwordW-1:0] chain_ptr;
 
   assign r_ready_o = 1'b1;
-  assign beat_ctx  = CtxW'(beat_q.id - IdPrpBase);
-  assign beat_read = read_q[beat_ctx];
-  assign beat_last = (beat_read.beat == beat_read.beats - 1'b1);
+  assign r_ctx     = CtxW'(r_i.id - IdPrpBase);
+  assign beat_last = (beat_read_q.beat == beat_read_q.beats - 1'b1);
   assign beat_err  = (beat_q.resp != AxiOkay);
-  assign owner_ok  = valid_i[beat_ctx] && (owner_i[beat_ctx] == beat_read.owner);
-  assign chain_ptr = beat_q.data[beat_read.chain_lane*QwordW+:QwordW];
+  assign owner_ok  = valid_i[beat_ctx_q] && (owner_i[beat_ctx_q] == beat_read_q.owner);
+  assign chain_ptr = beat_q.data[beat_read_q.chain_lane*QwordW+:QwordW];
+
+  // The open read of a beat is looked up as the beat arrives, so the entry
+  // writes start from registers. A beat of the same read in the cycle before
+  // has not counted yet and is bypassed.
+  always_comb begin
+    r_read = read_q[r_ctx];
+    if (beat_valid_q && (beat_ctx_q == r_ctx)) begin
+      r_read.beat = beat_read_q.beat + 1'b1;
+      r_read.err  = beat_read_q.err || beat_err;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
       beat_q       <= '0;
+      beat_ctx_q   <= '0;
+      beat_read_q  <= '0;
     end else begin
       beat_valid_q <= r_valid_i;
-      if (r_valid_i) beat_q <= r_i;
+      if (r_valid_i) begin
+        beat_q      <= r_i;
+        beat_ctx_q  <= r_ctx;
+        beat_read_q <= r_read;
+      end
     end
   end
 
@@ -292,12 +313,12 @@ module hn_prp_fill
     for (int bank = 0; bank < EntryBanks; bank++) begin
       logic [BankW-1:0] lane;
       logic signed [IdxSW-1:0] index;
-      lane = BankW'(bank) - beat_read.base[BankW-1:0];
-      index = IdxSW'($signed(beat_read.base)) + $signed(IdxSW'({beat_read.beat, 2'b00})) +
+      lane = BankW'(bank) - beat_read_q.base[BankW-1:0];
+      index = IdxSW'($signed(beat_read_q.base)) + $signed(IdxSW'({beat_read_q.beat, 2'b00})) +
           $signed(IdxSW'(lane));
-      wr_en_o[bank] = beat_valid_q && owner_ok && !beat_err && !beat_read.err &&
-          (index >= $signed(IdxSW'(beat_read.lo))) && (index < $signed(IdxSW'(beat_read.hi)));
-      wr_addr_o[bank] = {beat_ctx, index[EntryIdxW-1:BankW]};
+      wr_en_o[bank] = beat_valid_q && owner_ok && !beat_err && !beat_read_q.err &&
+          (index >= $signed(IdxSW'(beat_read_q.lo))) && (index < $signed(IdxSW'(beat_read_q.hi)));
+      wr_addr_o[bank] = {beat_ctx_q, index[EntryIdxW-1:BankW]};
       wr_data_o[bank] = beat_q.data[lane*QwordW+:QwordW];
     end
   end
@@ -313,13 +334,13 @@ module hn_prp_fill
     done_valid = beat_valid_q && beat_last;
     done = '0;
     done.drop = !owner_ok;
-    done.ctx = beat_ctx;
-    done.fetched = beat_read.hi;
-    done.lo = beat_read.keep_lo ? lo_i[beat_ctx] : beat_read.lo;
-    if (beat_err || beat_read.err) begin
+    done.ctx = beat_ctx_q;
+    done.fetched = beat_read_q.hi;
+    done.lo = beat_read_q.keep_lo ? lo_i[beat_ctx_q] : beat_read_q.lo;
+    if (beat_err || beat_read_q.err) begin
       done.fail = 1'b1;
       done.fail_sc = ScDataXferError;
-    end else if (beat_read.chain && (chain_ptr[2:0] != 3'b000)) begin
+    end else if (beat_read_q.chain && (chain_ptr[2:0] != 3'b000)) begin
       done.fail = 1'b1;
       done.fail_sc = ScPrpOffsetInvalid;
     end
@@ -344,7 +365,7 @@ module hn_prp_fill
     if (done_valid_q) busy_d[done_q.ctx] = 1'b0;
   end
 
-  assign chain_write = done_valid && beat_read.chain && !done.drop && !done.fail;
+  assign chain_write = done_valid && beat_read_q.chain && !done.drop && !done.fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -352,7 +373,10 @@ module hn_prp_fill
       read_q <= '0;
     end else begin
       busy_q <= busy_d;
-      if (ar_valid_o && ar_ready_i) begin
+      // The open read is written in every cycle of the offer, so the write
+      // does not wait for the port's ready. No beat of the context arrives
+      // before the offer is taken, and the last write is the one of that cycle.
+      if (ar_valid_o) begin
         read_q[ctx_q].owner <= owner_i[ctx_q];
         read_q[ctx_q].base <= (EntryCntW + 2)'(start_index_q) - (EntryCntW + 2)'(start_low_q[4:3]);
         read_q[ctx_q].lo <= start_index_q;
@@ -365,8 +389,8 @@ module hn_prp_fill
         read_q[ctx_q].err <= 1'b0;
       end
       if (beat_valid_q) begin
-        read_q[beat_ctx].beat <= beat_read.beat + 1'b1;
-        if (beat_err) read_q[beat_ctx].err <= 1'b1;
+        read_q[beat_ctx_q].beat <= beat_read_q.beat + 1'b1;
+        if (beat_err) read_q[beat_ctx_q].err <= 1'b1;
       end
     end
   end
@@ -387,7 +411,7 @@ module hn_prp_fill
 
   assign step_write = (state_q == FillNote) && !chain_q && !chain_write;
   assign pos_we = chain_write || step_write;
-  assign pos_waddr = chain_write ? beat_ctx : ctx_q;
+  assign pos_waddr = chain_write ? beat_ctx_q : ctx_q;
   assign pos_wdata = chain_write ? chain_ptr
                    : {pos_addr_q[HostAddrW-1:InPageW], start_low_q + InPageW'({qwords_q, 3'b000})};
 
@@ -443,12 +467,14 @@ module hn_prp_fill
   `HN_ASSERT(r_id_in_range_a,
              r_valid_i |-> (r_i.id >= IdPrpBase) && (r_i.id < IdPrpBase + MAxiIdW'(NumCtx)))
   `HN_ASSERT(r_only_when_open_a,
-             beat_valid_q |-> busy_q[beat_ctx] && (state_q != FillIssue || ctx_q != beat_ctx))
+             beat_valid_q |-> busy_q[beat_ctx_q] && (state_q != FillIssue || ctx_q != beat_ctx_q))
+  `HN_ASSERT(r_not_at_issue_a, r_valid_i && ar_valid_o |-> (ctx_q != r_ctx))
+  `HN_ASSERT(beat_read_current_a, beat_valid_q |-> (beat_read_q == read_q[beat_ctx_q]))
   `HN_ASSERT(r_last_matches_a, beat_valid_q |-> (beat_q.last == beat_last))
-  `HN_ASSERT(fill_within_window_a, done_valid |-> (beat_read.hi <= EntryCntW'(MaxEntries)))
+  `HN_ASSERT(fill_within_window_a, done_valid |-> (beat_read_q.hi <= EntryCntW'(MaxEntries)))
   `HN_ASSERT(done_while_busy_a, done_valid_q |-> busy_q[done_q.ctx])
   `HN_ASSERT(pick_not_busy_a, state_q == FillIdle && pick_valid |-> !busy_q[pick_idx])
-  `HN_COVER(chain_followed_c, done_valid && beat_read.chain)
+  `HN_COVER(chain_followed_c, done_valid && beat_read_q.chain)
   `HN_COVER(read_error_c, done_valid && done.fail && done.fail_sc == ScDataXferError)
 
 endmodule

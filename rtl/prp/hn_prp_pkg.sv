@@ -50,7 +50,7 @@ package hn_prp_pkg;
   // A request with its positions, ahead of the placement stage
   typedef struct packed {
     hn_prp_item_t         item;
-    logic [XferLenW-1:0]  last;   // request length minus one
+    logic [PosW-1:0]      finish; // last byte of the request
     logic [PosW-1:0]      total;  // last byte of the transfer
   } hn_prp_pos_t;
 

@@ -114,6 +114,7 @@ module hn_prp_sgl
 
   logic [LineIdxW-1:0] line_index;
   logic [LineIdxW-1:0] line_index_q;  // line_index, kept as the walk moves
+  logic [LineIdxW-1:0] line_inc_q;  // line_index_q plus one, a cycle behind
   logic upper_half;  // the descriptor is in the upper half of its line
   logic in_window;
   hn_sgl_desc_t window_desc;
@@ -242,7 +243,9 @@ module hn_prp_sgl
   logic [InPageW:0] host_lo_room;
   logic [PosW:0] skip_low_q;  // low block bytes from the cursor on, borrow on top
   logic [PosW:0] entry_low_q;  // low address bits of the cursor, carry on top
-  logic [31:0] addr_hi_inc;
+  logic [31-PosW:0] addr_mid_inc_q;  // address bits 31:PosW of cur plus one
+  logic addr_mid_max_q;  // address bits 31:PosW of cur are all ones
+  logic [31:0] addr_hi_inc_q;  // upper address word of cur plus one
   logic [31:0] entry_hi;
 
   assign mask = page_mask(mps_i);
@@ -259,13 +262,14 @@ module hn_prp_sgl
 
   // Offsets into a block are below 2^PosW, so the block sums are taken in
   // two steps: the low bits in the step, the carry into the upper ones on entry.
+  // The upper address increments are prepared a cycle ahead, so entry only
+  // selects them.
   logic [31-PosW:0] skip_high;
   logic [31-PosW:0] entry_high;
 
   assign skip_high = skip_low_q[PosW] ? cur.length[31:PosW] - 1'b1 : cur.length[31:PosW];
-  assign entry_high = entry_low_q[PosW] ? cur.addr[31:PosW] + 1'b1 : cur.addr[31:PosW];
-  assign addr_hi_inc = cur.addr[63:32] + 1'b1;
-  assign entry_hi = (entry_low_q[PosW] && (&cur.addr[31:PosW])) ? addr_hi_inc : cur.addr[63:32];
+  assign entry_high = entry_low_q[PosW] ? addr_mid_inc_q : cur.addr[31:PosW];
+  assign entry_hi = (entry_low_q[PosW] && addr_mid_max_q) ? addr_hi_inc_q : cur.addr[63:32];
 
   // ---------------------------------------------------------------------------
   // STATE MACHINE
@@ -350,6 +354,10 @@ module hn_prp_sgl
       request_ends_q <= 1'b0;
       room_q         <= '0;
       line_index_q   <= '0;
+      line_inc_q     <= '0;
+      addr_mid_inc_q <= '0;
+      addr_mid_max_q <= 1'b0;
+      addr_hi_inc_q  <= '0;
       seg_at_last_q  <= 1'b0;
       take_done_q    <= 1'b0;
       piece_len_q    <= '0;
@@ -357,11 +365,16 @@ module hn_prp_sgl
       skip_low_q     <= '0;
       entry_low_q    <= '0;
     end else begin
-      // Position and segment tests settle a cycle ahead. The walk never moves
-      // in the cycle before a step or a next, so they are current there.
+      // Position and segment tests, the next line and the address increments
+      // settle a cycle ahead. The walk never moves in the cycle before a step,
+      // a next or an entry, so they are current there.
       state_q        <= state_d;
       into_q         <= cursor_q - walk_q.pos;
       seg_at_last_q  <= (next_index == walk_q.seg_count);
+      line_inc_q     <= line_index_q + 1'b1;
+      addr_mid_inc_q <= cur.addr[31:PosW] + 1'b1;
+      addr_mid_max_q <= &cur.addr[31:PosW];
+      addr_hi_inc_q  <= cur.addr[63:32] + 1'b1;
       unique case (state_q)
         SglIdle: begin
           if (pick_valid) begin
@@ -432,7 +445,7 @@ module hn_prp_sgl
           err_sc_q   <= ScDataSglLenInvalid;
           if (!walk_q.root && !seg_at_last) begin
             walk_q.index <= next_index;
-            line_index_q <= upper_half ? line_index_q + 1'b1 : line_index_q;
+            if (upper_half) line_index_q <= line_inc_q;
           end
         end
 
@@ -595,7 +608,12 @@ module hn_prp_sgl
   `HN_ASSERT(block_sums_a, state_q == SglEnter
                            |-> ({skip_high, skip_low_q[PosW-1:0]} == cur.length - 32'(into_q))
                                && ({entry_hi, entry_high, entry_low_q[PosW-1:0]} == cur.addr + 64'(into_q)))
+  `HN_ASSERT(entry_incs_current_a, state_q == SglEnter
+                                   |-> (addr_mid_inc_q == cur.addr[31:PosW] + 1'b1)
+                                       && (addr_mid_max_q == (&cur.addr[31:PosW]))
+                                       && (addr_hi_inc_q == cur.addr[63:32] + 1'b1))
   `HN_ASSERT(line_index_current_a, (state_q == SglLocate) |-> (line_index_q == line_index))
+  `HN_ASSERT(line_inc_current_a, (state_q == SglNext) |-> (line_inc_q == line_index_q + 1'b1))
   `HN_ASSERT(into_current_a, (state_q == SglStep) || (state_q == SglEnter)
                              |-> (into_q == cursor_q - walk_q.pos))
   `HN_ASSERT(seg_last_current_a, (state_q == SglStep) || (state_q == SglNext)
