@@ -292,27 +292,34 @@ reset.
 The proof is k-induction at depth 3 in the enterprise build, with the context
 count ``NumCtx`` cut from 16 to 2 in a copy of the package so that the walk
 RAM stays small. Its invariant (``same_state_a``) states that every register
-and RAM word of the two copies is equal, except the one the mutated line
-writes:
+and RAM word of the two copies is equal, except the ones the mutated line
+writes and the registers that follow them:
 
-- m09: the descriptor index of the walk may differ only in the error, idle
-  and load states, and the load replaces the whole walk.
+- m09: the copy also moves the descriptor index and its line when the walk
+  stands at its root or at the last descriptor of its segment, and from there
+  the next state always goes to the error state. The descriptor index may differ in the error, idle and load states,
+  and the load replaces the whole walk. The line index (``line_index_q``) and
+  the segment-end flag (``seg_at_last_q``) follow the walk a cycle late, so
+  they may also differ in the prep state, at whose end the line index is
+  summed again from the loaded walk. The line increment (``line_inc_q``) is
+  one more cycle behind and may also differ in the step state, which does not
+  read it.
 - m12: the window valid bit may be set in the copy and clear in the unit only
   for the context of the window while that context's saved walk (if any)
   stands at its root descriptor, or while that context walks from its root.
   A walk at its root never looks the window up (``root_no_read_a``), and the
   segment step that leaves the root clears the bit in both.
 
-To check that the miter can fail, the m09 task was run as a bounded check
-against mutant m06 (killed by its unit test), which it failed at step 9.
+Both tasks run in ``make formal``, m09 with a limit of 300 s and m12 with
+600 s. On the current walker each closed in under a minute on its own (39 s
+and 32 s wall-clock). An earlier m09 invariant required the line index and
+the segment-end flag to be equal in the prep state. After a load that follows
+the error exit both still hold the copy's own values there, so that invariant
+was false and its induction could not close.
 
-The SGL walker later registered its descriptor line index and its segment-end
-test for timing. The miter now also holds the new registers (the line index
-and the segment-end flag beside the descriptor index of m09). The m12 proof
-closes on the current walker and runs in ``make formal``. The m09 induction
-no longer closes at depth 3, and depth 6 gave no answer either, so ``make
-formal`` leaves the m09 task out and the mutant list keeps m09 as a survivor
-argued equivalent.
+To check that the miter can fail, the m09 task was run as a bounded check of
+depth 20 against mutant m06 (killed by ``unit_prp_ent``) on the current
+walker. It failed ``same_state_a`` at step 11.
 
 Simulation of the same properties
 ---------------------------------

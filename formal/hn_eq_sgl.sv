@@ -185,8 +185,14 @@ module hn_eq_sgl
                                                          SglWait}))
 
 `ifdef HN_EQ_M09
-  // The descriptor index may differ only on the way to the error exit and
-  // until the next load replaces the walk
+  // The descriptor index and its line may differ only on the way to the error
+  // exit and until the next load replaces the walk. The line and the
+  // segment-end flag follow the load a cycle late (in the prep state), and the
+  // line increment one more cycle, in the step state, where it is not read.
+  logic same_index;
+  logic same_line;
+  logic same_inc;
+
   always_comb begin
     same_walk = (u_gold.walk_q.cur == u_gate.walk_q.cur) &&
         (u_gold.walk_q.pos == u_gate.walk_q.pos) &&
@@ -196,10 +202,13 @@ module hn_eq_sgl
         (u_gold.walk_q.final_seg == u_gate.walk_q.final_seg) &&
         (u_gold.walk_q.empty_run == u_gate.walk_q.empty_run) &&
         (u_gold.win_valid_q == u_gate.win_valid_q);
-    differ_ok = ((u_gold.walk_q.index == u_gate.walk_q.index) &&
-                 (u_gold.line_index_q == u_gate.line_index_q) &&
-                 (u_gold.seg_at_last_q == u_gate.seg_at_last_q)) ||
-        (u_gold.state_q inside {SglErr, SglIdle, SglLoad});
+    same_index = u_gold.walk_q.index == u_gate.walk_q.index;
+    same_line = (u_gold.line_index_q == u_gate.line_index_q) &&
+        (u_gold.seg_at_last_q == u_gate.seg_at_last_q);
+    same_inc = u_gold.line_inc_q == u_gate.line_inc_q;
+    differ_ok = (same_index || (u_gold.state_q inside {SglErr, SglIdle, SglLoad})) &&
+        (same_line || (u_gold.state_q inside {SglErr, SglIdle, SglLoad, SglPrep})) &&
+        (same_inc || (u_gold.state_q inside {SglErr, SglIdle, SglLoad, SglPrep, SglStep}));
   end
 `endif
 

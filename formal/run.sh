@@ -20,6 +20,7 @@ proofs=(
   "hn_fv_cq prove_count $here 600"
   "hn_fv_cq prove_rsp $here 600"
   "hn_fv_cq prove_progress $here 600"
+  "hn_eq_sgl m09 $BUILD/eq 300"
   "hn_eq_sgl m12 $BUILD/eq 600"
 )
 jobs_max=${FORMAL_JOBS:-8}
@@ -37,7 +38,7 @@ failed=0
 
 # The mutant miters need the unit beside its mutated copies
 rm -rf "$BUILD/eq"
-if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m12 >"$BUILD/eq_stage.log" 2>&1; then
+if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m09 m12 >"$BUILD/eq_stage.log" 2>&1; then
   echo "FAIL  staging of the mutant miters, log $BUILD/eq_stage.log"
   sed 's/^/    /' "$BUILD/eq_stage.log"
   failed=$((failed + 1))

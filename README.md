@@ -197,11 +197,11 @@ Each line is a listed known issue or a part not built, with its reason.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
 - Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
-- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written, and the completion engine is not proved. The CQ pipe is proved without a bound, in the boot build only. In the last CI run `make formal` ended with 15 passed and 0 failed in 318 s, the tracker bound taking 303 s. The m09 miter no longer closes on the retimed SGL walker, so `make formal` leaves it out and m09 is listed as a survivor again.
+- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written, and the completion engine is not proved. The CQ pipe is proved without a bound, in the boot build only. In the last CI run `make formal` ended with 15 passed and 0 failed in 318 s, the tracker bound taking 303 s.
 - Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. No test holds that address back during a shutdown.
 - Whether an Abort of a command fetched and not yet taken by the FTL ends with Command Abort Requested or reaches the FTL depends on timing, and `top_abort_states_*` only sees the second outcome.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 51,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
 - Elaboration warns that reads of the flop arrays and FIFOs whose depth is not a power of two can pass the end of the array. The pointers never reach those values, but the reads are not clamped.
-- Of the 30 mutants of `make mutants`, three survive: two are waived (m19, m23) and m09, argued equivalent, is over the limit of two waivers because its miter proof no longer closes on the current SGL walker. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
+- Of the 30 mutants of `make mutants`, two survive and are waived (m19, m23), which is the limit of two waivers. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
