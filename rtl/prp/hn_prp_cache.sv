@@ -46,6 +46,31 @@ module hn_prp_cache
   `include "hn_assert.svh"
 
   localparam int unsigned RankW = CtxW;
+  localparam int unsigned GroupW = 4;  // contexts searched together for a victim
+  localparam int unsigned Groups = (NumCtx + GroupW - 1) / GroupW;
+
+  // Lowest set bit, searched within groups and then across them, so neither
+  // search runs through every context
+  function automatic logic [CtxW-1:0] lowest_set(input logic [NumCtx-1:0] bits);
+    logic [Groups-1:0] group_any;
+    logic [Groups-1:0][CtxW-1:0] group_low;
+    logic [CtxW-1:0] low;
+    for (int g = 0; g < int'(Groups); g++) begin
+      group_any[g] = 1'b0;
+      group_low[g] = '0;
+      for (int k = int'(GroupW) - 1; k >= 0; k--) begin
+        if ((g * int'(GroupW) + k < int'(NumCtx)) && bits[g*GroupW+k]) begin
+          group_any[g] = 1'b1;
+          group_low[g] = CtxW'(g * GroupW + k);
+        end
+      end
+    end
+    low = '0;
+    for (int g = int'(Groups) - 1; g >= 0; g--) begin
+      if (group_any[g]) low = group_low[g];
+    end
+    return low;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // CONTEXT TABLE
@@ -77,6 +102,7 @@ module hn_prp_cache
   logic [NumCtx-1:0] lru_free;
   logic [NumCtx-1:0] empty_free;
   logic [CtxW-1:0] victim_next;
+  logic [NumCtx-1:0] park_onehot;  // the context a request may park on now
   logic victim_valid_q;
   logic [CtxW-1:0] victim_q;
   logic victim_any;
@@ -116,9 +142,12 @@ module hn_prp_cache
   // The victim is chosen a cycle ahead, with the context that a request may
   // park on now counted as pinned, so the rank compare stays off the placement.
   // A victim pinned since then is not taken, and the request tries again.
+  // That context is taken in one-hot form, because at most one context hits,
+  // so no index is encoded and decoded on the way.
   always_comb begin
+    park_onehot = hit_any ? hit : (NumCtx'(1) << victim_q);
     pinned_next = pinned;
-    if (place_valid_i && place_i.ctx) pinned_next[park_idx] = 1'b1;
+    if (place_valid_i && place_i.ctx) pinned_next = pinned | park_onehot;
     for (int i = 0; i < NumCtx; i++) begin
       empty_free[i] = !valid_q[i] && !pinned_next[i];
       lru_free[i]   = !pinned_next[i];
@@ -126,13 +155,7 @@ module hn_prp_cache
         if (j != i && !pinned_next[j] && rank_q[j] < rank_q[i]) lru_free[i] = 1'b0;
       end
     end
-    victim_next = '0;
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (lru_free[i]) victim_next = CtxW'(i);
-    end
-    for (int i = NumCtx - 1; i >= 0; i--) begin
-      if (empty_free[i]) victim_next = CtxW'(i);
-    end
+    victim_next = (empty_free != '0) ? lowest_set(empty_free) : lowest_set(lru_free);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
