@@ -366,8 +366,8 @@ module hn_prp_sgl
       entry_low_q    <= '0;
     end else begin
       // Position and segment tests, the next line and the address increments
-      // settle a cycle ahead. The walk never moves in the cycle before a step,
-      // a next or an entry, so they are current there.
+      // settle a cycle ahead. What they read of the walk never changes in the
+      // cycle before a step, a next or an entry, so they are current there.
       state_q        <= state_d;
       into_q         <= cursor_q - walk_q.pos;
       seg_at_last_q  <= (next_index == walk_q.seg_count);
