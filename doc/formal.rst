@@ -297,13 +297,13 @@ writes and the registers that follow them:
 
 - m09: the copy also moves the descriptor index and its line when the walk
   stands at its root or at the last descriptor of its segment, and from there
-  the next state always goes to the error state. The descriptor index may differ in the error, idle and load states,
-  and the load replaces the whole walk. The line index (``line_index_q``) and
-  the segment-end flag (``seg_at_last_q``) follow the walk a cycle late, so
-  they may also differ in the prep state, at whose end the line index is
-  summed again from the loaded walk. The line increment (``line_inc_q``) is
-  one more cycle behind and may also differ in the step state, which does not
-  read it.
+  the next state always goes to the error state. The descriptor index may
+  differ in the error, idle and load states, and the load replaces the whole
+  walk. The line index (``line_index_q``) and the segment-end flag
+  (``seg_at_last_q``) follow the walk a cycle late, so they may also differ in
+  the prep state, at whose end the line index is summed again from the loaded
+  walk. The line increment (``line_inc_q``) is one more cycle behind and may
+  also differ in the step state, which does not read it.
 - m12: the window valid bit may be set in the copy and clear in the unit only
   for the context of the window while that context's saved walk (if any)
   stands at its root descriptor, or while that context walks from its root.
@@ -311,11 +311,12 @@ writes and the registers that follow them:
   segment step that leaves the root clears the bit in both.
 
 Both tasks run in ``make formal``, m09 with a limit of 300 s and m12 with
-600 s. On the current walker each closed in under a minute on its own (39 s
-and 32 s wall-clock). An earlier m09 invariant required the line index and
-the segment-end flag to be equal in the prep state. After a load that follows
-the error exit both still hold the copy's own values there, so that invariant
-was false and its induction could not close.
+600 s. On the current walker each closed in 26 s to 61 s of wall-clock time
+in our runs, which varied with the load of the machine. An earlier m09
+invariant required the line index and the segment-end flag to be equal in the
+prep state. After a load that follows the error exit both still hold the
+copy's own values there, so that invariant was false and its induction could
+not close.
 
 To check that the miter can fail, the m09 task was run as a bounded check of
 depth 20 against mutant m06 (killed by ``unit_prp_ent``) on the current
