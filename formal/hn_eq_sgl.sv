@@ -160,6 +160,9 @@ module hn_eq_sgl
         (u_gold.host_lo_next_q == u_gate.host_lo_next_q) &&
         (u_gold.piece_len_q == u_gate.piece_len_q) &&
         (u_gold.skip_low_q == u_gate.skip_low_q) && (u_gold.take_done_q == u_gate.take_done_q) &&
+        (u_gold.addr_mid_inc_q == u_gate.addr_mid_inc_q) &&
+        (u_gold.addr_mid_max_q == u_gate.addr_mid_max_q) &&
+        (u_gold.addr_hi_inc_q == u_gate.addr_hi_inc_q) &&
         (u_gold.u_walk_ram.rdata_q == u_gate.u_walk_ram.rdata_q);
     same_ram = 1'b1;
     for (int c = 0; c < int'(NumCtx); c++) begin
@@ -182,8 +185,14 @@ module hn_eq_sgl
                                                          SglWait}))
 
 `ifdef HN_EQ_M09
-  // The descriptor index may differ only on the way to the error exit and
-  // until the next load replaces the walk
+  // The descriptor index and its line may differ only on the way to the error
+  // exit and until the next load replaces the walk. The line and the
+  // segment-end flag follow the load a cycle late (in the prep state), and the
+  // line increment one more cycle, in the step state, where it is not read.
+  logic same_index;
+  logic same_line;
+  logic same_inc;
+
   always_comb begin
     same_walk = (u_gold.walk_q.cur == u_gate.walk_q.cur) &&
         (u_gold.walk_q.pos == u_gate.walk_q.pos) &&
@@ -193,10 +202,13 @@ module hn_eq_sgl
         (u_gold.walk_q.final_seg == u_gate.walk_q.final_seg) &&
         (u_gold.walk_q.empty_run == u_gate.walk_q.empty_run) &&
         (u_gold.win_valid_q == u_gate.win_valid_q);
-    differ_ok = ((u_gold.walk_q.index == u_gate.walk_q.index) &&
-                 (u_gold.line_index_q == u_gate.line_index_q) &&
-                 (u_gold.seg_at_last_q == u_gate.seg_at_last_q)) ||
-        (u_gold.state_q inside {SglErr, SglIdle, SglLoad});
+    same_index = u_gold.walk_q.index == u_gate.walk_q.index;
+    same_line = (u_gold.line_index_q == u_gate.line_index_q) &&
+        (u_gold.seg_at_last_q == u_gate.seg_at_last_q);
+    same_inc = u_gold.line_inc_q == u_gate.line_inc_q;
+    differ_ok = (same_index || (u_gold.state_q inside {SglErr, SglIdle, SglLoad})) &&
+        (same_line || (u_gold.state_q inside {SglErr, SglIdle, SglLoad, SglPrep})) &&
+        (same_inc || (u_gold.state_q inside {SglErr, SglIdle, SglLoad, SglPrep, SglStep}));
   end
 `endif
 
@@ -209,7 +221,7 @@ module hn_eq_sgl
   always_comb begin
     held = u_gold.win_ctx_q;
     same_walk = (u_gold.walk_q == u_gate.walk_q) && (u_gold.line_index_q == u_gate.line_index_q) &&
-        (u_gold.seg_at_last_q == u_gate.seg_at_last_q);
+        (u_gold.line_inc_q == u_gate.line_inc_q) && (u_gold.seg_at_last_q == u_gate.seg_at_last_q);
     differ_ok = (u_gold.win_valid_q == u_gate.win_valid_q) ||
         (!u_gold.win_valid_q &&
          (!u_gold.walk_valid_q[held] || gold_ram[held].root ||
