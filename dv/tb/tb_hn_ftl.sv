@@ -717,6 +717,17 @@ module tb_hn_ftl
     rsp_q.push_back(r);
   endfunction
 
+  // A DATA request built by a test gets its be_done checked like the model's own
+  function automatic void expect_done(int tag, int gen, int reqid);
+    done_seen[done_key(tag, gen, reqid)] = -1;
+  endfunction
+
+  // Status of that be_done, or -1 while it is open
+  function automatic int done_status(int tag, int gen, int reqid);
+    if (!done_seen.exists(done_key(tag, gen, reqid))) return -2;
+    return done_seen[done_key(tag, gen, reqid)];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // PROTOCOL
   // ---------------------------------------------------------------------------

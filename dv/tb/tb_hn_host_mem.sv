@@ -49,6 +49,12 @@ module tb_hn_host_mem
   bit reorder = 1;
   logic [1:0] err_resp = AxiSlvErr;  // answer on a line marked with mem.set_err
 
+  // Reads a test holds back, by ID range or by start address range, until it clears the range
+  int unsigned hold_id_lo = 1;
+  int unsigned hold_id_hi = 0;
+  longint unsigned hold_addr_lo = 1;
+  longint unsigned hold_addr_hi = 0;
+
   // ---------------------------------------------------------------------------
   // OUTSTANDING TRANSACTIONS
   // ---------------------------------------------------------------------------
@@ -102,6 +108,18 @@ module tb_hn_host_mem
     if (id < IdCplBase) return write ? RgnNone : RgnQList;
     if (id < IdPgBase) return write ? RgnCq : RgnNone;
     return write ? RgnNone : RgnQList;
+  endfunction
+
+  function automatic bit rd_held(rd_t r);
+    if (r.next != 0) return 0;
+    return (r.id >= hold_id_lo && r.id <= hold_id_hi) || (r.addr >= hold_addr_lo && r.addr <= hold_addr_hi);
+  endfunction
+
+  function automatic int unsigned held_reads();
+    int unsigned n;
+    n = 0;
+    foreach (rd_q[i]) if (rd_held(rd_q[i])) n++;
+    return n;
   endfunction
 
   // Bytes the burst may touch: from addr to the end of its last beat
@@ -286,7 +304,7 @@ module tb_hn_host_mem
         else begin
           int ready_ix[$];
           ready_ix.delete();
-          foreach (rd_q[i]) if (rd_q[i].due <= cycle) ready_ix.push_back(i);
+          foreach (rd_q[i]) if (rd_q[i].due <= cycle && !rd_held(rd_q[i])) ready_ix.push_back(i);
           if (ready_ix.size() != 0) pick = reorder ? ready_ix[$urandom%ready_ix.size()] : ready_ix[0];
         end
         if (pick >= 0 && !chance(stall_pct / 2)) begin

@@ -1555,6 +1555,7 @@
         fork run_test_queue(name, found); join
         if (!found) fork run_test_periph(name, found); join
         if (!found) fork run_test_cover(name, found); join
+        if (!found) fork run_test_closure(name, found); join
         if (!found) $fatal(1, "FAIL unknown test %s", name);
       end
     endcase

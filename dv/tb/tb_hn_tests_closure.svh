@@ -1,0 +1,418 @@
+  // ---------------------------------------------------------------------------
+  // ABORT BEFORE DISPATCH
+  // ---------------------------------------------------------------------------
+  // A target the FTL had not taken when its Abort ran ends in one of two ways
+  task automatic abort_outcome(tb_cmd t, string what);
+    if (!t.done) begin
+      fail($sformatf("%s: target SQ %0d CID %0d did not complete", what, t.sqid, t.cid));
+      return;
+    end
+    if (t.at_ftl) begin
+      if (t.status != StOk) fail($sformatf("%s: target taken by the FTL ended %s", what, st_str(t.status)));
+      if (abort_sent_for(t) >= 0) fail($sformatf("%s: CtlAbort for a target that the FTL took after the Abort", what));
+      foreach (watch_abort_tag[i])
+        if (watch_abort_tag[i] == watch_tag[t.key()] && watch_abort_gen[i] == watch_gen[t.key()] &&
+            watch_abort_cycle[i] > t.fetch_cycle && watch_abort_cycle[i] <= watch_take[t.key()])
+          fail($sformatf("%s: CtlAbort for tag %0d gen %0d at %0d, before be_cmd took the target at %0d", what,
+                         watch_abort_tag[i], watch_abort_gen[i], watch_abort_cycle[i], watch_take[t.key()]));
+      cover_hit("abort_before_dispatch_reached_ftl");
+    end else begin
+      if (t.status != st(SctGeneric, ScAbortRequested))
+        fail($sformatf("%s: target never taken by the FTL ended %s", what, st_str(t.status)));
+      cover_hit("abort_before_dispatch");
+    end
+    note($sformatf("%s: SQ %0d CID %0d %s", what, t.sqid, t.cid,
+                   t.at_ftl ? $sformatf("reached the FTL at %0d as tag %0d gen %0d and completed normally",
+                                        watch_take[t.key()], watch_tag[t.key()], watch_gen[t.key()]) :
+                              "ended Command Abort Requested"));
+  endtask
+
+  function automatic tb_cmd abort_target_cmd();
+    tb_cmd t;
+    t = flush_cmd();
+    t.abort_target = 1;
+    t.ok_status.push_back(st(SctGeneric, ScAbortRequested));
+    return t;
+  endfunction
+
+  task automatic t_abort_dispatch();
+    tb_cmd c, ab, held[$], targets[$];
+    int unsigned n, fetched, last, quiet;
+    longint unsigned t0;
+    power_on();
+    fork
+      ftl_watch();
+    join_none
+    ctrl_enable(0, 6, 4, 16);
+    pair(1, 64);
+    pair(2, Enterprise ? 2048 : 1024);
+
+    // Reorder buffer: the target's entry has returned, an earlier entry of its SQ has not
+    for (int round = 0; round < 4; round++) begin
+      tb_cmd first, target;
+      step($sformatf("Abort behind a held fetch, round %0d", round));
+      first = flush_cmd();
+      submit(sqs[1], first, 0);
+      u_mem.hold_addr_lo = sqs[1].slot_addr(first.slot);
+      u_mem.hold_addr_hi = u_mem.hold_addr_lo + sqs[1].es - 1;
+      ring_sq(sqs[1]);
+      t0 = cycle;
+      while (!first.fetched && cycle - t0 < 4000) @(posedge clk_i);
+      if (!first.fetched) fail("SQ 1 entry not fetched after its doorbell");
+      target = abort_target_cmd();
+      submit(sqs[1], target);
+      t0 = cycle;
+      while (!target.fetched && cycle - t0 < 4000) @(posedge clk_i);
+      if (!target.fetched) note("SQ 1 fetched nothing more while its earlier fetch was held");
+      else cover_hit("fetch_behind_held_fetch");
+      repeat (100 + 300 * round) @(posedge clk_i);
+      ab = admin_cmd(AdmAbort, {16'(target.cid), 16'd1});
+      run_admin(ab);
+      expect_status(ab, StOk, "Abort of a command behind a held fetch");
+      if (first.done || target.at_ftl)
+        fail($sformatf("held fetch overtaken: first done %0d, target at the FTL %0d", first.done, target.at_ftl));
+      u_mem.hold_addr_lo = 1;
+      u_mem.hold_addr_hi = 0;
+      wait_cmd(first);
+      wait_cmd(target);
+      if (first.status != StOk) fail($sformatf("command ahead of the target ended %s", st_str(first.status)));
+      abort_outcome(target, $sformatf("behind a held fetch, round %0d", round));
+    end
+
+    // Queue in front of be_cmd full: the last entries fetched wait in the reorder buffer
+    step("Abort of commands held by a closed be_cmd");
+    ftl_block = 1;
+    n = Enterprise ? 1200 : 600;
+    for (int unsigned i = 0; i < n; i++) begin
+      c = flush_cmd();
+      submit(sqs[2], c, 0);
+      held.push_back(c);
+      if (i % 32 == 31) ring_sq(sqs[2]);
+    end
+    ring_sq(sqs[2]);
+    last = 0;
+    quiet = 0;
+    t0 = cycle;
+    do begin
+      repeat (500) @(posedge clk_i);
+      fetched = 0;
+      foreach (held[i]) if (held[i].fetched) fetched++;
+      if (fetched == last) quiet++;
+      else quiet = 0;
+      last = fetched;
+    end while (quiet < 6 && cycle - t0 < 100000);
+    note($sformatf("%0d of %0d commands fetched with be_cmd closed, %0d taken by the FTL", fetched, n, ftl_accepted));
+    if (fetched < 3) fail("fewer than three commands fetched with be_cmd closed");
+    else begin
+      int pick[3];
+      pick = '{0, fetched / 2, fetched - 1};
+      foreach (pick[i]) begin
+        tb_cmd t;
+        t = held[pick[i]];
+        t.abort_target = 1;
+        t.ok_status.push_back(st(SctGeneric, ScAbortRequested));
+        targets.push_back(t);
+        ab = admin_cmd(AdmAbort, {16'(t.cid), 16'd2});
+        run_admin(ab);
+        expect_status(ab, StOk, $sformatf("Abort of fetched command %0d of %0d", pick[i] + 1, fetched));
+        if (t.at_ftl) fail("be_cmd took a command while closed");
+      end
+    end
+    repeat (200) @(posedge clk_i);
+    ftl_block = 0;
+    wait_idle();
+    foreach (targets[i]) abort_outcome(targets[i], $sformatf("closed be_cmd, target %0d", i));
+    foreach (watch_abort_tag[i])
+      note($sformatf("CtlAbort for tag %0d gen %0d at %0d", watch_abort_tag[i], watch_abort_gen[i],
+                     watch_abort_cycle[i]));
+    foreach (held[i])
+      if (!held[i].abort_target && held[i].status != StOk)
+        fail($sformatf("SQ 2 CID %0d, not a target, ended %s", held[i].cid, st_str(held[i].status)));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // NORMAL SHUTDOWN WITH ENTRIES PARKED ON A PRP-LIST CQ PAGE
+  // ---------------------------------------------------------------------------
+  task automatic t_shutdown_list_cq();
+    tb_cmd c, cmds[$];
+    logic [31:0] csts;
+    int unsigned parked, held, open;
+    longint unsigned t0, shn_cycle;
+    if (!Enterprise) begin
+      fail("shutdown_list_cq needs the enterprise build (CAP.CQR 0)");
+      return;
+    end
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    // 16-byte entries, 256 a page: two pages
+    create_cq(1, 300, 0, -1, 1, c);
+    expect_status(c, StOk, "Create PRP-list CQ 1");
+    create_sq(1, 512, 1, 1, 0, 0, c);
+    expect_status(c, StOk, "Create SQ 1");
+
+    // Every queue page walk read is held from here on, so the CQ learns no page address
+    step("entries parked on a held CQ page");
+    u_mem.hold_id_lo = IdPgBase;
+    u_mem.hold_id_hi = 255;
+    // Batches until an entry waits, because the page whose address is read first is the design's choice
+    parked = 0;
+    held = 0;
+    open = 0;
+    for (int batch = 0; batch < 40 && (parked == 0 || held == 0) && open == 0; batch++) begin
+      for (int i = 0; i < 20; i++) begin
+        c = flush_cmd();
+        submit(sqs[1], c, 0);
+        cmds.push_back(c);
+      end
+      ring_sq(sqs[1]);
+      t0 = cycle;
+      do begin
+        repeat (50) @(posedge clk_i);
+        open = 0;
+        foreach (cmds[i]) if (!cmds[i].at_ftl) open++;
+      end while ((open != 0 || u_ftl.held.size() != 0 || u_ftl.rsp_q.size() != 0) && cycle - t0 < 30000);
+      repeat (500) @(posedge clk_i);
+      parked = 0;
+      foreach (cmds[i]) if (!cmds[i].posted) parked++;
+      held = u_mem.held_reads();
+    end
+    note($sformatf("%0d commands completed by the FTL, %0d entries not written, %0d page walk reads held", cmds.size(),
+                   parked, held));
+    if (open != 0) fail($sformatf("%0d commands never reached the FTL", open));
+    if (parked == 0 || held == 0) fail("no CQ entry parked behind a held page walk read, so the case was not reached");
+    else begin
+      // The shutdown waits for dispatched commands, not for entries parked on a CQ page
+      step("normal shutdown with entries parked");
+      wr32(RegCc, cc_value(1, 1));
+      shn_cycle = bar_w_cycle;
+      t0 = cycle;
+      do begin
+        rd32(RegCsts, csts);
+        if (csts[3:2] == 2'b10) break;
+        repeat (20) @(posedge clk_i);
+      end while (cycle - t0 < 20000);
+      parked = 0;
+      foreach (cmds[i]) if (!cmds[i].posted) parked++;
+      if (csts[3:2] != 2'b10)
+        fail($sformatf("SHST %b %0d cycles after SHN 01b, with %0d entries parked on the held CQ page", csts[3:2],
+                       cycle - shn_cycle, parked));
+      else begin
+        note($sformatf("SHST 10b %0d cycles after SHN 01b, %0d entries still parked", cycle - shn_cycle, parked));
+        if (parked != 0) cover_hit("shutdown_past_parked_entries");
+      end
+    end
+
+    // Completions go on after the shutdown once the page address arrives
+    u_mem.hold_id_lo = 1;
+    u_mem.hold_id_hi = 0;
+    wait_idle();
+    wait_csts(32'hC, 32'h8, csts, 20000);
+    ctrl_disable();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // FIRST CYCLE AFTER EACH RESET
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0] EvtStaleGenCode = 8'h02;
+
+  function automatic bit outputs_quiet();
+    return !(s_awready || s_wready || s_arready || s_bvalid || s_rvalid || m_awvalid || m_wvalid || m_arvalid ||
+             m_bready || m_rready || msix_valid || be_cmd_valid || be_rsp_ready || be_done_valid || be_ctl_valid ||
+             be_buf_req_ready || be_buf_rsp_valid || pready || fw_irq);
+  endfunction
+
+  function automatic hn_be_rsp_t data_rsp(int tag, int gen, int reqid);
+    hn_be_rsp_t r;
+    r = '0;
+    r.kind = RspData;
+    r.tag = TagW'(tag);
+    r.gen = 4'(gen);
+    r.reqid = 8'(reqid);
+    r.total = 512;
+    r.offset = 0;
+    r.length = 512;
+    r.buf_addr = 0;
+    return r;
+  endfunction
+
+  function automatic hn_be_rsp_t complete_rsp(int tag, int gen);
+    hn_be_rsp_t r;
+    r = '0;
+    r.kind = RspComplete;
+    r.tag = TagW'(tag);
+    r.gen = 4'(gen);
+    return r;
+  endfunction
+
+  task automatic wait_done_status(input int tag, input int gen, input int reqid, output int status);
+    longint unsigned t0;
+    t0 = cycle;
+    do begin
+      @(posedge clk_i);
+      status = u_ftl.done_status(tag, gen, reqid);
+    end while (status == -1 && cycle - t0 < 4000);
+  endtask
+
+  task automatic t_reset_first_cycle();
+    int qids[$] = '{1, 2};
+    logic [31:0] aqa, apb_value, v, csts;
+    logic [63:0] d;
+    logic [1:0] bresp, resp;
+    int e, status, tag, gen;
+    int unsigned acks;
+    longint unsigned t0;
+    tb_cmd t;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+    pair(2, 64, 1);
+    fork
+      traffic(200, qids);
+    join_none
+    repeat (urange(2000, 5000)) @(posedge clk_i);
+
+    // rst_ni in mid-traffic, then BAR0, APB and be_rsp offers from the first cycle after release
+    step("rst_ni pulse, offers in the first cycle after release");
+    fw_run = 0;
+    disable fork;
+    apply_reset(urange(3, 9));
+    aqa = {4'h0, 12'(urange(1, 4095)), 4'h0, 12'(urange(1, 4095))};
+    apb_value = $urandom;
+    s_awid <= 4'h6;
+    s_awaddr <= RegAqa;
+    s_awlen <= 0;
+    s_awsize <= 3'd2;
+    s_awburst <= 2'b01;
+    s_awvalid <= 1;
+    s_wdata <= {aqa, aqa};
+    s_wstrb <= RegAqa[2] ? 8'hF0 : 8'h0F;
+    s_wlast <= 1;
+    s_wvalid <= 1;
+    bresp = 2'b11;
+    fork
+      begin
+        for (int edge_count = 1; edge_count <= 2; edge_count++) begin
+          @(posedge clk_i);
+          if (!outputs_quiet())
+            fail($sformatf("a ready or valid output high before clock edge %0d after rst_ni rose", edge_count));
+        end
+      end
+      begin
+        bit aw_done, w_done;
+        aw_done = 0;
+        w_done = 0;
+        while (!(aw_done && w_done)) begin
+          @(posedge clk_i);
+          if (s_awvalid && s_awready) begin
+            aw_done = 1;
+            s_awvalid <= 0;
+          end
+          if (s_wvalid && s_wready) begin
+            w_done = 1;
+            s_wvalid <= 0;
+          end
+        end
+        s_bready <= 1;
+        do @(posedge clk_i); while (!(s_bvalid && s_bready));
+        bresp = s_bresp;
+        if (s_bid != 4'h6) fail($sformatf("BAR0 B id %h for AW id 6", s_bid));
+        s_bready <= 0;
+      end
+      u_fw.wr(ApbRspDw1, apb_value, 0);
+      begin
+        @(negedge clk_i);
+        u_ftl.expect_done(NumAdminTags + 3, 0, 8'hA5);
+        u_ftl.inject_rsp(data_rsp(NumAdminTags + 3, 0, 8'hA5));
+        u_ftl.inject_rsp(complete_rsp(NumAdminTags + 4, 0));
+      end
+    join
+    if (bresp != AxiOkay) fail($sformatf("BAR0 write of AQA in the first cycle after rst_ni got resp %0d", bresp));
+    rd32(RegAqa, v);
+    if (v != aqa) fail($sformatf("AQA written in the first cycle after rst_ni reads %h, wrote %h", v, aqa));
+    u_fw.rd(ApbRspDw1, v, 0);
+    if (v != apb_value) fail($sformatf("ApbRspDw1 written in the first cycle after rst_ni reads %h, wrote %h", v, apb_value));
+    wait_done_status(NumAdminTags + 3, 0, 8'hA5, status);
+    if (status != DoneAborted)
+      fail($sformatf("DATA offered in the first cycle after rst_ni ended with be_done status %0d, expected DoneAborted",
+                     status));
+    e = evt_code.size();
+    fw_run = 1;
+    ctrl_enable(0, 6, 4, 8);
+    identify();
+    pair(1, 32);
+    traffic(40, '{1});
+    wait_idle();
+    if (evt_code.size() != e)
+      fail($sformatf("event %h arg %h after requests dropped during the reset handshakes", evt_code[e], evt_arg[e]));
+
+    // Controller reset whose last handshake the test makes, then offers as soon as RDY reads 0
+    step("controller reset, offers as soon as it ends");
+    fork
+      ftl_watch();
+    join_none
+    ftl_hold = 1;
+    c_flush(sqs[1], t);
+    t0 = cycle;
+    while (!t.at_ftl && cycle - t0 < 10000) @(posedge clk_i);
+    if (!t.at_ftl) begin
+      fail("flush not taken by the FTL");
+      return;
+    end
+    tag = watch_tag[t.key()];
+    gen = watch_gen[t.key()];
+    fw_ack_reset = 0;
+    acks = ftl_flush_all_acks;
+    wr32(RegCc, cc_value(0));
+    host_run = 0;
+    t0 = cycle;
+    while ((ftl_flush_all_acks == acks || u_ftl.rsp_q.size() != 0) && cycle - t0 < 20000) @(posedge clk_i);
+    if (ftl_flush_all_acks == acks) fail("no CtlFlushAll after the CC.EN clear");
+    repeat (300) @(posedge clk_i);
+    rd32(RegCsts, csts);
+    if (!csts[0]) fail($sformatf("CSTS %h: RDY cleared before firmware acknowledged the reset event", csts));
+    u_fw.rd(ApbRstStatus, v, 0);
+    if (!v[0]) fail($sformatf("ApbRstStatus %h: no reset event waits after the CC.EN clear", v));
+    u_fw.wr(ApbRstAck, 1, 0);
+    t0 = cycle;
+    do rd32(RegCsts, csts); while (csts[0] && cycle - t0 < 20000);
+    if (csts[0]) fail($sformatf("CSTS %h: RDY still set after both reset handshakes", csts));
+    e = evt_code.size();
+    fork
+      begin
+        u_ftl.expect_done(tag, gen, 8'h5A);
+        u_ftl.inject_rsp(data_rsp(tag, gen, 8'h5A));
+        u_ftl.inject_rsp(complete_rsp(tag, gen));
+      end
+      db_raw(sq_db(1), 16'd5, 4'hF);
+    join
+    wait_done_status(tag, gen, 8'h5A, status);
+    if (status != DoneAborted)
+      fail($sformatf("stale DATA after the controller reset ended with be_done status %0d, expected DoneAborted",
+                     status));
+    expect_event(e, EvtStaleGenCode, {9'h0, 1'b0, 1'b0, 1'b0, 4'(gen), 16'(tag)}, 32'h005F_FFFF,
+                 "stale DATA after the controller reset");
+    expect_event(e + 1, EvtStaleGenCode, {9'h0, 1'b0, 1'b0, 1'b1, 4'(gen), 16'(tag)}, 32'h005F_FFFF,
+                 "stale COMPLETE after the controller reset");
+    expect_no_event(e + 2, "doorbell after the controller reset");
+    fw_ack_reset = 1;
+    ftl_hold = 0;
+    host_clear();
+
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 32);
+    traffic(40, '{1});
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DISPATCH
+  // ---------------------------------------------------------------------------
+  task automatic run_test_closure(string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "abort_dispatch": fork t_abort_dispatch(); join
+      "shutdown_list_cq": fork t_shutdown_list_cq(); join
+      "reset_first_cycle": fork t_reset_first_cycle(); join
+      default: found = 1'b0;
+    endcase
+  endtask
