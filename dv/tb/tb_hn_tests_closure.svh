@@ -405,6 +405,141 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // ADMIN COMMANDS THAT MEET A DELETE OR A CONTROLLER RESET
+  // ---------------------------------------------------------------------------
+  task automatic t_admin_races();
+    tb_cmd c, del, cre, del_cq, feat, held[$], race[$];
+    tb_sq nq;
+    logic [31:0] csts;
+    longint unsigned prp1, t0;
+    int e;
+    power_on();
+    fork
+      ftl_watch();
+      reset_watch();
+    join_none
+    rst_clear_at = 0;
+    rst_flush_at = 0;
+    rst_rdy0_at = 0;
+    ctrl_enable(0, 6, 4, 16);
+    rst_flush_alls = 0;
+    pair(1, 64);
+    create_cq(2, 32, 1, -1, 1, c);
+    expect_status(c, StOk, "Create CQ 2");
+
+    // Delete I/O SQ 1 waits for the FTL, Create I/O SQ 1 and Delete I/O CQ 1 queue behind it
+    step("Create of a QID whose SQ is being deleted");
+    ftl_hold = 1;
+    for (int i = 0; i < 6; i++) begin
+      c_flush(sqs[1], c);
+      held.push_back(c);
+    end
+    t0 = cycle;
+    while (cycle - t0 < 10000) begin
+      int n;
+      n = 0;
+      foreach (held[i]) if (held[i].at_ftl) n++;
+      if (n == held.size()) break;
+      @(posedge clk_i);
+    end
+    foreach (held[i]) if (!held[i].at_ftl) fail($sformatf("SQ 1 CID %0d not taken by the FTL", held[i].cid));
+    delete_sq(1, del, 0);
+    nq = new_sq(1, 32, 64, 2);
+    begin
+      tb_cmd h;
+      h = new();
+      prp1 = place_queue(32 * 64, 1, RgnSq, 1, h);
+      nq.base = h.seg_addr[0];
+    end
+    cre = admin_cmd(AdmCreateIoSq, {16'd31, 16'd1}, {16'd2, 13'h0, 2'd0, 1'b1}, 0, prp1);
+    admin_queue(cre);
+    del_cq = admin_cmd(AdmDeleteIoCq, 1);
+    admin_queue(del_cq);
+    ring_sq(sqs[0]);
+    if (cre.ok_status[0] != StOk || del_cq.ok_status[0] != StOk)
+      fail("reference model does not give Success to Create SQ 1 and Delete CQ 1 behind the Delete");
+    repeat (1500) @(posedge clk_i);
+
+    // A doorbell of the SQ being deleted names an existing queue and fetches nothing
+    e = evt_code.size();
+    db_raw(sq_db(1), 16'((sqs[1].tail + 3) % sqs[1].size), 4'hF);
+    expect_no_event(e, "tail doorbell of an SQ being deleted");
+    if (del.done || cre.done || del_cq.done)
+      fail($sformatf("admin commands ran past a Delete I/O SQ that waits for the FTL: %0d %0d %0d", del.done, cre.done,
+                     del_cq.done));
+    ftl_hold = 0;
+    wait_cmd(del);
+    wait_cmd(cre);
+    wait_cmd(del_cq);
+    if (del.status != StOk) fail($sformatf("Delete SQ 1 ended %s", st_str(del.status)));
+    if (cre.status != StOk) fail($sformatf("Create SQ 1 behind its Delete ended %s", st_str(cre.status)));
+    if (del_cq.status != StOk) fail($sformatf("Delete CQ 1 after SQ 1 moved to CQ 2 ended %s", st_str(del_cq.status)));
+    if (!(del.post_cycle < cre.post_cycle && cre.post_cycle < del_cq.post_cycle))
+      fail($sformatf("admin entries out of order: Delete SQ at %0d, Create SQ at %0d, Delete CQ at %0d",
+                     del.post_cycle, cre.post_cycle, del_cq.post_cycle));
+    foreach (held[i]) if (held[i].status != StOk) fail($sformatf("SQ 1 CID %0d ended %s", held[i].cid, st_str(held[i].status)));
+    nq.live = 1;
+    sqs[1] = nq;
+    // The FTL model checks SQ order per QID, and the new SQ 1 starts again at slot 0
+    u_ftl.last_slot.delete(1);
+    traffic(40, '{1});
+    wait_idle();
+
+    // CC.EN cleared while admin commands run
+    for (int round = 0; round < 6; round++) begin
+      step($sformatf("CC.EN clear with admin commands queued, round %0d", round));
+      race.delete();
+      race.push_back(admin_cmd(AdmSetFeatures, 32'h07, {16'd3, 16'd3}));
+      race.push_back(admin_cmd(AdmGetFeatures, 32'h07));
+      race.push_back(admin_cmd(AdmAbort, {16'h4321, 16'd1}));
+      race.push_back(admin_cmd(AdmKeepAlive, 0));
+      race.push_back(admin_cmd(AdmDeleteIoCq, 2));
+      race.push_back(admin_cmd(AdmDeleteIoSq, 1));
+      race.push_back(admin_cmd(AdmGetFeatures, 32'h07 | (32'd3 << 8)));
+      traffic(20, '{1}, 0, 1);
+      // Delete I/O SQ 1 in the batch may catch commands of SQ 1 between fetch and dispatch
+      foreach (outstanding[k])
+        if (outstanding[k].sqid == 1 && outstanding[k].kind == KindIo)
+          outstanding[k].ok_status.push_back(st(SctGeneric, ScAbortSqDeleted));
+      foreach (race[i]) admin_queue(race[i]);
+      ring_sq(sqs[0]);
+      repeat ((round % 2 == 0) ? urange(0, 60) : 250 * (round / 2 + 1) + urange(0, 100)) @(posedge clk_i);
+      wr32(RegCc, cc_value(0));
+      rst_clear_at = cycle;
+      wait_csts(32'h1, 32'h0, csts, 100000);
+      rst_rdy0_at = cycle;
+      host_run = 0;
+      repeat (500) @(posedge clk_i);
+      note($sformatf("round %0d: CC.EN clear B at %0d, CtlFlushAll offered at %0d, RDY 0 read at %0d", round,
+                     rst_clear_at, rst_flush_at, rst_rdy0_at));
+      e = 0;
+      foreach (race[i]) if (race[i].done) e++;
+      note($sformatf("round %0d: %0d of %0d admin commands completed before the reset", round, e, race.size()));
+      if (e != 0) cover_hit("admin_done_before_reset");
+      if (e != race.size()) cover_hit("admin_dropped_at_reset");
+      host_clear();
+      rst_clear_at = 0;
+      rst_flush_at = 0;
+      rst_rdy0_at = 0;
+
+      // Tables and the allocation are back to their reset state
+      ctrl_enable(0, 6, 4, 16);
+      feat = admin_cmd(AdmGetFeatures, 32'h07);
+      run_admin(feat);
+      expect_status(feat, StOk, "Get Features 07h after the controller reset");
+      feat = admin_cmd(AdmSetFeatures, 32'h07, {16'd7, 16'd7});
+      run_admin(feat);
+      expect_status(feat, StOk, "Set Features 07h after the controller reset");
+      pair(1, 64);
+      create_cq(2, 32, 1, -1, 1, c);
+      expect_status(c, StOk, "Create CQ 2 after the controller reset");
+    end
+    traffic(40, '{1});
+    wait_idle();
+    if (rst_flush_alls != 6) fail($sformatf("%0d CtlFlushAll taken for six controller resets", rst_flush_alls));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_closure(string name, output bit found);
@@ -413,6 +548,7 @@
       "abort_dispatch": fork t_abort_dispatch(); join
       "shutdown_list_cq": fork t_shutdown_list_cq(); join
       "reset_first_cycle": fork t_reset_first_cycle(); join
+      "admin_races": fork t_admin_races(); join
       default: found = 1'b0;
     endcase
   endtask
