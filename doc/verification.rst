@@ -39,7 +39,9 @@ Testbench
        scattered page allocator above and below 4 GiB, random read and B
        latency (``+RD_LAT_MIN``, ``+RD_LAT_MAX``), reordered and interleaved
        returns by ID, back-pressure on every channel (``+MEM_STALL``), SLVERR
-       or DECERR injection by line (``err_resp``), and the address guard
+       or DECERR injection by line (``err_resp``), reads held back by ID or
+       start address range until the test releases them (``hold_id_lo`` and
+       ``hold_addr_lo`` with their upper bounds), and the address guard
    * - FTL model (``tb_hn_ftl``)
      - takes ``be_cmd`` with back-pressure, splits each command into DATA
        requests of random size in random order with at most four open, fills
@@ -47,9 +49,10 @@ Testbench
        after a write's ``DoneOk``, completes out of order after random latency,
        answers abort, flush SQ, flush-all and shutdown with the ACK behind its
        earlier responses, and queues a response built by a test
-       (``inject_rsp``). One clocked block steps the command records (start
-       latency, issue, drain, tail latency, hold) and the DATA request records
-       (buffer slot, fill, ``be_done``, check).
+       (``inject_rsp``), whose ``be_done`` it then expects (``expect_done``).
+       One clocked block steps the command records (start latency, issue,
+       drain, tail latency, hold) and the DATA request records (buffer slot,
+       fill, ``be_done``, check).
    * - firmware model (``tb_hn_fw``)
      - APB mailbox service (Identify with a 4 KiB transfer in two DATA requests,
        Set Features 01h, 08h and 09h into the settings registers, AERs held),
@@ -431,6 +434,47 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - the three complete with Success, every fetched command has its entry,
        the new CQ takes exactly *N* - 1 entries, the room check at every
        fetch AR, then everything completes (CQ slot reservation)
+   * - ``abort_dispatch``
+     - Abort of a command whose fetch returned while an earlier fetch of its
+       SQ is held back by host memory (four rounds), then 600 (boot) or 1,200
+       (enterprise) flushes behind a closed ``be_cmd`` and Aborts of the first,
+       middle and last command fetched
+     - each target completes once, with Command Abort Requested if the FTL
+       never took it, or with the FTL's status and no ``CtlAbort`` (before or
+       after the take) if it did. Known issue: the Abort sends ``CtlAbort``
+       for the command offered on ``be_cmd`` before the FTL takes it. Both
+       builds only saw the second outcome (Abort)
+   * - ``shutdown_list_cq``
+     - enterprise, PRP-list CQ of 300 entries, every queue page walk read
+       held back by host memory, flushes in batches of 20 until an entry waits
+       for its page, then a normal shutdown, then the reads released
+     - SHST 10b within 20,000 cycles while the entries still wait, then every
+       entry written after the shutdown (Shutdown, Resource and reset rules).
+       Known issue: the shutdown waits for the parked entries
+   * - ``reset_first_cycle``
+     - ``rst_ni`` pulsed in mid-traffic, with a BAR0 write of AQA, an APB
+       write, a DATA and a COMPLETE on ``be_rsp`` offered from the first cycle
+       after release. Then a CC.EN clear whose ``ApbRstAck`` the test writes,
+       and as soon as CSTS.RDY reads 0 a DATA and a COMPLETE with the old
+       generation and an SQ tail doorbell
+     - no ready or valid output before the second clock edge after release,
+       the write taken with OKAY and read back, DATA answered ``DoneAborted``
+       and the COMPLETE dropped without events during the handshakes, RDY
+       still 1 before ``ApbRstAck``, then after the controller reset
+       ``DoneAborted`` and one ``EvtStaleGen`` each for the DATA and the
+       COMPLETE, and no event for the doorbell (Power-on reset, Controller
+       reset)
+   * - ``admin_races``
+     - Delete I/O SQ held by the FTL with Create I/O SQ of the same QID and
+       Delete I/O CQ of its old CQ queued behind it, and a tail doorbell of the
+       SQ being deleted. Then six CC.EN clears, each just after seven admin
+       commands and 20 I/O commands were queued, or 250 to 850 cycles later
+     - the three complete with Success in order after the FTL releases its
+       commands, no event and no fetch for the doorbell. At each clear the
+       model checks every admin entry written, and the reset checks of
+       ``reset_full`` apply. After each reset Number of Queues is back at the
+       build maximum and the queues can be created again. Known issue: an SQ
+       fetch or PRP list AR starts after ``CtlFlushAll`` is offered
 
 Cover points
 ------------
@@ -488,6 +532,13 @@ whose bins Verilator counts over the whole list.
      - Abort Command Limit Exceeded
    * - ``abort_before_dispatch``, ``abort_before_dispatch_reached_ftl``
      - an Abort of a fetched command that the FTL had not taken, by outcome
+   * - ``fetch_behind_held_fetch``
+     - a fetch of an SQ issued while an earlier fetch of that SQ is held
+   * - ``shutdown_past_parked_entries``
+     - SHST 10b with CQ entries still waiting for a PRP-list CQ page
+   * - ``admin_done_before_reset``, ``admin_dropped_at_reset``
+     - a CC.EN clear after some or before all of the queued admin commands
+       completed
    * - ``sq_deletion_window``, ``doorbell_after_delete``
      - a command aborted by SQ deletion in ``delete_sq_window``, a doorbell
        rung after the Delete completed
@@ -914,8 +965,13 @@ Known limits
   were last run by hand.
 - Whether an Abort of a command fetched and not yet taken by the FTL ends
   with Command Abort Requested or reaches the FTL depends on timing. In
-  ``abort_states`` the target always reached the FTL, so the other outcome is
-  not seen.
+  ``abort_states`` and ``abort_dispatch`` the target always reached the FTL,
+  also when it was fetched while an earlier fetch of its SQ was held back and
+  when it was the last of 70 commands fetched behind a closed ``be_cmd``, so
+  the other outcome is not seen.
+- ``reset_first_cycle`` makes its accesses after the controller reset as soon
+  as a CSTS read shows RDY 0, which is some cycles after the reset ended,
+  because the end of step 5 is not visible at any port.
 - The CMB test reads the phase dword of a CQ entry through BAR0 before the
   other dwords. The specification does not say whether an entry written to
   the CMB can be seen half written.

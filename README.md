@@ -200,8 +200,10 @@ Each line is a listed known issue or a part not built, with its reason.
 - The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written, and the completion engine is not proved. The CQ pipe is proved without a bound, in the boot build only. In the last CI run `make formal` ended with 15 passed and 0 failed in 318 s, the tracker bound taking 303 s. The m09 miter no longer closes on the retimed SGL walker, so `make formal` leaves it out and m09 is listed as a survivor again.
 - Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
-- A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. No test holds that address back during a shutdown.
-- Whether an Abort of a command fetched and not yet taken by the FTL ends with Command Abort Requested or reaches the FTL depends on timing, and `top_abort_states_*` only sees the second outcome.
+- A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. `top_shutdown_list_cq_enterprise` holds that address back during a shutdown and is listed as a known issue.
+- Whether an Abort of a command fetched and not yet taken by the FTL ends with Command Abort Requested or reaches the FTL depends on timing, and `top_abort_states_*` and `top_abort_dispatch_*` only see the second outcome.
+- An Abort whose target is offered on `be_cmd` and not yet taken sends `CtlAbort` for that target before the FTL takes it. The specification sends `CtlAbort` only for commands the FTL has accepted. `top_abort_dispatch_*` are listed as known issues.
+- After a CC.EN clear with no command offered on `be_cmd`, `CtlFlushAll` is offered 4 cycles after the B of the clearing write, and an SQ fetch or data PRP list AR can still start 3 cycles later. The specification starts no AR or AW after `CtlFlushAll` is offered. `top_admin_races_*` are listed as known issues.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 51,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
 - Elaboration warns that reads of the flop arrays and FIFOs whose depth is not a power of two can pass the end of the array. The pointers never reach those values, but the reads are not clamped.
 - Of the 30 mutants of `make mutants`, three survive: two are waived (m19, m23) and m09, argued equivalent, is over the limit of two waivers because its miter proof no longer closes on the current SGL walker. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
