@@ -470,11 +470,21 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        SQ being deleted. Then six CC.EN clears, each just after seven admin
        commands and 20 I/O commands were queued, or 250 to 850 cycles later
      - the three complete with Success in order after the FTL releases its
-       commands, no event and no fetch for the doorbell. At each clear the
+       commands, no event and no fetch for the doorbell, and a head doorbell
+       of the deleted CQ fails with cause 0. At each clear the
        model checks every admin entry written, and the reset checks of
        ``reset_full`` apply. After each reset Number of Queues is back at the
        build maximum and the queues can be created again. Known issue: an SQ
        fetch or PRP list AR starts after ``CtlFlushAll`` is offered
+   * - ``cq_db_race``
+     - 40 rounds on a CQ of 16 entries that the host reads without head
+       doorbells: one flush held at the FTL, then a head doorbell naming the
+       slot after the one its entry will take, written up to 40 cycles before
+       or after the FTL is let go
+     - a doorbell whose W beat follows the entry's AW is accepted, one before
+       the COMPLETE is taken fails with ``EvtBadDoorbell`` cause 2, either
+       outcome in between, and exactly one event per failing doorbell
+       (Requests that meet, Doorbells)
 
 Cover points
 ------------
@@ -536,6 +546,8 @@ whose bins Verilator counts over the whole list.
      - a fetch of an SQ issued while an earlier fetch of that SQ is held
    * - ``shutdown_past_parked_entries``
      - SHST 10b with CQ entries still waiting for a PRP-list CQ page
+   * - ``cq_db_race_accepted``, ``cq_db_race_cause2``
+     - a head doorbell racing a post on its CQ, by outcome
    * - ``admin_done_before_reset``, ``admin_dropped_at_reset``
      - a CC.EN clear after some or before all of the queued admin commands
        completed

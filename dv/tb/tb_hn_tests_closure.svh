@@ -478,6 +478,12 @@
       fail($sformatf("admin entries out of order: Delete SQ at %0d, Create SQ at %0d, Delete CQ at %0d",
                      del.post_cycle, cre.post_cycle, del_cq.post_cycle));
     foreach (held[i]) if (held[i].status != StOk) fail($sformatf("SQ 1 CID %0d ended %s", held[i].cid, st_str(held[i].status)));
+
+    // A doorbell applied after the Delete's completion finds no queue
+    e = evt_code.size();
+    db_raw(cq_db(1), 16'd0, 4'hF);
+    expect_event(e, EvtBadDoorbell, db_arg(16'd0, 1, 0, 1), 32'hBFFF_FFFF, "CQ 1 head doorbell after its Delete");
+    expect_no_event(e + 1, "CQ 1 head doorbell after its Delete", 100);
     nq.live = 1;
     sqs[1] = nq;
     // The FTL model checks SQ order per QID, and the new SQ 1 starts again at slot 0
@@ -540,6 +546,93 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // CQ HEAD DOORBELL RACING A POST
+  // ---------------------------------------------------------------------------
+  // The doorbell names the slot the next entry takes, so it is legal only once that entry's
+  // slot was taken. A W beat after the entry's AW must be accepted, one before the COMPLETE
+  // is taken must fail with cause 2, and either outcome is allowed in between.
+  task automatic t_cq_db_race();
+    tb_cmd c;
+    tb_cq q;
+    int e;
+    int unsigned accepted, rejected, value, delay;
+    longint unsigned aw_at, w_at, complete_at, t0;
+    bit rejected_now;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 16);
+    q = cqs[1];
+    cq_hold[1] = 1;
+    accepted = 0;
+    rejected = 0;
+    for (int round = 0; round < 40; round++) begin
+      step($sformatf("head doorbell against a post, round %0d", round));
+      ftl_hold = 1;
+      c_flush(sqs[1], c);
+      t0 = cycle;
+      while (!c.at_ftl && cycle - t0 < 10000) @(posedge clk_i);
+      if (!c.at_ftl) begin
+        fail("flush not taken by the FTL");
+        break;
+      end
+      // Start and tail latencies of the FTL model end within 100 cycles, so the command is held
+      repeat (150) @(posedge clk_i);
+      value = (q.head + 1) % q.size;
+      // The doorbell write starts up to 40 cycles before or after the FTL is let go
+      delay = urange(0, 80);
+      aw_at = 0;
+      complete_at = 0;
+      w_at = 0;
+      e = evt_code.size();
+      fork
+        begin
+          if (delay > 40) repeat (delay - 40) @(posedge clk_i);
+          db_raw(cq_db(1), 16'(value), 4'hF);
+          w_at = bar_w_cycle;
+        end
+        begin
+          if (delay < 40) repeat (40 - delay) @(posedge clk_i);
+          ftl_hold = 0;
+        end
+        begin
+          t0 = cycle;
+          while (aw_at == 0 && cycle - t0 < 5000) begin
+            @(posedge clk_i);
+            if (be_rsp_valid && be_rsp_ready && be_rsp.kind == RspComplete && complete_at == 0) complete_at = cycle;
+            if (m_awvalid && m_awready && m_awid >= IdCplBase && m_awid < IdPgBase) aw_at = cycle;
+          end
+        end
+      join
+      repeat (600) @(posedge clk_i);
+      rejected_now = evt_code.size() > e;
+      if (rejected_now) begin
+        rejected++;
+        expect_event(e, EvtBadDoorbell, db_arg(16'(value), 1, 2, 1), 32'hBFFF_FFFF, "head doorbell against a post");
+        expect_no_event(e + 1, "head doorbell against a post", 100);
+      end else accepted++;
+      if (aw_at == 0) fail("no CQ entry AW for the completed flush");
+      else if (w_at > aw_at && rejected_now)
+        fail($sformatf("head doorbell W at %0d, after the entry's AW at %0d, failed with cause 2", w_at, aw_at));
+      if (w_at < complete_at && !rejected_now)
+        fail($sformatf("head doorbell W at %0d, before the COMPLETE at %0d, was accepted", w_at, complete_at));
+      note($sformatf("round %0d: doorbell W at %0d, COMPLETE at %0d, entry AW at %0d, %s", round, w_at, complete_at,
+                     aw_at, rejected_now ? "cause 2" : "accepted"));
+
+      // The host reads the entry, and moves the head itself if the doorbell failed
+      if (drain_quiet(q) != 1) fail("CQ 1 entry of the flush not found");
+      if (rejected_now) ring_cq(q);
+      else q.db_head = q.head;
+      wait_cmd(c);
+    end
+    note($sformatf("%0d doorbells accepted, %0d failed with cause 2", accepted, rejected));
+    if (accepted != 0) cover_hit("cq_db_race_accepted");
+    if (rejected != 0) cover_hit("cq_db_race_cause2");
+    cq_hold[1] = 0;
+    traffic(40, '{1});
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_closure(string name, output bit found);
@@ -549,6 +642,7 @@
       "shutdown_list_cq": fork t_shutdown_list_cq(); join
       "reset_first_cycle": fork t_reset_first_cycle(); join
       "admin_races": fork t_admin_races(); join
+      "cq_db_race": fork t_cq_db_race(); join
       default: found = 1'b0;
     endcase
   endtask
