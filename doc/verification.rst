@@ -159,7 +159,8 @@ Other checks:
   the last entry of each vector by the end of the test. While a vector is
   masked, an entry counted on it must leave its PBA bit set, and the bit must
   clear once the vector is unmasked and the message has gone.
-- No ready or valid output is high while ``rst_ni`` is low. Payloads are
+- No ready or valid output is high while ``rst_ni`` is low, nor before the
+  second clock edge after it rises. Payloads are
   stable while a valid waits (``HN_ASSERT_STABLE``).
 
 Tests
@@ -465,17 +466,30 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        COMPLETE, and no event for the doorbell (Power-on reset, Controller
        reset)
    * - ``admin_races``
-     - Delete I/O SQ held by the FTL with Create I/O SQ of the same QID and
-       Delete I/O CQ of its old CQ queued behind it, and a tail doorbell of the
-       SQ being deleted. Then six CC.EN clears, each just after seven admin
-       commands and 20 I/O commands were queued, or 250 to 850 cycles later
-     - the three complete with Success in order after the FTL releases its
-       commands, no event and no fetch for the doorbell, and a head doorbell
-       of the deleted CQ fails with cause 0. At each clear the
+     - Delete I/O SQ held by the FTL with Create I/O SQ of the same QID,
+       Delete I/O CQ of its old CQ and Create I/O CQ 3 queued behind it, a tail
+       doorbell of the SQ being deleted and a head doorbell of CQ 3. Then 12
+       CC.EN clears, each up to 60 cycles after seven admin commands and 20 I/O
+       commands were queued (even rounds) or 250 to 850 cycles after (odd
+       rounds)
+     - the four complete with Success in order after the FTL releases its
+       commands, no event and no fetch for the SQ doorbell, and cause 0 for
+       the head doorbells of CQ 3 before its Create and of the deleted CQ. At each clear the
        model checks every admin entry written, and the reset checks of
        ``reset_full`` apply. After each reset Number of Queues is back at the
-       build maximum and the queues can be created again. Known issue: an SQ
-       fetch or PRP list AR starts after ``CtlFlushAll`` is offered
+       build maximum and the queues can be created again. An earlier version
+       of this test, with six clears, saw an SQ fetch or data PRP list AR
+       start after ``CtlFlushAll`` was offered, which ``reset_traffic`` now
+       reproduces
+   * - ``reset_traffic``
+     - ten rounds of 200 reads and writes on two SQs with the FTL answering
+       normally, page size changed at each enable, then eight more commands
+       and their tail doorbell, and CC.EN cleared 0 to 8 cycles (even rounds)
+       or 10 to 40 cycles (odd rounds) after the doorbell's B
+     - the reset checks of ``reset_full``, with nothing offered on ``be_cmd``
+       so that ``CtlFlushAll`` can follow the clear at once, a ``be_done`` for
+       every DATA request, then traffic (Controller reset). Known issue: a
+       fetch AR of the last doorbell starts after ``CtlFlushAll`` is offered
    * - ``cq_db_race``
      - 40 rounds on a CQ of 16 entries that the host reads without head
        doorbells: one flush held at the FTL, then a head doorbell naming the

@@ -330,7 +330,8 @@
     rd32(RegAqa, v);
     if (v != aqa) fail($sformatf("AQA written in the first cycle after rst_ni reads %h, wrote %h", v, aqa));
     u_fw.rd(ApbRspDw1, v, 0);
-    if (v != apb_value) fail($sformatf("ApbRspDw1 written in the first cycle after rst_ni reads %h, wrote %h", v, apb_value));
+    if (v != apb_value)
+      fail($sformatf("ApbRspDw1 written in the first cycle after rst_ni reads %h, wrote %h", v, apb_value));
     wait_done_status(NumAdminTags + 3, 0, 8'hA5, status);
     if (status != DoneAborted)
       fail($sformatf("DATA offered in the first cycle after rst_ni ended with be_done status %0d, expected DoneAborted",
@@ -408,7 +409,7 @@
   // ADMIN COMMANDS THAT MEET A DELETE OR A CONTROLLER RESET
   // ---------------------------------------------------------------------------
   task automatic t_admin_races();
-    tb_cmd c, del, cre, del_cq, feat, held[$], race[$];
+    tb_cmd c, del, cre, del_cq, cre_cq, feat, held[$], race[$];
     tb_sq nq;
     logic [31:0] csts;
     longint unsigned prp1, t0;
@@ -455,29 +456,46 @@
     admin_queue(cre);
     del_cq = admin_cmd(AdmDeleteIoCq, 1);
     admin_queue(del_cq);
+    begin
+      tb_cmd h;
+      h = new();
+      prp1 = place_queue(16 * 16, 1, RgnCq, 3, h);
+    end
+    cre_cq = admin_cmd(AdmCreateIoCq, {16'd15, 16'd3}, {16'd0, 14'h0, 1'b1, 1'b1}, 0, prp1);
+    admin_queue(cre_cq);
     ring_sq(sqs[0]);
-    if (cre.ok_status[0] != StOk || del_cq.ok_status[0] != StOk)
-      fail("reference model does not give Success to Create SQ 1 and Delete CQ 1 behind the Delete");
+    if (cre.ok_status[0] != StOk || del_cq.ok_status[0] != StOk || cre_cq.ok_status[0] != StOk)
+      fail("reference model does not give Success to the three commands behind the Delete");
     repeat (1500) @(posedge clk_i);
 
     // A doorbell of the SQ being deleted names an existing queue and fetches nothing
     e = evt_code.size();
     db_raw(sq_db(1), 16'((sqs[1].tail + 3) % sqs[1].size), 4'hF);
     expect_no_event(e, "tail doorbell of an SQ being deleted");
-    if (del.done || cre.done || del_cq.done)
-      fail($sformatf("admin commands ran past a Delete I/O SQ that waits for the FTL: %0d %0d %0d", del.done, cre.done,
-                     del_cq.done));
+
+    // A doorbell applied before the Create's completion finds no queue
+    e = evt_code.size();
+    db_raw(cq_db(3), 16'd0, 4'hF);
+    expect_event(e, EvtBadDoorbell, db_arg(16'd0, 3, 0, 1), 32'hBFFF_FFFF, "CQ 3 head doorbell before its Create");
+    expect_no_event(e + 1, "CQ 3 head doorbell before its Create", 100);
+    if (del.done || cre.done || del_cq.done || cre_cq.done)
+      fail($sformatf("admin commands ran past a Delete I/O SQ that waits for the FTL: %0d %0d %0d %0d", del.done,
+                     cre.done, del_cq.done, cre_cq.done));
     ftl_hold = 0;
     wait_cmd(del);
     wait_cmd(cre);
     wait_cmd(del_cq);
+    wait_cmd(cre_cq);
     if (del.status != StOk) fail($sformatf("Delete SQ 1 ended %s", st_str(del.status)));
     if (cre.status != StOk) fail($sformatf("Create SQ 1 behind its Delete ended %s", st_str(cre.status)));
     if (del_cq.status != StOk) fail($sformatf("Delete CQ 1 after SQ 1 moved to CQ 2 ended %s", st_str(del_cq.status)));
-    if (!(del.post_cycle < cre.post_cycle && cre.post_cycle < del_cq.post_cycle))
-      fail($sformatf("admin entries out of order: Delete SQ at %0d, Create SQ at %0d, Delete CQ at %0d",
-                     del.post_cycle, cre.post_cycle, del_cq.post_cycle));
-    foreach (held[i]) if (held[i].status != StOk) fail($sformatf("SQ 1 CID %0d ended %s", held[i].cid, st_str(held[i].status)));
+    if (cre_cq.status != StOk) fail($sformatf("Create CQ 3 behind the Delete ended %s", st_str(cre_cq.status)));
+    if (!(del.post_cycle < cre.post_cycle && cre.post_cycle < del_cq.post_cycle &&
+          del_cq.post_cycle < cre_cq.post_cycle))
+      fail($sformatf("admin entries out of order: Delete SQ %0d, Create SQ %0d, Delete CQ %0d, Create CQ %0d",
+                     del.post_cycle, cre.post_cycle, del_cq.post_cycle, cre_cq.post_cycle));
+    foreach (held[i])
+      if (held[i].status != StOk) fail($sformatf("SQ 1 CID %0d ended %s", held[i].cid, st_str(held[i].status)));
 
     // A doorbell applied after the Delete's completion finds no queue
     e = evt_code.size();
@@ -492,7 +510,7 @@
     wait_idle();
 
     // CC.EN cleared while admin commands run
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < 12; round++) begin
       step($sformatf("CC.EN clear with admin commands queued, round %0d", round));
       race.delete();
       race.push_back(admin_cmd(AdmSetFeatures, 32'h07, {16'd3, 16'd3}));
@@ -509,7 +527,7 @@
           outstanding[k].ok_status.push_back(st(SctGeneric, ScAbortSqDeleted));
       foreach (race[i]) admin_queue(race[i]);
       ring_sq(sqs[0]);
-      repeat ((round % 2 == 0) ? urange(0, 60) : 250 * (round / 2 + 1) + urange(0, 100)) @(posedge clk_i);
+      repeat ((round % 2 == 0) ? urange(0, 60) : 250 * (round / 2 % 3 + 1) + urange(0, 100)) @(posedge clk_i);
       wr32(RegCc, cc_value(0));
       rst_clear_at = cycle;
       wait_csts(32'h1, 32'h0, csts, 100000);
@@ -542,7 +560,79 @@
     end
     traffic(40, '{1});
     wait_idle();
-    if (rst_flush_alls != 6) fail($sformatf("%0d CtlFlushAll taken for six controller resets", rst_flush_alls));
+    if (rst_flush_alls != 12) fail($sformatf("%0d CtlFlushAll taken for 12 controller resets", rst_flush_alls));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // CONTROLLER RESET IN MID-TRAFFIC WITH BE_CMD OPEN
+  // ---------------------------------------------------------------------------
+  // Nothing waits on be_cmd, so CtlFlushAll can follow the clear at once, while fetches
+  // and data PRP list reads are still being issued
+  task automatic t_reset_traffic();
+    tb_cmd c;
+    logic [31:0] csts;
+    int unsigned open;
+    power_on();
+    fork
+      ftl_watch();
+      reset_watch();
+    join_none
+    rst_clear_at = 0;
+    rst_flush_at = 0;
+    rst_rdy0_at = 0;
+    for (int round = 0; round < 10; round++) begin
+      ctrl_enable(round % 3, 6, 4, 8);
+      if (round == 0) rst_flush_alls = 0;
+      pair(1, 256);
+      pair(2, 256, 1);
+      step($sformatf("CC.EN clear in mid-traffic, round %0d", round));
+      for (int i = 0; i < 200; i++) begin
+        tb_shape_t shape;
+        shape = shape_random();
+        shape.media_err = 0;
+        submit_io(sqs[1 + i % 2], chance(50), chance(50) ? urange(0, 7) : urange(8, 63), shape, 0, c);
+        if (i % 16 == 15) begin
+          ring_sq(sqs[1]);
+          ring_sq(sqs[2]);
+        end
+      end
+      ring_sq(sqs[1]);
+      ring_sq(sqs[2]);
+      repeat (urange(100, 3000)) @(posedge clk_i);
+
+      // The clear follows a tail doorbell closely, so a fetch of that doorbell may be on its way
+      for (int i = 0; i < 8; i++) begin
+        tb_shape_t shape;
+        shape = shape_random();
+        shape.media_err = 0;
+        submit_io(sqs[1], chance(50), urange(0, 7), shape, 0, c);
+      end
+      ring_sq(sqs[1]);
+      repeat ((round % 2 == 0) ? urange(0, 8) : urange(10, 40)) @(posedge clk_i);
+      open = 0;
+      foreach (outstanding[k]) if (outstanding[k].fetched && !outstanding[k].done) open++;
+      wr32(RegCc, cc_value(0));
+      rst_clear_at = cycle;
+      wait_csts(32'h1, 32'h0, csts, 100000);
+      rst_rdy0_at = cycle;
+      host_run = 0;
+      repeat (500) @(posedge clk_i);
+      note($sformatf("round %0d: %0d commands fetched and open at the clear, clear B at %0d, CtlFlushAll at %0d", round,
+                     open, rst_clear_at, rst_flush_at));
+      if (rst_reads_open != 0 || rst_writes_open != 0)
+        fail($sformatf("manager port has %0d reads and %0d writes open after CSTS.RDY cleared", rst_reads_open,
+                       rst_writes_open));
+      if (watch_data_open != 0) fail($sformatf("%0d DATA requests without be_done after the reset", watch_data_open));
+      host_clear();
+      rst_clear_at = 0;
+      rst_flush_at = 0;
+      rst_rdy0_at = 0;
+    end
+    if (rst_flush_alls != 10) fail($sformatf("%0d CtlFlushAll taken for 10 controller resets", rst_flush_alls));
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+    traffic(60, '{1});
+    wait_idle();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -643,6 +733,7 @@
       "reset_first_cycle": fork t_reset_first_cycle(); join
       "admin_races": fork t_admin_races(); join
       "cq_db_race": fork t_cq_db_race(); join
+      "reset_traffic": fork t_reset_traffic(); join
       default: found = 1'b0;
     endcase
   endtask

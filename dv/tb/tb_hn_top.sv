@@ -344,6 +344,20 @@ module tb_hn_top;
                      be_buf_rsp_valid, pready, fw_irq));
   end
 
+  // Nor for the two clock edges of the reset synchronizer after rst_ni rises
+  int unsigned release_edges;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) release_edges = 0;
+    else if (powered && release_edges < 2) begin
+      release_edges++;
+      if (s_awready || s_wready || s_arready || s_bvalid || s_rvalid || m_awvalid || m_wvalid || m_arvalid ||
+          m_bready || m_rready || msix_valid || be_cmd_valid || be_rsp_ready || be_done_valid || be_ctl_valid ||
+          be_buf_req_ready || be_buf_rsp_valid || pready || fw_irq)
+        fail($sformatf("ready or valid high before clock edge %0d after rst_ni rose", release_edges));
+    end
+  end
+
   `HN_ASSERT_STABLE(s_b_stable, s_bvalid, s_bready, {s_bid, s_bresp})
   `HN_ASSERT_STABLE(s_r_stable, s_rvalid, s_rready, {s_rid, s_rdata, s_rresp, s_rlast})
   `HN_ASSERT_KNOWN(s_bvalid_known, s_bvalid)
