@@ -477,10 +477,11 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        the head doorbells of CQ 3 before its Create and of the deleted CQ. At each clear the
        model checks every admin entry written, and the reset checks of
        ``reset_full`` apply. After each reset Number of Queues is back at the
-       build maximum and the queues can be created again. An earlier version
-       of this test, with six clears, saw an SQ fetch or data PRP list AR
-       start after ``CtlFlushAll`` was offered, which ``reset_traffic`` now
-       reproduces
+       build maximum and the queues can be created again. Known issue: under
+       Verilator, whose random sequence differs, a data PRP list AR starts
+       after ``CtlFlushAll`` is offered in both builds. The test passes in the
+       simulator with seed 1, where an earlier version with six clears saw the
+       same fault on an SQ fetch AR
    * - ``reset_traffic``
      - ten rounds of 200 reads and writes on two SQs with the FTL answering
        normally, page size changed at each enable, then eight more commands

@@ -203,7 +203,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. `top_shutdown_list_cq_enterprise` holds that address back during a shutdown and is listed as a known issue.
 - Whether an Abort of a command fetched and not yet taken by the FTL ends with Command Abort Requested or reaches the FTL depends on timing, and `top_abort_states_*` and `top_abort_dispatch_*` only see the second outcome.
 - An Abort whose target is offered on `be_cmd` and not yet taken sends `CtlAbort` for that target before the FTL takes it. The specification sends `CtlAbort` only for commands the FTL has accepted. `top_abort_dispatch_*` are listed as known issues.
-- After a CC.EN clear with no command offered on `be_cmd`, `CtlFlushAll` is offered 4 cycles after the B of the clearing write, and an SQ fetch AR for a tail doorbell written just before the clear can still start 2 cycles later (an earlier version of `top_admin_races_*` also saw a data PRP list AR). The specification starts no AR or AW after `CtlFlushAll` is offered. `top_reset_traffic_*` are listed as known issues.
+- After a CC.EN clear with no command offered on `be_cmd`, `CtlFlushAll` is offered 4 cycles after the B of the clearing write, and an SQ fetch AR for a tail doorbell written just before the clear can still start 2 cycles later (`top_admin_races_*` under Verilator also see a data PRP list AR start after it). The specification starts no AR or AW after `CtlFlushAll` is offered. `top_reset_traffic_*` and `top_admin_races_*` are listed as known issues.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 51,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
 - Elaboration warns that reads of the flop arrays and FIFOs whose depth is not a power of two can pass the end of the array. The pointers never reach those values, but the reads are not clamped.
 - Of the 30 mutants of `make mutants`, three survive: two are waived (m19, m23) and m09, argued equivalent, is over the limit of two waivers because its miter proof no longer closes on the current SGL walker. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
