@@ -160,8 +160,8 @@ Other checks:
   masked, an entry counted on it must leave its PBA bit set, and the bit must
   clear once the vector is unmasked and the message has gone.
 - No ready or valid output is high while ``rst_ni`` is low, nor before the
-  second clock edge after it rises. Payloads are
-  stable while a valid waits (``HN_ASSERT_STABLE``).
+  second clock edge after it rises. Payloads are stable while a valid waits
+  (``HN_ASSERT_STABLE``).
 
 Tests
 -----
@@ -474,9 +474,9 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        rounds)
      - the four complete with Success in order after the FTL releases its
        commands, no event and no fetch for the SQ doorbell, and cause 0 for
-       the head doorbells of CQ 3 before its Create and of the deleted CQ. At each clear the
-       model checks every admin entry written, and the reset checks of
-       ``reset_full`` apply. After each reset Number of Queues is back at the
+       the head doorbells of CQ 3 before its Create and of the deleted CQ. At
+       each clear the model checks every admin entry written, and the reset
+       checks of ``reset_full`` apply. After each reset Number of Queues is back at the
        build maximum and the queues can be created again. Known issue: under
        Verilator, whose random sequence differs, a data PRP list AR starts
        after ``CtlFlushAll`` is offered in both builds. The test passes in the
