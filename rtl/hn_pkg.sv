@@ -721,6 +721,7 @@ package hn_pkg;
     hn_status_t      status;
     logic [31:0]     dw0;
     logic [31:0]     dw1;
+    logic            counted;  // at the FTL or the admin engine, in the shutdown count
   } hn_cpl_req_t;
 
   typedef struct packed {

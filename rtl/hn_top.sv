@@ -272,6 +272,7 @@ module hn_top
   logic vec_cfg_valid;
   hn_vec_cfg_t vec_cfg;
   logic [TagW:0] active_cmds;
+  logic [TagW:0] page_parked;
 
   // manager port clients
   logic [NumArClients-1:0] ar_valid;
@@ -401,6 +402,7 @@ module hn_top
       .fw_rst_ack_i (fw_rst_ack),
       .cmd_drained_i(cmd_drained),
       .active_cmds_i(active_cmds),
+      .page_parked_i(page_parked),
       .idle_i       (idle),
       .fatal_i      (fatal),
       .fatal_resp_i (fatal_resp),
@@ -854,6 +856,7 @@ module hn_top
       .irq_o         (irq),
       .fatal_o       (fatal[FatalCpl]),
       .fatal_resp_o  (fatal_resp[FatalCpl]),
+      .page_parked_o (page_parked),
       .idle_o        (idle[IdleCpl])
   );
 

@@ -43,9 +43,10 @@ module hn_cpl
     input  logic                   irq_ready_i,
     output hn_irq_req_t            irq_o,
 
-    output logic       fatal_o,
-    output logic [1:0] fatal_resp_o,  // AXI response of the first error
-    output logic       idle_o
+    output logic          fatal_o,
+    output logic [   1:0] fatal_resp_o,   // AXI response of the first error
+    output logic [TagW:0] page_parked_o,  // counted entries waiting for a CQ page
+    output logic          idle_o
 );
   `include "hn_assert.svh"
 
@@ -72,6 +73,7 @@ module hn_cpl
   logic [QIdxW-1:0] sqhd_q[RingDepth];
   logic [RingDepth-1:0] valid_q;
   logic [RingDepth-1:0] park_q;  // sent to the wait list without a post
+  logic [RingDepth-1:0] counted_q;  // in the tracker's shutdown count
   logic [RingDepth-1:0] cq_done_q;
   logic [RingDepth-1:0] ok_q;
   logic [RingDepth-1:0] sq_done_q;
@@ -395,7 +397,7 @@ module hn_cpl
       .rst_ni (rst_ni),
       .we_i   (ins_new),
       .waddr_i(req_i.tag),
-      .wdata_i({req_i.cid, req_i.status, req_i.dw0, req_i.dw1}),
+      .wdata_i({req_i.cid, req_i.status, req_i.dw0, req_i.dw1, req_i.counted}),
       .wmask_i(1'b1),
       .re_i   (hd_valid),
       .raddr_i(hd_slot.tag),
@@ -418,6 +420,7 @@ module hn_cpl
       rd_ptr_q <= '0;
       valid_q <= '0;
       park_q <= '0;
+      counted_q <= '0;
       cq_done_q <= '0;
       ok_q <= '0;
       sq_done_q <= '0;
@@ -429,6 +432,7 @@ module hn_cpl
       rd_ptr_q <= '0;
       valid_q <= '0;
       park_q <= '0;
+      counted_q <= '0;
       cq_done_q <= '0;
       ok_q <= '0;
       sq_done_q <= '0;
@@ -441,6 +445,7 @@ module hn_cpl
       if (ins_new || ins_repost) begin
         valid_q[wr_ptr_q[RingW-1:0]] <= 1'b1;
         park_q[wr_ptr_q[RingW-1:0]] <= 1'b0;
+        counted_q[wr_ptr_q[RingW-1:0]] <= ins_new && req_i.counted;
         cq_done_q[wr_ptr_q[RingW-1:0]] <= 1'b0;
         ok_q[wr_ptr_q[RingW-1:0]] <= 1'b0;
         sq_done_q[wr_ptr_q[RingW-1:0]] <= 1'b0;
@@ -678,6 +683,29 @@ module hn_cpl
       .idle_o          (wait_idle)
   );
 
+  // PAGE WAIT COUNT
+  // An I/O CQ refuses a post only while the page of its tail is not known,
+  // because every I/O command reserved its slot when it was claimed. The admin
+  // CQ is contiguous. So a counted entry parked on an I/O CQ is one that a
+  // normal shutdown does not wait for.
+  logic page_park;
+  logic page_unpark;
+  logic [TagW:0] page_parked_q;
+
+  assign page_park = Enterprise && list_valid && list_ready && (list_kind == ListAppend) &&
+      counted_q[hd_idx] && (hd_slot.cqid != '0);
+  assign page_unpark = Enterprise && list_valid && list_ready && (list_kind == ListPop) &&
+      payload.counted && (hd_slot.cqid != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) page_parked_q <= '0;
+    else if (clear) page_parked_q <= '0;
+    else if (page_park) page_parked_q <= page_parked_q + 1'b1;
+    else if (page_unpark) page_parked_q <= page_parked_q - 1'b1;
+  end
+
+  assign page_parked_o = page_parked_q;
+
   // Ring entries that are not posted stay until the clear of a controller reset
   assign idle_o = (discard || !(|valid_q)) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q && !act_valid &&
       !cq_op_valid_o && !sq_op_valid_q && !cq_track_valid && !sq_track_valid && wait_idle;
@@ -727,6 +755,9 @@ module hn_cpl
   `HN_ASSERT(cq_next_copy_a, cq_pending && (cq_ptr_q + 1'b1 != wr_ptr_q) && !clear
                              |-> (cq_next_cqid_q == ring_q[cq_idx_nx].cqid))
   `HN_COVER(park_cover_c, cq_advance && park_now)
+  `HN_ASSERT(page_unpark_parked_a, page_unpark |-> (page_parked_q != '0))
+  `HN_ASSERT(page_parked_in_range_a, page_parked_q <= (TagW + 1)'(NumTags))
+  `HN_COVER(page_park_cover_c, page_park)
   `HN_COVER(refused_cover_c, cq_live && !cq_rsp_i.ok)
   `HN_COVER(repost_ok_cover_c, write_load && hd_slot.repost)
 

@@ -37,6 +37,7 @@ package hn_cpl_pkg;
     hn_status_t  status;
     logic [31:0] dw0;
     logic [31:0] dw1;
+    logic        counted;  // in the tracker's shutdown count
   } hn_cpl_payload_t;
 
   // Op waiting for its pipe response, in issue order

@@ -38,6 +38,7 @@ module hn_rst
     // drain and status of the units
     input logic                        cmd_drained_i,
     input logic [         TagW:0]      active_cmds_i,
+    input logic [         TagW:0]      page_parked_i,  // of active_cmds_i, waiting for a CQ page
     input logic [    NumIdle-1:0]      idle_i,
     input logic [   NumFatal-1:0]      fatal_i,
     input logic [NumAxiFatal-1:0][1:0] fatal_resp_i,   // AXI response of each AXI source
@@ -270,12 +271,14 @@ module hn_rst
   // Commands already fetched are still dispatched, so the count of commands at
   // the FTL and the admin engine is read only once fetch has been idle for a
   // few cycles and its last record has reached the tracker's count. The count
-  // drops at the write response of the CQ entry. After a fatal error no entry
-  // is written any more, so the shutdown stops waiting.
+  // drops at the write response of the CQ entry. Entries parked for a CQ page
+  // stay in it, and the shutdown does not wait for them. After a fatal error
+  // no entry is written any more, so the shutdown stops waiting.
   logic shn_start;
   logic cmds_done;
 
-  assign cmds_done = fatal_q || ((quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == '0));
+  assign cmds_done = fatal_q ||
+      ((quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == page_parked_i));
 
   assign shn_start = (shn_prev_q == ShnNone) &&
       ((cc_i.shn == ShnNormal) || (cc_i.shn == ShnAbrupt)) && !shut_seen_q;
@@ -471,8 +474,11 @@ module hn_rst
   `HN_ASSERT_KNOWN(csts_known_a, csts_o)
   `HN_ASSERT(axi_event_once_a, axi_load |=> !axi_wait_q)
   `HN_ASSERT(fatal_from_axi_a, running && axi_err |=> fatal_q && cfs_q)
-  `HN_ASSERT(shutdown_after_cmds_a,
-             running && (sh_q == ShSend) && !shut_abrupt_q && !fatal_q |-> (active_cmds_i == '0))
+  `HN_ASSERT(
+      shutdown_after_cmds_a,
+      running && (sh_q == ShSend) && !shut_abrupt_q && !fatal_q |-> (active_cmds_i == page_parked_i))
+  `HN_ASSERT(parked_within_active_a, page_parked_i <= active_cmds_i)
+  `HN_COVER(shutdown_past_parked_c, (sh_q == ShWaitCmds) && cmds_done && (page_parked_i != '0))
   `HN_COVER(shutdown_done_c, (sh_q == ShAck) && ack_shut)
   `HN_COVER(fatal_axi_event_c, axi_load)
   `HN_COVER(reset_from_fatal_c, fatal_q && (state_q == RstDrain))

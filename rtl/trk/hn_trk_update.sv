@@ -309,6 +309,7 @@ module hn_trk_update
 
     // no CQ entry once the controller reset has started
     if (abort_i) cpl_push_o = 1'b0;
+    cpl_o.counted = (rec_i.dest == DestFtl) || (rec_i.dest == DestQm);
 
     if (stale) begin
       evt_push_o = 1'b1;

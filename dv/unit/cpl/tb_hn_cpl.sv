@@ -51,6 +51,7 @@ module tb_hn_cpl;
   logic irq_ready;
   hn_irq_req_t irq;
   logic fatal;
+  logic [TagW:0] page_parked;
   logic idle;
 
   hn_cpl dut (
@@ -86,6 +87,7 @@ module tb_hn_cpl;
       .irq_ready_i   (irq_ready),
       .irq_o         (irq),
       .fatal_o       (fatal),
+      .page_parked_o (page_parked),
       .idle_o        (idle)
   );
 
@@ -125,6 +127,7 @@ module tb_hn_cpl;
     bit written;
     bit bdone;
     bit err;
+    bit counted;  // in the tracker's shutdown count
     longint accept_time;
   } tag_t;
 
@@ -261,6 +264,14 @@ module tb_hn_cpl;
     int n;
     n = 0;
     for (int t = 0; t < NumTbTags; t++) if (tags[t].busy) n++;
+    return n;
+  endfunction
+
+  // Counted entries accepted and not yet written, the most that can be parked
+  function automatic int parkable_tags();
+    int n;
+    n = 0;
+    for (int t = 0; t < NumTbTags; t++) if (tags[t].busy && tags[t].counted && !tags[t].written) n++;
     return n;
   endfunction
 
@@ -487,6 +498,11 @@ module tb_hn_cpl;
       if (cq_op_valid && !prev_cq_op_valid && !prev_post_en)
         fail("post issued while post_en was 0");
       if (aw_valid && !prev_aw_valid && prev_fatal) fail("entry write issued after a fatal error");
+      // An I/O CQ of the engine's own count refuses posts only for a page, so
+      // every counted entry parked on CQ 1 to NumCq is in the count.
+      if (!in_reset && (int'(page_parked) > parkable_tags()))
+        fail($sformatf("%0d entries counted as parked, %0d counted entries unwritten", page_parked,
+                       parkable_tags()));
       prev_post_en = ctrl.post_en;
       prev_aw_valid = aw_valid;
       prev_cq_op_valid = cq_op_valid;
@@ -508,6 +524,7 @@ module tb_hn_cpl;
         tags[t].written = 1'b0;
         tags[t].bdone = 1'b0;
         tags[t].err = 1'b0;
+        tags[t].counted = req.counted;
         tags[t].accept_time = cycle;
         if (lat_start < 0) lat_start = cycle;
         req_valid <= 1'b0;
@@ -525,6 +542,7 @@ module tb_hn_cpl;
           nr.status = hn_status_t'($urandom());
           nr.dw0 = $urandom();
           nr.dw1 = $urandom();
+          nr.counted = 1'($urandom());
           req <= nr;
           req_valid <= 1'b1;
           tags[t].busy   = 1'b1;  // held until accepted
@@ -941,6 +959,65 @@ module tb_hn_cpl;
 
     while (completions < TargetCompletions) @(posedge clk);
     drain_all();
+    if (page_parked != 0) fail($sformatf("%0d entries counted as parked after the drain", page_parked));
+
+    // PAGE WAIT COUNT
+    // CQ 1 is a PRP list whose next page is not known. Its completions park,
+    // and the counted ones are in the count until the page arrives. The boot
+    // build has no PRP-list CQ and keeps no count.
+    begin
+      int want;
+      int written_before;
+      int quiet;
+      pipe_op_t pg;
+      config_cqs(1'b1);
+      cqs[1].list = 1'b1;
+      cqs[1].page_missing = 1'b1;
+      written_before = entries_written;
+      want = 0;
+      for (int t = 0; t < 6; t++) begin
+        hn_cpl_req_t nr;
+        while (req_valid) @(posedge clk);
+        nr = '0;
+        nr.tag = TagW'(t);
+        nr.sqid = 1;
+        nr.cqid = 1;
+        nr.cid = 16'(16'h2000 + t);
+        nr.status = hn_status(SctGeneric, ScSuccess);
+        nr.dw0 = 32'(t);
+        nr.dw1 = 32'h0;
+        nr.counted = (t % 3) != 1;
+        if (nr.counted && Enterprise) want++;
+        req <= nr;
+        req_valid <= 1'b1;
+        tags[t].busy = 1'b1;
+        @(posedge clk);
+      end
+      while (req_valid) @(posedge clk);
+      quiet = 0;
+      for (int n = 0; quiet < 20; n++) begin
+        @(posedge clk);
+        quiet = idle ? quiet + 1 : 0;
+        if (n > 5000) $fatal(1, "engine not idle with CQ 1 waiting for its page");
+      end
+      if (entries_written != written_before) fail("entry written while its CQ page was missing");
+      if (int'(page_parked) != want)
+        fail($sformatf("%0d entries counted as parked for a page, expected %0d", page_parked, want));
+      $display("parked for a page: 6 entries, %0d of them counted", page_parked);
+
+      pg.kind = CqOpPage;
+      pg.src = SrcRegs;
+      pg.qid = 1;
+      pg.tag = 0;
+      pg.value = 0;
+      pg.epoch = epoch;
+      pg.due = cycle;
+      host_events.push_back(pg);
+      drain_all();
+      if (entries_written != written_before + 6)
+        fail($sformatf("%0d entries written after the page arrived, expected 6", entries_written - written_before));
+      if (page_parked != 0) fail($sformatf("%0d entries counted as parked after the page arrived", page_parked));
+    end
 
     if (irq_expect.size() != 0)
       fail($sformatf("%0d interrupt requests missing", irq_expect.size()));

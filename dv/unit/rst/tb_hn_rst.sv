@@ -48,6 +48,7 @@ module tb_hn_rst;
   logic fw_rst_ack = 1'b0;
 
   logic [TagW:0] active_cmds = '0;
+  logic [TagW:0] page_parked = '0;
   logic [NumIdle-1:0] idle = '1;
   logic [NumFatal-1:0] fatal = '0;
   logic [NumAxiFatal-1:0][1:0] fatal_resp = '0;
@@ -83,6 +84,7 @@ module tb_hn_rst;
       .fw_rst_ack_i  (fw_rst_ack),
       .cmd_drained_i (1'b1),
       .active_cmds_i (active_cmds),
+      .page_parked_i (page_parked),
       .idle_i        (idle),
       .fatal_i       (fatal),
       .fatal_resp_i  (fatal_resp),
@@ -378,6 +380,40 @@ module tb_hn_rst;
     repeat (20) @(posedge clk);
     if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages after fetch settled", shutdowns));
     if (csts.shst !== ShstComplete) fail("SHST not complete after fetch settled");
+    cc.shn = ShnNone;
+    clear_enable();
+
+    // Entries parked for a CQ page stay counted, and the shutdown completes
+    // without them. It waits while any other command is open.
+    shutdowns = 0;
+    enable();
+    active_cmds <= 4;
+    page_parked <= 2;
+    cc.shn = ShnNormal;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdown offered with two commands open beside two parked");
+    active_cmds <= 3;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdown offered with one command open beside two parked");
+    page_parked <= 3;
+    begin
+      longint unsigned parked_cycle;
+      parked_cycle = cycle;
+      repeat (20) @(posedge clk);
+      if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages with every open command parked", shutdowns));
+      else if (shutdown_cycle <= parked_cycle) fail("CtlShutdown offered before every open command was parked");
+    end
+    if (csts.shst !== ShstComplete) fail("SHST not complete with every open command parked");
+
+    // The parked entries post later, and nothing more is offered
+    active_cmds <= 1;
+    page_parked <= 1;
+    repeat (4) @(posedge clk);
+    active_cmds <= 0;
+    page_parked <= 0;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages after the parked entries posted", shutdowns));
+    if (csts.shst !== ShstComplete) fail("SHST left complete after the parked entries posted");
     cc.shn = ShnNone;
     clear_enable();
 

@@ -264,6 +264,7 @@ module tb_hn_trk;
     c.status = err_final(t, status);
     c.dw0 = m_err[t] ? '0 : dw0;
     c.dw1 = m_err[t] ? '0 : dw1;
+    c.counted = (m_rec[t].dest == DestFtl) || (m_rec[t].dest == DestQm);
     if (exp_cpl.exists(t)) fail($sformatf("second completion expected for tag %0d", t));
     exp_cpl[t] = c;
     m_state[t] = MPosting;
