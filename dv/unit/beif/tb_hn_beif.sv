@@ -231,12 +231,25 @@ module tb_hn_beif;
     if (rst_n && be_done_valid) ftl_done_seen++;
   end
 
-  task automatic ftl_send(input hn_be_rsp_t r);
+  // Back-to-back offers keep valid high, so no time step has two nonblocking
+  // writes to it. Where two such writes of one variable fall in one time step,
+  // the Verilator build commits them in the order of the statements in the
+  // source, not the order they ran, and the offer was dropped.
+  task automatic ftl_offer(input hn_be_rsp_t r);
     be_rsp_valid <= 1'b1;
     be_rsp <= r;
     @(posedge clk);
     while (!be_rsp_ready) @(posedge clk);
+    if (!be_rsp_valid) fail("be_rsp offer withdrawn before it was taken");
+  endtask
+
+  task automatic ftl_idle();
     be_rsp_valid <= 1'b0;
+  endtask
+
+  task automatic ftl_send(input hn_be_rsp_t r);
+    ftl_offer(r);
+    ftl_idle();
   endtask
 
   // A tracker result leaves the tracker only in the cycle the FTL takes it from
@@ -253,14 +266,24 @@ module tb_hn_beif;
     if (rst_n && be_done_valid && be_done_ready) ftl_dones.push_back(be_done);
   end
 
-  // One tracker result, held until taken
-  task automatic trk_done(input hn_be_done_t d);
+  // One tracker result, held until taken. Results in a row go through
+  // trk_offer and end with trk_idle, as for be_rsp above.
+  task automatic trk_offer(input hn_be_done_t d);
     done_valid <= 1'b1;
     done_fw <= 1'b0;
     done <= d;
     @(posedge clk);
     while (!done_ready) @(posedge clk);
+    if (!done_valid) fail("tracker result withdrawn before it was taken");
+  endtask
+
+  task automatic trk_idle();
     done_valid <= 1'b0;
+  endtask
+
+  task automatic trk_done(input hn_be_done_t d);
+    trk_offer(d);
+    trk_idle();
   endtask
 
   function automatic hn_be_done_t random_done();
@@ -546,14 +569,9 @@ module tb_hn_beif;
           ftl_send(r);
           repeat (4) @(posedge clk);
         end else begin
-          be_rsp_valid <= 1'b1;
-          be_rsp <= bad[1];
-          @(posedge clk);
-          while (!be_rsp_ready) @(posedge clk);
-          be_rsp <= r;
-          @(posedge clk);
-          while (!be_rsp_ready) @(posedge clk);
-          be_rsp_valid <= 1'b0;
+          // the ACK below follows the last one at once
+          ftl_offer(bad[1]);
+          ftl_offer(r);
           bad.insert(2, bad[1]);
         end
       end
@@ -614,10 +632,13 @@ module tb_hn_beif;
           end
           be_done_ready <= 1'b1;
         end
-        for (int i = 0; i < 60; i++) begin
-          d = random_done();
-          sent.push_back(d);
-          trk_done(d);
+        begin
+          for (int i = 0; i < 60; i++) begin
+            d = random_done();
+            sent.push_back(d);
+            trk_offer(d);
+          end
+          trk_idle();
         end
       join
       repeat (4) @(posedge clk);
@@ -640,22 +661,28 @@ module tb_hn_beif;
           end
           be_done_ready <= 1'b1;
         end
-        for (int i = 0; i < 30; i++) begin
-          d = random_done();
-          sent.push_back(d);
-          trk_done(d);
+        begin
+          for (int i = 0; i < 30; i++) begin
+            d = random_done();
+            sent.push_back(d);
+            trk_offer(d);
+          end
+          trk_idle();
         end
-        for (int i = 0; i < 30; i++) begin
-          hn_be_rsp_t r;
-          r = '0;
-          r.kind = RspData;
-          r.tag = TagW'($urandom());
-          r.gen = 4'($urandom());
-          r.reqid = 8'($urandom());
-          r.length = 19'd4;
-          r.total = 19'd4;
-          aborted.push_back('{tag: r.tag, gen: r.gen, reqid: r.reqid, status: DoneAborted});
-          ftl_send(r);
+        begin
+          for (int i = 0; i < 30; i++) begin
+            hn_be_rsp_t r;
+            r = '0;
+            r.kind = RspData;
+            r.tag = TagW'($urandom());
+            r.gen = 4'($urandom());
+            r.reqid = 8'($urandom());
+            r.length = 19'd4;
+            r.total = 19'd4;
+            aborted.push_back('{tag: r.tag, gen: r.gen, reqid: r.reqid, status: DoneAborted});
+            ftl_offer(r);
+          end
+          ftl_idle();
         end
       join
       repeat (6) @(posedge clk);
