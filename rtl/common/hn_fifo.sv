@@ -3,7 +3,8 @@ module hn_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 2,
     localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned LevelW = $clog2(Depth + 1)
+    localparam int unsigned LevelW = $clog2(Depth + 1),
+    localparam int unsigned ReadDepth = 1 << PtrW
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
@@ -27,7 +28,6 @@ module hn_fifo #(
 
   assign push_ready_o = (level_q != LevelW'(Depth));
   assign pop_valid_o = (level_q != '0);
-  assign pop_data_o = mem_q[rd_ptr_q];
   assign level_o = level_q;
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
@@ -59,7 +59,27 @@ module hn_fifo #(
     if (push) mem_q[wr_ptr_q] <= push_data_i;
   end
 
+  // READ
+  // Pointer values past the last entry read the entry half the range lower, so
+  // every value reads a real entry and no compare sits in front of the mux.
+  if (ReadDepth != Depth) begin : g_read_view
+    logic [Width-1:0] read_view[ReadDepth];
+
+    always_comb begin
+      for (int entry = 0; entry < ReadDepth; entry++) begin
+        logic [PtrW-1:0] source;
+        source = PtrW'((entry < Depth) ? entry : entry - ReadDepth / 2);
+        read_view[entry] = mem_q[source];
+      end
+    end
+
+    assign pop_data_o = read_view[rd_ptr_q];
+  end else begin : g_read
+    assign pop_data_o = mem_q[rd_ptr_q];
+  end
+
   `HN_ASSERT(level_in_range_a, level_q <= LevelW'(Depth))
+  `HN_ASSERT(ptrs_in_range_a, (32'(rd_ptr_q) < Depth) && (32'(wr_ptr_q) < Depth))
   `HN_ASSERT(no_push_when_full_a, push_valid_i && !push_ready_o |-> !push)
   `HN_ASSERT_KNOWN(pop_valid_known_a, pop_valid_o)
   `HN_ASSERT(pop_data_known_a, pop_valid_o |-> !$isunknown(pop_data_o))

@@ -4,7 +4,8 @@ module hn_ram_1p #(
     parameter int unsigned Width = 32,
     parameter int unsigned Lanes = 1,
     localparam int unsigned AddrW = (Words > 1) ? $clog2(Words) : 1,
-    localparam int unsigned LaneW = Width / Lanes
+    localparam int unsigned LaneW = Width / Lanes,
+    localparam int unsigned ReadWords = 1 << AddrW
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -50,7 +51,28 @@ module hn_ram_1p #(
             if (wmask_i[lane]) mem_q[addr_i][lane*LaneW+:LaneW] <= wdata_i[lane*LaneW+:LaneW];
           end
         end
-        if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+      end
+
+      // Addresses past the last word read the word half the range lower, so
+      // every address reads a real word and no compare sits in front of the mux.
+      if (ReadWords != Words) begin : g_read_view
+        logic [ReadWords-1:0][Width-1:0] read_view;
+
+        always_comb begin
+          for (int word = 0; word < ReadWords; word++) begin
+            logic [AddrW-1:0] source;
+            source = AddrW'((word < Words) ? word : word - ReadWords / 2);
+            read_view[word] = mem_q[source];
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          if (req_i && !we_i) rdata_q <= read_view[addr_i];
+        end
+      end else begin : g_read
+        always_ff @(posedge clk_i) begin
+          if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+        end
       end
     end else begin : g_memory
       logic [Width-1:0] mem_q[Words];
@@ -61,7 +83,28 @@ module hn_ram_1p #(
             if (wmask_i[lane]) mem_q[addr_i][lane*LaneW+:LaneW] <= wdata_i[lane*LaneW+:LaneW];
           end
         end
-        if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+      end
+
+      // Addresses past the last word read the word half the range lower, so
+      // every address reads a real word and no compare sits in front of the mux.
+      if (ReadWords != Words) begin : g_read_view
+        logic [Width-1:0] read_view[ReadWords];
+
+        always_comb begin
+          for (int word = 0; word < ReadWords; word++) begin
+            logic [AddrW-1:0] source;
+            source = AddrW'((word < Words) ? word : word - ReadWords / 2);
+            read_view[word] = mem_q[source];
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          if (req_i && !we_i) rdata_q <= read_view[addr_i];
+        end
+      end else begin : g_read
+        always_ff @(posedge clk_i) begin
+          if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+        end
       end
     end
   end else begin : g_no_flops
