@@ -233,6 +233,12 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        the SQs, doorbells rung after it
      - ``CtlShutdownAbrupt`` at once, SHST 10b, no fetch after the message,
        CSTS.ST 0, every command taken by the FTL still completes (Shutdown)
+   * - ``shutdown_page_wait``
+     - enterprise only. Normal shutdown while host memory holds back the page
+       pointer reads of a PRP-list CQ and some entries wait for a page, twice:
+       the pointers arrive after the shutdown, then during a controller reset
+     - SHST 10b with only the waiting entries open, which post after the
+       shutdown and are dropped by the reset (Shutdown, Resource and reset rules)
    * - ``delete_sq_load``
      - Delete I/O SQ while two SQs on one CQ are busy
      - SQ deletion, flush SQ, no fetched command lost

@@ -47,6 +47,7 @@ module tb_hn_host_mem
   int unsigned stall_pct = 20;  // ready low on a channel this often
   bit interleave = 1;
   bit reorder = 1;
+  bit hold_page_reads = 0;  // queue page pointer reads (IdPgBase) get no R while set
   logic [1:0] err_resp = AxiSlvErr;  // answer on a line marked with mem.set_err
 
   // ---------------------------------------------------------------------------
@@ -286,7 +287,8 @@ module tb_hn_host_mem
         else begin
           int ready_ix[$];
           ready_ix.delete();
-          foreach (rd_q[i]) if (rd_q[i].due <= cycle) ready_ix.push_back(i);
+          foreach (rd_q[i])
+            if (rd_q[i].due <= cycle && !(hold_page_reads && rd_q[i].id >= IdPgBase)) ready_ix.push_back(i);
           if (ready_ix.size() != 0) pick = reorder ? ready_ix[$urandom%ready_ix.size()] : ready_ix[0];
         end
         if (pick >= 0 && !chance(stall_pct / 2)) begin
