@@ -1,0 +1,353 @@
+// Random legal traffic on the completion engine harness, checked by its shadow and assertions.
+module tb_hn_fv_cpl;
+  import hn_pkg::*;
+  import hn_cpl_pkg::*;
+  import hn_fv_cpl_pkg::*;
+
+  localparam int unsigned Cycles = 100000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic post_en = 1'b0;
+  logic data_abort = 1'b0;
+  logic clear = 1'b0;
+  logic req_valid = 1'b0;
+  logic req_ready;
+  hn_cpl_req_t req = '0;
+  logic cq_op_ready = 1'b0;
+  logic db_valid = 1'b0;
+  logic [QidW-1:0] db_qid = '0;
+  logic [QIdxW-1:0] db_value = '0;
+  logic other_valid = 1'b0;
+  logic [QidW-1:0] other_qid = '0;
+  logic [NumQueues-1:0][QCntW-1:0] cq_size;
+  logic [NumQueues-1:0] cq_wide;
+  logic [NumQueues-1:0][VecW-1:0] cq_vector;
+  logic [NumQueues-1:0] cq_ien;
+  logic sq_op_ready = 1'b0;
+  logic [NumQueues-1:0] sq_consume = '0;
+  logic aw_ready = 1'b0;
+  logic w_ready = 1'b0;
+  logic b_valid = 1'b0;
+  hn_b_t b = '0;
+  logic free_ready = 1'b0;
+  logic irq_ready = 1'b0;
+  logic [TagW-1:0] watch_tag;
+
+  always #5 clk = !clk;
+
+  hn_fv_cpl u_fv (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .post_en_i    (post_en),
+      .data_abort_i (data_abort),
+      .clear_i      (clear),
+      .req_valid_i  (req_valid),
+      .req_ready_o  (req_ready),
+      .req_i        (req),
+      .cq_op_ready_i(cq_op_ready),
+      .db_valid_i   (db_valid),
+      .db_qid_i     (db_qid),
+      .db_value_i   (db_value),
+      .other_valid_i(other_valid),
+      .other_qid_i  (other_qid),
+      .cq_size_i    (cq_size),
+      .cq_wide_i    (cq_wide),
+      .cq_vector_i  (cq_vector),
+      .cq_ien_i     (cq_ien),
+      .watch_tag_i  (watch_tag),
+      .sq_op_ready_i(sq_op_ready),
+      .sq_consume_i (sq_consume),
+      .aw_ready_i   (aw_ready),
+      .w_ready_i    (w_ready),
+      .b_valid_i    (b_valid),
+      .b_i          (b),
+      .free_ready_i (free_ready),
+      .irq_ready_i  (irq_ready)
+  );
+
+  // CHECKER
+  // Entry fields are checked here for every tag, and in the harness for the watched one
+  hn_cpl_req_t sent[NumTags];
+  logic [QIdxW-1:0] sent_floor[NumTags];
+  logic [127:0] w_entry;
+  logic [LineBits-1:0] w_expect;
+  logic w_sqhd_ok;
+
+  always_comb begin
+    w_entry = entry_of(sent[u_fv.w_tag], u_fv.slot_phase_q[u_fv.w_tag], u_fv.w_sqhd);
+    w_expect = u_fv.w_upper ? {w_entry, 128'h0} : {128'h0, w_entry};
+    w_sqhd_ok = (steps(u_fv.w_sqhd, sent_floor[u_fv.w_tag], 17'h10000) <=
+                 steps(u_fv.sq_head_q[sent[u_fv.w_tag].sqid], sent_floor[u_fv.w_tag], 17'h10000));
+  end
+
+  logic [NumTags-1:0] offer_ok;
+  logic [NumTags-1:0] waiting;
+  logic [NumQueues-1:0] room_ok;
+  logic [QidW-1:0] tag_cqid[NumTags];
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      offer_ok[t] = (u_fv.state_q[t] == TagTaken) && !u_fv.in_pipe_q[t];
+      tag_cqid[t] = u_fv.req_q[t].cqid;
+      waiting[t] = ((u_fv.state_q[t] == TagTaken) || (u_fv.state_q[t] == TagPosted)) &&
+          u_fv.prompt && ((u_fv.req_q[t].cqid != '0) ||
+                          (u_fv.occupied[0] + 1'b1 < u_fv.cq_size_i[0]));
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      room_ok[q] = (18'(u_fv.occupied[q]) + 18'(u_fv.reserved[q]) < 18'(u_fv.cq_size_i[q]));
+    end
+  end
+
+  hn_fv_cpl_sim u_sva (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .clear_i        (clear),
+      .cq_op_valid_i  (u_fv.cq_op_valid),
+      .cq_op_ready_i  (cq_op_ready),
+      .cq_op_i        (u_fv.cq_op),
+      .cq_rsp_valid_i (u_fv.cq_rsp_valid),
+      .cq_rsp_i       (u_fv.cq_rsp),
+      .grant_i        (u_fv.grant),
+      .grant_tag_i    (u_fv.grant_tag),
+      .offer_ok_i     (offer_ok),
+      .older_taken_i  (u_fv.older_q[u_fv.grant_tag] & u_fv.taken_mask),
+      .tag_cqid_i     (tag_cqid),
+      .room_ok_i      (room_ok),
+      .aw_valid_i     (u_fv.aw_valid),
+      .aw_ready_i     (aw_ready),
+      .aw_i           (u_fv.aw),
+      .aw_posted_i    (u_fv.aw_match != '0),
+      .aw_id_free_i   (!u_fv.wr_aw_q[u_fv.aw.id[WrIdW-1:0]]),
+      .w_valid_i      (u_fv.w_valid),
+      .w_ready_i      (w_ready),
+      .w_i            (u_fv.w),
+      .w_expect_i     (w_expect),
+      .w_strb_expect_i(u_fv.w_strb),
+      .w_sqhd_ok_i    (w_sqhd_ok),
+      .b_take_i       (u_fv.b_take),
+      .b_error_i      (b.resp != AxiOkay),
+      .free_valid_i   (u_fv.free_valid),
+      .free_ready_i   (free_ready),
+      .free_tag_i     (u_fv.free_tag),
+      .free_done_i    (u_fv.state_q[u_fv.free_tag] == TagDone),
+      .irq_valid_i    (u_fv.irq_valid),
+      .irq_owed_i     (u_fv.irq_pick != '0),
+      .retire_valid_i (u_fv.sq_op_valid && (u_fv.sq_op.kind == SqOpRetire)),
+      .retire_owed_i  (u_fv.retire_credit_q[u_fv.sq_op.qid] != '0),
+      .fatal_i        (u_fv.fatal),
+      .error_seen_i   (u_fv.error_q),
+      .waiting_i      (waiting)
+  );
+
+  // STIMULUS
+  typedef enum int {
+    CtlRun,
+    CtlStop,  // posting stopped, reset starting
+    CtlAbort,  // data_abort raised, waiting for idle
+    CtlClear,
+    CtlOff  // after the clear, before posting starts again
+  } ctl_e;
+
+  ctl_e ctl;
+  int unsigned ctl_wait;
+  int unsigned parks;
+  int unsigned wakes;
+  int unsigned wraps;
+  int unsigned small_wraps;  // wraps of a 2-entry CQ
+  int unsigned resets;
+  int unsigned entries;
+  int unsigned errors;
+  int unsigned after_reset;  // entries written after a controller reset
+
+  function automatic int unsigned pick_size();
+    int unsigned roll = $urandom_range(0, 9);
+    if (roll < 5) return 2;
+    if (roll < 7) return $urandom_range(3, 5);
+    if (roll < 9) return $urandom_range(6, 40);
+    return 65536;
+  endfunction
+
+  // Furthest head a doorbell of q may give without freeing an unwritten slot
+  function automatic int unsigned head_limit(input int q);
+    int unsigned limit = int'(u_fv.occupied[q]);
+    for (int t = 0; t < NumTags; t++) begin
+      if ((u_fv.state_q[t] == TagPosted) && (u_fv.req_q[t].cqid == QidW'(q))) begin
+        int unsigned s = int'(steps(u_fv.slot_q[t], u_fv.head_q[q], u_fv.cq_size_i[q]));
+        if (s < limit) limit = s;
+      end
+    end
+    return limit;
+  endfunction
+
+  task automatic make_req();
+    int tag;
+    int q;
+    tag = $urandom_range(0, NumTags - 1);
+    if (u_fv.state_q[tag] != TagFree) return;
+    req = '0;
+    req.tag = TagW'(tag);
+    if (tag < int'(NumAdminTags)) begin
+      req.cqid = '0;
+      req.sqid = '0;
+    end else begin
+      q = $urandom_range(1, NumQueues - 1);
+      if (int'(u_fv.occupied[q]) + int'(u_fv.reserved[q]) + 2 > int'(u_fv.cq_size_i[q])) return;
+      req.cqid = QidW'(q);
+      req.sqid = QidW'($urandom_range(1, NumQueues - 1));
+    end
+    req.cid = 16'($urandom);
+    req.status = hn_status_t'($urandom);
+    req.dw0 = $urandom;
+    req.dw1 = $urandom;
+    req_valid = 1'b1;
+  endtask
+
+  initial begin
+    logic req_taken;
+    logic b_taken;
+    int q;
+    int unsigned limit;
+    logic [QIdxW-1:0] value;
+    logic [CplIds-1:0] b_due;
+    int id;
+
+    for (int i = 0; i < int'(NumQueues); i++) begin
+      cq_size[i] = QCntW'(pick_size());
+      cq_wide[i] = ($urandom_range(0, 3) == 0);
+      cq_vector[i] = VecW'($urandom_range(0, NumQueues - 1));
+      cq_ien[i] = ($urandom_range(0, 3) != 0);
+    end
+    cq_size[0] = QCntW'($urandom_range(2, 4));
+    watch_tag = TagW'($urandom_range(0, NumTags - 1));
+    ctl = CtlOff;
+    ctl_wait = 5;
+    parks = 0;
+    wakes = 0;
+    wraps = 0;
+    small_wraps = 0;
+    resets = 0;
+    entries = 0;
+    errors = 0;
+    after_reset = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(posedge clk);
+      req_taken = req_valid && req_ready;
+      b_taken = b_valid && u_fv.b_ready;
+      if (u_fv.cq_line_q[PipeLatency-1].valid && !u_fv.post_ok) parks++;
+      if (u_fv.grant && u_fv.refused_q[u_fv.grant_tag]) wakes++;
+      if (u_fv.grant && (u_fv.tail_next == '0)) begin
+        wraps++;
+        if (u_fv.cq_size_i[u_fv.post_q] == QCntW'(2)) small_wraps++;
+      end
+      if (u_fv.aw_take) begin
+        entries++;
+        if (resets != 0) after_reset++;
+      end
+      if (b_taken && (b.resp != AxiOkay)) errors++;
+      if (req_taken) begin
+        sent[req.tag] = req;
+        sent_floor[req.tag] = u_fv.sq_head_q[req.sqid];
+      end
+
+      @(negedge clk);
+      clear = 1'b0;
+      if (req_taken) req_valid = 1'b0;
+      if (b_taken) b_valid = 1'b0;
+
+      // reset controller
+      unique case (ctl)
+        CtlRun: begin
+          post_en = 1'b1;
+          if (u_fv.fatal || ($urandom_range(0, 3999) == 0)) begin
+            ctl = CtlStop;
+            ctl_wait = $urandom_range(1, 40);
+          end
+        end
+        CtlStop: begin
+          post_en = 1'b0;
+          if (ctl_wait != 0) ctl_wait--;
+          else ctl = CtlAbort;
+        end
+        CtlAbort: begin
+          data_abort = 1'b1;
+          if (u_fv.idle && !post_en && data_abort && ($urandom_range(0, 3) == 0)) ctl = CtlClear;
+        end
+        CtlClear: begin
+          clear = 1'b1;
+          resets++;
+          ctl = CtlOff;
+          ctl_wait = $urandom_range(1, 20);
+        end
+        default: begin
+          if (ctl_wait != 0) ctl_wait--;
+          else begin
+            data_abort = 1'b0;
+            ctl = CtlRun;
+          end
+        end
+      endcase
+      if (ctl == CtlClear) begin
+        // clear only from idle, checked again after the step above
+        if (!u_fv.idle) ctl = CtlAbort;
+      end
+
+      // tracker
+      if (!req_valid && !clear && ($urandom_range(0, 2) == 0)) make_req();
+
+      // CQ pipe
+      cq_op_ready = ($urandom_range(0, 3) != 0);
+      other_valid = ($urandom_range(0, 7) == 0);
+      other_qid = QidW'($urandom_range(0, NumQueues - 1));
+      db_valid = 1'b0;
+      if ($urandom_range(0, 3) == 0) begin
+        q = $urandom_range(0, NumQueues - 1);
+        limit = head_limit(q);
+        db_qid = QidW'(q);
+        if ($urandom_range(0, 9) == 0) begin
+          db_value = QIdxW'($urandom_range(0, 65535));
+          // a refused value frees nothing, a taken one must keep to the limit
+          db_valid = (QCntW'(db_value) >= u_fv.cq_size_i[q]) ||
+              (int'(steps(db_value, u_fv.head_q[q], u_fv.cq_size_i[q])) > int'(u_fv.occupied[q])) ||
+              (int'(steps(db_value, u_fv.head_q[q], u_fv.cq_size_i[q])) <= int'(limit));
+        end else begin
+          value = QIdxW'((int'(u_fv.head_q[q]) + $urandom_range(0, limit)) % int'(u_fv.cq_size_i[q]));
+          db_value = value;
+          db_valid = 1'b1;
+        end
+      end
+
+      // SQ pipe
+      sq_op_ready = ($urandom_range(0, 3) != 0);
+      for (int i = 0; i < int'(NumQueues); i++) sq_consume[i] = ($urandom_range(0, 7) == 0);
+
+      // manager port
+      aw_ready = ($urandom_range(0, 3) != 0);
+      w_ready = ($urandom_range(0, 3) != 0);
+      if (!b_valid && ($urandom_range(0, 1) == 0)) begin
+        b_due = u_fv.wr_aw_q & u_fv.wr_w_q;
+        if (b_due != '0) begin
+          do id = $urandom_range(0, CplIds - 1); while (!b_due[id]);
+          b.id = IdCplBase | MAxiIdW'(id);
+          b.resp = ($urandom_range(0, 1999) == 0) ? AxiSlvErr : AxiOkay;
+          b_valid = 1'b1;
+        end
+      end
+      free_ready = ($urandom_range(0, 3) != 0);
+      irq_ready = ($urandom_range(0, 3) != 0);
+    end
+
+    $display("entries %0d, parks %0d, wakes %0d, wraps %0d, wraps of 2-entry CQs %0d, resets %0d, entries after a reset %0d, error responses %0d",
+             entries, parks, wakes, wraps, small_wraps, resets, after_reset, errors);
+    if ((parks == 0) || (wakes == 0) || (small_wraps < 2) || (resets == 0) || (after_reset == 0)) begin
+      $error("stimulus missed a case");
+    end else begin
+      $display("PASS");
+    end
+    $finish;
+  end
+
+endmodule
