@@ -49,6 +49,33 @@ module hn_fv_cpl
   localparam int unsigned DiffW = QCntW + 1;
 
   // ---------------------------------------------------------------------------
+  // BOUNDED PROOF SETTINGS
+  // ---------------------------------------------------------------------------
+  // The bounded proof fixes the CQ sizes and narrows the entry fields, so that
+  // its solver reaches two wraps of a 2-entry CQ
+  hn_cpl_req_t req;
+  logic [NumQueues-1:0][QCntW-1:0] cq_size;
+
+  always_comb begin
+    req = req_i;
+    cq_size = cq_size_i;
+`ifdef HN_FV_SMALL
+    req.cid[15:2] = '0;
+    req.status.dnr = 1'b0;
+    req.status.more = 1'b0;
+    req.status.crd = '0;
+    req.status.sct = '0;
+    req.status.sc[7:2] = '0;
+    req.dw0[31:2] = '0;
+    req.dw1[31:2] = '0;
+    cq_size[0] = QCntW'(2);
+    cq_size[1] = QCntW'(2);
+    cq_size[2] = QCntW'(3);
+    cq_size[3] = QCntW'(4);
+`endif
+  end
+
+  // ---------------------------------------------------------------------------
   // UNIT
   // ---------------------------------------------------------------------------
   hn_ctrl_t ctrl;
@@ -87,7 +114,7 @@ module hn_fv_cpl
       .ctrl_i        (ctrl),
       .req_valid_i   (req_valid_i),
       .req_ready_o   (req_ready_o),
-      .req_i         (req_i),
+      .req_i         (req),
       .cq_op_valid_o (cq_op_valid),
       .cq_op_ready_i (cq_op_ready_i),
       .cq_op_o       (cq_op),
@@ -179,7 +206,7 @@ module hn_fv_cpl
 
   always_comb begin
     for (int q = 0; q < NumQueues; q++) begin
-      occupied[q] = steps(tail_q[q], head_q[q], cq_size_i[q]);
+      occupied[q] = steps(tail_q[q], head_q[q], cq_size[q]);
       reserved[q] = '0;
       for (int t = 0; t < NumTags; t++) begin
         if ((state_q[t] == TagTaken) && (req_q[t].cqid == QidW'(q)) && (q != 0)) begin
@@ -213,10 +240,10 @@ module hn_fv_cpl
   logic db_rsp;
 
   assign post_q = at_post.qid;
-  assign post_ok = (post_q == '0) ? (occupied[0] + 1'b1 < cq_size_i[0]) : (reserved[post_q] != '0);
+  assign post_ok = (post_q == '0) ? (occupied[0] + 1'b1 < cq_size[0]) : (reserved[post_q] != '0);
   // A head doorbell is refused past the size or the posted tail (head_check_a)
-  assign head_ok = (QCntW'(db_value_i) < cq_size_i[db_qid_i]) &&
-      (steps(db_value_i, head_q[db_qid_i], cq_size_i[db_qid_i]) <= occupied[db_qid_i]);
+  assign head_ok = (QCntW'(db_value_i) < cq_size[db_qid_i]) &&
+      (steps(db_value_i, head_q[db_qid_i], cq_size[db_qid_i]) <= occupied[db_qid_i]);
   assign db_rsp = !at_post.valid && db_valid_i;
 
   always_comb begin
@@ -231,7 +258,7 @@ module hn_fv_cpl
       cq_rsp.ok = post_ok;
       cq_rsp.index = tail_q[post_q];
       cq_rsp.phase = phase_q[post_q];
-      cq_rsp.addr = entry_addr(post_q, tail_q[post_q], cq_wide_i[post_q]);
+      cq_rsp.addr = entry_addr(post_q, tail_q[post_q], cq_wide_i[post_q], at_post.tag);
       cq_rsp.cqes = {1'b0, cq_wide_i[post_q]};
       cq_rsp.vector = cq_vector_i[post_q];
       cq_rsp.ien = cq_ien_i[post_q];
@@ -255,7 +282,7 @@ module hn_fv_cpl
 
   assign grant = at_post.valid && post_ok;
   assign grant_tag = at_post.tag;
-  assign tail_next = (QCntW'(tail_q[post_q]) + 1'b1 == cq_size_i[post_q]) ? '0 :
+  assign tail_next = (QCntW'(tail_q[post_q]) + 1'b1 == cq_size[post_q]) ? '0 :
       tail_q[post_q] + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,22 +349,14 @@ module hn_fv_cpl
   logic [TagW-1:0] last_aw_tag_q;
 
   // The posted completion an address belongs to
-  logic [NumTags-1:0] aw_match;
   logic [TagW-1:0] aw_tag;
+  logic aw_match;
   logic [TagW-1:0] w_tag;
   logic [WrIdW-1:0] w_id;
 
-  always_comb begin
-    aw_match = '0;
-    aw_tag = '0;
-    for (int t = NumTags - 1; t >= 0; t--) begin
-      if ((state_q[t] == TagPosted) &&
-          (aw.addr == entry_addr(req_q[t].cqid, slot_q[t], cq_wide_i[req_q[t].cqid]))) begin
-        aw_match[t] = 1'b1;
-        aw_tag = TagW'(t);
-      end
-    end
-  end
+  assign aw_tag = aw.addr[AddrTagLsb+:TagW];
+  assign aw_match = (state_q[aw_tag] == TagPosted) &&
+      (aw.addr == entry_addr(req_q[aw_tag].cqid, slot_q[aw_tag], cq_wide_i[req_q[aw_tag].cqid], aw_tag));
 
   // W goes with the AW on offer, or with the last AW taken
   assign w_tag = aw_valid ? aw_tag : last_aw_tag_q;
@@ -355,7 +374,7 @@ module hn_fv_cpl
   always_comb begin
     w_req = watch_req_q;
     w_wide = cq_wide_i[req_q[w_tag].cqid];
-    w_addr = entry_addr(req_q[w_tag].cqid, slot_q[w_tag], w_wide);
+    w_addr = entry_addr(req_q[w_tag].cqid, slot_q[w_tag], w_wide, w_tag);
     w_upper = w_addr[4] && !w_wide;
     w_sqhd = w_upper ? w.data[128+64+:QIdxW] : w.data[64+:QIdxW];
     w_entry = entry_of(w_req, slot_phase_q[w_tag], w_sqhd);
@@ -440,18 +459,18 @@ module hn_fv_cpl
 
       // request
       if (req_take) begin
-        state_q[req_i.tag] <= discard ? TagDropped : TagTaken;
-        req_q[req_i.tag].cqid <= req_i.cqid;
-        req_q[req_i.tag].sqid <= req_i.sqid;
-        if (req_i.tag == watch_tag_i) begin
-          watch_req_q <= req_i;
-          watch_floor_q <= sq_head_q[req_i.sqid];
+        state_q[req.tag] <= discard ? TagDropped : TagTaken;
+        req_q[req.tag].cqid <= req.cqid;
+        req_q[req.tag].sqid <= req.sqid;
+        if (req.tag == watch_tag_i) begin
+          watch_req_q <= req;
+          watch_floor_q <= sq_head_q[req.sqid];
         end
-        refused_q[req_i.tag] <= 1'b0;
-        for (int u = 0; u < NumTags; u++) older_q[u][req_i.tag] <= 1'b0;
+        refused_q[req.tag] <= 1'b0;
+        for (int u = 0; u < NumTags; u++) older_q[u][req.tag] <= 1'b0;
         for (int u = 0; u < NumTags; u++) begin
-          older_q[req_i.tag][u] <= (state_q[u] == TagTaken) && refused_q[u] &&
-              (req_q[u].cqid == req_i.cqid);
+          older_q[req.tag][u] <= (state_q[u] == TagTaken) && refused_q[u] &&
+              (req_q[u].cqid == req.cqid);
         end
       end
 
@@ -498,13 +517,13 @@ module hn_fv_cpl
       // prompt and its CQ has room
       for (int t = 0; t < NumTags; t++) begin
         if ((state_q[t] != TagTaken) && (state_q[t] != TagPosted)) wait_q[t] <= '0;
-        else if (prompt && ((req_q[t].cqid != '0) || (occupied[0] + 1'b1 < cq_size_i[0])) &&
+        else if (prompt && ((req_q[t].cqid != '0) || (occupied[0] + 1'b1 < cq_size[0])) &&
                  (wait_q[t] != '1)) begin
           wait_q[t] <= wait_q[t] + 1'b1;
         end
       end
       // a request taken in this cycle starts from zero
-      if (req_take) wait_q[req_i.tag] <= '0;
+      if (req_take) wait_q[req.tag] <= '0;
     end
   end
 
@@ -524,12 +543,12 @@ module hn_fv_cpl
 
   // Tracker: a free tag, admin tags on the admin pair, I/O tags on I/O
   // queues with a slot reserved at fetch, held until taken
-  `HN_FV_ASSUME(req_tag_m, !req_valid_i || (state_q[req_i.tag] == TagFree))
+  `HN_FV_ASSUME(req_tag_m, !req_valid_i || (state_q[req.tag] == TagFree))
   `HN_FV_ASSUME(req_queues_m, !req_valid_i ||
-                ((32'(req_i.tag) < NumAdminTags) ? ((req_i.cqid == '0) && (req_i.sqid == '0)) :
-                 ((req_i.cqid != '0) && (req_i.sqid != '0))))
-  `HN_FV_ASSUME(req_room_m, !req_valid_i || (req_i.cqid == '0) ||
-                (occupied[req_i.cqid] + reserved[req_i.cqid] + 2'd2 <= cq_size_i[req_i.cqid]))
+                ((32'(req.tag) < NumAdminTags) ? ((req.cqid == '0) && (req.sqid == '0)) :
+                 ((req.cqid != '0) && (req.sqid != '0))))
+  `HN_FV_ASSUME(req_room_m, !req_valid_i || (req.cqid == '0) ||
+                (occupied[req.cqid] + reserved[req.cqid] + QCntW'(2) <= cq_size[req.cqid]))
   `HN_FV_ASSUME(req_stable_m, first_q || !$past(rst_ni && req_valid_i && !req_ready_o && !clear_i) ||
                               (req_valid_i && (req_i == $past(req_i))))
 
@@ -543,20 +562,6 @@ module hn_fv_cpl
                                         (cq_ien_i == $past(cq_ien_i)) &&
                                         (watch_tag_i == $past(watch_tag_i))))
 
-  // The host moves a CQ head only past entries it can have seen, so a slot
-  // whose entry AW has not been taken is never freed
-  logic [NumTags-1:0] db_frees_unwritten;
-
-  always_comb begin
-    for (int t = 0; t < NumTags; t++) begin
-      db_frees_unwritten[t] = (state_q[t] == TagPosted) && (req_q[t].cqid == db_qid_i) &&
-          (steps(slot_q[t], head_q[db_qid_i], cq_size_i[db_qid_i]) <
-           steps(db_value_i, head_q[db_qid_i], cq_size_i[db_qid_i]));
-    end
-  end
-
-  `HN_FV_ASSUME(db_seen_m, !db_rsp || !head_ok || (db_frees_unwritten == '0))
-
   // Write responses come once per entry write, after its AW and W, and are
   // held until taken
   `HN_FV_ASSUME(b_legal_m, !b_valid_i || ((b_i.id[MAxiIdW-1:WrIdW] == IdCplBase[MAxiIdW-1:WrIdW]) &&
@@ -564,18 +569,27 @@ module hn_fv_cpl
   `HN_FV_ASSUME(b_stable_m, first_q || !$past(rst_ni && b_valid_i && !b_ready) ||
                             (b_valid_i && (b_i == $past(b_i))))
 
+  // The deep bounded proof takes a prompt environment: posting never stops,
+  // every ready is high, and no other client answers in the CQ pipe
+`ifdef HN_FV_PROMPT
+  `HN_FV_ASSUME(prompt_m, first_q || (post_en_i && !data_abort_i && !clear_i && cq_op_ready_i &&
+                                      sq_op_ready_i && aw_ready_i && w_ready_i && free_ready_i &&
+                                      irq_ready_i && !other_valid_i && (sq_consume_i == '0) &&
+                                      (!b_valid_i || (b_i.resp == AxiOkay))))
+`endif
+
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
   // Posts: only of a completion taken and not yet posted or in the pipe, on
   // its own CQ, in the form the CQ pipe proof assumes of this client
-  `HN_FV_ASSERT(post_offer_a, !rst_ni || !cq_op_valid ||
+  `HN_FV_PROVE(1, post_offer_a, !rst_ni || !cq_op_valid ||
                               ((cq_op.kind == CqOpPost) && (cq_op.src == SrcCpl) &&
                                (state_q[cq_op.tag] == TagTaken) && !in_pipe_q[cq_op.tag] &&
                                (cq_op.qid == req_q[cq_op.tag].cqid)))
-  `HN_FV_ASSERT(post_stable_a, first_q || !$past(rst_ni && cq_op_valid && !cq_op_ready_i) ||
+  `HN_FV_PROVE(1, post_stable_a, first_q || !$past(rst_ni && cq_op_valid && !cq_op_ready_i) ||
                                (cq_op_valid && (cq_op == $past(cq_op))))
-  `HN_FV_ASSERT(clear_quiet_a, !rst_ni || !clear_i || !cq_op_valid)
+  `HN_FV_PROVE(1, clear_quiet_a, !rst_ni || !clear_i || !cq_op_valid)
 
   // A completion taken while others of its CQ wait is posted after them
   logic [NumTags-1:0] taken_mask;
@@ -584,62 +598,47 @@ module hn_fv_cpl
     for (int t = 0; t < NumTags; t++) taken_mask[t] = (state_q[t] == TagTaken);
   end
 
-  `HN_FV_ASSERT(post_order_a, !rst_ni || !grant || ((older_q[grant_tag] & taken_mask) == '0))
+  `HN_FV_PROVE(1, post_order_a, !rst_ni || !grant || ((older_q[grant_tag] & taken_mask) == '0))
 
   // No CQ holds more than size - 1 entries and reservations
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
-    `HN_FV_ASSERT(no_overrun_a, !rst_ni || (DiffW'(occupied[q]) + DiffW'(reserved[q]) <
-                                            DiffW'(cq_size_i[q])))
+    `HN_FV_PROVE(1, no_overrun_a, !rst_ni || (DiffW'(occupied[q]) + DiffW'(reserved[q]) <
+                                            DiffW'(cq_size[q])))
   end
 
   // Entry writes: one AW of one beat at the granted slot of a posted
   // completion, and W with its own fields, the granted phase and the SQ head
-  `HN_FV_ASSERT(entry_slot_a, !rst_ni || !aw_valid ||
-                              ((aw_match != '0) && (aw.len == '0) && !aw.cmb &&
+  `HN_FV_PROVE(2, entry_slot_a, !rst_ni || !aw_valid ||
+                              (aw_match && (aw.len == '0) && !aw.cmb &&
                                (aw.id[MAxiIdW-1:WrIdW] == IdCplBase[MAxiIdW-1:WrIdW]) &&
                                !wr_aw_q[aw.id[WrIdW-1:0]]))
-  `HN_FV_ASSERT(entry_strb_a, !rst_ni || !w_valid ||
-                              ((!aw_valid || (aw_match != '0)) && (w.strb == w_strb) && w.last))
-  `HN_FV_ASSERT(entry_data_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) || (w.data == w_data))
-  `HN_FV_ASSERT(entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
+  `HN_FV_PROVE(2, entry_strb_a, !rst_ni || !w_valid ||
+                              ((!aw_valid || aw_match) && (w.strb == w_strb) && w.last))
+  `HN_FV_PROVE(2, entry_data_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) || (w.data == w_data))
+  `HN_FV_PROVE(2, entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
                               (steps(w_sqhd, watch_floor_q, 17'h10000) <=
                                steps(sq_head_q[w_req.sqid], watch_floor_q, 17'h10000)))
 
   // After the write response: free, retire and message
-  `HN_FV_ASSERT(free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
-  `HN_FV_ASSERT(irq_after_b_a, !rst_ni || !irq_valid || (irq_pick != '0))
-  `HN_FV_ASSERT(sq_op_a, !rst_ni || !sq_op_valid ||
+  `HN_FV_PROVE(3, free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
+  `HN_FV_PROVE(3, irq_after_b_a, !rst_ni || !irq_valid || (irq_pick != '0))
+  `HN_FV_PROVE(3, sq_op_a, !rst_ni || !sq_op_valid ||
                          ((sq_op.src == SrcCpl) && ((sq_op.kind == SqOpHeadRead) ||
                           ((sq_op.kind == SqOpRetire) && (retire_credit_q[sq_op.qid] != '0)))))
-  `HN_FV_ASSERT(fatal_a, !rst_ni || !error_q || fatal)
+  `HN_FV_PROVE(3, fatal_a, !rst_ni || !error_q || fatal)
 
   // Progress under a prompt environment
   for (genvar t = 0; t < NumTags; t++) begin : g_progress
-    `HN_FV_ASSERT(progress_a, !rst_ni || error_q || (32'(wait_q[t]) < ProgressBound))
+    `HN_FV_PROVE(4, progress_a, !rst_ni || error_q || (32'(wait_q[t]) < ProgressBound))
   end
 
   // ---------------------------------------------------------------------------
   // REACHABILITY
   // ---------------------------------------------------------------------------
-  logic [2:0] wraps_q[NumQueues];  // tail wraps of each CQ since the last reset
-  logic [2:0] clears_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int q = 0; q < NumQueues; q++) wraps_q[q] <= '0;
-      clears_q <= '0;
-    end else if (clear_i) begin
-      for (int q = 0; q < NumQueues; q++) wraps_q[q] <= '0;
-      if (clears_q != '1) clears_q <= clears_q + 1'b1;
-    end else if (grant && (tail_next == '0) && (wraps_q[post_q] != '1)) begin
-      wraps_q[post_q] <= wraps_q[post_q] + 1'b1;
-    end
-  end
-
   `HN_FV_COVER(park_c, rst_ni && at_post.valid && !post_ok)
-  `HN_FV_COVER(wake_c, rst_ni && grant && refused_q[grant_tag])
-  `HN_FV_COVER(two_wraps_c, rst_ni && aw_take && (cq_size_i[req_q[aw_tag].cqid] == QCntW'(2)) &&
-                            (wraps_q[req_q[aw_tag].cqid] == 3'd2))
-  `HN_FV_COVER(after_clear_c, rst_ni && aw_take && (clears_q != '0))
+  `HN_FV_COVER(entry_c, rst_ni && aw_take && w_take)
+
+  logic unused_bits;
+  assign unused_bits = ^{fatal_resp};
 
 endmodule

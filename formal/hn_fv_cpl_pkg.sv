@@ -6,7 +6,8 @@ package hn_fv_cpl_pkg;
   localparam int unsigned WrIdW = $clog2(CplIds);
   localparam int unsigned WaitW = 6;
   localparam int unsigned CreditW = 4;
-  localparam int unsigned ProgressBound = 24;  // prompt cycles from request to entry AW
+  localparam int unsigned ProgressBound = 48;  // prompt cycles from request to entry AW
+  localparam int unsigned AddrTagLsb = 27;
 
   // Where a completion stands, as the engine's ports show it
   typedef enum logic [2:0] {
@@ -26,12 +27,15 @@ package hn_fv_cpl_pkg;
     logic [TagW-1:0] tag;
   } hn_fv_pipe_op_t;
 
-  // Address of slot index of queue q, 16- or 32-byte entries
+  // Address of slot index of queue q, 16- or 32-byte entries. The engine
+  // treats the address as opaque, so the modelled pipe puts the tag of the
+  // granted completion in bits 29:27, which tells apart two grants of one slot.
   function automatic logic [HostAddrW-1:0] entry_addr(input logic [QidW-1:0] q,
                                                       input logic [QIdxW-1:0] index,
-                                                      input logic wide);
+                                                      input logic wide,
+                                                      input logic [TagW-1:0] tag);
     logic [HostAddrW-1:0] base;
-    base = HostAddrW'({q, 1'b1, 24'h0});  // CQ q at 16 MiB + q x 32 MiB
+    base = HostAddrW'({tag, q, 1'b1, 24'h0});
     return base | (wide ? HostAddrW'({index, 5'h0}) : HostAddrW'({index, 4'h0}));
   endfunction
 

@@ -14,7 +14,6 @@ module hn_fv_cpl_sim
     input logic                     cq_rsp_valid_i,
     input hn_cq_rsp_t               cq_rsp_i,
     input logic                     grant_i,         // a post granted now
-    input logic      [   TagW-1:0] grant_tag_i,
     input logic      [NumTags-1:0] offer_ok_i,      // tag taken, not posted, not in the pipe
     input logic      [NumTags-1:0] older_taken_i,   // of the granted tag, taken before it and not posted
     input logic      [   QidW-1:0] tag_cqid_i     [NumTags],
@@ -81,7 +80,8 @@ module hn_fv_cpl_sim
 
   // PROGRESS: no completion waits ProgressBound prompt cycles in a row
   for (genvar t = 0; t < NumTags; t++) begin : g_progress
-    `HN_ASSERT(cpl_progress_a, !error_seen_i && waiting_i[t] [* ProgressBound] |-> 1'b0)
+    `HN_ASSERT(cpl_progress_a, (!error_seen_i && waiting_i[t]) [* ProgressBound - 1] |=>
+               !(!error_seen_i && waiting_i[t]))
   end
 
 endmodule

@@ -21,6 +21,10 @@ proofs=(
   "hn_fv_cq prove_rsp $here 600"
   "hn_fv_cq prove_progress $here 600"
   "hn_eq_sgl m12 $BUILD/eq 600"
+  "hn_fv_cpl bmc_post $here 1200"
+  "hn_fv_cpl bmc_entry $here 1200"
+  "hn_fv_cpl bmc_after $here 900"
+  "hn_fv_cpl cover $here 600"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
@@ -30,6 +34,8 @@ sims=(
   "hn_fv_trk.f tb_hn_fv_trk 2"
   "hn_fv_cq.f tb_hn_fv_cq 1"
   "hn_fv_cq.f tb_hn_fv_cq 2"
+  "hn_fv_cpl.f tb_hn_fv_cpl 1"
+  "hn_fv_cpl.f tb_hn_fv_cpl 2"
 )
 
 passed=0

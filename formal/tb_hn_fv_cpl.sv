@@ -5,6 +5,7 @@ module tb_hn_fv_cpl;
   import hn_fv_cpl_pkg::*;
 
   localparam int unsigned Cycles = 100000;
+  localparam int unsigned DrainCycles = 2000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -109,7 +110,6 @@ module tb_hn_fv_cpl;
       .cq_rsp_valid_i (u_fv.cq_rsp_valid),
       .cq_rsp_i       (u_fv.cq_rsp),
       .grant_i        (u_fv.grant),
-      .grant_tag_i    (u_fv.grant_tag),
       .offer_ok_i     (offer_ok),
       .older_taken_i  (u_fv.older_q[u_fv.grant_tag] & u_fv.taken_mask),
       .tag_cqid_i     (tag_cqid),
@@ -117,7 +117,7 @@ module tb_hn_fv_cpl;
       .aw_valid_i     (u_fv.aw_valid),
       .aw_ready_i     (aw_ready),
       .aw_i           (u_fv.aw),
-      .aw_posted_i    (u_fv.aw_match != '0),
+      .aw_posted_i    (u_fv.aw_match),
       .aw_id_free_i   (!u_fv.wr_aw_q[u_fv.aw.id[WrIdW-1:0]]),
       .w_valid_i      (u_fv.w_valid),
       .w_ready_i      (w_ready),
@@ -142,15 +142,15 @@ module tb_hn_fv_cpl;
 
   // STIMULUS
   typedef enum int {
-    CtlRun,
-    CtlStop,  // posting stopped, reset starting
-    CtlAbort,  // data_abort raised, waiting for idle
-    CtlClear,
-    CtlOff  // after the clear, before posting starts again
-  } ctl_e;
+    PhaseRun,
+    PhaseStop,  // posting stopped, reset starting
+    PhaseAbort,  // data_abort raised, waiting for idle
+    PhaseClear,
+    PhaseOff  // after the clear, before posting starts again
+  } phase_e;
 
-  ctl_e ctl;
-  int unsigned ctl_wait;
+  phase_e phase;
+  int unsigned phase_wait;
   int unsigned parks;
   int unsigned wakes;
   int unsigned wraps;
@@ -159,6 +159,9 @@ module tb_hn_fv_cpl;
   int unsigned entries;
   int unsigned errors;
   int unsigned after_reset;  // entries written after a controller reset
+  int unsigned prompt_left;  // cycles left with every ready high
+  int unsigned wait_max[2];  // longest wait counted, admin and I/O
+  logic drain;  // last cycles: no new requests, every entry must get out
 
   function automatic int unsigned pick_size();
     int unsigned roll = $urandom_range(0, 9);
@@ -168,7 +171,7 @@ module tb_hn_fv_cpl;
     return 65536;
   endfunction
 
-  // Furthest head a doorbell of q may give without freeing an unwritten slot
+  // Furthest head a doorbell of q can give without freeing an unwritten slot
   function automatic int unsigned head_limit(input int q);
     int unsigned limit = int'(u_fv.occupied[q]);
     for (int t = 0; t < NumTags; t++) begin
@@ -208,7 +211,6 @@ module tb_hn_fv_cpl;
     logic b_taken;
     int q;
     int unsigned limit;
-    logic [QIdxW-1:0] value;
     logic [CplIds-1:0] b_due;
     int id;
 
@@ -219,9 +221,10 @@ module tb_hn_fv_cpl;
       cq_ien[i] = ($urandom_range(0, 3) != 0);
     end
     cq_size[0] = QCntW'($urandom_range(2, 4));
+    cq_size[1] = QCntW'(2);
     watch_tag = TagW'($urandom_range(0, NumTags - 1));
-    ctl = CtlOff;
-    ctl_wait = 5;
+    phase = PhaseOff;
+    phase_wait = 5;
     parks = 0;
     wakes = 0;
     wraps = 0;
@@ -230,11 +233,15 @@ module tb_hn_fv_cpl;
     entries = 0;
     errors = 0;
     after_reset = 0;
+    prompt_left = 0;
+    drain = 1'b0;
+    wait_max = '{0, 0};
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    for (int cycle = 0; cycle < Cycles; cycle++) begin
+    for (int cycle = 0; cycle < Cycles + DrainCycles; cycle++) begin
       @(posedge clk);
+      drain = (cycle >= Cycles);
       req_taken = req_valid && req_ready;
       b_taken = b_valid && u_fv.b_ready;
       if (u_fv.cq_line_q[PipeLatency-1].valid && !u_fv.post_ok) parks++;
@@ -248,6 +255,9 @@ module tb_hn_fv_cpl;
         if (resets != 0) after_reset++;
       end
       if (b_taken && (b.resp != AxiOkay)) errors++;
+      for (int t = 0; t < int'(NumTags); t++) begin
+        if (int'(u_fv.wait_q[t]) > wait_max[t >= NumAdminTags]) wait_max[t >= NumAdminTags] = u_fv.wait_q[t];
+      end
       if (req_taken) begin
         sent[req.tag] = req;
         sent_floor[req.tag] = u_fv.sq_head_q[req.sqid];
@@ -259,44 +269,48 @@ module tb_hn_fv_cpl;
       if (b_taken) b_valid = 1'b0;
 
       // reset controller
-      unique case (ctl)
-        CtlRun: begin
+      unique case (phase)
+        PhaseRun: begin
           post_en = 1'b1;
-          if (u_fv.fatal || ($urandom_range(0, 3999) == 0)) begin
-            ctl = CtlStop;
-            ctl_wait = $urandom_range(1, 40);
+          if (u_fv.fatal || (!drain && (prompt_left == 0) && ($urandom_range(0, 3999) == 0))) begin
+            phase = PhaseStop;
+            phase_wait = $urandom_range(1, 40);
           end
         end
-        CtlStop: begin
+        PhaseStop: begin
           post_en = 1'b0;
-          if (ctl_wait != 0) ctl_wait--;
-          else ctl = CtlAbort;
+          if (phase_wait != 0) phase_wait--;
+          else phase = PhaseAbort;
         end
-        CtlAbort: begin
+        PhaseAbort: begin
           data_abort = 1'b1;
-          if (u_fv.idle && !post_en && data_abort && ($urandom_range(0, 3) == 0)) ctl = CtlClear;
+          if (u_fv.idle && !post_en && data_abort && ($urandom_range(0, 3) == 0)) phase = PhaseClear;
         end
-        CtlClear: begin
+        PhaseClear: begin
           clear = 1'b1;
           resets++;
-          ctl = CtlOff;
-          ctl_wait = $urandom_range(1, 20);
+          phase = PhaseOff;
+          phase_wait = $urandom_range(1, 20);
         end
         default: begin
-          if (ctl_wait != 0) ctl_wait--;
+          if (phase_wait != 0) phase_wait--;
           else begin
             data_abort = 1'b0;
-            ctl = CtlRun;
+            phase = PhaseRun;
           end
         end
       endcase
-      if (ctl == CtlClear) begin
+      if (phase == PhaseClear) begin
         // clear only from idle, checked again after the step above
-        if (!u_fv.idle) ctl = CtlAbort;
+        if (!u_fv.idle) phase = PhaseAbort;
       end
 
       // tracker
-      if (!req_valid && !clear && ($urandom_range(0, 2) == 0)) make_req();
+      if (!req_valid && !clear && !drain && ($urandom_range(0, 2) == 0)) make_req();
+
+      // stretches of a prompt environment, in which the progress bound applies
+      if (prompt_left != 0) prompt_left--;
+      else if ($urandom_range(0, 499) == 0) prompt_left = $urandom_range(50, 400);
 
       // CQ pipe
       cq_op_ready = ($urandom_range(0, 3) != 0);
@@ -309,15 +323,12 @@ module tb_hn_fv_cpl;
         db_qid = QidW'(q);
         if ($urandom_range(0, 9) == 0) begin
           db_value = QIdxW'($urandom_range(0, 65535));
-          // a refused value frees nothing, a taken one must keep to the limit
-          db_valid = (QCntW'(db_value) >= u_fv.cq_size_i[q]) ||
-              (int'(steps(db_value, u_fv.head_q[q], u_fv.cq_size_i[q])) > int'(u_fv.occupied[q])) ||
-              (int'(steps(db_value, u_fv.head_q[q], u_fv.cq_size_i[q])) <= int'(limit));
         end else begin
-          value = QIdxW'((int'(u_fv.head_q[q]) + $urandom_range(0, limit)) % int'(u_fv.cq_size_i[q]));
-          db_value = value;
-          db_valid = 1'b1;
+          // mostly only past written entries, sometimes up to the posted tail
+          if ($urandom_range(0, 3) == 0) limit = int'(u_fv.occupied[q]);
+          db_value = QIdxW'((int'(u_fv.head_q[q]) + $urandom_range(0, limit)) % int'(u_fv.cq_size_i[q]));
         end
+        db_valid = 1'b1;
       end
 
       // SQ pipe
@@ -338,10 +349,31 @@ module tb_hn_fv_cpl;
       end
       free_ready = ($urandom_range(0, 3) != 0);
       irq_ready = ($urandom_range(0, 3) != 0);
+      if ((prompt_left != 0) || drain) begin
+        cq_op_ready = 1'b1;
+        sq_op_ready = 1'b1;
+        aw_ready = 1'b1;
+        w_ready = 1'b1;
+        free_ready = 1'b1;
+        irq_ready = 1'b1;
+      end
+      if (drain && !db_valid) begin
+        q = $urandom_range(0, NumQueues - 1);
+        db_qid = QidW'(q);
+        db_value = u_fv.tail_q[q];
+        db_valid = 1'b1;
+      end
     end
 
-    $display("entries %0d, parks %0d, wakes %0d, wraps %0d, wraps of 2-entry CQs %0d, resets %0d, entries after a reset %0d, error responses %0d",
-             entries, parks, wakes, wraps, small_wraps, resets, after_reset, errors);
+    // every completion taken has left the engine
+    for (int t = 0; t < int'(NumTags); t++) begin
+      if ((u_fv.state_q[t] != TagFree) && (u_fv.state_q[t] != TagDropped)) begin
+        $error("tag %0d still in state %s after the drain", t, u_fv.state_q[t].name());
+      end
+    end
+
+    $display("entries %0d, parks %0d, wakes %0d, wraps %0d, wraps of 2-entry CQs %0d, resets %0d, entries after a reset %0d, error responses %0d, longest prompt wait %0d (admin) and %0d (I/O) cycles",
+             entries, parks, wakes, wraps, small_wraps, resets, after_reset, errors, wait_max[0], wait_max[1]);
     if ((parks == 0) || (wakes == 0) || (small_wraps < 2) || (resets == 0) || (after_reset == 0)) begin
       $error("stimulus missed a case");
     end else begin
