@@ -46,13 +46,24 @@ module hn_fv_cpl
 );
   `include "hn_fv_assert.svh"
 
+  // The bounded proof runs the property groups as separate tasks. Each group
+  // stands alone and assumes nothing of the others, so every task holds to
+  // its own depth.
+`ifndef HN_FV_CPL_GROUP
+`define HN_FV_CPL_GROUP 0
+`endif
+`define HN_FV_CPL_CHECK(group, name, expr) \
+  if ((`HN_FV_CPL_GROUP == 0) || (`HN_FV_CPL_GROUP == (group))) begin : name``_g \
+    name: assert property (@(posedge clk_i) (expr)); \
+  end
+
   localparam int unsigned DiffW = QCntW + 1;
 
   // ---------------------------------------------------------------------------
   // BOUNDED PROOF SETTINGS
   // ---------------------------------------------------------------------------
-  // The bounded proof fixes the CQ sizes and narrows the entry fields, so that
-  // its solver reaches two wraps of a 2-entry CQ
+  // The bounded proof fixes the CQ sizes and narrows the entry fields to keep
+  // its solver time down
   hn_cpl_req_t req;
   logic [NumQueues-1:0][QCntW-1:0] cq_size;
 
@@ -583,13 +594,13 @@ module hn_fv_cpl
   // ---------------------------------------------------------------------------
   // Posts: only of a completion taken and not yet posted or in the pipe, on
   // its own CQ, in the form the CQ pipe proof assumes of this client
-  `HN_FV_PROVE(1, post_offer_a, !rst_ni || !cq_op_valid ||
+  `HN_FV_CPL_CHECK(1, post_offer_a, !rst_ni || !cq_op_valid ||
                               ((cq_op.kind == CqOpPost) && (cq_op.src == SrcCpl) &&
                                (state_q[cq_op.tag] == TagTaken) && !in_pipe_q[cq_op.tag] &&
                                (cq_op.qid == req_q[cq_op.tag].cqid)))
-  `HN_FV_PROVE(1, post_stable_a, first_q || !$past(rst_ni && cq_op_valid && !cq_op_ready_i) ||
+  `HN_FV_CPL_CHECK(1, post_stable_a, first_q || !$past(rst_ni && cq_op_valid && !cq_op_ready_i) ||
                                (cq_op_valid && (cq_op == $past(cq_op))))
-  `HN_FV_PROVE(1, clear_quiet_a, !rst_ni || !clear_i || !cq_op_valid)
+  `HN_FV_CPL_CHECK(1, clear_quiet_a, !rst_ni || !clear_i || !cq_op_valid)
 
   // A completion taken while others of its CQ wait is posted after them
   logic [NumTags-1:0] taken_mask;
@@ -598,38 +609,38 @@ module hn_fv_cpl
     for (int t = 0; t < NumTags; t++) taken_mask[t] = (state_q[t] == TagTaken);
   end
 
-  `HN_FV_PROVE(1, post_order_a, !rst_ni || !grant || ((older_q[grant_tag] & taken_mask) == '0))
+  `HN_FV_CPL_CHECK(1, post_order_a, !rst_ni || !grant || ((older_q[grant_tag] & taken_mask) == '0))
 
   // No CQ holds more than size - 1 entries and reservations
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
-    `HN_FV_PROVE(1, no_overrun_a, !rst_ni || (DiffW'(occupied[q]) + DiffW'(reserved[q]) <
+    `HN_FV_CPL_CHECK(1, no_overrun_a, !rst_ni || (DiffW'(occupied[q]) + DiffW'(reserved[q]) <
                                             DiffW'(cq_size[q])))
   end
 
   // Entry writes: one AW of one beat at the granted slot of a posted
   // completion, and W with its own fields, the granted phase and the SQ head
-  `HN_FV_PROVE(2, entry_slot_a, !rst_ni || !aw_valid ||
+  `HN_FV_CPL_CHECK(2, entry_slot_a, !rst_ni || !aw_valid ||
                               (aw_match && (aw.len == '0) && !aw.cmb &&
                                (aw.id[MAxiIdW-1:WrIdW] == IdCplBase[MAxiIdW-1:WrIdW]) &&
                                !wr_aw_q[aw.id[WrIdW-1:0]]))
-  `HN_FV_PROVE(2, entry_strb_a, !rst_ni || !w_valid ||
+  `HN_FV_CPL_CHECK(2, entry_strb_a, !rst_ni || !w_valid ||
                               ((!aw_valid || aw_match) && (w.strb == w_strb) && w.last))
-  `HN_FV_PROVE(2, entry_data_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) || (w.data == w_data))
-  `HN_FV_PROVE(2, entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
+  `HN_FV_CPL_CHECK(2, entry_data_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) || (w.data == w_data))
+  `HN_FV_CPL_CHECK(2, entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
                               (steps(w_sqhd, watch_floor_q, 17'h10000) <=
                                steps(sq_head_q[w_req.sqid], watch_floor_q, 17'h10000)))
 
   // After the write response: free, retire and message
-  `HN_FV_PROVE(3, free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
-  `HN_FV_PROVE(3, irq_after_b_a, !rst_ni || !irq_valid || (irq_pick != '0))
-  `HN_FV_PROVE(3, sq_op_a, !rst_ni || !sq_op_valid ||
+  `HN_FV_CPL_CHECK(3, free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
+  `HN_FV_CPL_CHECK(3, irq_after_b_a, !rst_ni || !irq_valid || (irq_pick != '0))
+  `HN_FV_CPL_CHECK(3, sq_op_a, !rst_ni || !sq_op_valid ||
                          ((sq_op.src == SrcCpl) && ((sq_op.kind == SqOpHeadRead) ||
                           ((sq_op.kind == SqOpRetire) && (retire_credit_q[sq_op.qid] != '0)))))
-  `HN_FV_PROVE(3, fatal_a, !rst_ni || !error_q || fatal)
+  `HN_FV_CPL_CHECK(3, fatal_a, !rst_ni || !error_q || fatal)
 
   // Progress under a prompt environment
   for (genvar t = 0; t < NumTags; t++) begin : g_progress
-    `HN_FV_PROVE(4, progress_a, !rst_ni || error_q || (32'(wait_q[t]) < ProgressBound))
+    `HN_FV_CPL_CHECK(4, progress_a, !rst_ni || error_q || (32'(wait_q[t]) < ProgressBound))
   end
 
   // ---------------------------------------------------------------------------
