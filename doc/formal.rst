@@ -2,8 +2,10 @@ Formal verification
 ===================
 
 The CQ pipe of the queue context store (``hn_qctx_cqpipe``) is proved without
-a bound by k-induction, and the command tracker (``hn_trk``) by a bounded
-proof, both in SymbiYosys at 4 queues and 8 tags. The proofs build the boot
+a bound by k-induction, and the command tracker (``hn_trk``) and the
+completion engine (``hn_cpl``) by bounded proofs, all in SymbiYosys at 4
+queues and 8 tags. The completion engine is proved against the CQ pipe's
+proved contract rather than together with the pipe. The proofs build the boot
 configuration with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which gives the
 admin pair plus three I/O queue pairs, two admin tags (0 and 1) and six I/O
 tags (2 to 7). Two mutants of the SGL walker are proved equivalent to the unit
@@ -38,11 +40,20 @@ included, run in that simulation as well.
      - tracker properties as concurrent assertions, random testbench, file list
    * - ``formal/hn_fv_cq_sim.sv``, ``formal/tb_hn_fv_cq.sv``, ``formal/hn_fv_cq.f``
      - CQ pipe properties as concurrent assertions, random testbench, file list
+   * - ``formal/hn_fv_cpl_pkg.sv``
+     - tag phases of the completion engine harness, the entry address and
+       layout the harness expects, and the progress bound
+   * - ``formal/hn_fv_cpl.sv``, ``formal/hn_fv_cpl.sby``
+     - completion engine harness with the modelled CQ and SQ pipes, and its
+       bounded proof
+   * - ``formal/hn_fv_cpl_sim.sv``, ``formal/tb_hn_fv_cpl.sv``, ``formal/hn_fv_cpl.f``
+     - completion engine properties as concurrent assertions, random
+       testbench, file list
    * - ``formal/hn_eq_sgl.sv``, ``formal/hn_eq_sgl.sby``, ``formal/eq_stage.sh``
      - miter of the SGL walker against a mutated copy, its proof, and the
        script that makes the copies from the mutant table
    * - ``formal/run.sh``
-     - runs every proof and both testbenches on two seeds
+     - runs every proof and the three testbenches on two seeds
 
 Running
 -------
@@ -63,7 +74,8 @@ The cover tasks remove every assertion before they search, because the
 assertions play no part in reaching a cover and only slow the solver. Each
 task names its solver in its ``.sby`` file: Boolector for the tracker,
 Bitwuzla for the mutant miters and the CQ groups that relate counts
-(``prove_count``, ``prove_ram``, ``prove_model``), and Yices for the rest. In
+(``prove_count``, ``prove_ram``, ``prove_model``), the bounded model checker
+of ABC (``bmc3``) for the completion engine groups, and Yices for the rest. In
 our runs Boolector took the tracker cover in under a third of the time Yices
 needed, and Bitwuzla the m09 miter in about a fifth.
 
@@ -273,9 +285,143 @@ output queues to the shadow, tag by tag. They are not written. A PDR run (abc
 Completion engine
 -----------------
 
-The completion engine (``hn_cpl`` with ``hn_cpl_wait``) is not proved. Its
-post, park, wake and retire path, and the pair of engine and CQ pipe, are
-covered by the unit and top-level tests only.
+The completion engine (``hn_cpl`` with ``hn_cpl_wait``) is checked against
+the contract that the CQ pipe proof establishes, not together with the pipe.
+The harness ``hn_fv_cpl`` instantiates the engine alone, answers its CQ ops
+with a model of the pipe and keeps a shadow of every tag as the engine's
+ports show it: free, taken, posted (slot granted), written (entry AW taken),
+done (write response taken) and dropped (taken while a controller reset
+discards completions).
+
+The modelled CQ pipe follows the rules that the CQ pipe proof shows for this
+client:
+
+- A post taken from the engine gets its response exactly 3 cycles later with
+  its kind, source, CQ and tag (``one_rsp_a``, ``rsp_order_a``), and no other
+  response falls in that cycle.
+- A post to the admin CQ is granted when occupied + 1 is below the size, and a
+  post to an I/O CQ when the CQ holds a reservation (``post_grant_a``,
+  ``post_room_a``). A granted post gets the tail slot and its phase, and the
+  phase inverts when the tail wraps (``post_phase_a``, ``phase_wrap_a``).
+- A head doorbell response is refused past the size or the posted tail
+  (``head_check_a``) and otherwise moves the head. Doorbell values are free,
+  so the host may also free slots whose entries are not yet written.
+- Responses to other clients come in free cycles and carry another source.
+
+The entry address is opaque to the engine, so the model returns the slot's
+address (CQ *q* at 16 MiB + *q* x 32 MiB, slots of 16 or 32 bytes) with the
+tag of the granted completion in bits 29:27. This tells apart two grants of
+one slot. The reservations are counted by the harness: every I/O completion
+taken and not yet posted holds one.
+
+The rest of the environment obeys these rules:
+
+- ``rst_ni`` is low in the first cycle only.
+- The tracker offers a completion only for a free tag, holds it until taken
+  and withdraws it only in a clear. Admin tags (0 and 1) complete on CQ 0 and
+  SQ 0, I/O tags on I/O queues, and an I/O completion arrives only while its
+  CQ has occupied + reserved + 1 below the size (its slot was reserved at
+  fetch).
+- The SQ pipe answers every op after 3 cycles, in order, and a head read
+  returns the SQ's head, which moves on freely. This latency is assumed, as
+  no proof of the SQ pipe exists.
+- A write response comes only for an ID whose AW and W were taken, once, and
+  is held until taken. Its response code is free.
+- The reset controller clears the engine for one cycle, only after the engine
+  reported idle with posting stopped and ``data_abort`` raised, and posting
+  starts again only after the clear. ``data_abort`` never comes with
+  ``post_en``.
+- CQ sizes (2 to 65,536), entry sizes, vectors and IEN are fixed for a run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Rule
+   * - ``post_offer_a``
+     - Every post offered is a CqOpPost from the engine, for a completion
+       taken and neither posted nor in the pipe, on the CQ its request named.
+       With the pipe's grant rule this means every completion is posted at
+       most once and an I/O post always has its reservation, which is the
+       rule the CQ pipe proof assumes of the engine.
+   * - ``post_stable_a``, ``clear_quiet_a``
+     - A post offer stays unchanged until taken, and none is on offer in the
+       cycle of a clear (both assumed by the CQ pipe proof).
+   * - ``post_order_a``
+     - A completion taken while earlier ones of its CQ wait after a refusal is
+       granted only after them.
+   * - ``no_overrun_a``
+     - For every CQ, occupied + reserved stays below the size.
+   * - ``entry_slot_a``
+     - An entry AW has one beat, an ID of the engine's range with no write
+       response due, and the address of a posted completion's granted slot.
+   * - ``entry_strb_a``, ``entry_data_a``, ``entry_sqhd_a``
+     - W carries the entry in the half the slot selects (16-byte entries) or
+       in the low half with every strobe set (32-byte entries). For the
+       watched tag (any tag, fixed for a run) it holds the request's DW0, DW1,
+       CID, SQ ID and status and the granted phase, and its SQHD is a head of
+       that SQ read no earlier than when the request was taken.
+   * - ``free_after_b_a``, ``irq_after_b_a``, ``sq_op_a``
+     - The tag is freed, an MSI-X request offered and the SQ's outstanding
+       count retired only after the entry's write response (the message only
+       for an OKAY response, on the vector and IEN of its CQ). Every SQ op is
+       a head read or a retire of the engine.
+   * - ``fatal_a``
+     - An error write response raises ``fatal_o`` until the next clear.
+   * - ``progress_a``
+     - A completion reaches its entry AW within 48 prompt cycles, counted
+       while posting runs, every ready of the engine's outputs is high and,
+       for the admin CQ, the CQ has room. No error response may have come
+       since the last clear.
+
+The engine's ports carry nothing of the data writes, so the rule that an
+entry is written only after the write responses of its command's data is
+split. The tracker offers a completion only after every ``be_done`` of its
+DATA requests (``cpl_data_done_a`` of the tracker proof), and
+``entry_slot_a`` allows an entry AW only for a completion the engine has
+taken and posted.
+
+Two behaviours of the engine are allowed by the harness on purpose:
+
+- A completion taken before an older one of the same CQ was refused can be
+  granted first, when its post is already in the pipe and a head doorbell is
+  answered between the two post responses. The older one is then posted from
+  the wait list. The specification leaves the order of admin CQ entries free,
+  so ``post_order_a`` only covers completions taken after the refusal.
+- The engine can offer a head read to the SQ pipe in the cycle of a clear, for
+  a completion taken before posting stopped, and its answer comes after the
+  clear and is dropped. ``clear_quiet_a`` covers the CQ pipe only, and
+  whether the SQ pipe takes an op in that cycle is not checked.
+
+The engine was not closed by induction. Its ring, the two track FIFOs, the
+post FIFO, the write IDs and the wait lists in RAM would each need invariants
+that tie them to the shadow tag by tag, and these are not written. The
+properties are proved by bounded model checking instead, in three groups run
+as separate tasks (``bmc_post`` for the post properties, ``bmc_entry`` for the
+entry writes and ``bmc_after`` for the work after the write response). Unlike
+the CQ pipe groups, each group stands alone and assumes nothing of the
+others, so each holds to its own depth. ``progress_a`` belongs to none of
+them, because its bound is longer than any depth reached. To reach useful
+depths the bounded tasks:
+
+- fix the CQ sizes at 2, 2, 3 and 4 entries (CQ 0 to 3) and keep two bits of
+  CID, DW0, DW1 and SC, with the other entry fields zero (``HN_FV_SMALL``)
+- start every memory and FIFO word at zero, where the hardware starts with
+  unknown contents
+- leave the engine's own assertions to the simulation.
+
+The depths are given with the results. They do not reach two wraps of a
+2-entry CQ. The cover task reaches the first refused post in step 8, and the
+four posts of two wraps, each after a head doorbell that follows the previous
+grant, lie well beyond the depths reached. Each further cycle of depth
+roughly doubled or tripled the solver time here, on a shared machine with a
+load of 30 to 40. The bounded tasks therefore cover the first completions of
+each CQ after reset, a refused admin post and its parking, and the entry
+writes and their write responses of the first lap. Waking, reposting, wraps,
+controller resets and the progress bound of 48 cycles lie beyond their depth
+and are checked by the simulation below only. The cover task reaches a
+refused post (``park_c``) and an entry write (``entry_c``).
 
 Mutant equivalence
 ------------------
@@ -332,10 +478,31 @@ refused reservations and refused doorbells (CQ pipe). The CQ testbench also
 checks ``cq_state_match_a``, which compares head, tail, phase, reserved count
 and size in the write stage with the model.
 
+``tb_hn_fv_cpl`` drives the completion engine harness in the same way, and
+``hn_fv_cpl_sim`` holds its properties as concurrent assertions. The
+testbench uses the full environment of the harness without the bounded
+proof's settings: CQ sizes of 2 to 65,536 entries (CQ 1 always 2, CQ 0 2 to
+4), full entry fields, memories starting unknown, and the engine's own
+assertions on. It checks the entry fields of every tag against its own copy
+of the requests, where the harness checks only the watched tag. Over 100,000
+cycles it gives random readies, doorbells (mostly only past written entries,
+sometimes up to the posted tail, sometimes any value), write responses in any
+order with one error in 2,000, and about one controller reset in 4,000
+cycles, with a stop after every error response. Stretches of 50 to 400 prompt
+cycles, in which every ready is high, let the progress bound apply. In the
+last 2,000 cycles no completion is offered, every ready is high and doorbells
+free every CQ, and the testbench fails if any tag has not come back free.
+It also fails unless it reached refused posts, parked completions posted
+after a wake-up, at least two wraps of a 2-entry CQ, controller resets and
+entries written after one.
+
 Results
 -------
 
-The figures come from one ``make formal`` run with ``FORMAL_JOBS=4`` on an
+The completion engine rows come from separate runs of its tasks and
+testbench seeds, with the commands of ``formal/run.sh`` and at most three
+solvers at once, on the same kind of shared machine (load average 20 to 40).
+The other figures come from one ``make formal`` run with ``FORMAL_JOBS=4`` on an
 8-core machine that other jobs shared (load average 30 to 50), so run times
 are wall-clock and vary with load. The run took 18 minutes and ended with ``16 passed, 0 failed``. On this machine the
 tracker proof, the CQ pipe cover and the CQ groups ``prove_ram`` and
@@ -421,6 +588,34 @@ their limits are 25, 20 and 30 minutes.
      -
      - 1 to 2 s each
      - PASS
+   * - Completion engine, ``bmc_post``
+     - BMC
+     - 12
+     - 260 s
+     - PASS
+   * - Completion engine, ``bmc_entry``
+     - BMC
+     - 12
+     - 300 s
+     - PASS
+   * - Completion engine, ``bmc_after``
+     - BMC
+     - 15
+     - 193 s
+     - PASS
+   * - Completion engine cover
+     - cover
+     - 10
+     - 21 s
+     - PASS, both reached (steps 8 and 9)
+   * - Completion engine simulation, seeds 1 and 2
+     - 102,000 cycles
+     -
+     - 2 to 3 s each
+     - PASS. Seed 1: 8,599 entries, 578 refused posts, 438 posts after a
+       wake-up, 1,389 wraps of 2-entry CQs, 19 controller resets, longest
+       prompt wait 27 cycles (admin) and 9 (I/O). Seed 2: 9,111, 913, 632,
+       1,323, 24, 26 and 10.
 
 Deliberate test bugs
 --------------------
@@ -512,11 +707,82 @@ of the named group failed on the property in the last column (UNKNOWN, which
      - 10
      - not run
 
+The completion engine bugs below were planted in the same way in a copy of
+``hn_cpl.sv`` and run against the testbench (seed 1) and, where a step is
+given, against the named bounded task. The cycle is the testbench cycle of
+the first failing assertion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 22 10 18
+
+   * - #
+     - Change
+     - Failing property
+     - Cycle
+     - Bounded proof
+   * - 12
+     - the entry is written with the phase inverted (``hd_post.phase`` becomes ``!hd_post.phase``)
+     - ``entry_data_a``
+     - 16
+     - ``bmc_entry``, step 9
+   * - 13
+     - a post names the SQ instead of the CQ (``cq_op_new.qid = cq_slot.sqid``)
+     - ``post_offer_a``
+     - 11
+     - ``bmc_post``, step 4
+   * - 14
+     - the retire is issued again in every cycle until the entry's work is done (``&& !retire_done_q`` removed)
+     - ``sq_op_a``
+     - 24
+     - ``bmc_after``, step 13
+   * - 15
+     - bit 0 of the CID is inverted in the entry
+     - ``entry_data_a``
+     - 16
+     - not run
+   * - 16
+     - the phase kept from the post response is always 1
+     - ``entry_data_a``
+     - 65
+     - not run
+   * - 17
+     - SQHD is one less than the head read
+     - ``entry_data_a`` (SQHD check)
+     - 16
+     - not run
+   * - 18
+     - the tag is also offered for freeing when an entry AW is taken
+     - ``free_after_b_a``
+     - 16
+     - not run
+   * - 19
+     - head doorbells no longer unblock a CQ (``evt_valid = cq_live``)
+     - ``progress_a``
+     - 399
+     - beyond the depth
+   * - 20
+     - a parked completion is posted as well (``cq_load = cq_advance``)
+     - ``post_order_a``
+     - 489
+     - beyond the depth
+   * - 21
+     - a completion no longer parks behind an older one of its CQ that was refused and has not yet joined the wait list (``|ahead_parked`` removed)
+     - ``post_order_a``
+     - 38,183
+     - beyond the depth
+
 What the proofs leave out
 -------------------------
 
-- The tracker proof is bounded at 17 cycles (see above), and the completion
-  engine is not proved.
+- The tracker proof is bounded at 17 cycles (see above).
+- The completion engine proof is bounded (see above) with fixed small CQ
+  sizes, narrowed entry fields and memories starting at zero. It does not
+  reach a wake-up, a wrap, a controller reset or its progress bound, which
+  only the simulation checks. The SQ pipe's latency and answers are assumed,
+  and the entry address the harness hands out carries the tag, which a real
+  CQ pipe does not. The enterprise build of the engine (PRP-list CQs and their
+  page wake-ups) is not checked.
 - The enterprise build of the CQ pipe is not proved. PRP-list CQs, page ops
   and their wake-up responses are outside the CQ proof.
 - Abort lookups are driven in the tracker proof but their answers are not
