@@ -30,6 +30,8 @@ module hn_fv_cpl
     input logic [NumQueues-1:0]            cq_wide_i,
     input logic [NumQueues-1:0][ VecW-1:0] cq_vector_i,
     input logic [NumQueues-1:0]            cq_ien_i,
+    input logic [NumQueues-1:0][QIdxW-1:0] cq_start_i,  // slot of the empty CQ after a reset
+    input logic [NumQueues-1:0]            cq_start_phase_i,
     input logic [     TagW-1:0]            watch_tag_i,  // tag whose entry fields are checked
 
     // SQ pipe
@@ -195,8 +197,10 @@ module hn_fv_cpl
   // ---------------------------------------------------------------------------
   // CQ MODEL AND PIPE CONTRACT
   // ---------------------------------------------------------------------------
-  // Head, posted tail and phase of every CQ. Every CQ exists from the start
-  // and is created again, empty with phase 1, after a controller reset.
+  // Head, posted tail and phase of every CQ. Every CQ exists from the start.
+  // After each reset it is empty at a fixed but free slot and phase, as a CQ
+  // is after some laps, so that the first posts can already wrap.
+  logic start_q;  // first cycle after rst_ni
   logic [QIdxW-1:0] head_q[NumQueues];
   logic [QIdxW-1:0] tail_q[NumQueues];
   logic [NumQueues-1:0] phase_q;
@@ -297,18 +301,23 @@ module hn_fv_cpl
       tail_q[post_q] + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) start_q <= 1'b1;
+    else start_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int q = 0; q < NumQueues; q++) begin
         head_q[q] <= '0;
         tail_q[q] <= '0;
       end
       phase_q <= '1;
-    end else if (clear_i) begin
+    end else if (start_q || clear_i) begin
       for (int q = 0; q < NumQueues; q++) begin
-        head_q[q] <= '0;
-        tail_q[q] <= '0;
+        head_q[q] <= cq_start_i[q];
+        tail_q[q] <= cq_start_i[q];
       end
-      phase_q <= '1;
+      phase_q <= cq_start_phase_i;
     end else begin
       if (grant) begin
         tail_q[post_q] <= tail_next;
@@ -566,11 +575,14 @@ module hn_fv_cpl
   // CQ settings
   for (genvar q = 0; q < NumQueues; q++) begin : g_cq_env
     `HN_FV_ASSUME(size_m, (cq_size_i[q] >= QCntW'(2)) && (cq_size_i[q] <= QCntW'(65536)))
+    `HN_FV_ASSUME(start_m, QCntW'(cq_start_i[q]) < cq_size[q])
   end
   `HN_FV_ASSUME(settings_m, first_q || ((cq_size_i == $past(cq_size_i)) &&
                                         (cq_wide_i == $past(cq_wide_i)) &&
                                         (cq_vector_i == $past(cq_vector_i)) &&
                                         (cq_ien_i == $past(cq_ien_i)) &&
+                                        (cq_start_i == $past(cq_start_i)) &&
+                                        (cq_start_phase_i == $past(cq_start_phase_i)) &&
                                         (watch_tag_i == $past(watch_tag_i))))
 
   // Write responses come once per entry write, after its AW and W, and are
@@ -648,6 +660,7 @@ module hn_fv_cpl
   // ---------------------------------------------------------------------------
   `HN_FV_COVER(park_c, rst_ni && at_post.valid && !post_ok)
   `HN_FV_COVER(entry_c, rst_ni && aw_take && w_take)
+  `HN_FV_COVER(wrap_c, rst_ni && grant && (tail_next == '0) && !phase_q[post_q])
 
   logic unused_bits;
   assign unused_bits = ^{fatal_resp};

@@ -34,6 +34,8 @@ module tb_hn_fv_cpl;
   logic free_ready = 1'b0;
   logic irq_ready = 1'b0;
   logic [TagW-1:0] watch_tag;
+  logic [NumQueues-1:0][QIdxW-1:0] cq_start;
+  logic [NumQueues-1:0] cq_start_phase;
 
   always #5 clk = !clk;
 
@@ -56,6 +58,8 @@ module tb_hn_fv_cpl;
       .cq_wide_i    (cq_wide),
       .cq_vector_i  (cq_vector),
       .cq_ien_i     (cq_ien),
+      .cq_start_i      (cq_start),
+      .cq_start_phase_i(cq_start_phase),
       .watch_tag_i  (watch_tag),
       .sq_op_ready_i(sq_op_ready),
       .sq_consume_i (sq_consume),
@@ -223,6 +227,10 @@ module tb_hn_fv_cpl;
     cq_size[0] = QCntW'($urandom_range(2, 4));
     cq_size[1] = QCntW'(2);
     watch_tag = TagW'($urandom_range(0, NumTags - 1));
+    for (int i = 0; i < int'(NumQueues); i++) begin
+      cq_start[i] = QIdxW'($urandom_range(0, int'(cq_size[i]) - 1));
+      cq_start_phase[i] = 1'($urandom_range(0, 1));
+    end
     phase = PhaseOff;
     phase_wait = 5;
     parks = 0;
