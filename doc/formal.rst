@@ -332,6 +332,10 @@ The rest of the environment obeys these rules:
   starts again only after the clear. ``data_abort`` never comes with
   ``post_en``.
 - CQ sizes (2 to 65,536), entry sizes, vectors and IEN are fixed for a run.
+- After ``rst_ni`` and after every clear each CQ is empty at a slot and phase
+  that are free but fixed for the run, as a CQ stands after some laps. The
+  specification creates a CQ at slot 0 with phase 1, which is one of these
+  starts, and the others let the first posts of a bounded run already wrap.
 
 .. list-table::
    :header-rows: 1
@@ -396,7 +400,9 @@ Two behaviours of the engine are allowed by the harness on purpose:
 
 The engine was not closed by induction. Its ring, the two track FIFOs, the
 post FIFO, the write IDs and the wait lists in RAM would each need invariants
-that tie them to the shadow tag by tag, and these are not written. The
+that tie them to the shadow tag by tag, and these are not written. PDR (abc
+``pdr``) on the post and entry groups, without such invariants, ran 15 and 13
+minutes without an answer and was stopped. The
 properties are proved by bounded model checking instead, in three groups run
 as separate tasks (``bmc_post`` for the post properties, ``bmc_entry`` for the
 entry writes and ``bmc_after`` for the work after the write response). Unlike
@@ -411,17 +417,20 @@ depths the bounded tasks:
   unknown contents
 - leave the engine's own assertions to the simulation.
 
-The depths are given with the results. They do not reach two wraps of a
-2-entry CQ. The cover task reaches the first refused post in step 8, and the
-four posts of two wraps, each after a head doorbell that follows the previous
-grant, lie well beyond the depths reached. Each further cycle of depth
-roughly doubled or tripled the solver time here, on a shared machine with a
-load of 30 to 40. The bounded tasks therefore cover the first completions of
-each CQ after reset, a refused admin post and its parking, and the entry
-writes and their write responses of the first lap. Waking, reposting, wraps,
+The depths are given with the results. They reach one wrap of a CQ, because
+a CQ may start at its last slot, but not two wraps of a 2-entry CQ. The cover
+task reaches the first refused post in step 8, and a second wrap needs two
+more posts, each after a head doorbell that follows the previous grant and
+the second after a tag has come back free, which lies well beyond the depths
+reached. Each further cycle of depth roughly doubled or tripled the solver
+time here, on a shared machine with a load of 30 to 40. The bounded tasks
+therefore cover the first completions of each CQ after reset, a first wrap
+with its phase inversion, a refused admin post and its parking, and the entry
+writes and their write responses. Waking, reposting, a second wrap,
 controller resets and the progress bound of 48 cycles lie beyond their depth
 and are checked by the simulation below only. The cover task reaches a
-refused post (``park_c``) and an entry write (``entry_c``).
+refused post (``park_c``), an entry write (``entry_c``) and a granted post
+that wraps the tail and inverts the phase to 0 (``wrap_c``).
 
 Mutant equivalence
 ------------------
@@ -482,7 +491,7 @@ and size in the write stage with the model.
 ``hn_fv_cpl_sim`` holds its properties as concurrent assertions. The
 testbench uses the full environment of the harness without the bounded
 proof's settings: CQ sizes of 2 to 65,536 entries (CQ 1 always 2, CQ 0 2 to
-4), full entry fields, memories starting unknown, and the engine's own
+4) with random start slots and phases, full entry fields, memories starting unknown, and the engine's own
 assertions on. It checks the entry fields of every tag against its own copy
 of the requests, where the harness checks only the watched tag. Over 100,000
 cycles it gives random readies, doorbells (mostly only past written entries,
@@ -591,31 +600,31 @@ their limits are 25, 20 and 30 minutes.
    * - Completion engine, ``bmc_post``
      - BMC
      - 12
-     - 260 s
+     - 173 s
      - PASS
    * - Completion engine, ``bmc_entry``
      - BMC
      - 12
-     - 300 s
+     - 293 s
      - PASS
    * - Completion engine, ``bmc_after``
      - BMC
      - 15
-     - 193 s
+     - 74 s
      - PASS
    * - Completion engine cover
      - cover
      - 10
-     - 21 s
-     - PASS, both reached (steps 8 and 9)
+     - 18 s
+     - PASS, all 3 reached (steps 7 to 9)
    * - Completion engine simulation, seeds 1 and 2
      - 102,000 cycles
      -
-     - 2 to 3 s each
-     - PASS. Seed 1: 8,599 entries, 578 refused posts, 438 posts after a
-       wake-up, 1,389 wraps of 2-entry CQs, 19 controller resets, longest
-       prompt wait 27 cycles (admin) and 9 (I/O). Seed 2: 9,111, 913, 632,
-       1,323, 24, 26 and 10.
+     - 1 to 2 s each
+     - PASS. Seed 1: 8,612 entries, 576 refused posts, 433 posts after a
+       wake-up, 1,415 wraps of 2-entry CQs, 19 controller resets, longest
+       prompt wait 27 cycles (admin) and 9 (I/O). Seed 2: 9,389, 985, 676,
+       1,372, 20, 26 and 10.
 
 Deliberate test bugs
 --------------------
@@ -729,12 +738,12 @@ the first failing assertion.
    * - 13
      - a post names the SQ instead of the CQ (``cq_op_new.qid = cq_slot.sqid``)
      - ``post_offer_a``
-     - 11
+     - 47
      - ``bmc_post``, step 4
    * - 14
      - the retire is issued again in every cycle until the entry's work is done (``&& !retire_done_q`` removed)
      - ``sq_op_a``
-     - 24
+     - 22
      - ``bmc_after``, step 13
    * - 15
      - bit 0 of the CID is inverted in the entry
@@ -744,32 +753,32 @@ the first failing assertion.
    * - 16
      - the phase kept from the post response is always 1
      - ``entry_data_a``
-     - 65
+     - 16
      - not run
    * - 17
      - SQHD is one less than the head read
      - ``entry_data_a`` (SQHD check)
-     - 16
+     - 20
      - not run
    * - 18
      - the tag is also offered for freeing when an entry AW is taken
      - ``free_after_b_a``
-     - 16
+     - 17
      - not run
    * - 19
      - head doorbells no longer unblock a CQ (``evt_valid = cq_live``)
      - ``progress_a``
-     - 399
+     - 683
      - beyond the depth
    * - 20
      - a parked completion is posted as well (``cq_load = cq_advance``)
-     - ``post_order_a``
-     - 489
+     - ``post_offer_a``
+     - 1,174
      - beyond the depth
    * - 21
      - a completion no longer parks behind an older one of its CQ that was refused and has not yet joined the wait list (``|ahead_parked`` removed)
      - ``post_order_a``
-     - 38,183
+     - 38,198
      - beyond the depth
 
 What the proofs leave out
@@ -777,9 +786,9 @@ What the proofs leave out
 
 - The tracker proof is bounded at 17 cycles (see above).
 - The completion engine proof is bounded (see above) with fixed small CQ
-  sizes, narrowed entry fields and memories starting at zero. It does not
-  reach a wake-up, a wrap, a controller reset or its progress bound, which
-  only the simulation checks. The SQ pipe's latency and answers are assumed,
+  sizes, narrowed entry fields and memories starting at zero. It reaches one
+  wrap of a CQ but not a second, a wake-up, a controller reset or its progress
+  bound, which only the simulation checks. The SQ pipe's latency and answers are assumed,
   and the entry address the harness hands out carries the tag, which a real
   CQ pipe does not. The enterprise build of the engine (PRP-list CQs and their
   page wake-ups) is not checked.
