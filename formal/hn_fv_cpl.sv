@@ -592,15 +592,6 @@ module hn_fv_cpl
   `HN_FV_ASSUME(b_stable_m, first_q || !$past(rst_ni && b_valid_i && !b_ready) ||
                             (b_valid_i && (b_i == $past(b_i))))
 
-  // The deep bounded proof takes a prompt environment: posting never stops,
-  // every ready is high, and no other client answers in the CQ pipe
-`ifdef HN_FV_PROMPT
-  `HN_FV_ASSUME(prompt_m, first_q || (post_en_i && !data_abort_i && !clear_i && cq_op_ready_i &&
-                                      sq_op_ready_i && aw_ready_i && w_ready_i && free_ready_i &&
-                                      irq_ready_i && !other_valid_i && (sq_consume_i == '0) &&
-                                      (!b_valid_i || (b_i.resp == AxiOkay))))
-`endif
-
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
