@@ -424,8 +424,8 @@ more posts, each after a head doorbell that follows the previous grant and
 the second after a tag has come back free, which lies well beyond the depths
 reached. Each further cycle of depth roughly doubled or tripled the solver
 time here, on a shared machine with a load of 20 to 40, and runs of the three
-groups to depths 14, 13 and 18 had reached only 12, 11 and 14 after 17
-minutes, when they were stopped. The bounded tasks
+groups to depths 14, 13 and 18 had checked only steps 0 to 12, 0 to 11 and
+0 to 14 after 17 minutes, when they were stopped. The bounded tasks
 therefore cover the first completions of each CQ after reset, a first wrap
 with its phase inversion, a refused admin post and its parking, and the entry
 writes and their write responses. Waking, reposting, a second wrap,
