@@ -76,6 +76,7 @@ module hn_rst
   } sh_state_e;
 
   localparam int unsigned SettleCycles = 3;  // idle flags follow clear a cycle late
+  localparam int unsigned StopCycles = 16;  // fetch, posting and MSI-X stop within this
 
   rst_state_e state_q;
   rst_state_e state_d;
@@ -96,6 +97,8 @@ module hn_rst
   logic [2:0] ams_q;
   logic [1:0] settle_q;
   logic [1:0] quiet_q;  // fetch idle cycles left before the command count is trusted
+  logic [4:0] stop_wait_q;  // drain cycles left before the manager port clients are trusted
+  logic [1:0] axi_quiet_q;  // client idle cycles left before the flush-all
 
   // ---------------------------------------------------------------------------
   // ENABLE CHECKS
@@ -181,9 +184,21 @@ module hn_rst
   logic running;  // enabled and ready
   logic all_idle;
   logic flush_sent;
+  logic axi_idle;
+  logic axi_quiet;
+  logic drain_done;
 
   assign running = (state_q == RstOn);
   assign all_idle = &idle_i;
+
+  // The flush-all promises that no AR or AW starts after it, so it waits until
+  // every manager port client is empty, with its last request answered, and
+  // stays so. Their sources are stopped by then: fetch and posting within
+  // StopCycles, and the tracker answers DATA without a transfer.
+  assign axi_idle = idle_i[IdleQctx] && idle_i[IdleFetch] && idle_i[IdleTrk] && idle_i[IdlePrp] &&
+      idle_i[IdleDma] && idle_i[IdleCpl] && idle_i[IdleQm];
+  assign axi_quiet = (stop_wait_q == '0) && (axi_quiet_q == '0) && axi_idle;
+  assign drain_done = cmd_drained_i && axi_quiet;
   assign flush_sent = ((state_q == RstFlush) || (state_q == RstPorFlush)) && ctl_valid_q &&
       ctl_ready_i && (ctl_q.kind == CtlFlushAll);
 
@@ -200,7 +215,7 @@ module hn_rst
       RstEnCq: if (cq_op_ready_i) state_d = RstEnCqWait;
       RstEnCqWait: if (cq_mine) state_d = cc_i.en ? RstOn : RstDrain;
       RstOn, RstFailed: if (!cc_i.en) state_d = RstDrain;
-      RstDrain: if (cmd_drained_i) state_d = RstFlush;
+      RstDrain: if (drain_done) state_d = RstFlush;
       RstFlush: if (flush_sent) state_d = RstFlushWait;
       RstFlushWait: if (flush_acked_q && fw_acked_q) state_d = RstIdle1;
       RstIdle1: if (all_idle) state_d = RstClear;
@@ -222,8 +237,16 @@ module hn_rst
       mps_q <= '0;
       ams_q <= '0;
       settle_q <= '0;
+      stop_wait_q <= 5'(StopCycles);
+      axi_quiet_q <= 2'(SettleCycles);
     end else begin
       state_q <= state_d;
+
+      // manager port quiet before the flush-all
+      if (state_q != RstDrain) stop_wait_q <= 5'(StopCycles);
+      else if (stop_wait_q != '0) stop_wait_q <= stop_wait_q - 1'b1;
+      if ((state_q != RstDrain) || !axi_idle) axi_quiet_q <= 2'(SettleCycles);
+      else if (axi_quiet_q != '0) axi_quiet_q <= axi_quiet_q - 1'b1;
 
       // enable
       if (state_q == RstOff && cc_i.en && bad_enable) cfs_q <= 1'b1;
@@ -240,7 +263,7 @@ module hn_rst
       end
 
       // flush-all and firmware handshake
-      if ((state_q == RstDrain) && cmd_drained_i) begin
+      if ((state_q == RstDrain) && drain_done) begin
         fw_event_q <= 1'b1;
         fw_acked_q <= 1'b0;
         flush_acked_q <= 1'b0;
@@ -470,6 +493,8 @@ module hn_rst
       ctrl_decode_a,
       (ctrl_o.clear == (state_q == RstClear)) && (ctrl_o.ready == running) && (ctrl_o.data_abort == resetting))
   `HN_ASSERT(flush_after_drain_a, (state_q == RstFlush) |-> cmd_drained_i)
+  `HN_ASSERT(flush_after_quiet_a, (state_q == RstDrain) && (state_d == RstFlush) |-> axi_idle)
+  `HN_COVER(flush_waits_for_clients_c, (state_q == RstDrain) && cmd_drained_i && !axi_quiet)
   `HN_ASSERT_KNOWN(ctrl_known_a, ctrl_o)
   `HN_ASSERT_KNOWN(csts_known_a, csts_o)
   `HN_ASSERT(axi_event_once_a, axi_load |=> !axi_wait_q)
