@@ -922,6 +922,8 @@ module hn_top
       .cmd_ready_o        (cmd_ready),
       .cmd_i              (cmd),
       .cmd_drained_o      (cmd_drained),
+      .rec_valid_i        (trk_wr_valid && trk_wr_ready),
+      .rec_i              (trk_wr),
       .mbx_valid_i        (mbx_valid),
       .mbx_ready_o        (mbx_ready),
       .mbx_i              (mbx),

@@ -43,6 +43,8 @@ module hn_beif
     output logic       cmd_ready_o,
     input  hn_be_cmd_t cmd_i,
     output logic       cmd_drained_o,
+    input  logic       rec_valid_i,    // tracker record taken
+    input  hn_trk_wr_t rec_i,
     input  logic       mbx_valid_i,
     output logic       mbx_ready_o,
     input  hn_be_cmd_t mbx_i,
@@ -141,6 +143,60 @@ module hn_beif
   assign be_cmd_valid_o = cmd_offer_q;
   assign be_cmd_o = cmd_offer_data_q;
   assign cmd_drained_o = !cmd_head_valid && !cmd_offer_q;
+
+  // ---------------------------------------------------------------------------
+  // COMMANDS NOT YET TAKEN
+  // ---------------------------------------------------------------------------
+  // Tags recorded for the FTL and not yet taken on be_cmd, oldest first. A
+  // CtlAbort for one of them is dropped, because the FTL has not accepted that
+  // command and will run it normally. Entries purged by a controller reset stay
+  // until the clear.
+  localparam int unsigned OfferPtrW = $clog2(OfferDepth);
+
+  logic [OfferDepth-1:0] offer_valid_q;
+  hn_tag_t [OfferDepth-1:0] offer_tag_q;
+  logic [OfferPtrW-1:0] offer_wr_q;
+  logic [OfferPtrW-1:0] offer_rd_q;
+  logic offer_push;
+  logic offer_pop;
+  logic offer_hit;
+
+  assign offer_push = rec_valid_i && (rec_i.rec.dest == DestFtl);
+  assign offer_pop  = be_cmd_valid_o && be_cmd_ready_i && offer_valid_q[offer_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= '0;
+      offer_tag_q <= '0;
+      offer_wr_q <= '0;
+      offer_rd_q <= '0;
+    end else if (ctrl_i.clear) begin
+      offer_valid_q <= '0;
+      offer_wr_q <= '0;
+      offer_rd_q <= '0;
+    end else begin
+      if (offer_push) begin
+        offer_valid_q[offer_wr_q] <= 1'b1;
+        offer_tag_q[offer_wr_q] <= '{tag: rec_i.tag, gen: rec_i.gen};
+        offer_wr_q <= offer_wr_q + 1'b1;
+      end
+      if (offer_pop) begin
+        offer_valid_q[offer_rd_q] <= 1'b0;
+        offer_rd_q <= offer_rd_q + 1'b1;
+      end
+    end
+  end
+
+  // The entry taken in this cycle no longer counts
+  always_comb begin
+    offer_hit = 1'b0;
+    for (int i = 0; i < OfferDepth; i++) begin
+      if (offer_valid_q[i] && !(offer_pop && (offer_rd_q == OfferPtrW'(i))) &&
+          (offer_tag_q[i].tag == qm_ctl_i.tag) && (offer_tag_q[i].gen == qm_ctl_i.gen)) begin
+        offer_hit = 1'b1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // FTL RESPONSES
@@ -396,10 +452,12 @@ module hn_beif
   logic ctl_q;
   hn_be_ctl_t ctl_data_q;
   logic ctl_free;
+  logic qm_ctl_drop;  // CtlAbort of a command the FTL has not taken
 
   assign ctl_free = !ctl_q || be_ctl_ready_i;
   assign rst_ctl_ready_o = rst_ni && ctl_free && rst_ctl_valid_i;
   assign qm_ctl_ready_o = rst_ni && ctl_free && !rst_ctl_valid_i && qm_ctl_valid_i;
+  assign qm_ctl_drop = (qm_ctl_i.kind == CtlAbort) && offer_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -408,7 +466,7 @@ module hn_beif
     end else if (rst_ctl_ready_o) begin
       ctl_q <= 1'b1;
       ctl_data_q <= rst_ctl_i;
-    end else if (qm_ctl_ready_o) begin
+    end else if (qm_ctl_ready_o && !qm_ctl_drop) begin
       ctl_q <= 1'b1;
       ctl_data_q <= qm_ctl_i;
     end else if (be_ctl_ready_i) begin
@@ -529,7 +587,7 @@ module hn_beif
 
   logic unused_ctrl;
   assign unused_ctrl = ^{ctrl_i, rsp_head.ack_kind, rsp_head.ack_sqid, cmd_level, rsp_level,
-                        evt_ready[EvtSlotBeif]};
+                        evt_ready[EvtSlotBeif], rec_i.rec};
 
   // ---------------------------------------------------------------------------
   // CHECKS
@@ -553,7 +611,13 @@ module hn_beif
   `HN_ASSERT(buf_skid_behind_out_a, buf_skid_valid_q |-> buf_out_valid_q)
   `HN_ASSERT(bad_kind_popped_a, head_bad |-> rsp_pop)
   `HN_ASSERT(fatal_follows_bad_kind_a, head_bad |=> fatal_o)
+  `HN_ASSERT(offer_no_overflow_a, offer_push |-> !offer_valid_q[offer_wr_q])
+  `HN_ASSERT(
+      offer_in_order_a,
+      offer_pop |-> (offer_tag_q[offer_rd_q].tag == be_cmd_o.tag) && (offer_tag_q[offer_rd_q].gen == be_cmd_o.gen))
+  `HN_ASSERT(offer_head_first_a, (offer_valid_q != '0) |-> offer_valid_q[offer_rd_q])
   `HN_COVER(abort_data_c, done_take_abort)
+  `HN_COVER(abort_not_taken_c, qm_ctl_ready_o && qm_ctl_drop)
   `HN_COVER(buf_skid_used_c, buf_skid_valid_q)
   `HN_COVER(bad_kind_c, head_bad)
 

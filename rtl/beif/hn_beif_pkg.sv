@@ -3,6 +3,7 @@ package hn_beif_pkg;
   import hn_pkg::*;
 
   localparam int unsigned CmdDepth = 2;  // skid buffer ahead of the be_cmd offer
+  localparam int unsigned OfferDepth = 8;  // dispatch queue, skid buffer and offer, 5 used
   localparam int unsigned RspDepth = 2;  // be_rsp input queue
   localparam int unsigned DoneDepth = 16;  // firmware DATA done queue
   localparam int unsigned MbxPtrW = $clog2(MbxDepth);

@@ -123,6 +123,8 @@ module tb_hn_beif;
       .cmd_ready_o       (cmd_ready),
       .cmd_i             ('0),
       .cmd_drained_o     (cmd_drained),
+      .rec_valid_i       (1'b0),
+      .rec_i             ('0),
       .mbx_valid_i       (mbx_valid),
       .mbx_ready_o       (mbx_ready),
       .mbx_i             (mbx),
