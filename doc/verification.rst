@@ -448,9 +448,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        middle and last command fetched
      - each target completes once, with Command Abort Requested if the FTL
        never took it, or with the FTL's status and no ``CtlAbort`` (before or
-       after the take) if it did. Known issue: the Abort sends ``CtlAbort``
-       for the command offered on ``be_cmd`` before the FTL takes it. Both
-       builds only saw the second outcome (Abort)
+       after the take) if it did. Both builds only saw the second outcome
    * - ``shutdown_list_cq``
      - enterprise, PRP-list CQ of 300 entries, every queue page walk read
        held back by host memory, flushes in batches of 20 until an entry waits
@@ -483,11 +481,10 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        the head doorbells of CQ 3 before its Create and of the deleted CQ. At
        each clear the model checks every admin entry written, and the reset
        checks of ``reset_full`` apply. After each reset Number of Queues is back at the
-       build maximum and the queues can be created again. Known issue: under
-       Verilator, whose random sequence differs, a data PRP list AR starts
-       after ``CtlFlushAll`` is offered in both builds. The test passes in the
-       simulator with seed 1, where an earlier version with six clears saw the
-       same fault on an SQ fetch AR
+       build maximum and the queues can be created again. Known issue: in
+       the enterprise build with seed 1 the firmware model reads a mailbox
+       entry just after writing ``ApbRstAck``, while the reset clears the
+       mailbox, and takes the zero entry for a command with CID 0
    * - ``reset_traffic``
      - ten rounds of 200 reads and writes on two SQs with the FTL answering
        normally, page size changed at each enable, then eight more commands
@@ -495,8 +492,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        or 10 to 40 cycles (odd rounds) after the doorbell's B
      - the reset checks of ``reset_full``, with nothing offered on ``be_cmd``
        so that ``CtlFlushAll`` can follow the clear at once, a ``be_done`` for
-       every DATA request, then traffic (Controller reset). Known issue: a
-       fetch AR of the last doorbell starts after ``CtlFlushAll`` is offered
+       every DATA request, then traffic (Controller reset)
    * - ``cq_db_race``
      - 40 rounds on a CQ of 16 entries that the host reads without head
        doorbells: one flush held at the FTL, then a head doorbell naming the

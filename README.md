@@ -201,9 +201,8 @@ Each line is a listed known issue or a part not built, with its reason.
 - Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. `top_shutdown_list_cq_enterprise` holds that address back during a shutdown and is listed as a known issue.
-- Whether an Abort of a command fetched and not yet taken by the FTL ends with Command Abort Requested or reaches the FTL depends on timing, and `top_abort_states_*` and `top_abort_dispatch_*` only see the second outcome.
-- An Abort whose target is offered on `be_cmd` and not yet taken sends `CtlAbort` for that target before the FTL takes it. The specification sends `CtlAbort` only for commands the FTL has accepted. `top_abort_dispatch_*` are listed as known issues.
-- After a CC.EN clear with no command offered on `be_cmd`, `CtlFlushAll` is offered 4 cycles after the B of the clearing write, and an SQ fetch AR for a tail doorbell written just before the clear can still start 2 cycles later (`top_admin_races_*` under Verilator also see a data PRP list AR start after it). The specification starts no AR or AW after `CtlFlushAll` is offered. `top_reset_traffic_*` and `top_admin_races_*` are listed as known issues.
+- An Abort of a command fetched and not yet taken by the FTL always lets the command reach the FTL without `CtlAbort`, which is one of the two outcomes the specification allows. The controller never ends such a command with Command Abort Requested itself, so `top_abort_states_*` and `top_abort_dispatch_*` only see the second outcome.
+- In `top_admin_races_enterprise` (simulator, seed 1) the testbench's firmware model reads the mailbox just after it writes `ApbRstAck`. The controller reset clears the mailbox during those reads, which step 4 of the controller reset allows at any time after `ApbRstAck`, and the model takes the zero entry it reads for a command with CID 0. The row is listed as a known issue until the model allows for the clear. It passes under Verilator.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 51,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
 - Elaboration warns that reads of the flop arrays and FIFOs whose depth is not a power of two can pass the end of the array. The pointers never reach those values, but the reads are not clamped.
 - Of the 30 mutants of `make mutants`, two survive and are waived (m19, m23), which is the limit of two waivers. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
