@@ -130,129 +130,6 @@ module tb_hn_fw
   endtask
 
   // ---------------------------------------------------------------------------
-  // RESPONSES
-  // ---------------------------------------------------------------------------
-  task automatic send_complete(logic [15:0] tag, logic [3:0] gen, logic [14:0] status, logic [31:0] dw0);
-    wr(ApbRspTag, {12'h0, gen, tag});
-    wr(ApbRspDw0, dw0);
-    wr(ApbRspDw1, 0);
-    wr(ApbRspStatus, {17'h0, status});
-    wr(ApbRspKind, 1);
-  endtask
-
-  task automatic send_data(logic [15:0] tag, logic [3:0] gen, int unsigned total, int unsigned offset,
-                           int unsigned length, int unsigned buf_addr, int reqid, output int status);
-    logic [31:0] d;
-    int my_epoch;
-    my_epoch = epoch;
-    wr(ApbRspTag, {12'h0, gen, tag});
-    wr(ApbRspTotal, total);
-    wr(ApbRspOffset, offset);
-    wr(ApbRspLength, length);
-    wr(ApbRspBuf, buf_addr);
-    wr(ApbRspReqId, reqid);
-    wr(ApbRspKind, 0);
-    status = -1;
-    while (my_epoch == epoch) begin
-      rd(ApbDoneStatus, d);
-      if (d[31]) begin
-        if (d[26:16] != tag[10:0] || d[15:12] != gen || d[7:0] != reqid[7:0])
-          fail($sformatf("fw: done queue head %h, expected tag %0d gen %0d req %0d", d, tag, gen, reqid));
-        status = d[9:8];
-        wr(ApbDonePop, 1);
-        break;
-      end
-      repeat (4) @(posedge clk_i);
-    end
-  endtask
-
-  task automatic buf_write_line(int unsigned l, logic [255:0] data);
-    tb_buf_req b;
-    b = new();
-    b.we = 1;
-    b.line = l;
-    b.wdata = data;
-    b.den = 8'hFF;
-    buf_q.push_back(b);
-    while (!b.done) @(posedge clk_i);
-  endtask
-
-  task automatic serve_identify(logic [15:0] tag, logic [3:0] gen, logic [511:0] sqe);
-    int unsigned cns;
-    int status, status2;
-    cns = sqe[32*10+:8];
-    for (int l = 0; l < 128; l++) begin
-      logic [255:0] d;
-      for (int b = 0; b < 32; b++) d[8*b+:8] = identify_byte(cns, l * 32 + b);
-      buf_write_line(FwBase / 32 + l, d);
-    end
-    send_data(tag, gen, 4096, 2048, 2048, FwBase + 2048, 1, status2);
-    send_data(tag, gen, 4096, 0, 2048, FwBase, 0, status);
-    if (status != DoneOk || status2 != DoneOk) note($sformatf("fw: Identify data ended %0d %0d", status, status2));
-    send_complete(tag, gen, 0, 0);
-  endtask
-
-  task automatic serve_mailbox();
-    logic [31:0] t, d, cnt;
-    logic [511:0] sqe;
-    logic [15:0] tag, cid;
-    logic [3:0] gen;
-    logic [7:0] opc, fid;
-    rd(ApbMbxStatus, cnt);
-    if (cnt[3:0] > MbxDepth) fail($sformatf("fw: mailbox holds %0d", cnt[3:0]));
-    if (cnt[3:0] == 0) return;
-    rd(ApbMbxTag, t);
-    for (int i = 0; i < 16; i++) begin
-      rd(ApbMbxSqe + 4 * i, d);
-      sqe[32*i+:32] = d;
-    end
-    wr(ApbMbxPop, 1);
-    mbx_served++;
-    tag = t[15:0];
-    gen = t[19:16];
-    cid = sqe[31:16];
-    opc = sqe[7:0];
-    fid = sqe[32*10+:8];
-    if (t[31:20] != 0) fail($sformatf("fw: mailbox SQID %0d", t[31:20]));
-    if (tag >= NumAdminTags) fail($sformatf("fw: mailbox tag %0d outside the admin tags", tag));
-    if (!outstanding.exists(cid)) fail($sformatf("fw: mailbox command CID %0d was not submitted", cid));
-    else if (outstanding[cid].sqe != sqe) fail($sformatf("fw: mailbox entry of CID %0d differs", cid));
-    else if (outstanding[cid].kind inside {KindQm, KindDispatchFail, KindIo})
-      fail($sformatf("fw: mailbox got opcode %h", opc));
-    case (opc)
-      AdmIdentify: serve_identify(tag, gen, sqe);
-      AdmAsyncEvent: begin
-        aer_tags.push_back(t);
-        fw_aer_held = aer_tags.size();
-      end
-      AdmSetFeatures: begin
-        case (fid)
-          FidArbitration: wr(ApbArb, sqe[32*11+:32]);
-          FidIntCoalescing: wr(ApbCoalesce, sqe[32*11+:32]);
-          FidIntVectorCfg: wr(ApbVecCd, sqe[32*11+:32]);
-          default: ;
-        endcase
-        send_complete(tag, gen, 0, 0);
-      end
-      AdmGetFeatures, AdmGetLogPage, AdmKeepAlive: send_complete(tag, gen, 0, 0);
-      default: send_complete(tag, gen, 15'(hn_status(SctGeneric, ScInvalidOpcode)), 0);
-    endcase
-  endtask
-
-  task automatic serve_events();
-    logic [31:0] s, c, a;
-    rd(ApbEvtStatus, s);
-    for (int i = 0; i < s[4:0]; i++) begin
-      rd(ApbEvtCode, c);
-      rd(ApbEvtArg, a);
-      wr(ApbEvtPop, 32'h8000_0000);
-      evt_code.push_back(c[7:0]);
-      evt_arg.push_back(a);
-      note($sformatf("fw: event %h arg %h", c[7:0], a));
-    end
-  endtask
-
-  // ---------------------------------------------------------------------------
   // MAIN LOOP
   // ---------------------------------------------------------------------------
   // The loop is a clocked state machine. Each state issues a batch of APB accesses and the
@@ -294,6 +171,7 @@ module tb_hn_fw
   fw_cmd fw_cur;
   tb_buf_req fw_buf_last;
   bit in_reset;
+  bit fw_acked_pass;  // this pass acknowledged a reset event
 
   function automatic void fw_rd(logic [11:0] addr);
     fw_ops.push_back(apb_push(0, addr, 0));
@@ -315,6 +193,7 @@ module tb_hn_fw
   endfunction
 
   function automatic void fw_pass_end();
+    fw_acked_pass = 0;
     fw_wake = cycle + urange(2, 12) + 1;
     fw_state = FwWait;
   endfunction
@@ -365,6 +244,20 @@ module tb_hn_fw
     fw_cmd c;
     t = data[0];
     for (int i = 0; i < 16; i++) sqe[32*i+:32] = data[1+i];
+
+    // The controller reset may empty the mailbox during the reads of the pass
+    // that acknowledged it, and the words read from then on are zero. Such an
+    // entry matches no submitted command and ends in zero words.
+    if (fw_acked_pass && !(outstanding.exists(sqe[31:16]) && outstanding[sqe[31:16]].sqe == sqe)) begin
+      int unsigned zero_from;
+      zero_from = data.size();
+      while (zero_from > 0 && data[zero_from-1] == '0) zero_from--;
+      if (zero_from < data.size()) begin
+        note($sformatf("fw: mailbox emptied by the controller reset after %0d of its reads", zero_from));
+        fw_pass_end();
+        return;
+      end
+    end
     mbx_served++;
     c = new();
     c.tag = t[15:0];
@@ -462,6 +355,7 @@ module tb_hn_fw
       end
       FwRstAck: begin
         fw_rst_acks++;
+        fw_acked_pass = 1;
         aer_tags.delete();
         fw_aer_held = 0;
         fw_events();
