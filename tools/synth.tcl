@@ -89,6 +89,10 @@ synthesize {*}$synth_options
 # The netlist is flat, with the unit in each name, so the timing run can read it
 # as written.
 write_netlist -flat -paths $outdir/$top.v
+
+# The same netlist with the units as modules, for the equivalence checks of
+# each unit against its RTL
+write_netlist $outdir/${top}_units.v
 report_results > $outdir/results.txt
 report_cell_usage > $outdir/cells.txt
 report_estimate -path_count 4 > $outdir/estimate.txt

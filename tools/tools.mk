@@ -30,7 +30,8 @@ LAYOUT_EXE = $(shell command -v laypnr)
 # Gate-level simulation: cell models without their specify blocks
 SIM_GATE_OPT = -nospecify
 
-# Equivalence of a routed netlist with its RTL: FILELIST NETLIST STAGES WORKDIR [DEFINE ..]
+# Equivalence checks: units FILELIST NETLIST WORKDIR [DEFINE ..], and gates GOLDEN
+# CANDIDATE WORKDIR (see the script)
 EQUIV_RUN = tools/eqcheck.sh
 
 # Commands the layout target needs
