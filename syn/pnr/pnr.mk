@@ -48,12 +48,37 @@ pnr-layout-%:
 pnr-report-%:
 	python3 syn/pnr/report.py $(PNR_REPORTS)
 
-# The routed netlist against the RTL of the same file list and defines
+# EQUIVALENCE
+# The design is too large to prove whole, so the RTL is proved unit by unit
+# against the synthesis netlist written with the units as modules, and the flat
+# netlists (the one the layout reads and the routed one) against that netlist,
+# gate by gate with registers paired by name.
 PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+PNR_EQUIV_UNITS = $(BUILD)/syn/$*/hn_top_units.v
+PNR_EQUIV_JOBS ?= 3
+PNR_EQUIV_ENV = LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" EQUIV_JOBS=$(PNR_EQUIV_JOBS) \
+  EQUIV_THREADS=1 EQUIV_WALL_S=1800
+PNR_EQUIV_GATES_ENV = LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" \
+  EQUIV_THREADS=$(PNR_EQUIV_JOBS) EQUIV_WALL_S=3600
+
 pnr-equiv-%:
-	@LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" EQUIV_THREADS=$(PNR_NUM_CORES) \
-	  $(EQUIV_RUN) $(SYN_F_$*) $(PNR_EQUIV_NETLIST) $(BUILD)/syn/$*/stages $(PNR_DIR)/equiv_$* \
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-equiv_units-$* || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv_synth-$* || status=1; \
+	$(MAKE) --no-print-directory pnr-equiv_layout-$* || status=1; \
+	exit $$status
+
+pnr-equiv_units-%:
+	@$(PNR_EQUIV_ENV) $(EQUIV_RUN) units $(SYN_F_$*) $(PNR_EQUIV_UNITS) $(PNR_DIR)/equiv_$*/units \
 	  $(SYN_DEFINES_$*)
+
+pnr-equiv_synth-%:
+	@$(PNR_EQUIV_GATES_ENV) $(EQUIV_RUN) gates $(PNR_EQUIV_UNITS) $(BUILD)/syn/$*/hn_top.v \
+	  $(PNR_DIR)/equiv_$*/synth
+
+pnr-equiv_layout-%:
+	@$(PNR_EQUIV_GATES_ENV) $(EQUIV_RUN) gates $(PNR_EQUIV_UNITS) $(PNR_EQUIV_NETLIST) \
+	  $(PNR_DIR)/equiv_$*/layout
 
 # GATE LEVEL
 # The synthesis netlist with the platform's cell models and the macro models,
