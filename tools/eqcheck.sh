@@ -3,7 +3,8 @@
 #        eqcheck.sh unit FILELIST NETLIST MODULE WORKDIR [DEFINE ..]
 #        eqcheck.sh top FILELIST NETLIST WORKDIR [DEFINE ..]
 #        eqcheck.sh gates GOLDEN CANDIDATE WORKDIR
-# with LIB_FILES, EQUIV_THREADS, EQUIV_JOBS and EQUIV_WALL_S from the caller
+# with LIB_FILES, EQUIV_THREADS, EQUIV_JOBS, EQUIV_WALL_S and EQUIV_ALONE_UNITS
+# from the caller
 set -euo pipefail
 threads=${EQUIV_THREADS:-1}
 jobs=${EQUIV_JOBS:-3}
@@ -112,6 +113,49 @@ case $mode in
     # of which holds the whole of its RTL.
     write_reference "$filelist" "${module%%\$*}" "${defines[@]}"
     cp "$netlist" "$work/in/net.v"
+
+    # UNITS BUILT ALONE
+    # The stages of the whole design are packed, and this checker reads none.
+    # A unit of EQUIV_ALONE_UNITS is built alone once more, with the settings
+    # of syn/synth.mk in the environment, so that its stages can be read, and
+    # with the registers of its module in the netlist kept (SYNTH_LIKE). That
+    # netlist is proved against the RTL with its own stages as hints, and the
+    # module against that netlist. The second job then finds a partner for
+    # every register of the module, by name.
+    case " ${EQUIV_ALONE_UNITS:-} " in
+      *" ${module%%\$*} "*)
+        awk -v name="$module" '
+          $1 == "module" { n = $2; sub(/\(.*/, "", n); keep = (n == name) }
+          keep { print }
+          /^endmodule/ { keep = 0 }' "$netlist" >"$work/in/unit.v"
+        SYNTH_TOP=${module%%\$*} SYNTH_LIKE=$work/in/unit.v SYNTH_STAGES=1 NUM_CORES=1 \
+          gatesyn "$(dirname "$0")/synth.tcl" "$filelist" "$work/in/alone" "$@" \
+          >"$work/alone.log" 2>&1 || { tail -n 20 "$work/alone.log"; exit 1; }
+        cp "$work/in/alone/${module%%\$*}.v" "$work/in/net.v"
+        write_rtl_job "${module%%\$*}" "${module%%\$*}" "hints: ['in/alone/stages']"
+        run_job "unit ${module%%\$*} built alone, against its RTL" || exit $?
+
+        cat >"$work/job.yaml" <<JOB
+input_paths:
+  - ['in/net.v']
+  - ['in/unit.v']
+verilog_design1_top: '${module%%\$*}'
+verilog_design2_top: '$module'
+liberty_files: [$lib_list]
+mode: replace
+clock: ['clk_i']
+reset: {rst_ni: 0}
+reset_cycles: 4
+threads: $threads
+budget_wall_s: $wall
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+        run_job "unit $module against the unit built alone"
+        exit $?
+        ;;
+    esac
+
     write_rtl_job "${module%%\$*}" "$module"
     run_job "unit $module"
     ;;
@@ -150,12 +194,13 @@ case $mode in
     dir=$(realpath "$dir")
     status=0
     modules_of "$netlist" | grep -vx $top |
-      xargs -P "$jobs" -I{} "$0" unit "$filelist" "$netlist" {} "$dir/{}" "$@" \
-      >"$dir/units.log" 2>&1 || status=1
-    grep -A0 '^eqcheck:\|verdict:' "$dir/units.log" || true
+      xargs -P "$jobs" -I{} sh -c '"$0" unit "$@" || echo "eqcheck: unit $3 not proved"' \
+        "$0" "$filelist" "$netlist" {} "$dir/{}" "$@" >"$dir/units.log" 2>&1 || status=1
+    grep -e '^eqcheck:' -e 'verdict:' "$dir/units.log" || true
     "$0" top "$filelist" "$netlist" "$dir/$top" "$@" || status=1
-    passed=$(grep -c '^eqcheck: .* exit 0 in' "$dir/units.log" || true)
-    echo "eqcheck: $passed of $(modules_of "$netlist" | grep -vcx $top) units proved"
+    failed=$(grep -c '^eqcheck: unit .* not proved' "$dir/units.log" || true)
+    [ "$failed" -eq 0 ] || status=1
+    echo "eqcheck: $failed of $(modules_of "$netlist" | grep -vcx $top) units not proved"
     exit $status
     ;;
 

@@ -3,8 +3,14 @@ lassign $argv filelist outdir
 set defines [lrange $argv 2 end]
 
 set top hn_top
+set design_top $top
 set unit_modules {hn_regs hn_rst hn_qctx hn_arb hn_fetch hn_trk hn_qm hn_prp hn_dma hn_buf
                   hn_mport hn_cmb hn_cpl hn_intr hn_beif}
+
+# A unit built alone, for the stages that guide the equivalence checker
+if {[info exists env(SYNTH_TOP)] && $env(SYNTH_TOP) ne ""} {
+  set top $env(SYNTH_TOP)
+}
 
 file mkdir $outdir
 
@@ -70,7 +76,11 @@ read_rtl {*}$rtl_options {*}$sources
 if {"HN_ENTERPRISE" ni $defines} {
   set unit_modules [lsearch -all -inline -not $unit_modules hn_cmb]
 }
-set_keep_hierarchy -in_place {*}$unit_modules
+if {$top eq $design_top} {
+  set_keep_hierarchy -in_place {*}$unit_modules
+} elseif {[info exists env(SYNTH_LIKE)] && $env(SYNTH_LIKE) ne ""} {
+  set_register_policy -like $env(SYNTH_LIKE) keep
+}
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 set_thread_count [expr {[info exists env(NUM_CORES)] ? $env(NUM_CORES) : 4}]
@@ -92,7 +102,9 @@ write_netlist -flat -paths $outdir/$top.v
 
 # The same netlist with the units as modules, for the equivalence checks of
 # each unit against its RTL
-write_netlist $outdir/${top}_units.v
+if {$top eq $design_top} {
+  write_netlist $outdir/${top}_units.v
+}
 report_results > $outdir/results.txt
 report_cell_usage > $outdir/cells.txt
 report_estimate -path_count 4 > $outdir/estimate.txt
