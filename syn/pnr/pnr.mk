@@ -52,12 +52,14 @@ pnr-report-%:
 # The design is too large to prove whole, so the RTL is proved unit by unit
 # against the synthesis netlist written with the units as modules, and the flat
 # netlists (the one the layout reads and the routed one) against that netlist,
-# gate by gate with registers paired by name.
+# gate by gate with registers paired by name. The units of PNR_EQUIV_ALONE_UNITS
+# are proved in two steps, through a build of the unit alone.
 PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_UNITS = $(BUILD)/syn/$*/hn_top_units.v
 PNR_EQUIV_JOBS ?= 3
-PNR_EQUIV_ENV = LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" EQUIV_JOBS=$(PNR_EQUIV_JOBS) \
-  EQUIV_THREADS=1 EQUIV_WALL_S=1800
+PNR_EQUIV_ALONE_UNITS ?= hn_fetch
+PNR_EQUIV_ENV = $(SYN_ENV) EQUIV_JOBS=$(PNR_EQUIV_JOBS) EQUIV_THREADS=1 EQUIV_WALL_S=1800 \
+  EQUIV_ALONE_UNITS="$(PNR_EQUIV_ALONE_UNITS)"
 PNR_EQUIV_GATES_ENV = LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" \
   EQUIV_THREADS=$(PNR_EQUIV_JOBS) EQUIV_WALL_S=3600
 
