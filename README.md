@@ -143,10 +143,10 @@ The boot build and the enterprise build at 64 queue pairs are placed and routed 
 
 | Step | What passes |
 |---|---|
-| synth | synthesis with its inner stages, which guide the equivalence checker |
+| synth | synthesis, writing the netlist flat for the layout (`hn_top.v`) and with the units as modules (`hn_top_units.v`) for the equivalence checks |
 | layout | the flow reaches GDS |
 | report | `syn/pnr/report.py` reads the flow's reports: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC |
-| equiv | the equivalence checker proves the routed netlist equal to the RTL |
+| equiv | the equivalence checker proves every unit and the top level of `hn_top_units.v` equal to their RTL, and `hn_top.v` and the routed netlist equal to `hn_top_units.v` (`make pnr-equiv-NAME`) |
 | gate_smoke | the synthesis netlist with the platform's cell models and the macro models passes the top-level `smoke` test |
 | gate_xcheck | started from X, the synthesis netlist leaves reset with every valid, ready and `fw_irq_o` known (`dv/gate/tb_hn_xcheck.sv`) |
 
@@ -157,6 +157,17 @@ We changed these flow settings from their defaults:
 - `CORE_UTILIZATION` 50 with aspect ratio 1, `PLACE_DENSITY` 0.60, `MACRO_PLACE_HALO` 2 2, and `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
 - Recovery and removal checks are off in the floorplan and global placement steps (`syn/pnr/data_pins_only.tcl`), because the reset net stays unbuffered until repair_design after global placement.
 - The port delays are given against a virtual clock, `clk_io`, which follows the clock tree's insertion delay during layout. With the delays on `clk` itself, the first layout saw the tree's insertion delay (about 520 ps at WC) as a hold miss of up to 531 ps at the inputs, and the hold repair had inserted about 30,000 buffers when it was stopped.
+
+### Equivalence
+
+The whole design is too large for the equivalence checker. It cannot read the inner stages that synthesis writes for a design of this size, so it has no guide to the registers that synthesis merged or removed, and the first check of the whole boot netlist gave no answer in 3,600 s, with 4,469 registers of the RTL paired with none of the netlist. We therefore prove the netlists in parts:
+
+- Each unit (the 14 of the boot build, and `hn_cmb` as well in the enterprise build) is kept as a module by synthesis, so it is built from its own RTL and no logic crosses its ports. Its module in `hn_top_units.v`, the synthesis netlist written with the units as modules, is proved equal to the RTL of that unit alone (`make pnr-equiv_units-NAME`).
+- The logic of `hn_top` itself, the reset synchronizer and the glue between the units, is proved with every unit a black box on both sides (the same target).
+- The flat synthesis netlist that the layout reads (`make pnr-equiv_synth-NAME`) and the routed netlist (`make pnr-equiv_layout-NAME`) are proved equal to `hn_top_units.v` gate by gate, with every register paired with the one of its name. Layout adds buffers, resized cells, hold buffers, the clock tree, tie cells and taps, and keeps the instance names of the registers.
+- `hn_fetch` gave no answer this way (1,500 s in the boot build). It is proved in two steps instead, through a second build of the unit alone that keeps the registers of its module in `hn_top_units.v`: that build against the RTL, then the module against that build.
+
+The unit proofs start after four clocks of reset, and the memory macros are compared at their pins. Where the RTL leaves a value open (a read past the end of a table whose depth is not a power of two), the netlist may hold any value there. Only a proof that ends with an answer counts as passed, and `make pnr-equiv-NAME` fails if any part does. How the checker is run is described in `tools/README.rst`.
 
 ### Layout results
 
@@ -176,8 +187,9 @@ Neither layout has reached GDS yet, and the pass criteria are not met. The boot 
 | Worst hold slack after global routing | 0 ps or more | -108.8 ps, one endpoint (`fw_apb_pwdata_i` to `fw_apb_pslverr_o`, BC) | not laid out | `make pnr-resume-boot` |
 | Router DRC violations at the end of detailed routing | 0 | 6,686 (2,895 metal spacing, 1,396 and 1,094 end of line, 574 corner spacing, 475 shorts, 243 cut spacing, 9 cut shorts), down from 36,026 after the first pass | not laid out | `make pnr-resume-boot` |
 | Unrouted nets | 0 | not measured (the final report step failed) | not laid out | `make pnr` |
-| Equivalence of the routed netlist | proved | not run (no time was left) | not run | `make pnr` |
-| Equivalence of the synthesis netlist | proved | no answer (exit 2) in 3,600 s, with 4,469 registers of the RTL paired with none of the netlist | not run | `make pnr-equiv-boot PNR_EQUIV_NETLIST=...` |
+| Equivalence of the routed netlist with the synthesis netlist | proved | not run, as detailed routing had not finished; the netlist after global routing (with the clock tree and hold buffers, written from `5_1_grt.odb`) proved register by register in 79 s | not laid out | `make pnr-equiv_layout-NAME` (`PNR_EQUIV_NETLIST` for another netlist) |
+| Equivalence of the synthesis netlist with the RTL, unit by unit | proved | 13 of 14 units and the top level proved (20 to 214 s each); `hn_fetch` not proved, the checker finds a difference (see the known issues) | 14 of 15 units and the top level proved (15 to 192 s each); `hn_fetch` not proved | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved, register by register, in 55 s | proved in 85 s | `make pnr-equiv_synth-NAME` |
 | Top-level `smoke` test on the synthesis netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same | `make pnr-gate_xcheck-NAME` |
 
@@ -195,7 +207,8 @@ Each line is a listed known issue or a part not built, with its reason.
 - Timing misses 533 MHz before layout. `make synth` gives -102 ps (boot), -199 ps (enterprise at 64 queue pairs) and -106 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The synthesis tool reports its own estimate of -0.8 ns to -5.6 ns for the same netlists since the port delays moved onto a virtual clock for layout, so it may have built the netlists for a looser clock; a run with the earlier constraints was not repeated. This is after two rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin, and single paths above can move by that much.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
-- Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
+- Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The layout ran on an earlier RTL, whose APB response was still combinational.
+- `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset), also with reset releases that never meet a clock edge. In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. Whether the netlist or the checker is at fault is not known yet. The top-level `smoke` test passes on the same netlist.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
 - The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written, and the completion engine is not proved. The CQ pipe is proved without a bound, in the boot build only. In the last CI run `make formal` ended with 15 passed and 0 failed in 318 s, the tracker bound taking 303 s. The m09 miter no longer closes on the retimed SGL walker, so `make formal` leaves it out and m09 is listed as a survivor again.
 - Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
