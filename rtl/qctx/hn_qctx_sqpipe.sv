@@ -184,7 +184,11 @@ module hn_qctx_sqpipe
   logic [23:0] b_addr_low;
   logic [9:0] b_base_inc;
   logic [DiffW-1:0] b_head_sum;
+  logic [DiffW:0] b_head_over;  // head sum less the size, its sign the wrap
   logic [DiffW-1:0] b_fetch_back;
+  logic [DiffW-1:0] b_fetch_ahead;  // fetch back plus the size
+  logic [QCntW-1:0] b_owed_back;
+  logic [QCntW-1:0] b_owed_dec;
   logic [DiffW-1:0] b_tail_back;  // tail less the size, which a wrapped unclaim is compared to
   logic b_tail_ok;
 
@@ -264,8 +268,16 @@ module hn_qctx_sqpipe
       .view_o       (b_view)
   );
 
+  // Both sides of the head and fetch wraps and the count updates are summed
+  // here, so stage C only selects before the pointer RAM write.
   assign b_head_sum = DiffW'(b_ptr.head) + DiffW'(b_op_q.value);
+  assign b_head_over = (DiffW + 1)'(b_ptr.head) + (DiffW + 1)'(b_op_q.value) +
+      ~(DiffW + 1)'(b_cfg.qsize);
   assign b_fetch_back = DiffW'(b_ptr.fetch) - DiffW'(b_op_q.value);
+  assign b_fetch_ahead = DiffW'(b_ptr.fetch) + DiffW'(b_cfg.qsize) - DiffW'(b_op_q.value) +
+      DiffW'(1);
+  assign b_owed_back = b_ptr.outstanding - b_op_q.value;
+  assign b_owed_dec = b_ptr.outstanding - 1'b1;
   // Tail less qsize plus one, written as an add of the inverse to avoid the
   // size incrementer in series with the subtract
   assign b_tail_back = DiffW'(b_ptr.tail) + ~DiffW'(b_cfg.qsize);
@@ -289,7 +301,11 @@ module hn_qctx_sqpipe
   logic [BatchW-1:0] c_limit8_q;
   logic [32:0] c_addr_lo_q;
   logic [DiffW-1:0] c_head_sum_q;
+  logic [DiffW:0] c_head_over_q;
   logic [DiffW-1:0] c_fetch_back_q;
+  logic [DiffW-1:0] c_fetch_ahead_q;
+  logic [QCntW-1:0] c_owed_back_q;
+  logic [QCntW-1:0] c_owed_dec_q;
   logic [DiffW-1:0] c_tail_back_q;
   logic c_tail_ok_q;
   logic c_page_last8_q;
@@ -317,7 +333,11 @@ module hn_qctx_sqpipe
       c_limit8_q <= '0;
       c_addr_lo_q <= '0;
       c_head_sum_q <= '0;
+      c_head_over_q <= '0;
       c_fetch_back_q <= '0;
+      c_fetch_ahead_q <= '0;
+      c_owed_back_q <= '0;
+      c_owed_dec_q <= '0;
       c_tail_back_q <= '0;
       c_tail_ok_q <= 1'b0;
       c_page_last8_q <= 1'b0;
@@ -344,7 +364,11 @@ module hn_qctx_sqpipe
         c_limit8_q <= min8((QCntW + 1)'(b_op_q.value));
         c_addr_lo_q <= b_addr_lo;
         c_head_sum_q <= b_head_sum;
+        c_head_over_q <= b_head_over;
         c_fetch_back_q <= b_fetch_back;
+        c_fetch_ahead_q <= b_fetch_ahead;
+        c_owed_back_q <= b_owed_back;
+        c_owed_dec_q <= b_owed_dec;
         c_tail_back_q <= b_tail_back;
         c_tail_ok_q <= b_tail_ok;
         c_page_last8_q <= b_page_last8;
@@ -494,10 +518,8 @@ module hn_qctx_sqpipe
   assign c_owed_high_inc = c_owed_high + 1'b1;
   assign c_owed_new = {c_owed_low[BatchW] ? c_owed_high_inc : c_owed_high, c_owed_low[BatchW-1:0]};
 
-  assign c_fetch_wrap = c_fetch_back_q[DiffW-1] ? c_fetch_back_q + DiffW'(c_size_q) :
-      c_fetch_back_q;
-  assign c_head_wrap = (c_head_sum_q >= DiffW'(c_size_q)) ? c_head_sum_q - DiffW'(c_size_q) :
-      c_head_sum_q;
+  assign c_fetch_wrap = c_fetch_back_q[DiffW-1] ? c_fetch_ahead_q : c_fetch_back_q;
+  assign c_head_wrap = c_head_over_q[DiffW] ? c_head_sum_q : DiffW'(c_head_over_q);
   assign c_addr_hi = c_cfg_q.base[63:32] + 32'(c_addr_lo_q[32]);
 
   always_comb begin
@@ -562,7 +584,7 @@ module hn_qctx_sqpipe
         c_fetch_new = QIdxW'(c_fetch_wrap);
         if (c_qvalid_q) begin
           c_ptr_new.fetch = c_fetch_new;
-          c_ptr_new.outstanding = c_ptr_q.outstanding - c_op_q.value;
+          c_ptr_new.outstanding = c_owed_back_q;
           c_ptr_we = 1'b1;
           c_pending_we = 1'b1;
           // The wrapped pointer meets the tail where the unwrapped one meets
@@ -589,7 +611,7 @@ module hn_qctx_sqpipe
 
       SqOpRetire: begin
         if (c_qvalid_q) begin
-          c_ptr_new.outstanding = c_ptr_q.outstanding - 1'b1;
+          c_ptr_new.outstanding = c_owed_dec_q;
           c_ptr_we = 1'b1;
         end
         c_rsp.ok = c_qvalid_q;
@@ -894,6 +916,12 @@ module hn_qctx_sqpipe
                              |-> (ptr_rdata.head == d_ptr_q.head)
                                  && (ptr_rdata.outstanding == d_ptr_q.outstanding))
   `HN_ASSERT(fwd_cfg_same_a, b_valid_q && b_fwd_q && !b_fwd_cfg_q |-> (cfg_rdata == d_cfg_q))
+  `HN_ASSERT(head_wrap_a, c_valid_q |-> c_head_wrap == ((c_head_sum_q >= DiffW'(c_size_q)) ?
+                                                     c_head_sum_q - DiffW'(c_size_q) : c_head_sum_q))
+  `HN_ASSERT(fetch_wrap_a, c_valid_q && c_fetch_back_q[DiffW-1]
+                           |-> c_fetch_ahead_q == c_fetch_back_q + DiffW'(c_size_q))
+  `HN_ASSERT(owed_sums_a, c_valid_q |-> (c_owed_back_q == c_ptr_q.outstanding - c_op_q.value) &&
+                                        (c_owed_dec_q == c_ptr_q.outstanding - 1'b1))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
   `HN_ASSERT_KNOWN(elig_known_a, elig_o)
