@@ -125,6 +125,10 @@ module hn_qctx_cqpipe
   logic b_qvalid;
   logic [SizeW-1:0] b_size;
   logic [SizeW-1:0] b_occupied;
+  logic b_ring_wrap;  // the tail has wrapped past the head
+  logic [DiffW-1:0] b_fill_limit;  // qsize less the occupied slots
+  logic [DiffW-1:0] b_room;  // fill limit less the reserved slots
+  logic b_short;  // room is below the slots asked for
   logic [SizeW-1:0] b_released;
   logic b_head_ok;
   logic [DiffW-1:0] b_want_total;
@@ -170,6 +174,32 @@ module hn_qctx_cqpipe
   assign b_occupied = (b_ptr.tail < b_ptr.head) ?
       SizeW'(b_ptr.tail) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
       SizeW'(b_ptr.tail) - SizeW'(b_ptr.head);
+  // Fill limit, room and shortfall are summed from the pointers for both sides
+  // of the ring wrap, so stage C only selects before the pointer RAM write.
+  // They equal the sums from the occupied count while head and tail lie in the
+  // queue.
+  localparam int unsigned SumW = DiffW + 2;
+
+  logic [SumW-1:0] b_limit_flat;
+  logic [SumW-1:0] b_limit_wrap;
+  logic [SumW-1:0] b_room_flat;
+  logic [SumW-1:0] b_room_wrap;
+  logic [SumW-1:0] b_short_flat;
+  logic [SumW-1:0] b_short_wrap;
+
+  assign b_ring_wrap = (b_ptr.tail < b_ptr.head);
+  assign b_limit_flat = SumW'(b_cfg.qsize) + SumW'(b_ptr.head) - SumW'(b_ptr.tail);
+  assign b_limit_wrap = SumW'(b_ptr.head) - SumW'(b_ptr.tail) - SumW'(1);
+  assign b_room_flat = SumW'(b_cfg.qsize) + SumW'(b_ptr.head) - SumW'(b_ptr.tail) -
+      SumW'(b_ptr.reserved);
+  assign b_room_wrap = SumW'(b_ptr.head) - SumW'(b_ptr.tail) - SumW'(b_ptr.reserved) - SumW'(1);
+  assign b_short_flat = SumW'(b_cfg.qsize) + SumW'(b_ptr.head) - SumW'(b_ptr.tail) -
+      SumW'(b_ptr.reserved) - SumW'(b_op_q.value);
+  assign b_short_wrap = SumW'(b_ptr.head) - SumW'(b_ptr.tail) - SumW'(b_ptr.reserved) -
+      SumW'(b_op_q.value) - SumW'(1);
+  assign b_fill_limit = DiffW'(b_ring_wrap ? b_limit_wrap : b_limit_flat);
+  assign b_room = DiffW'(b_ring_wrap ? b_room_wrap : b_room_flat);
+  assign b_short = b_ring_wrap ? b_short_wrap[SumW-1] : b_short_flat[SumW-1];
   assign b_released = (b_op_q.value < SizeW'(b_ptr.head)) ?
       SizeW'(b_op_q.value) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
       SizeW'(b_op_q.value) - SizeW'(b_ptr.head);
@@ -197,6 +227,9 @@ module hn_qctx_cqpipe
   hn_walk_view_t c_view_q;
   logic [SizeW-1:0] c_size_q;
   logic [SizeW-1:0] c_occupied_q;
+  logic [DiffW-1:0] c_fill_limit_q;
+  logic [DiffW-1:0] c_room_q;
+  logic c_short_q;
   logic [SizeW-1:0] c_released_q;
   logic c_head_ok_q;
   logic [DiffW-1:0] c_want_total_q;
@@ -218,6 +251,9 @@ module hn_qctx_cqpipe
       c_view_q <= '0;
       c_size_q <= '0;
       c_occupied_q <= '0;
+      c_fill_limit_q <= '0;
+      c_room_q <= '0;
+      c_short_q <= 1'b0;
       c_released_q <= '0;
       c_head_ok_q <= 1'b0;
       c_want_total_q <= '0;
@@ -238,6 +274,9 @@ module hn_qctx_cqpipe
         c_view_q <= b_view;
         c_size_q <= b_size;
         c_occupied_q <= b_occupied;
+        c_fill_limit_q <= b_fill_limit;
+        c_room_q <= b_room;
+        c_short_q <= b_short;
         c_released_q <= b_released;
         c_head_ok_q <= b_head_ok;
         c_want_total_q <= b_want_total;
@@ -302,11 +341,10 @@ module hn_qctx_cqpipe
   // A pointer for a deleted, recreated or reset queue is dropped
   assign c_page_stale = (c_op_q.kind == CqOpPage) && !c_page_live && (c_page_tag.epoch == epoch);
 
-  // Room is size - 1 - occupied - reserved. Both the grant and the new reserved
-  // count come from sums prepared in stage B, so this stage is one subtract deep.
-  assign c_fill_limit = DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q);
-  assign c_room = c_fill_limit - DiffW'(c_ptr_q.reserved);
-  assign c_take_all = !c_fill_limit[DiffW-1] && (c_want_total_q <= c_fill_limit);
+  // Room is size - 1 - occupied - reserved
+  assign c_fill_limit = c_fill_limit_q;
+  assign c_room = c_room_q;
+  assign c_take_all = !c_fill_limit[DiffW-1] && !c_short_q;
 
   always_comb begin
     if (c_take_all) begin
@@ -605,6 +643,11 @@ module hn_qctx_cqpipe
   `HN_ASSERT(
       reserved_after_in_room_a,
       c_valid_q && c_qvalid_q && c_ptr_we && (c_op_q.kind == CqOpReserve || c_op_q.kind == CqOpUnreserve) |-> (DiffW'(c_occupied_q) + DiffW'(c_ptr_new.reserved) <= DiffW'(c_cfg_q.qsize)))
+  `HN_ASSERT(fill_sums_a, c_valid_q && c_qvalid_q
+                         |-> (c_fill_limit == DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q)) &&
+                             (c_room == c_fill_limit - DiffW'(c_ptr_q.reserved)) &&
+                             (c_take_all == (!c_fill_limit[DiffW-1] &&
+                                             (c_want_total_q <= c_fill_limit))))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
 
