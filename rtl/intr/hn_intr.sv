@@ -113,10 +113,12 @@ module hn_intr
   logic s0_valid;
   intr_op_e s0_op;
   logic [VecW-1:0] s0_vec;
+  logic s0_due;  // due bit of the stage 0 vector after this cycle's updates
 
   logic s1_valid_q;
   intr_op_e s1_op_q;
   logic [VecW-1:0] s1_vec_q;
+  logic s1_due_q;  // due bit of the stage 1 vector, updates included
   logic fwd_valid_q;
   logic [VecW-1:0] fwd_vec_q;
   intr_agg_t fwd_data_q;
@@ -161,6 +163,7 @@ module hn_intr
       s1_valid_q <= 1'b0;
       s1_op_q <= OpInit;
       s1_vec_q <= '0;
+      s1_due_q <= 1'b0;
       fwd_valid_q <= 1'b0;
       fwd_vec_q <= '0;
       fwd_data_q <= '0;
@@ -180,6 +183,7 @@ module hn_intr
       s1_valid_q <= s0_valid;
       s1_op_q <= s0_op;
       s1_vec_q <= s0_vec;
+      s1_due_q <= s0_due;
       fwd_valid_q <= agg_we;
       fwd_vec_q <= s1_vec_q;
       fwd_data_q <= agg_new;
@@ -200,7 +204,7 @@ module hn_intr
   assign count_inc = {1'b0, agg_cur.count} + 9'd1;
   assign past_due = tick_q - agg_cur.due;
   assign timer_done = !past_due[TickW-1];
-  assign s1_due = due_q[s1_vec_q];
+  assign s1_due = s1_due_q;
   assign vec_allowed = cfg_msix_enable_i && !cfg_msix_mask_i && !mask_q[s1_vec_q];
 
   // An entry that arrives while its vector has a message due is covered by
@@ -332,6 +336,7 @@ module hn_intr
   logic [EntryBits-1:0] w1_entry;
 
   logic msg_issue;
+  logic msg_read;
   logic [VecW-1:0] m1_vec_q;
   logic msix_valid_q;
   logic [VecW-1:0] msix_vec_q;
@@ -370,7 +375,7 @@ module hn_intr
       tbl_addr = w1_vec_q;
     end else if (win_take && win_table) begin
       tbl_req = 1'b1;
-    end else if (msg_issue) begin
+    end else if (msg_read) begin
       tbl_req  = 1'b1;
       tbl_addr = fire_vec;
     end
@@ -445,9 +450,13 @@ module hn_intr
   assign msix_take = msix_valid_q && msix_ready_i;
 
   // A due message that may not go out parks in the PBA, and one that finds
-  // posting stopped is dropped, its vector staying due until the clear.
-  assign msg_issue = fire_valid && ctrl_i.post_en && head_allowed && !tbl_init_q && !win_take &&
-      !w1_write && !m1_valid_q && (!msix_valid_q || msix_ready_i) && !clear;
+  // posting stopped is dropped, its vector staying due until the clear. The
+  // head's entry is read before its mask is known, so the table address does
+  // not wait for the mask lookup. Nothing takes the data of a read that does
+  // not issue.
+  assign msg_read = fire_valid && ctrl_i.post_en && !tbl_init_q && !win_take && !w1_write &&
+      !m1_valid_q && (!msix_valid_q || msix_ready_i) && !clear;
+  assign msg_issue = msg_read && head_allowed;
   assign fire_pop = msg_issue || (fire_valid && (!ctrl_i.post_en || !head_allowed) && !clear);
   assign m1_offer = m1_valid_q && m1_allowed && ctrl_i.post_en;
 
@@ -476,6 +485,9 @@ module hn_intr
   assign msix_valid_o = msix_valid_q;
   assign msix_addr_o  = msix_addr_q;
   assign msix_data_o  = msix_data_q;
+
+  assign s0_due = (s1_fire && (s1_vec_q == s0_vec)) ||
+      (due_q[s0_vec] && !(m1_offer && (m1_vec_q == s0_vec)));
 
   // FLAG UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -528,6 +540,7 @@ module hn_intr
   `HN_ASSERT(fire_fifo_never_overflows_a, fire_push |-> fire_push_ready)
   `HN_ASSERT(one_rsp_per_req_a, win_take |=> win_rsp_valid_o)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
+  `HN_ASSERT(s1_due_lookup_a, s1_valid_q |-> (s1_due_q == due_q[s1_vec_q]))
   `HN_ASSERT(resend_only_parked_a, s1_resend |-> pba_q[s1_vec_q] && s1_due)
   `HN_COVER(park_c, fire_valid && ctrl_i.post_en && !head_allowed)
   `HN_COVER(resend_c, s1_resend)
