@@ -103,8 +103,16 @@ module hn_cpl_wait
   logic [4:0] group_pick;
   logic cand_valid_q;
   logic [QidW-1:0] cand_qid_q;
+  logic cand_waiting_q;  // bitmap bits of the candidate, kept up to date
+  logic cand_blocked_q;
+  logic cand_load;
+  logic [QidW-1:0] cand_qid_new;
+  logic cand_waiting_new;
+  logic cand_blocked_new;
   logic cand_ok;
   logic start_peek;
+  logic wait_set;
+  logic wait_clr;
 
   assign group_elig = waiting_q[group_q*GroupW+:GroupW] & ~blocked_q[group_q*GroupW+:GroupW];
 
@@ -117,29 +125,51 @@ module hn_cpl_wait
       .idx_o  (group_pick)
   );
 
+  // The candidate's waiting and blocked bits follow the bitmap updates of each
+  // cycle, so the check before the list read needs no 513-way lookup. A fresh
+  // pick is waiting and not blocked before the updates.
+  assign cand_load = !cand_valid_q || start_peek || !cand_ok;
+  assign cand_qid_new = cand_load ? QidW'(group_q * GroupW + group_pick) : cand_qid_q;
+
+  always_comb begin
+    cand_waiting_new = cand_load || cand_waiting_q;
+    if (wait_set && (op_qid_i == cand_qid_new)) cand_waiting_new = 1'b1;
+    if (wait_clr && (qid_q == cand_qid_new)) cand_waiting_new = 1'b0;
+    cand_blocked_new = !cand_load && cand_blocked_q;
+    if (evt_valid_i && (evt_qid_i == cand_qid_new)) cand_blocked_new = evt_block_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_q <= '0;
       last_q <= '1;
       cand_valid_q <= 1'b0;
       cand_qid_q <= '0;
+      cand_waiting_q <= 1'b0;
+      cand_blocked_q <= 1'b0;
     end else if (clear_i) begin
       group_q <= '0;
       last_q <= '1;
       cand_valid_q <= 1'b0;
       cand_qid_q <= '0;
-    end else if (!cand_valid_q || start_peek || !cand_ok) begin
-      cand_valid_q <= group_hit && !drain_busy_q;
-      cand_qid_q   <= QidW'(group_q * GroupW + group_pick);
-      if (group_hit) last_q <= group_pick;
-      if (!group_hit || start_peek) begin
-        group_q <= (group_q == GroupIdxW'(NumGroups - 1)) ? '0 : group_q + 1'b1;
-        last_q  <= '1;
+      cand_waiting_q <= 1'b0;
+      cand_blocked_q <= 1'b0;
+    end else begin
+      cand_qid_q <= cand_qid_new;
+      cand_waiting_q <= cand_waiting_new;
+      cand_blocked_q <= cand_blocked_new;
+      if (cand_load) begin
+        cand_valid_q <= group_hit && !drain_busy_q;
+        if (group_hit) last_q <= group_pick;
+        if (!group_hit || start_peek) begin
+          group_q <= (group_q == GroupIdxW'(NumGroups - 1)) ? '0 : group_q + 1'b1;
+          last_q  <= '1;
+        end
       end
     end
   end
 
-  assign cand_ok = cand_valid_q && waiting_q[cand_qid_q] && !blocked_q[cand_qid_q] && !drain_busy_q;
+  assign cand_ok = cand_valid_q && cand_waiting_q && !cand_blocked_q && !drain_busy_q;
 
   // ---------------------------------------------------------------------------
   // LIST ENGINE
@@ -263,8 +293,6 @@ module hn_cpl_wait
   end
 
   // Set and clear never fall in the same cycle: the set needs StIdle.
-  logic wait_set;
-  logic wait_clr;
   logic [QueryCands-1:0] cand_waiting;
   logic [QidW-1:0] query_qid;
   logic query_waiting_q;
@@ -390,6 +418,8 @@ module hn_cpl_wait
   `HN_ASSERT(query_one_candidate_a, $onehot(query_sel_i))
   `HN_ASSERT(query_copy_a, !clear_i && !$past(clear_i) && !$isunknown(query_qid_q)
                            |-> (query_waiting_o == waiting_q[query_qid_q]))
+  `HN_ASSERT(cand_bits_a, cand_valid_q |-> (cand_waiting_q == waiting_q[cand_qid_q]) &&
+                                          (cand_blocked_q == blocked_q[cand_qid_q]))
   `HN_COVER(drain_cover_c, drain_valid_o && drain_ready_i)
 
 endmodule
