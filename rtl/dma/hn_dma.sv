@@ -417,13 +417,14 @@ module hn_dma
 
       for (int slot = 0; slot < ReqSlots; slot++) begin
         logic [CountW-1:0] count;
+        // The issue comes late from the port arbiter, so it only selects the
+        // count or its increment after the delayed engine events are summed.
         count = slot_count_q[slot];
-        if (issue_go && (burst_q.slot == SlotW'(slot))) count = count + 1'b1;
         if (staged_valid_q && (staged_slot_q == SlotW'(slot))) count = count + 1'b1;
         if (rd_end_valid_q && (rd_end_slot_q == SlotW'(slot))) count = count - 1'b1;
         if (filled_valid_q && (filled_slot_q == SlotW'(slot))) count = count - 1'b1;
         if (wr_end_valid_q && (wr_end_slot_q == SlotW'(slot))) count = count - 1'b1;
-        slot_count_q[slot] <= count;
+        slot_count_q[slot] <= (issue_go && (burst_q.slot == SlotW'(slot))) ? count + 1'b1 : count;
 
         if (rd_end_valid_q && rd_end_err_q && (rd_end_slot_q == SlotW'(slot)))
           slot_axi_err_q[slot] <= 1'b1;
