@@ -111,4 +111,36 @@ package hn_qctx_pkg;
     return (value > (QCntW + 1)'(MaxBatch)) ? BatchW'(MaxBatch) : value[BatchW-1:0];
   endfunction
 
+  // Entries to fetch and room to the queue end, each capped at a batch
+  typedef struct packed {
+    logic              avail_big;  // more than a batch to fetch
+    logic [BatchW-1:0] avail8;
+    logic              end_big;    // more than a batch to the queue end
+    logic [BatchW-1:0] to_end8;
+  } hn_sq_caps_t;
+
+  // Each cap tests the bits above the batch size, so no compare follows the
+  // subtracts.
+  function automatic hn_sq_caps_t sq_caps(input logic [QIdxW-1:0] tail,
+                                          input logic [QIdxW-1:0] fetch,
+                                          input logic [QSizeW-1:0] qsize);
+    logic [QCntW:0] fill;
+    logic [QCntW-1:0] wrap;  // fill plus size, less one
+    logic [QCntW-1:0] left;  // entries after the fetch pointer
+    hn_sq_caps_t caps;
+    fill = (QCntW + 1)'(tail) - (QCntW + 1)'(fetch);
+    wrap = QCntW'(tail) + QCntW'(qsize) - QCntW'(fetch);
+    left = QCntW'(qsize) - QCntW'(fetch);
+    if (fill[QCntW]) begin
+      caps.avail_big = |wrap[QCntW-1:BatchW-1];
+      caps.avail8 = caps.avail_big ? BatchW'(MaxBatch) : BatchW'(wrap[BatchW-2:0]) + 1'b1;
+    end else begin
+      caps.avail_big = |fill[QCntW-1:BatchW] || (fill[BatchW-1:0] > BatchW'(MaxBatch));
+      caps.avail8 = caps.avail_big ? BatchW'(MaxBatch) : fill[BatchW-1:0];
+    end
+    caps.end_big = |left[QCntW-1:BatchW-1];
+    caps.to_end8 = caps.end_big ? BatchW'(MaxBatch) : BatchW'(left[BatchW-2:0]) + 1'b1;
+    return caps;
+  endfunction
+
 endpackage

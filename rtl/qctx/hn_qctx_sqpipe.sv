@@ -173,9 +173,10 @@ module hn_qctx_sqpipe
   logic [SizeW-1:0] b_avail;
   logic b_avail_big;
   logic [BatchW-1:0] b_avail8;
-  logic [SizeW-1:0] b_left;  // entries after the fetch pointer
   logic b_end_big;
   logic [BatchW-1:0] b_to_end8;
+  hn_sq_caps_t b_caps_ram;
+  hn_sq_caps_t b_caps_fwd;
   logic [QIdxW-1:0] b_page_mask;
   logic b_page_last8;
   logic [BatchW-1:0] b_to_page;
@@ -211,25 +212,18 @@ module hn_qctx_sqpipe
   assign b_qvalid = b_fwd ? d_qvalid_q : b_valid_group_q[b_op_q.qid[StateGroupW-1:0]];
   assign b_deleting = b_fwd ? d_deleting_q : b_deleting_group_q[b_op_q.qid[StateGroupW-1:0]];
 
-  // Availability and room to the queue end, capped at a batch. Each cap tests
-  // the bits above the batch size, so no compare follows the subtracts.
+  // Availability and room to the queue end, capped at a batch. The caps are
+  // summed from the RAM word and from the stage D copy side by side, and the
+  // forward select comes last. Stage D holds every field of its queue, so it
+  // agrees with the per-field forward whenever it matches.
   assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
   assign b_fill = DiffW'(b_ptr.tail) - DiffW'(b_ptr.fetch);
   assign b_wrap = DiffW'(b_ptr.tail) + DiffW'(b_cfg.qsize) - DiffW'(b_ptr.fetch);
   assign b_avail = b_fill[DiffW-1] ? SizeW'(b_wrap) + 1'b1 : SizeW'(b_fill);
-  assign b_left = SizeW'(b_cfg.qsize) - SizeW'(b_ptr.fetch);
 
-  always_comb begin
-    if (b_fill[DiffW-1]) begin
-      b_avail_big = |b_wrap[DiffW-2:BatchW-1];
-      b_avail8 = b_avail_big ? BatchW'(MaxBatch) : BatchW'(b_wrap[BatchW-2:0]) + 1'b1;
-    end else begin
-      b_avail_big = |b_fill[DiffW-2:BatchW] || (b_fill[BatchW-1:0] > BatchW'(MaxBatch));
-      b_avail8 = b_avail_big ? BatchW'(MaxBatch) : b_fill[BatchW-1:0];
-    end
-    b_end_big = |b_left[SizeW-1:BatchW-1];
-    b_to_end8 = b_end_big ? BatchW'(MaxBatch) : BatchW'(b_left[BatchW-2:0]) + 1'b1;
-  end
+  assign b_caps_ram = sq_caps(ptr_rdata.tail, ptr_rdata.fetch, cfg_rdata.qsize);
+  assign b_caps_fwd = sq_caps(d_ptr_q.tail, d_ptr_q.fetch, d_cfg_q.qsize);
+  assign {b_avail_big, b_avail8, b_end_big, b_to_end8} = b_fwd ? b_caps_fwd : b_caps_ram;
 
   // Entries per 4 KiB (contiguous) or per memory page (list), as a slot mask
   always_comb begin
@@ -916,6 +910,8 @@ module hn_qctx_sqpipe
                              |-> (ptr_rdata.head == d_ptr_q.head)
                                  && (ptr_rdata.outstanding == d_ptr_q.outstanding))
   `HN_ASSERT(fwd_cfg_same_a, b_valid_q && b_fwd_q && !b_fwd_cfg_q |-> (cfg_rdata == d_cfg_q))
+  `HN_ASSERT(caps_match_a, b_valid_q |-> ({b_avail_big, b_avail8, b_end_big, b_to_end8} ==
+                                           sq_caps(b_ptr.tail, b_ptr.fetch, b_cfg.qsize)))
   `HN_ASSERT(head_wrap_a, c_valid_q |-> c_head_wrap == ((c_head_sum_q >= DiffW'(c_size_q)) ?
                                                      c_head_sum_q - DiffW'(c_size_q) : c_head_sum_q))
   `HN_ASSERT(fetch_wrap_a, c_valid_q && c_fetch_back_q[DiffW-1]
