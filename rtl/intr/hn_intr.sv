@@ -489,6 +489,12 @@ module hn_intr
   assign s0_due = (s1_fire && (s1_vec_q == s0_vec)) ||
       (due_q[s0_vec] && !(m1_offer && (m1_vec_q == s0_vec)));
 
+  // A parked head is decoded per vector against that vector's own mask bit,
+  // so the PBA write does not wait for the lookup of the head's mask.
+  logic [VecSpace-1:0] vec_open;
+
+  assign vec_open = {VecSpace{cfg_msix_enable_i && !cfg_msix_mask_i}} & ~mask_q;
+
   // FLAG UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -503,7 +509,9 @@ module hn_intr
       end else begin
         // A newer due message of the vector keeps the bit until it goes out too.
         if (msix_take && !due_q[msix_vec_q]) pba_q[msix_vec_q] <= 1'b0;
-        if (fire_valid && ctrl_i.post_en && !head_allowed) pba_q[fire_vec] <= 1'b1;
+        for (int v = 0; v < int'(NumVectors); v++) begin
+          if (fire_valid && ctrl_i.post_en && (fire_vec == VecW'(v)) && !vec_open[v]) pba_q[v] <= 1'b1;
+        end
         if (m1_valid_q && ctrl_i.post_en && !m1_allowed) pba_q[m1_vec_q] <= 1'b1;
         if (m1_offer) due_q[m1_vec_q] <= 1'b0;
         if (s1_fire) due_q[s1_vec_q] <= 1'b1;
@@ -540,6 +548,7 @@ module hn_intr
   `HN_ASSERT(fire_fifo_never_overflows_a, fire_push |-> fire_push_ready)
   `HN_ASSERT(one_rsp_per_req_a, win_take |=> win_rsp_valid_o)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
+  `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
   `HN_ASSERT(s1_due_lookup_a, s1_valid_q |-> (s1_due_q == due_q[s1_vec_q]))
   `HN_ASSERT(resend_only_parked_a, s1_resend |-> pba_q[s1_vec_q] && s1_due)
   `HN_COVER(park_c, fire_valid && ctrl_i.post_en && !head_allowed)
