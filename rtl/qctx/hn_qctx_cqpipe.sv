@@ -125,10 +125,9 @@ module hn_qctx_cqpipe
   logic b_qvalid;
   logic [SizeW-1:0] b_size;
   logic [SizeW-1:0] b_occupied;
-  logic b_ring_wrap;  // the tail has wrapped past the head
-  logic [DiffW-1:0] b_fill_limit;  // qsize less the occupied slots
-  logic [DiffW-1:0] b_room;  // fill limit less the reserved slots
-  logic b_short;  // room is below the slots asked for
+  logic [DiffW-1:0] b_fill_limit;
+  logic [DiffW-1:0] b_room;
+  logic b_short;
   logic [SizeW-1:0] b_released;
   logic b_head_ok;
   logic [DiffW-1:0] b_want_total;
@@ -170,42 +169,25 @@ module hn_qctx_cqpipe
   );
 
   assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
-  // Distances around the ring, each one sum deep, with the wrap picked by a compare
-  assign b_occupied = (b_ptr.tail < b_ptr.head) ?
-      SizeW'(b_ptr.tail) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
-      SizeW'(b_ptr.tail) - SizeW'(b_ptr.head);
-  // Fill limit, room and shortfall are summed from the pointers for both sides
-  // of the ring wrap, so stage C only selects before the pointer RAM write.
-  // They equal the sums from the occupied count while head and tail lie in the
-  // queue.
-  localparam int unsigned SumW = DiffW + 2;
+  // The ring sums are taken from the RAM word and from the stage D copy side
+  // by side, and the forward select comes last.
+  hn_cq_sums_t b_sums_ram;
+  hn_cq_sums_t b_sums_fwd;
+  hn_cq_sums_t b_sums;
 
-  logic [SumW-1:0] b_limit_flat;
-  logic [SumW-1:0] b_limit_wrap;
-  logic [SumW-1:0] b_room_flat;
-  logic [SumW-1:0] b_room_wrap;
-  logic [SumW-1:0] b_short_flat;
-  logic [SumW-1:0] b_short_wrap;
-
-  assign b_ring_wrap = (b_ptr.tail < b_ptr.head);
-  assign b_limit_flat = SumW'(b_cfg.qsize) + SumW'(b_ptr.head) - SumW'(b_ptr.tail);
-  assign b_limit_wrap = SumW'(b_ptr.head) - SumW'(b_ptr.tail) - SumW'(1);
-  assign b_room_flat = SumW'(b_cfg.qsize) + SumW'(b_ptr.head) - SumW'(b_ptr.tail) -
-      SumW'(b_ptr.reserved);
-  assign b_room_wrap = SumW'(b_ptr.head) - SumW'(b_ptr.tail) - SumW'(b_ptr.reserved) - SumW'(1);
-  assign b_short_flat = SumW'(b_cfg.qsize) + SumW'(b_ptr.head) - SumW'(b_ptr.tail) -
-      SumW'(b_ptr.reserved) - SumW'(b_op_q.value);
-  assign b_short_wrap = SumW'(b_ptr.head) - SumW'(b_ptr.tail) - SumW'(b_ptr.reserved) -
-      SumW'(b_op_q.value) - SumW'(1);
-  assign b_fill_limit = DiffW'(b_ring_wrap ? b_limit_wrap : b_limit_flat);
-  assign b_room = DiffW'(b_ring_wrap ? b_room_wrap : b_room_flat);
-  assign b_short = b_ring_wrap ? b_short_wrap[SumW-1] : b_short_flat[SumW-1];
-  assign b_released = (b_op_q.value < SizeW'(b_ptr.head)) ?
-      SizeW'(b_op_q.value) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
-      SizeW'(b_op_q.value) - SizeW'(b_ptr.head);
-  assign b_head_ok = (b_op_q.value < b_size);
-  assign b_want_total = DiffW'(b_ptr.reserved) + DiffW'(b_op_q.value);
-  assign b_unreserved = DiffW'(b_ptr.reserved) - DiffW'(b_op_q.value);
+  assign b_sums_ram = cq_sums(ptr_rdata.head, ptr_rdata.tail, ptr_rdata.reserved, cfg_rdata.qsize,
+                              b_op_q.value);
+  assign b_sums_fwd = cq_sums(d_ptr_q.head, d_ptr_q.tail, d_ptr_q.reserved, d_cfg_q.qsize,
+                              b_op_q.value);
+  assign b_sums = b_fwd ? b_sums_fwd : b_sums_ram;
+  assign b_occupied = b_sums.occupied;
+  assign b_released = b_sums.released;
+  assign b_head_ok = b_sums.head_ok;
+  assign b_want_total = b_sums.want_total;
+  assign b_unreserved = b_sums.unreserved;
+  assign b_fill_limit = b_sums.fill_limit;
+  assign b_room = b_sums.room;
+  assign b_short = b_sums.short_of;
   assign b_tail_inc = SizeW'(b_ptr.tail) + 1'b1;
   assign b_offset = b_cfg.wide ? {b_ptr.tail, 5'd0} : {1'b0, b_ptr.tail, 4'd0};
   // Carry select on the upper base bits, which the offset never reaches

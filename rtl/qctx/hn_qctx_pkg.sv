@@ -143,4 +143,56 @@ package hn_qctx_pkg;
     return caps;
   endfunction
 
+  // Ring distances and reservation sums of a CQ op
+  typedef struct packed {
+    logic [QCntW-1:0] occupied;
+    logic [QCntW-1:0] released;    // slots a head doorbell frees
+    logic             head_ok;     // the new head lies in the queue
+    logic [QCntW:0]   want_total;  // reserved plus asked
+    logic [QCntW:0]   unreserved;  // reserved less given back
+    logic [QCntW:0]   fill_limit;  // qsize less the occupied slots
+    logic [QCntW:0]   room;        // fill limit less the reserved slots
+    logic             short_of;    // room is below the slots asked for
+  } hn_cq_sums_t;
+
+  // Each distance is one sum deep, with the wrap picked by a compare. Fill
+  // limit, room and shortfall are summed from the pointers for both sides of
+  // the wrap, and equal the sums from the occupied count while head and tail
+  // lie in the queue.
+  function automatic hn_cq_sums_t cq_sums(input logic [QIdxW-1:0] head,
+                                          input logic [QIdxW-1:0] tail,
+                                          input logic [QCntW-1:0] reserved,
+                                          input logic [QSizeW-1:0] qsize,
+                                          input logic [QCntW-1:0] value);
+    localparam int unsigned SumW = QCntW + 3;
+    logic ring_wrap;
+    logic [SumW-1:0] limit_flat;
+    logic [SumW-1:0] limit_wrap;
+    logic [SumW-1:0] room_flat;
+    logic [SumW-1:0] room_wrap;
+    logic [SumW-1:0] short_flat;
+    logic [SumW-1:0] short_wrap;
+    hn_cq_sums_t sums;
+
+    ring_wrap = (tail < head);
+    sums.occupied = ring_wrap ? QCntW'(tail) + QCntW'(qsize) + 1'b1 - QCntW'(head) :
+        QCntW'(tail) - QCntW'(head);
+    sums.released = (value < QCntW'(head)) ? value + QCntW'(qsize) + 1'b1 - QCntW'(head) :
+        value - QCntW'(head);
+    sums.head_ok = (value < QCntW'(qsize) + 1'b1);
+    sums.want_total = (QCntW + 1)'(reserved) + (QCntW + 1)'(value);
+    sums.unreserved = (QCntW + 1)'(reserved) - (QCntW + 1)'(value);
+
+    limit_flat = SumW'(qsize) + SumW'(head) - SumW'(tail);
+    limit_wrap = SumW'(head) - SumW'(tail) - SumW'(1);
+    room_flat = SumW'(qsize) + SumW'(head) - SumW'(tail) - SumW'(reserved);
+    room_wrap = SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(1);
+    short_flat = SumW'(qsize) + SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(value);
+    short_wrap = SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(value) - SumW'(1);
+    sums.fill_limit = (QCntW + 1)'(ring_wrap ? limit_wrap : limit_flat);
+    sums.room = (QCntW + 1)'(ring_wrap ? room_wrap : room_flat);
+    sums.short_of = ring_wrap ? short_wrap[SumW-1] : short_flat[SumW-1];
+    return sums;
+  endfunction
+
 endpackage
