@@ -143,6 +143,37 @@ package hn_qctx_pkg;
     return caps;
   endfunction
 
+  // Pointer and count sums of an SQ op, both sides of each wrap
+  typedef struct packed {
+    logic [QCntW:0]   head_sum;
+    logic [QCntW+1:0] head_over;    // head sum less the size, its sign the wrap
+    logic [QCntW:0]   fetch_back;
+    logic [QCntW:0]   fetch_ahead;  // fetch back plus the size
+    logic [QCntW-1:0] owed_back;
+    logic [QCntW-1:0] owed_dec;
+    logic [QCntW:0]   tail_back;    // tail less the size
+  } hn_sq_sums_t;
+
+  // The tail less the size is an add of the inverse of qsize, which avoids the
+  // size incrementer in series with the subtract.
+  function automatic hn_sq_sums_t sq_sums(input logic [QIdxW-1:0] tail,
+                                          input logic [QIdxW-1:0] fetch,
+                                          input logic [QIdxW-1:0] head,
+                                          input logic [QCntW-1:0] outstanding,
+                                          input logic [QSizeW-1:0] qsize,
+                                          input logic [QCntW-1:0] value);
+    localparam int unsigned DiffW = QCntW + 1;
+    hn_sq_sums_t sums;
+    sums.head_sum = DiffW'(head) + DiffW'(value);
+    sums.head_over = (DiffW + 1)'(head) + (DiffW + 1)'(value) + ~(DiffW + 1)'(qsize);
+    sums.fetch_back = DiffW'(fetch) - DiffW'(value);
+    sums.fetch_ahead = DiffW'(fetch) + DiffW'(qsize) - DiffW'(value) + DiffW'(1);
+    sums.owed_back = outstanding - value;
+    sums.owed_dec = outstanding - 1'b1;
+    sums.tail_back = DiffW'(tail) + ~DiffW'(qsize);
+    return sums;
+  endfunction
+
   // Ring distances and reservation sums of a CQ op
   typedef struct packed {
     logic [QCntW-1:0] occupied;

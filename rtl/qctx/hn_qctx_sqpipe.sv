@@ -263,18 +263,17 @@ module hn_qctx_sqpipe
   );
 
   // Both sides of the head and fetch wraps and the count updates are summed
-  // here, so stage C only selects before the pointer RAM write.
-  assign b_head_sum = DiffW'(b_ptr.head) + DiffW'(b_op_q.value);
-  assign b_head_over = (DiffW + 1)'(b_ptr.head) + (DiffW + 1)'(b_op_q.value) +
-      ~(DiffW + 1)'(b_cfg.qsize);
-  assign b_fetch_back = DiffW'(b_ptr.fetch) - DiffW'(b_op_q.value);
-  assign b_fetch_ahead = DiffW'(b_ptr.fetch) + DiffW'(b_cfg.qsize) - DiffW'(b_op_q.value) +
-      DiffW'(1);
-  assign b_owed_back = b_ptr.outstanding - b_op_q.value;
-  assign b_owed_dec = b_ptr.outstanding - 1'b1;
-  // Tail less qsize plus one, written as an add of the inverse to avoid the
-  // size incrementer in series with the subtract
-  assign b_tail_back = DiffW'(b_ptr.tail) + ~DiffW'(b_cfg.qsize);
+  // here, so stage C only selects before the pointer RAM write. As with the
+  // caps, the RAM word and the stage D copy are summed side by side.
+  hn_sq_sums_t b_sums_ram;
+  hn_sq_sums_t b_sums_fwd;
+
+  assign b_sums_ram = sq_sums(ptr_rdata.tail, ptr_rdata.fetch, ptr_rdata.head,
+                              ptr_rdata.outstanding, cfg_rdata.qsize, b_op_q.value);
+  assign b_sums_fwd = sq_sums(d_ptr_q.tail, d_ptr_q.fetch, d_ptr_q.head, d_ptr_q.outstanding,
+                              d_cfg_q.qsize, b_op_q.value);
+  assign {b_head_sum, b_head_over, b_fetch_back, b_fetch_ahead, b_owed_back, b_owed_dec,
+          b_tail_back} = b_fwd ? b_sums_fwd : b_sums_ram;
   assign b_tail_ok = (b_op_q.value <= QCntW'(b_cfg.qsize));
 
   // Stage C registers
@@ -912,6 +911,10 @@ module hn_qctx_sqpipe
   `HN_ASSERT(fwd_cfg_same_a, b_valid_q && b_fwd_q && !b_fwd_cfg_q |-> (cfg_rdata == d_cfg_q))
   `HN_ASSERT(caps_match_a, b_valid_q |-> ({b_avail_big, b_avail8, b_end_big, b_to_end8} ==
                                            sq_caps(b_ptr.tail, b_ptr.fetch, b_cfg.qsize)))
+  `HN_ASSERT(sums_match_a, b_valid_q |-> ({b_head_sum, b_head_over, b_fetch_back, b_fetch_ahead,
+                                            b_owed_back, b_owed_dec, b_tail_back} ==
+                                           sq_sums(b_ptr.tail, b_ptr.fetch, b_ptr.head,
+                                                   b_ptr.outstanding, b_cfg.qsize, b_op_q.value)))
   `HN_ASSERT(head_wrap_a, c_valid_q |-> c_head_wrap == ((c_head_sum_q >= DiffW'(c_size_q)) ?
                                                      c_head_sum_q - DiffW'(c_size_q) : c_head_sum_q))
   `HN_ASSERT(fetch_wrap_a, c_valid_q && c_fetch_back_q[DiffW-1]
