@@ -121,6 +121,7 @@ module hn_intr
   logic s1_due_q;  // due bit of the stage 1 vector, updates included
   logic fwd_valid_q;
   logic [VecW-1:0] fwd_vec_q;
+  logic fwd_sel_q;  // stage 1 reads the word written in the cycle before
   intr_agg_t fwd_data_q;
   intr_agg_t agg_rdata;
   intr_agg_t agg_cur;
@@ -166,12 +167,14 @@ module hn_intr
       s1_due_q <= 1'b0;
       fwd_valid_q <= 1'b0;
       fwd_vec_q <= '0;
+      fwd_sel_q <= 1'b0;
       fwd_data_q <= '0;
     end else if (clear) begin
       agg_init_q  <= 1'b1;
       init_idx_q  <= '0;
       s1_valid_q  <= 1'b0;
       fwd_valid_q <= 1'b0;
+      fwd_sel_q   <= 1'b0;
     end else begin
       if (agg_init_q) begin
         init_idx_q <= init_idx_q + 1'b1;
@@ -186,24 +189,32 @@ module hn_intr
       s1_due_q <= s0_due;
       fwd_valid_q <= agg_we;
       fwd_vec_q <= s1_vec_q;
+      fwd_sel_q <= agg_we && (s1_vec_q == s0_vec);
       fwd_data_q <= agg_new;
     end
   end
 
-  assign agg_cur = (fwd_valid_q && (fwd_vec_q == s1_vec_q)) ? fwd_data_q : agg_rdata;
+  assign agg_cur = fwd_sel_q ? fwd_data_q : agg_rdata;
 
   // COUNT AND TIMER
+  // The timer and threshold checks are made on the RAM word and on the
+  // forwarded word side by side, and the forward select comes last.
   logic [8:0] count_inc;
-  logic [TickW-1:0] past_due;
+  logic [TickW-1:0] past_due_ram;
+  logic [TickW-1:0] past_due_fwd;
   logic timer_done;
+  logic count_full;
   logic s1_due;
   logic fire_valid;
   logic m1_valid_q;
 
   // The tick count wraps, so the end tick counts as reached for half the range
   assign count_inc = {1'b0, agg_cur.count} + 9'd1;
-  assign past_due = tick_q - agg_cur.due;
-  assign timer_done = !past_due[TickW-1];
+  assign past_due_ram = tick_q - agg_rdata.due;
+  assign past_due_fwd = tick_q - fwd_data_q.due;
+  assign timer_done = fwd_sel_q ? !past_due_fwd[TickW-1] : !past_due_ram[TickW-1];
+  assign count_full = fwd_sel_q ? (fwd_data_q.count >= fw_cfg_i.coal_thr) :
+      (agg_rdata.count >= fw_cfg_i.coal_thr);
   assign s1_due = s1_due_q;
   assign vec_allowed = cfg_msix_enable_i && !cfg_msix_mask_i && !mask_q[s1_vec_q];
 
@@ -224,7 +235,7 @@ module hn_intr
         OpEntry: begin
           if (!s1_due) begin
             agg_we = 1'b1;
-            if (count_inc > {1'b0, fw_cfg_i.coal_thr}) begin
+            if (count_full) begin
               s1_fire = 1'b1;
               agg_new = '0;
             end else begin
@@ -549,6 +560,9 @@ module hn_intr
   `HN_ASSERT(one_rsp_per_req_a, win_take |=> win_rsp_valid_o)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
   `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
+  `HN_ASSERT(fwd_sel_a, fwd_sel_q == (fwd_valid_q && (fwd_vec_q == s1_vec_q)))
+  `HN_ASSERT(count_full_a, s1_valid_q && (s1_op_q == OpEntry)
+                          |-> (count_full == (count_inc > {1'b0, fw_cfg_i.coal_thr})))
   `HN_ASSERT(s1_due_lookup_a, s1_valid_q |-> (s1_due_q == due_q[s1_vec_q]))
   `HN_ASSERT(resend_only_parked_a, s1_resend |-> pba_q[s1_vec_q] && s1_due)
   `HN_COVER(park_c, fire_valid && ctrl_i.post_en && !head_allowed)
