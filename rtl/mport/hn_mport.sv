@@ -80,8 +80,9 @@ module hn_mport
   localparam logic [1:0] AxBurstIncr = 2'b01;
 
   typedef struct packed {
-    logic [AwClW-1:0] client;
-    logic             cmb;
+    logic [AwClW-1:0]        client;
+    logic [NumAwClients-1:0] select;  // the client again, one-hot
+    logic                    cmb;
   } w_order_t;
 
   typedef struct packed {
@@ -202,8 +203,10 @@ module hn_mport
   assign m_axi_awsize_o = AxSize32;
   assign m_axi_awburst_o = AxBurstIncr;
 
-  // W beats leave in AW grant order, one granted writer at a time.
-  assign order_push = '{client: aw_pick, cmb: aw_pick_cmb};
+  // W beats leave in AW grant order, one granted writer at a time. The order
+  // entry also holds the writer one-hot, so the ready and valid terms of the
+  // writers do not wait behind the index that selects the wide W data.
+  assign order_push = '{client: aw_pick, select: NumAwClients'(1) << aw_pick, cmb: aw_pick_cmb};
 
   hn_fifo #(
       .Width($bits(w_order_t)),
@@ -231,13 +234,10 @@ module hn_mport
 
   assign w_target_ready = order_head.cmb ? cmb_w_slice_ready : host_w_ready;
   assign w_head = w_i[order_head.client];
-  assign w_go = order_valid && w_valid_i[order_head.client] && w_target_ready;
+  assign w_go = order_valid && |(w_valid_i & order_head.select) && w_target_ready;
   assign order_pop = w_go && w_head.last;
 
-  always_comb begin
-    w_ready_o = '0;
-    if (order_valid) w_ready_o[order_head.client] = w_target_ready;
-  end
+  assign w_ready_o = order_head.select & {NumAwClients{order_valid && w_target_ready}};
 
   hn_mport_slice #(
       .Width($bits(hn_w_t))
@@ -487,6 +487,8 @@ module hn_mport
   `HN_ASSERT_KNOWN(m_arvalid_known_a, m_axi_arvalid_o)
   `HN_ASSERT_KNOWN(m_awvalid_known_a, m_axi_awvalid_o)
   `HN_ASSERT(w_order_grant_a, aw_any |-> order_ready)
+  `HN_ASSERT(w_order_select_a,
+             order_valid |-> (order_head.select == NumAwClients'(1) << order_head.client))
   `HN_ASSERT_KNOWN(m_wvalid_known_a, m_axi_wvalid_o)
   `HN_COVER(r_backpressure_c, |(r_valid_o & ~r_ready_i))
 
