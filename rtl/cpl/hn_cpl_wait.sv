@@ -418,8 +418,9 @@ module hn_cpl_wait
   `HN_ASSERT(query_one_candidate_a, $onehot(query_sel_i))
   `HN_ASSERT(query_copy_a, !clear_i && !$past(clear_i) && !$isunknown(query_qid_q)
                            |-> (query_waiting_o == waiting_q[query_qid_q]))
-  `HN_ASSERT(cand_bits_a, cand_valid_q |-> (cand_waiting_q == waiting_q[cand_qid_q]) &&
-                                          (cand_blocked_q == blocked_q[cand_qid_q]))
+  `HN_ASSERT(
+      cand_bits_a,
+      cand_valid_q |-> (cand_waiting_q == waiting_q[cand_qid_q]) && (cand_blocked_q == blocked_q[cand_qid_q]))
   `HN_COVER(drain_cover_c, drain_valid_o && drain_ready_i)
 
 endmodule

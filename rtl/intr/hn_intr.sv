@@ -494,8 +494,8 @@ module hn_intr
   end
 
   assign msix_valid_o = msix_valid_q;
-  assign msix_addr_o  = msix_addr_q;
-  assign msix_data_o  = msix_data_q;
+  assign msix_addr_o = msix_addr_q;
+  assign msix_data_o = msix_data_q;
 
   assign s0_due = (s1_fire && (s1_vec_q == s0_vec)) ||
       (due_q[s0_vec] && !(m1_offer && (m1_vec_q == s0_vec)));
@@ -521,7 +521,8 @@ module hn_intr
         // A newer due message of the vector keeps the bit until it goes out too.
         if (msix_take && !due_q[msix_vec_q]) pba_q[msix_vec_q] <= 1'b0;
         for (int v = 0; v < int'(NumVectors); v++) begin
-          if (fire_valid && ctrl_i.post_en && (fire_vec == VecW'(v)) && !vec_open[v]) pba_q[v] <= 1'b1;
+          if (fire_valid && ctrl_i.post_en && (fire_vec == VecW'(v)) && !vec_open[v])
+            pba_q[v] <= 1'b1;
         end
         if (m1_valid_q && ctrl_i.post_en && !m1_allowed) pba_q[m1_vec_q] <= 1'b1;
         if (m1_offer) due_q[m1_vec_q] <= 1'b0;
@@ -561,8 +562,9 @@ module hn_intr
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
   `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
   `HN_ASSERT(fwd_sel_a, fwd_sel_q == (fwd_valid_q && (fwd_vec_q == s1_vec_q)))
-  `HN_ASSERT(count_full_a, s1_valid_q && (s1_op_q == OpEntry)
-                          |-> (count_full == (count_inc > {1'b0, fw_cfg_i.coal_thr})))
+  `HN_ASSERT(
+      count_full_a,
+      s1_valid_q && (s1_op_q == OpEntry) |-> (count_full == (count_inc > {1'b0, fw_cfg_i.coal_thr})))
   `HN_ASSERT(s1_due_lookup_a, s1_valid_q |-> (s1_due_q == due_q[s1_vec_q]))
   `HN_ASSERT(resend_only_parked_a, s1_resend |-> pba_q[s1_vec_q] && s1_due)
   `HN_COVER(park_c, fire_valid && ctrl_i.post_en && !head_allowed)

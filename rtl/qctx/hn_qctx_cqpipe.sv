@@ -175,10 +175,12 @@ module hn_qctx_cqpipe
   hn_cq_sums_t b_sums_fwd;
   hn_cq_sums_t b_sums;
 
-  assign b_sums_ram = cq_sums(ptr_rdata.head, ptr_rdata.tail, ptr_rdata.reserved, cfg_rdata.qsize,
-                              b_op_q.value);
-  assign b_sums_fwd = cq_sums(d_ptr_q.head, d_ptr_q.tail, d_ptr_q.reserved, d_cfg_q.qsize,
-                              b_op_q.value);
+  assign b_sums_ram = cq_sums(
+      ptr_rdata.head, ptr_rdata.tail, ptr_rdata.reserved, cfg_rdata.qsize, b_op_q.value
+  );
+  assign b_sums_fwd = cq_sums(
+      d_ptr_q.head, d_ptr_q.tail, d_ptr_q.reserved, d_cfg_q.qsize, b_op_q.value
+  );
   assign b_sums = b_fwd ? b_sums_fwd : b_sums_ram;
   assign b_occupied = b_sums.occupied;
   assign b_released = b_sums.released;
@@ -625,11 +627,9 @@ module hn_qctx_cqpipe
   `HN_ASSERT(
       reserved_after_in_room_a,
       c_valid_q && c_qvalid_q && c_ptr_we && (c_op_q.kind == CqOpReserve || c_op_q.kind == CqOpUnreserve) |-> (DiffW'(c_occupied_q) + DiffW'(c_ptr_new.reserved) <= DiffW'(c_cfg_q.qsize)))
-  `HN_ASSERT(fill_sums_a, c_valid_q && c_qvalid_q
-                         |-> (c_fill_limit == DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q)) &&
-                             (c_room == c_fill_limit - DiffW'(c_ptr_q.reserved)) &&
-                             (c_take_all == (!c_fill_limit[DiffW-1] &&
-                                             (c_want_total_q <= c_fill_limit))))
+  `HN_ASSERT(
+      fill_sums_a,
+      c_valid_q && c_qvalid_q |-> (c_fill_limit == DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q)) && (c_room == c_fill_limit - DiffW'(c_ptr_q.reserved)) && (c_take_all == (!c_fill_limit[DiffW-1] && (c_want_total_q <= c_fill_limit))))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
 

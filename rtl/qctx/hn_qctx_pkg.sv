@@ -121,9 +121,8 @@ package hn_qctx_pkg;
 
   // Each cap tests the bits above the batch size, so no compare follows the
   // subtracts.
-  function automatic hn_sq_caps_t sq_caps(input logic [QIdxW-1:0] tail,
-                                          input logic [QIdxW-1:0] fetch,
-                                          input logic [QSizeW-1:0] qsize);
+  function automatic hn_sq_caps_t sq_caps(
+      input logic [QIdxW-1:0] tail, input logic [QIdxW-1:0] fetch, input logic [QSizeW-1:0] qsize);
     logic [QCntW:0] fill;
     logic [QCntW-1:0] wrap;  // fill plus size, less one
     logic [QCntW-1:0] left;  // entries after the fetch pointer
@@ -156,12 +155,10 @@ package hn_qctx_pkg;
 
   // The tail less the size is an add of the inverse of qsize, which avoids the
   // size incrementer in series with the subtract.
-  function automatic hn_sq_sums_t sq_sums(input logic [QIdxW-1:0] tail,
-                                          input logic [QIdxW-1:0] fetch,
-                                          input logic [QIdxW-1:0] head,
-                                          input logic [QCntW-1:0] outstanding,
-                                          input logic [QSizeW-1:0] qsize,
-                                          input logic [QCntW-1:0] value);
+  function automatic hn_sq_sums_t sq_sums(
+      input logic [QIdxW-1:0] tail, input logic [QIdxW-1:0] fetch, input logic [QIdxW-1:0] head,
+      input logic [QCntW-1:0] outstanding, input logic [QSizeW-1:0] qsize,
+      input logic [QCntW-1:0] value);
     localparam int unsigned DiffW = QCntW + 1;
     hn_sq_sums_t sums;
     sums.head_sum = DiffW'(head) + DiffW'(value);
@@ -190,11 +187,9 @@ package hn_qctx_pkg;
   // limit, room and shortfall are summed from the pointers for both sides of
   // the wrap, and equal the sums from the occupied count while head and tail
   // lie in the queue.
-  function automatic hn_cq_sums_t cq_sums(input logic [QIdxW-1:0] head,
-                                          input logic [QIdxW-1:0] tail,
-                                          input logic [QCntW-1:0] reserved,
-                                          input logic [QSizeW-1:0] qsize,
-                                          input logic [QCntW-1:0] value);
+  function automatic hn_cq_sums_t cq_sums(
+      input logic [QIdxW-1:0] head, input logic [QIdxW-1:0] tail, input logic [QCntW-1:0] reserved,
+      input logic [QSizeW-1:0] qsize, input logic [QCntW-1:0] value);
     localparam int unsigned SumW = QCntW + 3;
     logic ring_wrap;
     logic [SumW-1:0] limit_flat;

@@ -268,10 +268,17 @@ module hn_qctx_sqpipe
   hn_sq_sums_t b_sums_ram;
   hn_sq_sums_t b_sums_fwd;
 
-  assign b_sums_ram = sq_sums(ptr_rdata.tail, ptr_rdata.fetch, ptr_rdata.head,
-                              ptr_rdata.outstanding, cfg_rdata.qsize, b_op_q.value);
-  assign b_sums_fwd = sq_sums(d_ptr_q.tail, d_ptr_q.fetch, d_ptr_q.head, d_ptr_q.outstanding,
-                              d_cfg_q.qsize, b_op_q.value);
+  assign b_sums_ram = sq_sums(
+      ptr_rdata.tail,
+      ptr_rdata.fetch,
+      ptr_rdata.head,
+      ptr_rdata.outstanding,
+      cfg_rdata.qsize,
+      b_op_q.value
+  );
+  assign b_sums_fwd = sq_sums(
+      d_ptr_q.tail, d_ptr_q.fetch, d_ptr_q.head, d_ptr_q.outstanding, d_cfg_q.qsize, b_op_q.value
+  );
   assign {b_head_sum, b_head_over, b_fetch_back, b_fetch_ahead, b_owed_back, b_owed_dec,
           b_tail_back} = b_fwd ? b_sums_fwd : b_sums_ram;
   assign b_tail_ok = (b_op_q.value <= QCntW'(b_cfg.qsize));
