@@ -319,10 +319,25 @@ module hn_dma_wr
     end
   end
 
+  // The beat controls are decoded in each slot and selected after, so the line
+  // pop, which enables the whole line queue read, skips the wide plan select.
+  logic [1:0] slot_last;
+  logic [1:0] slot_prime;
+  logic [1:0] slot_high;
+
+  always_comb begin
+    for (int slot = 0; slot < 2; slot++) begin
+      slot_last[slot] = (beat_q == slot_plan_q[slot].beats_m1);
+      slot_prime[slot] = slot_plan_q[slot].prime;
+      slot_high[slot] = (slot_plan_q[slot].shift == '0) || !slot_last[slot] ||
+          slot_plan_q[slot].tail;
+    end
+  end
+
   assign first_beat = (beat_q == '0);
-  assign last_beat = (beat_q == plan_head.beats_m1);
-  assign need_prime = plan_head.prime && !primed_q;
-  assign need_high = (plan_head.shift == '0) || !last_beat || plan_head.tail;
+  assign last_beat = slot_last[slot_sel_q];
+  assign need_prime = slot_prime[slot_sel_q] && !primed_q;
+  assign need_high = slot_high[slot_sel_q];
   assign out_free = !w_valid_q || w_ready_i;
   assign prime_go = plan_valid && need_prime && line_valid;
   assign beat_go = plan_valid && !need_prime && out_free && (line_valid || !need_high);
@@ -397,6 +412,9 @@ module hn_dma_wr
   `HN_ASSERT(w_strobe_nonzero_a, w_valid_o |-> (w_o.strb != '0))
   `HN_ASSERT(line_for_plan_a, line_valid |-> plan_valid || plan_queued)
   `HN_ASSERT(next_slot_behind_current_a, slot_valid_q[!slot_sel_q] |-> slot_valid_q[slot_sel_q])
+  `HN_ASSERT(
+      slot_controls_a,
+      plan_valid |-> (last_beat == (beat_q == plan_head.beats_m1)) && (need_prime == (plan_head.prime && !primed_q)) && (need_high == ((plan_head.shift == '0) || !last_beat || plan_head.tail)))
   `HN_COVER(shifted_write_c, beat_go && (plan_head.shift != '0))
   `HN_COVER(w_backpressure_c, w_valid_o && !w_ready_i)
 
