@@ -158,7 +158,7 @@ The induction rests on these invariants, each also an assertion:
      - The prediction travelling with an op is the model's outcome of that op
        from its entry state, the op was legal there, and the valid bit the
        stage read matches.
-   * - ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``
+   * - ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``
      - The sums stage B prepares for stage C follow from the RAM words.
    * - ``inv_b_c_apart_a``, ``inv_init_a``, ``inv_pending_a``
      - Stages B and C never hold the same queue, the initializer runs with an

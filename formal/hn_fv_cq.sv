@@ -523,6 +523,13 @@ module hn_fv_cq
                                     (u_cq.c_released_q == ((c_op.value >= QCntW'(u_cq.c_ptr_q.head)) ?
                                      c_op.value - QCntW'(u_cq.c_ptr_q.head) :
                                      c_op.value + u_cq.c_size_q - QCntW'(u_cq.c_ptr_q.head))))
+  hn_cq_sums_t c_sums;
+  assign c_sums = cq_sums(u_cq.c_ptr_q.head, u_cq.c_ptr_q.tail, u_cq.c_ptr_q.reserved,
+                          u_cq.c_cfg_q.qsize, c_op.value);
+  `HN_FV_PROVE(4, inv_c_fill_a, !rst_ni || !c_valid ||
+                                ((u_cq.c_fill_limit_q == c_sums.fill_limit) &&
+                                 (u_cq.c_room_q == c_sums.room) &&
+                                 (u_cq.c_short_q == c_sums.short_of)))
   `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
                                                            !c_valid))
 
