@@ -628,6 +628,9 @@ module hn_qctx_cqpipe
       reserved_after_in_room_a,
       c_valid_q && c_qvalid_q && c_ptr_we && (c_op_q.kind == CqOpReserve || c_op_q.kind == CqOpUnreserve) |-> (DiffW'(c_occupied_q) + DiffW'(c_ptr_new.reserved) <= DiffW'(c_cfg_q.qsize)))
   `HN_ASSERT(
+      ring_sums_a,
+      c_valid_q |-> (c_occupied_q == ((c_ptr_q.tail < c_ptr_q.head) ? SizeW'(c_ptr_q.tail) + SizeW'(c_cfg_q.qsize) + 1'b1 - SizeW'(c_ptr_q.head) : SizeW'(c_ptr_q.tail) - SizeW'(c_ptr_q.head))) && (c_released_q == ((c_op_q.value < SizeW'(c_ptr_q.head)) ? SizeW'(c_op_q.value) + SizeW'(c_cfg_q.qsize) + 1'b1 - SizeW'(c_ptr_q.head) : SizeW'(c_op_q.value) - SizeW'(c_ptr_q.head))) && (c_head_ok_q == (c_op_q.value < c_size_q)) && (c_want_total_q == DiffW'(c_ptr_q.reserved) + DiffW'(c_op_q.value)) && (c_unreserved_q == DiffW'(c_ptr_q.reserved) - DiffW'(c_op_q.value)))
+  `HN_ASSERT(
       fill_sums_a,
       c_valid_q && c_qvalid_q |-> (c_fill_limit == DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q)) && (c_room == c_fill_limit - DiffW'(c_ptr_q.reserved)) && (c_take_all == (!c_fill_limit[DiffW-1] && (c_want_total_q <= c_fill_limit))))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)

@@ -111,6 +111,51 @@ package hn_qctx_pkg;
     return (value > (QCntW + 1)'(MaxBatch)) ? BatchW'(MaxBatch) : value[BatchW-1:0];
   endfunction
 
+  // WIDE SUMS
+  // The pointer sums of both pipes are written out as carry-save rows and a
+  // prefix carry network. Plain operators there were built as ripple chains,
+  // which did not fit in stage B behind the RAM read.
+  localparam int unsigned FastW = QCntW + 3;
+
+  function automatic logic [FastW-1:0] prefix_add(input logic [FastW-1:0] a,
+                                                  input logic [FastW-1:0] b, input logic carry);
+    logic [FastW-1:0] gen;
+    logic [FastW-1:0] prop;
+    gen = a & b;
+    prop = a ^ b;
+    gen[0] = gen[0] | (prop[0] & carry);
+    for (int span = 1; span < int'(FastW); span = span * 2) begin
+      for (int i = int'(FastW) - 1; i >= span; i--) begin
+        gen[i]  = gen[i] | (prop[i] & gen[i-span]);
+        prop[i] = prop[i] & prop[i-span];
+      end
+    end
+    return (a ^ b) ^ {gen[FastW-2:0], carry};
+  endfunction
+
+  // Sum of five words and a constant of up to 4, which fills the free low bits
+  // of the carry rows and the carry in
+  function automatic logic [FastW-1:0] fast_sum(
+      input logic [FastW-1:0] a, input logic [FastW-1:0] b, input logic [FastW-1:0] c,
+      input logic [FastW-1:0] d, input logic [FastW-1:0] e, input logic [2:0] plus);
+    logic [FastW-1:0] sum1;
+    logic [FastW-1:0] carry1;
+    logic [FastW-1:0] sum2;
+    logic [FastW-1:0] carry2;
+    logic [FastW-1:0] sum3;
+    logic [FastW-1:0] carry3;
+    sum1 = a ^ b ^ c;
+    carry1 = ((a & b) | (a & c) | (b & c)) << 1;
+    carry1[0] = (plus > 3'd0);
+    sum2 = sum1 ^ carry1 ^ d;
+    carry2 = ((sum1 & carry1) | (sum1 & d) | (carry1 & d)) << 1;
+    carry2[0] = (plus > 3'd1);
+    sum3 = sum2 ^ carry2 ^ e;
+    carry3 = ((sum2 & carry2) | (sum2 & e) | (carry2 & e)) << 1;
+    carry3[0] = (plus > 3'd2);
+    return prefix_add(sum3, carry3, plus > 3'd3);
+  endfunction
+
   // Entries to fetch and room to the queue end, each capped at a batch
   typedef struct packed {
     logic              avail_big;  // more than a batch to fetch
@@ -127,9 +172,9 @@ package hn_qctx_pkg;
     logic [QCntW-1:0] wrap;  // fill plus size, less one
     logic [QCntW-1:0] left;  // entries after the fetch pointer
     hn_sq_caps_t caps;
-    fill = (QCntW + 1)'(tail) - (QCntW + 1)'(fetch);
-    wrap = QCntW'(tail) + QCntW'(qsize) - QCntW'(fetch);
-    left = QCntW'(qsize) - QCntW'(fetch);
+    fill = (QCntW + 1)'(fast_sum(FastW'(tail), ~FastW'(fetch), '0, '0, '0, 3'd1));
+    wrap = QCntW'(fast_sum(FastW'(tail), FastW'(qsize), ~FastW'(fetch), '0, '0, 3'd1));
+    left = QCntW'(fast_sum(FastW'(qsize), ~FastW'(fetch), '0, '0, '0, 3'd1));
     if (fill[QCntW]) begin
       caps.avail_big = |wrap[QCntW-1:BatchW-1];
       caps.avail8 = caps.avail_big ? BatchW'(MaxBatch) : BatchW'(wrap[BatchW-2:0]) + 1'b1;
@@ -161,13 +206,14 @@ package hn_qctx_pkg;
       input logic [QCntW-1:0] value);
     localparam int unsigned DiffW = QCntW + 1;
     hn_sq_sums_t sums;
-    sums.head_sum = DiffW'(head) + DiffW'(value);
-    sums.head_over = (DiffW + 1)'(head) + (DiffW + 1)'(value) + ~(DiffW + 1)'(qsize);
-    sums.fetch_back = DiffW'(fetch) - DiffW'(value);
-    sums.fetch_ahead = DiffW'(fetch) + DiffW'(qsize) - DiffW'(value) + DiffW'(1);
-    sums.owed_back = outstanding - value;
-    sums.owed_dec = outstanding - 1'b1;
-    sums.tail_back = DiffW'(tail) + ~DiffW'(qsize);
+    sums.head_sum = DiffW'(fast_sum(FastW'(head), FastW'(value), '0, '0, '0, 3'd0));
+    sums.head_over = (DiffW + 1)
+        '(fast_sum(FastW'(head), FastW'(value), ~FastW'(qsize), '0, '0, 3'd0));
+    sums.fetch_back = DiffW'(fast_sum(FastW'(fetch), ~FastW'(value), '0, '0, '0, 3'd1));
+    sums.fetch_ahead = DiffW'(fast_sum(FastW'(fetch), FastW'(qsize), ~FastW'(value), '0, '0, 3'd2));
+    sums.owed_back = QCntW'(fast_sum(FastW'(outstanding), ~FastW'(value), '0, '0, '0, 3'd1));
+    sums.owed_dec = QCntW'(fast_sum(FastW'(outstanding), '1, '0, '0, '0, 3'd0));
+    sums.tail_back = DiffW'(fast_sum(FastW'(tail), ~FastW'(qsize), '0, '0, '0, 3'd0));
     return sums;
   endfunction
 
@@ -190,34 +236,39 @@ package hn_qctx_pkg;
   function automatic hn_cq_sums_t cq_sums(
       input logic [QIdxW-1:0] head, input logic [QIdxW-1:0] tail, input logic [QCntW-1:0] reserved,
       input logic [QSizeW-1:0] qsize, input logic [QCntW-1:0] value);
-    localparam int unsigned SumW = QCntW + 3;
+    logic [QCntW:0] ring;  // tail less head
+    logic [QCntW:0] freed;  // new head less head
     logic ring_wrap;
-    logic [SumW-1:0] limit_flat;
-    logic [SumW-1:0] limit_wrap;
-    logic [SumW-1:0] room_flat;
-    logic [SumW-1:0] room_wrap;
-    logic [SumW-1:0] short_flat;
-    logic [SumW-1:0] short_wrap;
     hn_cq_sums_t sums;
 
-    ring_wrap = (tail < head);
-    sums.occupied = ring_wrap ? QCntW'(tail) + QCntW'(qsize) + 1'b1 - QCntW'(head) :
-        QCntW'(tail) - QCntW'(head);
-    sums.released = (value < QCntW'(head)) ? value + QCntW'(qsize) + 1'b1 - QCntW'(head) :
-        value - QCntW'(head);
-    sums.head_ok = (value < QCntW'(qsize) + 1'b1);
-    sums.want_total = (QCntW + 1)'(reserved) + (QCntW + 1)'(value);
-    sums.unreserved = (QCntW + 1)'(reserved) - (QCntW + 1)'(value);
+    ring = (QCntW + 1)'(fast_sum(FastW'(tail), ~FastW'(head), '0, '0, '0, 3'd1));
+    freed = (QCntW + 1)'(fast_sum(FastW'(value), ~FastW'(head), '0, '0, '0, 3'd1));
+    ring_wrap = ring[QCntW];
+    sums.occupied = ring_wrap ? QCntW
+        '(fast_sum(FastW'(tail), FastW'(qsize), ~FastW'(head), '0, '0, 3'd2)) : ring[QCntW-1:0];
+    sums.released = freed[QCntW] ? QCntW
+        '(fast_sum(FastW'(value), FastW'(qsize), ~FastW'(head), '0, '0, 3'd2)) : freed[QCntW-1:0];
+    sums.head_ok = ($signed(fast_sum(FastW'(qsize), ~FastW'(value), '0, '0, '0, 3'd1)) >= 0);
+    sums.want_total = (QCntW + 1)'(fast_sum(FastW'(reserved), FastW'(value), '0, '0, '0, 3'd0));
+    sums.unreserved = (QCntW + 1)'(fast_sum(FastW'(reserved), ~FastW'(value), '0, '0, '0, 3'd1));
 
-    limit_flat = SumW'(qsize) + SumW'(head) - SumW'(tail);
-    limit_wrap = SumW'(head) - SumW'(tail) - SumW'(1);
-    room_flat = SumW'(qsize) + SumW'(head) - SumW'(tail) - SumW'(reserved);
-    room_wrap = SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(1);
-    short_flat = SumW'(qsize) + SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(value);
-    short_wrap = SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(value) - SumW'(1);
-    sums.fill_limit = (QCntW + 1)'(ring_wrap ? limit_wrap : limit_flat);
-    sums.room = (QCntW + 1)'(ring_wrap ? room_wrap : room_flat);
-    sums.short_of = ring_wrap ? short_wrap[SumW-1] : short_flat[SumW-1];
+    if (ring_wrap) begin
+      sums.fill_limit = (QCntW + 1)'(fast_sum(FastW'(head), ~FastW'(tail), '0, '0, '0, 3'd0));
+      sums.room = (QCntW + 1)
+          '(fast_sum(FastW'(head), ~FastW'(tail), ~FastW'(reserved), '0, '0, 3'd1));
+      sums.short_of = ($signed(fast_sum(FastW'(head), ~FastW'(tail), ~FastW'(reserved),
+                                        ~FastW'(value), '0, 3'd2)) < 0);
+    end else begin
+      sums.fill_limit = (QCntW + 1)
+          '(fast_sum(FastW'(qsize), FastW'(head), ~FastW'(tail), '0, '0, 3'd1));
+      sums.room = (QCntW + 1)
+          '(fast_sum(FastW'(qsize), FastW'(head), ~FastW'(tail), ~FastW'(reserved), '0, 3'd2));
+      sums.short_of = ($signed(
+          fast_sum(
+              FastW'(qsize), FastW'(head), ~FastW'(tail), ~FastW'(reserved), ~FastW'(value), 3'd3
+          )
+      ) < 0);
+    end
     return sums;
   endfunction
 

@@ -922,6 +922,9 @@ module hn_qctx_sqpipe
                                             b_owed_back, b_owed_dec, b_tail_back} ==
                                            sq_sums(b_ptr.tail, b_ptr.fetch, b_ptr.head,
                                                    b_ptr.outstanding, b_cfg.qsize, b_op_q.value)))
+  `HN_ASSERT(sums_plain_a, c_valid_q |-> (c_head_sum_q == DiffW'(c_ptr_q.head) + DiffW'(c_op_q.value)) &&
+                                         (c_fetch_back_q == DiffW'(c_ptr_q.fetch) - DiffW'(c_op_q.value)) &&
+                                         (c_tail_back_q == DiffW'(c_ptr_q.tail) + ~DiffW'(c_cfg_q.qsize)))
   `HN_ASSERT(head_wrap_a, c_valid_q |-> c_head_wrap == ((c_head_sum_q >= DiffW'(c_size_q)) ?
                                                      c_head_sum_q - DiffW'(c_size_q) : c_head_sum_q))
   `HN_ASSERT(fetch_wrap_a, c_valid_q && c_fetch_back_q[DiffW-1]
