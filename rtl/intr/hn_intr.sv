@@ -197,11 +197,27 @@ module hn_intr
   assign agg_cur = fwd_sel_q ? fwd_data_q : agg_rdata;
 
   // COUNT AND TIMER
+  // The end tick is reached when the wrapping difference of the tick and the
+  // end tick is not negative. Its sign takes the borrow of the low bits from a
+  // prefix network, because a plain subtract was built as a ripple chain.
+  function automatic logic tick_reached(input logic [TickW-1:0] now,
+                                        input logic [TickW-1:0] due_at);
+    logic [TickW-2:0] borrow;
+    logic [TickW-2:0] pass;
+    borrow = ~now[TickW-2:0] & due_at[TickW-2:0];
+    pass   = ~(now[TickW-2:0] ^ due_at[TickW-2:0]);
+    for (int span = 1; span < int'(TickW) - 1; span = span * 2) begin
+      for (int i = int'(TickW) - 2; i >= span; i--) begin
+        borrow[i] = borrow[i] | (pass[i] & borrow[i-span]);
+        pass[i]   = pass[i] & pass[i-span];
+      end
+    end
+    return !(now[TickW-1] ^ due_at[TickW-1] ^ borrow[TickW-2]);
+  endfunction
+
   // The timer and threshold checks are made on the RAM word and on the
   // forwarded word side by side, and the forward select comes last.
   logic [8:0] count_inc;
-  logic [TickW-1:0] past_due_ram;
-  logic [TickW-1:0] past_due_fwd;
   logic timer_done;
   logic count_full;
   logic s1_due;
@@ -210,9 +226,11 @@ module hn_intr
 
   // The tick count wraps, so the end tick counts as reached for half the range
   assign count_inc = {1'b0, agg_cur.count} + 9'd1;
-  assign past_due_ram = tick_q - agg_rdata.due;
-  assign past_due_fwd = tick_q - fwd_data_q.due;
-  assign timer_done = fwd_sel_q ? !past_due_fwd[TickW-1] : !past_due_ram[TickW-1];
+  assign timer_done = fwd_sel_q ? tick_reached(
+      tick_q, fwd_data_q.due
+  ) : tick_reached(
+      tick_q, agg_rdata.due
+  );
   assign count_full = fwd_sel_q ? (fwd_data_q.count >= fw_cfg_i.coal_thr) :
       (agg_rdata.count >= fw_cfg_i.coal_thr);
   assign s1_due = s1_due_q;
@@ -561,6 +579,8 @@ module hn_intr
   `HN_ASSERT(one_rsp_per_req_a, win_take |=> win_rsp_valid_o)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
   `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
+  `HN_ASSERT(timer_done_a, s1_valid_q && (s1_op_q == OpSweep) |-> (timer_done == ($signed
+                           (TickW'(tick_q - agg_cur.due)) >= 0)))
   `HN_ASSERT(fwd_sel_a, fwd_sel_q == (fwd_valid_q && (fwd_vec_q == s1_vec_q)))
   `HN_ASSERT(
       count_full_a,
