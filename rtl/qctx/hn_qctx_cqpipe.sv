@@ -169,19 +169,9 @@ module hn_qctx_cqpipe
   );
 
   assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
-  // The ring sums are taken from the RAM word and from the stage D copy side
-  // by side, and the forward select comes last.
-  hn_cq_sums_t b_sums_ram;
-  hn_cq_sums_t b_sums_fwd;
   hn_cq_sums_t b_sums;
 
-  assign b_sums_ram = cq_sums(
-      ptr_rdata.head, ptr_rdata.tail, ptr_rdata.reserved, cfg_rdata.qsize, b_op_q.value
-  );
-  assign b_sums_fwd = cq_sums(
-      d_ptr_q.head, d_ptr_q.tail, d_ptr_q.reserved, d_cfg_q.qsize, b_op_q.value
-  );
-  assign b_sums = b_fwd ? b_sums_fwd : b_sums_ram;
+  assign b_sums = cq_sums(b_ptr.head, b_ptr.tail, b_ptr.reserved, b_cfg.qsize, b_op_q.value);
   assign b_occupied = b_sums.occupied;
   assign b_released = b_sums.released;
   assign b_head_ok = b_sums.head_ok;

@@ -175,8 +175,6 @@ module hn_qctx_sqpipe
   logic [BatchW-1:0] b_avail8;
   logic b_end_big;
   logic [BatchW-1:0] b_to_end8;
-  hn_sq_caps_t b_caps_ram;
-  hn_sq_caps_t b_caps_fwd;
   logic [QIdxW-1:0] b_page_mask;
   logic b_page_last8;
   logic [BatchW-1:0] b_to_page;
@@ -212,18 +210,15 @@ module hn_qctx_sqpipe
   assign b_qvalid = b_fwd ? d_qvalid_q : b_valid_group_q[b_op_q.qid[StateGroupW-1:0]];
   assign b_deleting = b_fwd ? d_deleting_q : b_deleting_group_q[b_op_q.qid[StateGroupW-1:0]];
 
-  // Availability and room to the queue end, capped at a batch. The caps are
-  // summed from the RAM word and from the stage D copy side by side, and the
-  // forward select comes last. Stage D holds every field of its queue, so it
-  // agrees with the per-field forward whenever it matches.
+  // Availability and room to the queue end, capped at a batch
   assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
   assign b_fill = DiffW'(b_ptr.tail) - DiffW'(b_ptr.fetch);
   assign b_wrap = DiffW'(b_ptr.tail) + DiffW'(b_cfg.qsize) - DiffW'(b_ptr.fetch);
   assign b_avail = b_fill[DiffW-1] ? SizeW'(b_wrap) + 1'b1 : SizeW'(b_fill);
 
-  assign b_caps_ram = sq_caps(ptr_rdata.tail, ptr_rdata.fetch, cfg_rdata.qsize);
-  assign b_caps_fwd = sq_caps(d_ptr_q.tail, d_ptr_q.fetch, d_cfg_q.qsize);
-  assign {b_avail_big, b_avail8, b_end_big, b_to_end8} = b_fwd ? b_caps_fwd : b_caps_ram;
+  assign {b_avail_big, b_avail8, b_end_big, b_to_end8} = sq_caps(
+      b_ptr.tail, b_ptr.fetch, b_cfg.qsize
+  );
 
   // Entries per 4 KiB (contiguous) or per memory page (list), as a slot mask
   always_comb begin
@@ -263,24 +258,11 @@ module hn_qctx_sqpipe
   );
 
   // Both sides of the head and fetch wraps and the count updates are summed
-  // here, so stage C only selects before the pointer RAM write. As with the
-  // caps, the RAM word and the stage D copy are summed side by side.
-  hn_sq_sums_t b_sums_ram;
-  hn_sq_sums_t b_sums_fwd;
-
-  assign b_sums_ram = sq_sums(
-      ptr_rdata.tail,
-      ptr_rdata.fetch,
-      ptr_rdata.head,
-      ptr_rdata.outstanding,
-      cfg_rdata.qsize,
-      b_op_q.value
-  );
-  assign b_sums_fwd = sq_sums(
-      d_ptr_q.tail, d_ptr_q.fetch, d_ptr_q.head, d_ptr_q.outstanding, d_cfg_q.qsize, b_op_q.value
-  );
+  // here, so stage C only selects before the pointer RAM write.
   assign {b_head_sum, b_head_over, b_fetch_back, b_fetch_ahead, b_owed_back, b_owed_dec,
-          b_tail_back} = b_fwd ? b_sums_fwd : b_sums_ram;
+          b_tail_back} = sq_sums(
+      b_ptr.tail, b_ptr.fetch, b_ptr.head, b_ptr.outstanding, b_cfg.qsize, b_op_q.value
+  );
   assign b_tail_ok = (b_op_q.value <= QCntW'(b_cfg.qsize));
 
   // Stage C registers
@@ -916,12 +898,6 @@ module hn_qctx_sqpipe
                              |-> (ptr_rdata.head == d_ptr_q.head)
                                  && (ptr_rdata.outstanding == d_ptr_q.outstanding))
   `HN_ASSERT(fwd_cfg_same_a, b_valid_q && b_fwd_q && !b_fwd_cfg_q |-> (cfg_rdata == d_cfg_q))
-  `HN_ASSERT(caps_match_a, b_valid_q |-> ({b_avail_big, b_avail8, b_end_big, b_to_end8} ==
-                                           sq_caps(b_ptr.tail, b_ptr.fetch, b_cfg.qsize)))
-  `HN_ASSERT(sums_match_a, b_valid_q |-> ({b_head_sum, b_head_over, b_fetch_back, b_fetch_ahead,
-                                            b_owed_back, b_owed_dec, b_tail_back} ==
-                                           sq_sums(b_ptr.tail, b_ptr.fetch, b_ptr.head,
-                                                   b_ptr.outstanding, b_cfg.qsize, b_op_q.value)))
   `HN_ASSERT(sums_plain_a, c_valid_q |-> (c_head_sum_q == DiffW'(c_ptr_q.head) + DiffW'(c_op_q.value)) &&
                                          (c_fetch_back_q == DiffW'(c_ptr_q.fetch) - DiffW'(c_op_q.value)) &&
                                          (c_tail_back_q == DiffW'(c_ptr_q.tail) + ~DiffW'(c_cfg_q.qsize)))
