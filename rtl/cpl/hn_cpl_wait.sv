@@ -177,17 +177,10 @@ module hn_cpl_wait
   assign op_ready_o = (state_q == StIdle) && !clear_i;
   assign start_peek = (state_q == StIdle) && !op_valid_i && cand_ok && !clear_i;
 
-  always_comb begin
-    list_re = 1'b0;
-    list_raddr = op_qid_i;
-    if (state_q == StIdle) begin
-      if (op_valid_i && (op_kind_i != ListRelease)) list_re = 1'b1;
-      else if (start_peek) begin
-        list_re = 1'b1;
-        list_raddr = cand_qid_q;
-      end
-    end
-  end
+  // The list word is read in every idle cycle, so the read enable does not wait
+  // for the op. Only the state that follows an op or a peek uses the word.
+  assign list_re = (state_q == StIdle);
+  assign list_raddr = op_valid_i ? op_qid_i : cand_valid_q ? cand_qid_q : '0;
 
   always_comb begin
     list_we = 1'b0;
