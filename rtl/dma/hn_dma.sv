@@ -399,6 +399,17 @@ module hn_dma
   logic [SlotW-1:0] head_slot;
   logic issue_go;
 
+  function automatic logic [CountW-1:0] plus_one(input logic [CountW-1:0] value);
+    logic [CountW-1:0] result;
+    logic carry;
+    carry = 1'b1;
+    for (int i = 0; i < int'(CountW); i++) begin
+      result[i] = value[i] ^ carry;
+      carry = carry & value[i];
+    end
+    return result;
+  endfunction
+
   assign head_slot = head_q[SlotW-1:0];
   assign issue_go  = burst_go && burst_to_engine;
 
@@ -419,12 +430,15 @@ module hn_dma
         logic [CountW-1:0] count;
         // The issue comes late from the port arbiter, so it only selects the
         // count or its increment after the delayed engine events are summed.
+        // The increment is written out bit by bit, so that it stays apart from
+        // the event sum and the issue does not enter its carry chain.
         count = slot_count_q[slot];
         if (staged_valid_q && (staged_slot_q == SlotW'(slot))) count = count + 1'b1;
         if (rd_end_valid_q && (rd_end_slot_q == SlotW'(slot))) count = count - 1'b1;
         if (filled_valid_q && (filled_slot_q == SlotW'(slot))) count = count - 1'b1;
         if (wr_end_valid_q && (wr_end_slot_q == SlotW'(slot))) count = count - 1'b1;
-        slot_count_q[slot] <= (issue_go && (burst_q.slot == SlotW'(slot))) ? count + 1'b1 : count;
+        if (issue_go && (burst_q.slot == SlotW'(slot))) count = plus_one(count);
+        slot_count_q[slot] <= count;
 
         if (rd_end_valid_q && rd_end_err_q && (rd_end_slot_q == SlotW'(slot)))
           slot_axi_err_q[slot] <= 1'b1;
