@@ -125,17 +125,17 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.004 (0.777, 0.195, 0.028 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 98.9% of lines, 97.0% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 984 s on eight cores; see `doc/verification.rst`) | `make coverage` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -102 ps, enterprise at 64 queue pairs -199 ps, enterprise at 512 queue pairs -106 ps (missed) | `make synth` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -109 ps, enterprise at 64 queue pairs -187 ps, enterprise at 512 queue pairs -164 ps (missed) | `make synth` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
-| Boot | 331,488 | 84,435 | 89,745 | 138 | -102 ps | SQ pipe consume op to the head field of the SQ pointer flop array (`u_qctx.u_sqpipe`) |
-| Enterprise, 64 queue pairs | 385,742 | 96,669 | 156,616 | 350 | -199 ps | SGL walker state to its line index (`u_prp.g_sgl.u_sgl.line_index_q`), then the interrupt aggregation array (-193 ps) |
-| Enterprise, 512 queue pairs | 450,732 | 103,537 | 184,328 | 411 | -106 ps | completion wait-list candidate to the list RAM read (`u_cpl.u_wait`) |
+| Boot | 334,069 | 84,548 | 90,052 | 138 | -109 ps | firmware event FIFO level to its storage (`u_beif.u_apb.evt_mem_q`), then the SQ pipe claim in stage C to the pointer flop array (`u_qctx.u_sqpipe.u_ptr_ram`, -65 ps) |
+| Enterprise, 64 queue pairs | 388,730 | 96,927 | 157,118 | 350 | -187 ps | SQ pointer RAM word through the stage B forward select to the availability cap (`u_qctx.u_sqpipe.c_avail8_q`), then the SGL walker's line index (`u_prp.g_sgl.u_sgl.line_index_q`, -138 ps) |
+| Enterprise, 512 queue pairs | 450,837 | 103,798 | 184,518 | 411 | -164 ps | firmware event FIFO level to its storage (`u_beif.u_apb.evt_mem_q`), then the CQ pipe's stage B fill limit (`u_qctx.u_cqpipe.c_fill_limit_q`, -142 ps) |
 
-Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says. The same paths moved by up to about 150 ps between runs during this work. In the runs before the memory macros were mapped, with the RAM wrappers as black boxes, the three builds met 533 MHz by 23, 53 and 7 ps.
+Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says. The same paths moved by up to about 170 ps between runs during this work. In the runs before the memory macros were mapped, with the RAM wrappers as black boxes, the three builds met 533 MHz by 23, 53 and 7 ps.
 
 ## Layout
 
@@ -192,8 +192,8 @@ After global routing one hold check fails at BC, from the APB write data through
 
 Each line is a listed known issue or a part not built, with its reason.
 
-- Timing misses 533 MHz before layout. `make synth` gives -102 ps (boot), -199 ps (enterprise at 64 queue pairs) and -106 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The synthesis tool reports its own estimate of -0.8 ns to -5.6 ns for the same netlists since the port delays moved onto a virtual clock for layout, so it may have built the netlists for a looser clock; a run with the earlier constraints was not repeated. This is after two rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
-- Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin, and single paths above can move by that much.
+- Timing misses 533 MHz before layout. `make synth` gives -109 ps (boot), -187 ps (enterprise at 64 queue pairs) and -164 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. Of the paths in the queue context, interrupt, completion wait-list, data mover and memory port units, the misses left are in stage B of both queue context pipes, where the RAM word, the forward select and the pointer sums share one cycle (SQ pipe availability cap and fetch sums down to -187 ps at 64 queue pairs, CQ pipe fill limit, occupied count and room down to -142 ps at 512 queue pairs), and the SQ pipe claim in stage C of the boot build. The others are in the backend interface, the SGL walker and the completion engine. The 100 ps margin that routing needs is not reached either.
+- The synthesis tool's own estimate of the layout meets the clock in the final runs by 0 to 12 ps (from 71 ps short to 66 ps spare over the runs of this work), and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit therefore come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
 - Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
