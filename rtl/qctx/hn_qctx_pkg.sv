@@ -112,9 +112,10 @@ package hn_qctx_pkg;
   endfunction
 
   // WIDE SUMS
-  // The pointer sums of both pipes are written out as carry-save rows and a
-  // prefix carry network. Plain operators there were built as ripple chains,
-  // which did not fit in stage B behind the RAM read.
+  // The SQ pipe's pointer sums are written out as carry-save rows and a prefix
+  // carry network. Plain operators there were built as ripple chains, which did
+  // not fit in stage B behind the RAM read. The CQ pipe keeps plain operators,
+  // so that its proof reads word sums.
   localparam int unsigned FastW = QCntW + 3;
 
   function automatic logic [FastW-1:0] prefix_add(input logic [FastW-1:0] a,
@@ -236,39 +237,34 @@ package hn_qctx_pkg;
   function automatic hn_cq_sums_t cq_sums(
       input logic [QIdxW-1:0] head, input logic [QIdxW-1:0] tail, input logic [QCntW-1:0] reserved,
       input logic [QSizeW-1:0] qsize, input logic [QCntW-1:0] value);
-    logic [QCntW:0] ring;  // tail less head
-    logic [QCntW:0] freed;  // new head less head
+    localparam int unsigned SumW = QCntW + 3;
     logic ring_wrap;
+    logic [SumW-1:0] limit_flat;
+    logic [SumW-1:0] limit_wrap;
+    logic [SumW-1:0] room_flat;
+    logic [SumW-1:0] room_wrap;
+    logic [SumW-1:0] short_flat;
+    logic [SumW-1:0] short_wrap;
     hn_cq_sums_t sums;
 
-    ring = (QCntW + 1)'(fast_sum(FastW'(tail), ~FastW'(head), '0, '0, '0, 3'd1));
-    freed = (QCntW + 1)'(fast_sum(FastW'(value), ~FastW'(head), '0, '0, '0, 3'd1));
-    ring_wrap = ring[QCntW];
-    sums.occupied = ring_wrap ? QCntW
-        '(fast_sum(FastW'(tail), FastW'(qsize), ~FastW'(head), '0, '0, 3'd2)) : ring[QCntW-1:0];
-    sums.released = freed[QCntW] ? QCntW
-        '(fast_sum(FastW'(value), FastW'(qsize), ~FastW'(head), '0, '0, 3'd2)) : freed[QCntW-1:0];
-    sums.head_ok = ($signed(fast_sum(FastW'(qsize), ~FastW'(value), '0, '0, '0, 3'd1)) >= 0);
-    sums.want_total = (QCntW + 1)'(fast_sum(FastW'(reserved), FastW'(value), '0, '0, '0, 3'd0));
-    sums.unreserved = (QCntW + 1)'(fast_sum(FastW'(reserved), ~FastW'(value), '0, '0, '0, 3'd1));
+    ring_wrap = (tail < head);
+    sums.occupied = ring_wrap ? QCntW'(tail) + QCntW'(qsize) + 1'b1 - QCntW'(head) :
+        QCntW'(tail) - QCntW'(head);
+    sums.released = (value < QCntW'(head)) ? value + QCntW'(qsize) + 1'b1 - QCntW'(head) :
+        value - QCntW'(head);
+    sums.head_ok = (value < QCntW'(qsize) + 1'b1);
+    sums.want_total = (QCntW + 1)'(reserved) + (QCntW + 1)'(value);
+    sums.unreserved = (QCntW + 1)'(reserved) - (QCntW + 1)'(value);
 
-    if (ring_wrap) begin
-      sums.fill_limit = (QCntW + 1)'(fast_sum(FastW'(head), ~FastW'(tail), '0, '0, '0, 3'd0));
-      sums.room = (QCntW + 1)
-          '(fast_sum(FastW'(head), ~FastW'(tail), ~FastW'(reserved), '0, '0, 3'd1));
-      sums.short_of = ($signed(fast_sum(FastW'(head), ~FastW'(tail), ~FastW'(reserved),
-                                        ~FastW'(value), '0, 3'd2)) < 0);
-    end else begin
-      sums.fill_limit = (QCntW + 1)
-          '(fast_sum(FastW'(qsize), FastW'(head), ~FastW'(tail), '0, '0, 3'd1));
-      sums.room = (QCntW + 1)
-          '(fast_sum(FastW'(qsize), FastW'(head), ~FastW'(tail), ~FastW'(reserved), '0, 3'd2));
-      sums.short_of = ($signed(
-          fast_sum(
-              FastW'(qsize), FastW'(head), ~FastW'(tail), ~FastW'(reserved), ~FastW'(value), 3'd3
-          )
-      ) < 0);
-    end
+    limit_flat = SumW'(qsize) + SumW'(head) - SumW'(tail);
+    limit_wrap = SumW'(head) - SumW'(tail) - SumW'(1);
+    room_flat = SumW'(qsize) + SumW'(head) - SumW'(tail) - SumW'(reserved);
+    room_wrap = SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(1);
+    short_flat = SumW'(qsize) + SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(value);
+    short_wrap = SumW'(head) - SumW'(tail) - SumW'(reserved) - SumW'(value) - SumW'(1);
+    sums.fill_limit = (QCntW + 1)'(ring_wrap ? limit_wrap : limit_flat);
+    sums.room = (QCntW + 1)'(ring_wrap ? room_wrap : room_flat);
+    sums.short_of = ring_wrap ? short_wrap[SumW-1] : short_flat[SumW-1];
     return sums;
   endfunction
 
