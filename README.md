@@ -127,7 +127,7 @@ The targets are the requirements' figures.
 | Line and branch coverage of `rtl/`, both builds | 90% each | 98.9% of lines, 97.0% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 984 s on eight cores; see `doc/verification.rst`) | `make coverage` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -109 ps, enterprise at 64 queue pairs -187 ps, enterprise at 512 queue pairs -164 ps (missed) | `make synth` |
 
-`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
+`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the RTL before the CQ pipe's stage B sums went back to plain operators, a change that was not synthesized again. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
