@@ -113,12 +113,15 @@ module hn_intr
   logic s0_valid;
   intr_op_e s0_op;
   logic [VecW-1:0] s0_vec;
+  logic s0_due;  // due bit of the stage 0 vector after this cycle's updates
 
   logic s1_valid_q;
   intr_op_e s1_op_q;
   logic [VecW-1:0] s1_vec_q;
+  logic s1_due_q;  // due bit of the stage 1 vector, updates included
   logic fwd_valid_q;
   logic [VecW-1:0] fwd_vec_q;
+  logic fwd_sel_q;  // stage 1 reads the word written in the cycle before
   intr_agg_t fwd_data_q;
   intr_agg_t agg_rdata;
   intr_agg_t agg_cur;
@@ -161,14 +164,17 @@ module hn_intr
       s1_valid_q <= 1'b0;
       s1_op_q <= OpInit;
       s1_vec_q <= '0;
+      s1_due_q <= 1'b0;
       fwd_valid_q <= 1'b0;
       fwd_vec_q <= '0;
+      fwd_sel_q <= 1'b0;
       fwd_data_q <= '0;
     end else if (clear) begin
       agg_init_q  <= 1'b1;
       init_idx_q  <= '0;
       s1_valid_q  <= 1'b0;
       fwd_valid_q <= 1'b0;
+      fwd_sel_q   <= 1'b0;
     end else begin
       if (agg_init_q) begin
         init_idx_q <= init_idx_q + 1'b1;
@@ -180,27 +186,54 @@ module hn_intr
       s1_valid_q <= s0_valid;
       s1_op_q <= s0_op;
       s1_vec_q <= s0_vec;
+      s1_due_q <= s0_due;
       fwd_valid_q <= agg_we;
       fwd_vec_q <= s1_vec_q;
+      fwd_sel_q <= agg_we && (s1_vec_q == s0_vec);
       fwd_data_q <= agg_new;
     end
   end
 
-  assign agg_cur = (fwd_valid_q && (fwd_vec_q == s1_vec_q)) ? fwd_data_q : agg_rdata;
+  assign agg_cur = fwd_sel_q ? fwd_data_q : agg_rdata;
 
   // COUNT AND TIMER
+  // The end tick is reached when the wrapping difference of the tick and the
+  // end tick is not negative. Its sign takes the borrow of the low bits from a
+  // prefix network, because a plain subtract was built as a ripple chain.
+  function automatic logic tick_reached(input logic [TickW-1:0] now,
+                                        input logic [TickW-1:0] due_at);
+    logic [TickW-2:0] borrow;
+    logic [TickW-2:0] pass;
+    borrow = ~now[TickW-2:0] & due_at[TickW-2:0];
+    pass   = ~(now[TickW-2:0] ^ due_at[TickW-2:0]);
+    for (int span = 1; span < int'(TickW) - 1; span = span * 2) begin
+      for (int i = int'(TickW) - 2; i >= span; i--) begin
+        borrow[i] = borrow[i] | (pass[i] & borrow[i-span]);
+        pass[i]   = pass[i] & pass[i-span];
+      end
+    end
+    return !(now[TickW-1] ^ due_at[TickW-1] ^ borrow[TickW-2]);
+  endfunction
+
+  // The timer and threshold checks are made on the RAM word and on the
+  // forwarded word side by side, and the forward select comes last.
   logic [8:0] count_inc;
-  logic [TickW-1:0] past_due;
   logic timer_done;
+  logic count_full;
   logic s1_due;
   logic fire_valid;
   logic m1_valid_q;
 
   // The tick count wraps, so the end tick counts as reached for half the range
   assign count_inc = {1'b0, agg_cur.count} + 9'd1;
-  assign past_due = tick_q - agg_cur.due;
-  assign timer_done = !past_due[TickW-1];
-  assign s1_due = due_q[s1_vec_q];
+  assign timer_done = fwd_sel_q ? tick_reached(
+      tick_q, fwd_data_q.due
+  ) : tick_reached(
+      tick_q, agg_rdata.due
+  );
+  assign count_full = fwd_sel_q ? (fwd_data_q.count >= fw_cfg_i.coal_thr) :
+      (agg_rdata.count >= fw_cfg_i.coal_thr);
+  assign s1_due = s1_due_q;
   assign vec_allowed = cfg_msix_enable_i && !cfg_msix_mask_i && !mask_q[s1_vec_q];
 
   // An entry that arrives while its vector has a message due is covered by
@@ -220,7 +253,7 @@ module hn_intr
         OpEntry: begin
           if (!s1_due) begin
             agg_we = 1'b1;
-            if (count_inc > {1'b0, fw_cfg_i.coal_thr}) begin
+            if (count_full) begin
               s1_fire = 1'b1;
               agg_new = '0;
             end else begin
@@ -332,6 +365,7 @@ module hn_intr
   logic [EntryBits-1:0] w1_entry;
 
   logic msg_issue;
+  logic msg_read;
   logic [VecW-1:0] m1_vec_q;
   logic msix_valid_q;
   logic [VecW-1:0] msix_vec_q;
@@ -370,7 +404,7 @@ module hn_intr
       tbl_addr = w1_vec_q;
     end else if (win_take && win_table) begin
       tbl_req = 1'b1;
-    end else if (msg_issue) begin
+    end else if (msg_read) begin
       tbl_req  = 1'b1;
       tbl_addr = fire_vec;
     end
@@ -445,9 +479,13 @@ module hn_intr
   assign msix_take = msix_valid_q && msix_ready_i;
 
   // A due message that may not go out parks in the PBA, and one that finds
-  // posting stopped is dropped, its vector staying due until the clear.
-  assign msg_issue = fire_valid && ctrl_i.post_en && head_allowed && !tbl_init_q && !win_take &&
-      !w1_write && !m1_valid_q && (!msix_valid_q || msix_ready_i) && !clear;
+  // posting stopped is dropped, its vector staying due until the clear. The
+  // head's entry is read before its mask is known, so the table address does
+  // not wait for the mask lookup. Nothing takes the data of a read that does
+  // not issue.
+  assign msg_read = fire_valid && ctrl_i.post_en && !tbl_init_q && !win_take && !w1_write &&
+      !m1_valid_q && (!msix_valid_q || msix_ready_i) && !clear;
+  assign msg_issue = msg_read && head_allowed;
   assign fire_pop = msg_issue || (fire_valid && (!ctrl_i.post_en || !head_allowed) && !clear);
   assign m1_offer = m1_valid_q && m1_allowed && ctrl_i.post_en;
 
@@ -474,8 +512,17 @@ module hn_intr
   end
 
   assign msix_valid_o = msix_valid_q;
-  assign msix_addr_o  = msix_addr_q;
-  assign msix_data_o  = msix_data_q;
+  assign msix_addr_o = msix_addr_q;
+  assign msix_data_o = msix_data_q;
+
+  assign s0_due = (s1_fire && (s1_vec_q == s0_vec)) ||
+      (due_q[s0_vec] && !(m1_offer && (m1_vec_q == s0_vec)));
+
+  // A parked head is decoded per vector against that vector's own mask bit,
+  // so the PBA write does not wait for the lookup of the head's mask.
+  logic [VecSpace-1:0] vec_open;
+
+  assign vec_open = {VecSpace{cfg_msix_enable_i && !cfg_msix_mask_i}} & ~mask_q;
 
   // FLAG UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -491,7 +538,10 @@ module hn_intr
       end else begin
         // A newer due message of the vector keeps the bit until it goes out too.
         if (msix_take && !due_q[msix_vec_q]) pba_q[msix_vec_q] <= 1'b0;
-        if (fire_valid && ctrl_i.post_en && !head_allowed) pba_q[fire_vec] <= 1'b1;
+        for (int v = 0; v < int'(NumVectors); v++) begin
+          if (fire_valid && ctrl_i.post_en && (fire_vec == VecW'(v)) && !vec_open[v])
+            pba_q[v] <= 1'b1;
+        end
         if (m1_valid_q && ctrl_i.post_en && !m1_allowed) pba_q[m1_vec_q] <= 1'b1;
         if (m1_offer) due_q[m1_vec_q] <= 1'b0;
         if (s1_fire) due_q[s1_vec_q] <= 1'b1;
@@ -528,6 +578,14 @@ module hn_intr
   `HN_ASSERT(fire_fifo_never_overflows_a, fire_push |-> fire_push_ready)
   `HN_ASSERT(one_rsp_per_req_a, win_take |=> win_rsp_valid_o)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
+  `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
+  `HN_ASSERT(timer_done_a, s1_valid_q && (s1_op_q == OpSweep) |-> (timer_done == ($signed
+                           (TickW'(tick_q - agg_cur.due)) >= 0)))
+  `HN_ASSERT(fwd_sel_a, fwd_sel_q == (fwd_valid_q && (fwd_vec_q == s1_vec_q)))
+  `HN_ASSERT(
+      count_full_a,
+      s1_valid_q && (s1_op_q == OpEntry) |-> (count_full == (count_inc > {1'b0, fw_cfg_i.coal_thr})))
+  `HN_ASSERT(s1_due_lookup_a, s1_valid_q |-> (s1_due_q == due_q[s1_vec_q]))
   `HN_ASSERT(resend_only_parked_a, s1_resend |-> pba_q[s1_vec_q] && s1_due)
   `HN_COVER(park_c, fire_valid && ctrl_i.post_en && !head_allowed)
   `HN_COVER(resend_c, s1_resend)

@@ -125,6 +125,9 @@ module hn_qctx_cqpipe
   logic b_qvalid;
   logic [SizeW-1:0] b_size;
   logic [SizeW-1:0] b_occupied;
+  logic [DiffW-1:0] b_fill_limit;
+  logic [DiffW-1:0] b_room;
+  logic b_short;
   logic [SizeW-1:0] b_released;
   logic b_head_ok;
   logic [DiffW-1:0] b_want_total;
@@ -166,16 +169,17 @@ module hn_qctx_cqpipe
   );
 
   assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
-  // Distances around the ring, each one sum deep, with the wrap picked by a compare
-  assign b_occupied = (b_ptr.tail < b_ptr.head) ?
-      SizeW'(b_ptr.tail) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
-      SizeW'(b_ptr.tail) - SizeW'(b_ptr.head);
-  assign b_released = (b_op_q.value < SizeW'(b_ptr.head)) ?
-      SizeW'(b_op_q.value) + SizeW'(b_cfg.qsize) + 1'b1 - SizeW'(b_ptr.head) :
-      SizeW'(b_op_q.value) - SizeW'(b_ptr.head);
-  assign b_head_ok = (b_op_q.value < b_size);
-  assign b_want_total = DiffW'(b_ptr.reserved) + DiffW'(b_op_q.value);
-  assign b_unreserved = DiffW'(b_ptr.reserved) - DiffW'(b_op_q.value);
+  hn_cq_sums_t b_sums;
+
+  assign b_sums = cq_sums(b_ptr.head, b_ptr.tail, b_ptr.reserved, b_cfg.qsize, b_op_q.value);
+  assign b_occupied = b_sums.occupied;
+  assign b_released = b_sums.released;
+  assign b_head_ok = b_sums.head_ok;
+  assign b_want_total = b_sums.want_total;
+  assign b_unreserved = b_sums.unreserved;
+  assign b_fill_limit = b_sums.fill_limit;
+  assign b_room = b_sums.room;
+  assign b_short = b_sums.short_of;
   assign b_tail_inc = SizeW'(b_ptr.tail) + 1'b1;
   assign b_offset = b_cfg.wide ? {b_ptr.tail, 5'd0} : {1'b0, b_ptr.tail, 4'd0};
   // Carry select on the upper base bits, which the offset never reaches
@@ -197,6 +201,9 @@ module hn_qctx_cqpipe
   hn_walk_view_t c_view_q;
   logic [SizeW-1:0] c_size_q;
   logic [SizeW-1:0] c_occupied_q;
+  logic [DiffW-1:0] c_fill_limit_q;
+  logic [DiffW-1:0] c_room_q;
+  logic c_short_q;
   logic [SizeW-1:0] c_released_q;
   logic c_head_ok_q;
   logic [DiffW-1:0] c_want_total_q;
@@ -218,6 +225,9 @@ module hn_qctx_cqpipe
       c_view_q <= '0;
       c_size_q <= '0;
       c_occupied_q <= '0;
+      c_fill_limit_q <= '0;
+      c_room_q <= '0;
+      c_short_q <= 1'b0;
       c_released_q <= '0;
       c_head_ok_q <= 1'b0;
       c_want_total_q <= '0;
@@ -238,6 +248,9 @@ module hn_qctx_cqpipe
         c_view_q <= b_view;
         c_size_q <= b_size;
         c_occupied_q <= b_occupied;
+        c_fill_limit_q <= b_fill_limit;
+        c_room_q <= b_room;
+        c_short_q <= b_short;
         c_released_q <= b_released;
         c_head_ok_q <= b_head_ok;
         c_want_total_q <= b_want_total;
@@ -302,11 +315,10 @@ module hn_qctx_cqpipe
   // A pointer for a deleted, recreated or reset queue is dropped
   assign c_page_stale = (c_op_q.kind == CqOpPage) && !c_page_live && (c_page_tag.epoch == epoch);
 
-  // Room is size - 1 - occupied - reserved. Both the grant and the new reserved
-  // count come from sums prepared in stage B, so this stage is one subtract deep.
-  assign c_fill_limit = DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q);
-  assign c_room = c_fill_limit - DiffW'(c_ptr_q.reserved);
-  assign c_take_all = !c_fill_limit[DiffW-1] && (c_want_total_q <= c_fill_limit);
+  // Room is size - 1 - occupied - reserved
+  assign c_fill_limit = c_fill_limit_q;
+  assign c_room = c_room_q;
+  assign c_take_all = !c_fill_limit[DiffW-1] && !c_short_q;
 
   always_comb begin
     if (c_take_all) begin
@@ -605,6 +617,12 @@ module hn_qctx_cqpipe
   `HN_ASSERT(
       reserved_after_in_room_a,
       c_valid_q && c_qvalid_q && c_ptr_we && (c_op_q.kind == CqOpReserve || c_op_q.kind == CqOpUnreserve) |-> (DiffW'(c_occupied_q) + DiffW'(c_ptr_new.reserved) <= DiffW'(c_cfg_q.qsize)))
+  `HN_ASSERT(
+      ring_sums_a,
+      c_valid_q |-> (c_occupied_q == ((c_ptr_q.tail < c_ptr_q.head) ? SizeW'(c_ptr_q.tail) + SizeW'(c_cfg_q.qsize) + 1'b1 - SizeW'(c_ptr_q.head) : SizeW'(c_ptr_q.tail) - SizeW'(c_ptr_q.head))) && (c_released_q == ((c_op_q.value < SizeW'(c_ptr_q.head)) ? SizeW'(c_op_q.value) + SizeW'(c_cfg_q.qsize) + 1'b1 - SizeW'(c_ptr_q.head) : SizeW'(c_op_q.value) - SizeW'(c_ptr_q.head))) && (c_head_ok_q == (c_op_q.value < c_size_q)) && (c_want_total_q == DiffW'(c_ptr_q.reserved) + DiffW'(c_op_q.value)) && (c_unreserved_q == DiffW'(c_ptr_q.reserved) - DiffW'(c_op_q.value)))
+  `HN_ASSERT(
+      fill_sums_a,
+      c_valid_q && c_qvalid_q |-> (c_fill_limit == DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q)) && (c_room == c_fill_limit - DiffW'(c_ptr_q.reserved)) && (c_take_all == (!c_fill_limit[DiffW-1] && (c_want_total_q <= c_fill_limit))))
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
 
