@@ -35,6 +35,3 @@ EQUIV_RUN = tools/eqcheck.sh
 
 # Commands the layout target needs
 PNR_TOOLS = gatesyn laypnr poppy eqcheck
-
-# Layout flow variables of the router: virtual clocks follow the clock tree
-LAYOUT_FLOW_VARS = PNR_ALIGN_VIRTUAL_CLOCKS=1 PRE_CTS_TCL=$(abspath tools/layout_follow_clocks.tcl)
