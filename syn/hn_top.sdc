@@ -4,10 +4,17 @@ create_clock -name clk -period $clk_period [get_ports clk_i]
 
 # The port delays are given against a virtual copy of clk, which stands for the
 # registers on the far side. Their tree is taken to be as long as this block's
-# own, so layout has the virtual clock follow the insertion delay of clk, and
-# the tree does not count against the ports.
+# own. Once the tree is built, layout measures the port delays from the clock
+# pin of one register of this block (syn/pnr/ports_on_tree.tcl), so that the
+# tree does not count against the ports at either corner.
 create_clock -name clk_io -period $clk_period
-set_clock_uncertainty 50 [get_clocks {clk clk_io}]
+
+# UNCERTAINTY
+# Setup keeps 40 ps for the jitter of the clock source between two edges and
+# 10 ps for the clock wires, which are estimated until routing. A hold check
+# launches and captures on the same edge, so the jitter does not count there.
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 10 [get_clocks {clk clk_io}]
 
 # PORT DELAYS
 # Every interface of the controller is registered on the far side, in the PCIe

@@ -32,4 +32,9 @@ export PLACE_DENSITY ?= 0.60
 # before it time data pins only.
 export PRE_FLOORPLAN_TCL = $(PNR_HOOKS)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_HOOKS)/data_pins_only.tcl
+
+# The port delays move from the virtual clock onto the clock tree before it is
+# built, so that the WC and BC corners each time the ports with their own
+# insertion delay.
+export PRE_CTS_TCL = $(PNR_HOOKS)/ports_on_tree.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_HOOKS)/figures.tcl

@@ -11,7 +11,7 @@ PNR_REPORTS = $(PNR_DIR)/$*/reports/asap7/$*/base
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_DIR)/$* \
-  OPENROAD_EXE=$(LAYOUT_EXE) $(LAYOUT_FLOW_VARS) NUM_CORES=$(PNR_NUM_CORES) \
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_NUM_CORES) \
   PNR_DESIGN=$* PNR_NETLIST=$(abspath $(BUILD))/syn/$*/hn_top.v \
   PNR_SDC=$(abspath syn/hn_top.sdc) PNR_MACROS="$(SYN_MACROS)" PNR_HOOKS=$(abspath syn/pnr)
 
