@@ -7,5 +7,6 @@
 ../tb/tb_hn_ftl.sv
 ../tb/tb_hn_fw.sv
 ../tb/tb_hn_msix.sv
+../tb/tb_hn_cover.sv
 ../tb/tb_hn_top.sv
 tb_hn_xcheck.sv
