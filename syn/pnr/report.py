@@ -27,19 +27,27 @@ def fail(message):
     sys.exit(1)
 
 
-def read_figures(path):
+# Slacks of the steps before routing, as written by corner_slacks.tcl
+STEP_FIGURES = {}
+for corner in CORNERS:
+    STEP_FIGURES[f"setup_slack_ps_{corner}"] = float
+    STEP_FIGURES[f"hold_slack_ps_{corner}"] = float
+STEPS = (("cts", "after the clock tree"), ("grt", "after global routing"))
+
+
+def read_figures(path, names=FIGURES):
     if not path.is_file():
         fail(f"missing report {path}")
     figures = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         words = line.split()
-        if len(words) != 2 or words[0] not in FIGURES:
+        if len(words) != 2 or words[0] not in names:
             fail(f"{path}:{number}: unparsed line: {line!r}")
         try:
-            figures[words[0]] = FIGURES[words[0]](words[1])
+            figures[words[0]] = names[words[0]](words[1])
         except ValueError:
             fail(f"{path}:{number}: unparsed value: {line!r}")
-    missing = sorted(set(FIGURES) - set(figures))
+    missing = sorted(set(names) - set(figures))
     if missing:
         fail(f"{path}: missing figures: {' '.join(missing)}")
     return figures
@@ -63,6 +71,7 @@ def main():
     if len(sys.argv) != 2:
         fail("usage: report.py REPORTS_DIR")
     reports = Path(sys.argv[1])
+    steps = {step: read_figures(reports / f"{step}_corners.rpt", STEP_FIGURES) for step, _ in STEPS}
     figures = read_figures(reports / "6_figures.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
 
@@ -74,12 +83,17 @@ def main():
         ("router DRC violations", f"{drc}"),
         ("unrouted nets", f"{figures['unrouted_nets']}"),
     ]
+    for step, when in STEPS:
+        for corner in CORNERS:
+            slacks = steps[step]
+            rows.append((f"setup / hold {corner} {when}",
+                         f"{slacks[f'setup_slack_ps_{corner}']:.1f} / {slacks[f'hold_slack_ps_{corner}']:.1f} ps"))
     for corner in CORNERS:
         rows.append((f"worst setup slack {corner}", f"{figures[f'setup_slack_ps_{corner}']:.1f} ps"))
         rows.append((f"worst hold slack {corner}", f"{figures[f'hold_slack_ps_{corner}']:.1f} ps"))
     rows.append(("failing endpoints", f"setup {figures['setup_violations']}, hold {figures['hold_violations']}"))
     for name, value in rows:
-        print(f"  {name:<26} {value}")
+        print(f"  {name:<42} {value}")
 
     misses = []
     if drc:
