@@ -13,13 +13,7 @@ export SDC_FILE = $(PNR_SDC)
 export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-
-# The register file macros have a pin every 0.144 um on M4 along one long edge,
-# and M1 to M4 are blocked over the macro beside them, so every pin net leaves
-# through the channel between two macros. A channel of 2 to 3 um left thousands
-# of spacing violations at these pins after detailed routing, so each macro
-# keeps a halo of 5 um at its sides.
-export MACRO_PLACE_HALO = 5 2
+export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
 export CORNER = WC
@@ -28,8 +22,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The wider macro channels take about 34,000 um2 of the core from the cells.
-export CORE_UTILIZATION ?= 42
+export CORE_UTILIZATION ?= 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
