@@ -1,10 +1,8 @@
-# The SDC times the ports against the virtual clock clk_io, which has no tree. Once
-# the tree is built, a virtual clock can take only one latency for both corners,
-# and the ports would then lose the gap between the WC and the BC insertion delay
-# in every check. Before the tree is built the port delays are therefore moved
-# onto clk, measured from the clock pin of the register nearest the middle of the
-# core, so that each corner, early and late, takes its own arrival there. This
-# holds if the registers on the far side have a tree as long as this block's own.
+# A virtual clock has one latency for both corners, so once the tree is built the
+# ports would lose the gap between the WC and BC insertion delays. The port delays
+# move onto clk, measured from the clock pin of the register nearest the middle of
+# the core, so that each corner times them with its own arrival there.
+
 set virtual_clock clk_io
 set block_clock clk
 
