@@ -145,7 +145,7 @@ The boot build and the enterprise build at 64 queue pairs are placed and routed 
 |---|---|
 | synth | synthesis with its inner stages, which guide the equivalence checker |
 | layout | the flow reaches GDS |
-| report | `syn/pnr/report.py` reads the flow's reports: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC |
+| report | `syn/pnr/report.py` reads the flow's reports: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC. It also prints the worst slacks of each corner after the clock tree and after global routing |
 | equiv | the equivalence checker proves the routed netlist equal to the RTL |
 | gate_smoke | the synthesis netlist with the platform's cell models and the macro models passes the top-level `smoke` test |
 | gate_xcheck | started from X, the synthesis netlist leaves reset with every valid, ready and `fw_irq_o` known (`dv/gate/tb_hn_xcheck.sv`) |
@@ -156,37 +156,41 @@ We changed these flow settings from their defaults:
 
 - `CORE_UTILIZATION` 50 with aspect ratio 1, `PLACE_DENSITY` 0.60, `MACRO_PLACE_HALO` 2 2, and `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
 - Recovery and removal checks are off in the floorplan and global placement steps (`syn/pnr/data_pins_only.tcl`), because the reset net stays unbuffered until repair_design after global placement.
-- The port delays are given against a virtual clock, `clk_io`, which follows the clock tree's insertion delay during layout. With the delays on `clk` itself, the first layout saw the tree's insertion delay (about 520 ps at WC) as a hold miss of up to 531 ps at the inputs, and the hold repair had inserted about 30,000 buffers when it was stopped.
+- The port delays are given against a virtual clock, `clk_io`, with separate minimum and maximum values on every port. Before the clock tree is built, `syn/pnr/ports_on_tree.tcl` moves them onto `clk`, measured from the clock pin of the register nearest the middle of the core (`-reference_pin`). Each corner then launches and captures the ports with its own insertion delay, early and late. A virtual clock can hold one latency for both corners only, and in the first layout the gap between them (282 ps at BC against 577 ps at WC) was lost at every port. With the delays on `clk` at its root, the first layout had read the whole insertion delay as a hold miss at the inputs.
+- Setup checks have 50 ps of clock uncertainty (40 ps of jitter and 10 ps for the clock wires, which are estimated until routing). Hold checks have 10 ps, because launch and capture share one edge, so the jitter does not count. With 50 ps on hold as well, the first layout inserted 74,156 hold buffers at the clock tree step.
 
 ### Layout results
 
-Neither layout has reached GDS yet, and the pass criteria are not met. The boot build was laid out whole through detailed routing, which ended with 6,686 violations (475 of them shorts) once their count stopped falling. The final report step then failed, because extraction refuses a layout with shorts, so no GDS and no figures report were written. Its run was stopped once at the clock tree step to move the port delays onto the virtual clock and went on from the placed design (`make pnr-resume-boot`), because the steps before the clock tree time with ideal clocks and are the same under both SDCs. The enterprise build at 64 queue pairs was synthesized and passed both gate-level runs, but its layout was not started, because layouts run one at a time and the boot layout had not finished. The build machine was shared, with a load of 30 to 50 on eight cores, and the layout process got about half a core of the four it asked for.
+Neither layout meets the pass criteria yet. Timing of the boot build closes at both corners after the clock tree and after global routing, and that of the enterprise build after the clock tree. Detailed routing leaves thousands of spacing violations at the pins of the register file macros, so no layout has reached GDS.
 
-| Figure | Target | Boot, whole | Enterprise at 64 queue pairs | Make target |
-|---|---|---|---|---|
-| Cells in the synthesis netlist | | 327,245 (83,990 registers), 138 macros | 379,519 (95,495 registers), 350 macros | `make pnr-synth-NAME` |
-| Cells after the clock tree step | | 444,802 with taps and hold buffers, 138 macros | not laid out | `make pnr-resume-boot` |
-| Die | | 425.7 x 425.7 um at 50% utilization | not laid out | `make pnr-layout-boot` |
-| Worst setup slack, WC, after detailed placement (ideal clock) | 0 ps or more | -190.6 ps (`fw_apb_paddr_i` to `fw_apb_pslverr_o`) | not laid out | `make pnr-layout-boot` |
-| Worst setup slack after the clock tree step | 0 ps or more | -225.1 ps, 33 endpoints (same path) | not laid out | `make pnr-resume-boot` |
-| Shortest clock period of register to register paths after the clock tree step | 1,876 ps | 1,862.8 ps (536.8 MHz) | not laid out | `make pnr-resume-boot` |
-| Worst hold slack after the clock tree step | 0 ps or more | -84.2 ps, 18,488 endpoints, after 74,156 hold buffers | not laid out | `make pnr-resume-boot` |
-| Worst setup slack after global routing | 0 ps or more | -226.5 ps, 35 endpoints (`fw_apb_paddr_i` to `fw_apb_pslverr_o`, WC) | not laid out | `make pnr-resume-boot` |
-| Shortest clock period of register to register paths after global routing | 1,876 ps | 1,747.3 ps (572.3 MHz) | not laid out | `make pnr-resume-boot` |
-| Worst hold slack after global routing | 0 ps or more | -108.8 ps, one endpoint (`fw_apb_pwdata_i` to `fw_apb_pslverr_o`, BC) | not laid out | `make pnr-resume-boot` |
-| Router DRC violations at the end of detailed routing | 0 | 6,686 (2,895 metal spacing, 1,396 and 1,094 end of line, 574 corner spacing, 475 shorts, 243 cut spacing, 9 cut shorts), down from 36,026 after the first pass | not laid out | `make pnr-resume-boot` |
-| Unrouted nets | 0 | not measured (the final report step failed) | not laid out | `make pnr` |
-| Equivalence of the routed netlist | proved | not run (no time was left) | not run | `make pnr` |
-| Equivalence of the synthesis netlist | proved | no answer (exit 2) in 3,600 s, with 4,469 registers of the RTL paired with none of the netlist | not run | `make pnr-equiv-boot PNR_EQUIV_NETLIST=...` |
-| Top-level `smoke` test on the synthesis netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
-| Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same | `make pnr-gate_xcheck-NAME` |
+Synthesis builds for the given clock. Its own estimate of the layout meets 1,876 ps by 2 ps (boot) and 4 ps (enterprise at 64 queue pairs), and it reports no relaxed clock. The -826 ps and -906 ps of its result summary are timed with ideal clocks and wires by fan-out, before any buffering, so the virtual clock of the port delays needs no change for synthesis.
 
-The setup miss is the combinational path from the APB address through the register decode of `hn_beif` to `fw_apb_pslverr_o`. The input and output delays take 938 ps of the 1,826 ps that the uncertainty leaves, so it must be registered in the RTL. The RTL now drives `pready`, `prdata` and `pslverr` from registers, but the layout has not been run again since. Register to register paths meet the clock with margin after global routing.
+The boot build was laid out twice with the constraints above. Run A has the settings above (2 um macro halo, 50% utilization). Run B had a 5 um halo at the sides of each macro and 42% utilization, to widen the channels between the macros on their pin side from 2.1 um to 5.1 um. Both runs were stopped in detailed routing once it was clear the count would not reach zero. The enterprise build at 64 queue pairs has run A's settings.
 
-After global routing one hold check fails at BC, from the APB write data through the same combinational logic to `fw_apb_pslverr_o`. A path from port to port is launched and captured by the virtual clock, whose one latency spans both corners (see below), so it reads about 300 ps of skew. Registering the response removes this path too. We found two more things about hold, both from the constraints:
+| Figure | Target | Boot, run A | Boot, run B | Enterprise at 64 queue pairs | Make target |
+|---|---|---|---|---|---|
+| Cells in the synthesis netlist | | 331,488 (84,435 registers), 138 macros | the same | 385,397 (96,669 registers), 350 macros | `make pnr-synth-NAME` |
+| Die | | 426.8 x 426.8 um | 465.3 x 465.3 um | 565.7 x 565.7 um | `make pnr-layout-NAME` |
+| Clock tree insertion delay and skew, as the clock tree step reports them | | 489 to 519 ps, 30 ps | 449 to 496 ps, 47 ps | 625 to 715 ps, 90 ps | `make pnr-layout-NAME` |
+| Cells after the clock tree step, with taps, tree and hold buffers | | 376,848 and 138 macros (1,869 hold buffers) | 400,772 and 138 macros (1,770 hold buffers) | 480,867 and 350 macros (2,929 hold buffers) | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | 323.3 ps (WC) / 0.1 ps (BC), worst of both corners | WC 354.2 / 31.3 ps, BC 821.1 / 0.5 ps | WC 172.7 / 45.4 ps, BC 733.9 / 1.0 ps | `make pnr-layout-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | 323.1 ps (WC) / 1.2 ps (BC), worst of both corners, after 4,184 more hold buffers | WC 353.2 / 30.8 ps, BC 818.7 / 14.2 ps, after 1,479 more hold buffers | WC 80.4 / 26.7 ps, BC 669.6 / -5.2 ps (2 endpoints), after 3,457 more hold buffers | `make pnr-layout-NAME` |
+| Shortest clock period of register to register paths after global routing | 1,876 ps | 1,552.9 ps | 1,522.8 ps | 1,795.6 ps | `make pnr-layout-NAME` |
+| Global routing overflow | | 146 tracks on 145 edges, within the layers' reserve | 36 tracks on 36 edges, within the reserve | 14,757 tracks on 11,461 edges, within the reserve, with 1% of the die above what detailed routing can fill | `make pnr-layout-NAME` |
+| Router DRC violations in detailed routing | 0 | 31,425 after the first pass, 4,659 after the sixth | 33,571 after the first pass, 7,076 after the fifth | 77,377 after the first pass | `make pnr-layout-NAME` |
+| Run time to the end of global routing (4 cores, shared machine) | | 31 minutes | 22 minutes | 40 minutes | `make pnr-layout-NAME` |
+| Unrouted nets, timing after routing, GDS | | not reached | not reached | not reached | `make pnr-report-NAME` |
+| Equivalence of the routed netlist | proved | not run (no routed netlist) | not run | not run | `make pnr-equiv-NAME` |
+| Top-level `smoke` test on the synthesis netlist | PASS | PASS | the same netlist | PASS | `make pnr-gate_smoke-NAME` |
+| Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same netlist | the same | `make pnr-gate_xcheck-NAME` |
 
-- The SDC's 50 ps clock uncertainty counts for hold as well, so a path from one register to the next with less delay than that misses hold. After the clock tree the first layout found 65,816 endpoints that miss hold (`make pnr-layout-boot`), and in the second run the clock tree step counts 74,156 hold buffers and the global routing step 27,260. A hold uncertainty without the clock's jitter is the next thing to try.
-- The virtual clock has one latency for both corners (282 ps early, 577 ps late, from the fastest arrival at BC to the slowest at WC), so ports read worse than they are. The hold repair of the second run began with its worst miss, 289 ps, at `u_regs.id_q`, which is loaded from `s_axi_awid_i` and `s_axi_arid_i`. One timing mode per corner would give each corner its own latency.
+No path from or to a port misses after the clock tree. In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, from `u_trk.u_out.u_sent_fifo.mem_q` to the inputs of the `u_trk.u_rec_ram` register file macros, whose typical model asks 50 ps of hold at both corners. Global routing of this build is also far more crowded than that of the boot build, with 350 macros (101,753 um2, a third of the core) against 138 in the boot build. The registered APB response removed the worst setup and hold paths of the first layout, and the separate hold uncertainty and the port delays on the tree brought the hold buffers at the clock tree step from 74,156 to 1,869.
+
+Most of the routing violations are spacing violations on M4 against fixed shapes at the pins of the `fakeregfile_128x64` macros (5,904 of 7,076 in run B after its fifth pass, 5,900 of them at these macros). They fall on the signal pins that lie within 0.024 um of the macro's own M4 power pins, which begin 0.048 um inside the pin edge, at about one violation per such pin and macro. We have not solved this:
+
+- Wider channels between the macros did not help (run B against run A).
+- Two trials of detailed routing on run B's global route left as many violations. With the pin vias kept inside the pins (`VIA_IN_PIN_MIN_LAYER` and `VIA_IN_PIN_MAX_LAYER` at M4) the first three passes gave the same counts, and with wires allowed off the tracks the fifth pass left 7,098.
+- A single register file macro with every pin connected routes clean in a small trial, also with a 5 um halo and its loads far away, so the cause is in how the router reaches these pins in the full design.
 
 ## Known issues
 
@@ -195,7 +199,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - Timing misses 533 MHz before layout. `make synth` gives -102 ps (boot), -199 ps (enterprise at 64 queue pairs) and -106 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The synthesis tool reports its own estimate of -0.8 ns to -5.6 ns for the same netlists since the port delays moved onto a virtual clock for layout, so it may have built the netlists for a looser clock; a run with the earlier constraints was not repeated. This is after two rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
 - Synthesis results move by up to about 150 ps between runs as unrelated logic changes, so slack under 100 ps is not a safe margin, and single paths above can move by that much.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
-- Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
+- Neither layout has reached GDS (see the layout results). Detailed routing of the boot build leaves thousands of spacing violations at the pins of the register file macros, so its timing after routing and its unrouted net count are not measured and there is no routed netlist to check for equivalence. The enterprise build at 64 queue pairs has the same macros. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s in an earlier run.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
 - The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written, and the completion engine is not proved. The CQ pipe is proved without a bound, in the boot build only. In the last CI run `make formal` ended with 15 passed and 0 failed in 318 s, the tracker bound taking 303 s. The m09 miter no longer closes on the retimed SGL walker, so `make formal` leaves it out and m09 is listed as a survivor again.
 - Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
