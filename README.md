@@ -165,7 +165,7 @@ Neither layout meets the pass criteria yet. Timing of the boot build closes at b
 
 Synthesis builds for the given clock. Its own estimate of the layout meets 1,876 ps by 2 ps (boot) and 4 ps (enterprise at 64 queue pairs), and it reports no relaxed clock. The -826 ps and -906 ps of its result summary are timed with ideal clocks and wires by fan-out, before any buffering, so the virtual clock of the port delays needs no change for synthesis.
 
-The boot build was laid out twice with the constraints above. Run A has the settings above (2 um macro halo, 50% utilization). Run B had a 5 um halo at the sides of each macro and 42% utilization, to widen the channels between the macros on their pin side from 2.1 um to 5.1 um. Both runs were stopped in detailed routing once it was clear the count would not reach zero. The enterprise build at 64 queue pairs has run A's settings.
+The boot build was laid out twice with the constraints above. Run A has the settings above (2 um macro halo, 50% utilization). Run B had a 5 um halo at the sides of each macro and 42% utilization, to widen the channels between the macros on their pin side from 2.1 um to 5.1 um. Both runs were stopped during detailed routing, with thousands of violations left after five or six passes. The enterprise build at 64 queue pairs has run A's settings.
 
 | Figure | Target | Boot, run A | Boot, run B | Enterprise at 64 queue pairs | Make target |
 |---|---|---|---|---|---|
@@ -184,7 +184,9 @@ The boot build was laid out twice with the constraints above. Run A has the sett
 | Top-level `smoke` test on the synthesis netlist | PASS | PASS | the same netlist | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same netlist | the same | `make pnr-gate_xcheck-NAME` |
 
-No path from or to a port misses after the clock tree. In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, from `u_trk.u_out.u_sent_fifo.mem_q` to the inputs of the `u_trk.u_rec_ram` register file macros, whose typical model asks 50 ps of hold at both corners. Global routing of this build is also far more crowded than that of the boot build, with 350 macros (101,753 um2, a third of the core) against 138 in the boot build. The registered APB response removed the worst setup and hold paths of the first layout, and the separate hold uncertainty and the port delays on the tree brought the hold buffers at the clock tree step from 74,156 to 1,869.
+The registered APB response removed the worst setup and hold paths of the first layout, and the separate hold uncertainty and the port delays on the tree brought the hold buffers at the clock tree step from 74,156 to 1,869. No path from or to a port misses after the clock tree.
+
+In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, from `u_trk.u_out.u_sent_fifo.mem_q` to the inputs of the `u_trk.u_rec_ram` register file macros, whose typical model asks 50 ps of hold at both corners. Global routing of this build is also far more crowded than that of the boot build, with 350 macros (101,753 um2, a third of the core) against 138 in the boot build.
 
 Most of the routing violations are spacing violations on M4 against fixed shapes at the pins of the `fakeregfile_128x64` macros (5,904 of 7,076 in run B after its fifth pass, 5,900 of them at these macros). They fall on the signal pins that lie within 0.024 um of the macro's own M4 power pins, which begin 0.048 um inside the pin edge, at about one violation per such pin and macro. We have not solved this:
 
