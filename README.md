@@ -188,7 +188,7 @@ The registered APB response removed the worst setup and hold paths of the first 
 
 In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, from `u_trk.u_out.u_sent_fifo.mem_q` to the inputs of the `u_trk.u_rec_ram` register file macros, whose typical model asks 50 ps of hold at both corners. Global routing of this build is also far more crowded than that of the boot build, with 350 macros (101,753 um2, a third of the core) against 138 in the boot build.
 
-Most of the routing violations are spacing violations on M4 against fixed shapes at the pins of the `fakeregfile_128x64` macros (5,904 of 7,076 in run B after its fifth pass, 5,900 of them at these macros). They fall on the signal pins that lie within 0.024 um of the macro's own M4 power pins, which begin 0.048 um inside the pin edge, at about one violation per such pin and macro. We have not solved this:
+Most of the routing violations are spacing violations on M4 against fixed shapes at the pins of the `fakeregfile_128x64` macros (5,904 of 7,076 in run B after its fifth pass, 5,900 of them at these macros). They fall mostly on the signal pins that lie within 0.024 um of the macro's own M4 power pins, which begin 0.048 um inside the pin edge, at about one violation per such pin and macro. We have not solved this:
 
 - Wider channels between the macros did not help (run B against run A).
 - Two trials of detailed routing on run B's global route left as many violations. With the pin vias kept inside the pins (`VIA_IN_PIN_MIN_LAYER` and `VIA_IN_PIN_MAX_LAYER` at M4) the first three passes gave the same counts, and with wires allowed off the tracks the fifth pass left 7,098.
