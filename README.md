@@ -165,7 +165,7 @@ Neither layout meets the pass criteria yet. Timing of the boot build closes at b
 
 Synthesis builds for the given clock. Its own estimate of the layout meets 1,876 ps by 2 ps (boot) and 4 ps (enterprise at 64 queue pairs), and it reports no relaxed clock. The -826 ps and -906 ps of its result summary are timed with ideal clocks and wires by fan-out, before any buffering, so the virtual clock of the port delays needs no change for synthesis.
 
-The boot build was laid out twice with the constraints above. Run A has the settings above (2 um macro halo, 50% utilization). Run B had a 5 um halo at the sides of each macro and 42% utilization, to widen the channels between the macros on their pin side from 2.1 um to 5.1 um. Both runs were stopped during detailed routing, with thousands of violations left after five or six passes. The enterprise build at 64 queue pairs has run A's settings.
+The boot build was laid out twice with the constraints above. Run A has the settings above (2 um macro halo, 50% utilization). Run B had a 5 um halo at the sides of each macro and 42% utilization, to widen the channels between the macros on their pin side from 2.1 um to 5.1 um. Both runs were stopped during detailed routing, with thousands of violations left after five or six passes. The enterprise build at 64 queue pairs has run A's settings, and its detailed routing ended on its own after four passes, because the router found that the layout would not close.
 
 | Figure | Target | Boot, run A | Boot, run B | Enterprise at 64 queue pairs | Make target |
 |---|---|---|---|---|---|
@@ -177,7 +177,7 @@ The boot build was laid out twice with the constraints above. Run A has the sett
 | Worst setup / hold slack after global routing | 0 ps or more | 323.1 ps (WC) / 1.2 ps (BC), worst of both corners, after 4,184 more hold buffers | WC 353.2 / 30.8 ps, BC 818.7 / 14.2 ps, after 1,479 more hold buffers | WC 80.4 / 26.7 ps, BC 669.6 / -5.2 ps (2 endpoints), after 3,457 more hold buffers | `make pnr-layout-NAME` |
 | Shortest clock period of register to register paths after global routing | 1,876 ps | 1,552.9 ps | 1,522.8 ps | 1,795.6 ps | `make pnr-layout-NAME` |
 | Global routing overflow | | 146 tracks on 145 edges, within the layers' reserve | 36 tracks on 36 edges, within the reserve | 14,757 tracks on 11,461 edges, within the reserve, with 1% of the die above what detailed routing can fill | `make pnr-layout-NAME` |
-| Router DRC violations in detailed routing | 0 | 31,425 after the first pass, 4,659 after the sixth | 33,571 after the first pass, 7,076 after the fifth | 77,377 after the first pass | `make pnr-layout-NAME` |
+| Router DRC violations in detailed routing | 0 | 31,425 after the first pass, 4,659 after the sixth | 33,571 after the first pass, 7,076 after the fifth | 77,377 after the first pass, 29,842 (2,536 shorts, 181 opens) when the router gave up after its fourth, with nets left unrouted | `make pnr-layout-NAME` |
 | Run time to the end of global routing (4 cores, shared machine) | | 31 minutes | 22 minutes | 40 minutes | `make pnr-layout-NAME` |
 | Unrouted nets, timing after routing, GDS | | not reached | not reached | not reached | `make pnr-report-NAME` |
 | Equivalence of the routed netlist | proved | not run (no routed netlist) | not run | not run | `make pnr-equiv-NAME` |
@@ -193,6 +193,7 @@ Most of the routing violations are spacing violations on M4 against fixed shapes
 - Wider channels between the macros did not help (run B against run A).
 - Two trials of detailed routing on run B's global route left as many violations. With the pin vias kept inside the pins (`VIA_IN_PIN_MIN_LAYER` and `VIA_IN_PIN_MAX_LAYER` at M4) the first three passes gave the same counts, and with wires allowed off the tracks the fifth pass left 7,098.
 - A single register file macro with every pin connected routes clean in a small trial, also with a 5 um halo and its loads far away, so the cause is in how the router reaches these pins in the full design.
+- In the enterprise build the router names pins and wires hemmed in by obstructions or supply wires as the cause, at places beside these macros, and asks for room at the pins or for the fixed shapes there to move. The macro grid of the power network, which ties the macros' M4 power pins to the M5 straps, is the next thing to try.
 
 ## Known issues
 
