@@ -11,6 +11,7 @@ mkdir -p "$BUILD"
 # proof file, task, folder the proof runs in and limit in seconds
 proofs=(
   "hn_fv_trk bmc $here 1500"
+  "hn_fv_trk bmc_inv $here 900"
   "hn_fv_cq cover $here 1200"
   "hn_fv_trk cover $here 900"
   "hn_fv_cq prove_ram $here 1800"

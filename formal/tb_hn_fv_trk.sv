@@ -381,12 +381,13 @@ module tb_hn_fv_trk;
         data.total = XferLenW'(4096);
         data.length = XferLenW'(4);
         data.reqid = ReqIdW'($urandom);
+        // A posted tag waits for its free, which needs every be_done of the tag taken
         if ($urandom_range(0, 19) == 0) begin
           data.tag = TagW'($urandom);
           data.gen = u_fv.gen_q[data.tag] - 4'($urandom_range(1, 3));
           data.fw = 1'($urandom);
-          data_valid = 1'b1;
-          stale_sent++;
+          data_valid = (u_fv.phase_q[data.tag] != ShPosted);
+          if (data_valid) stale_sent++;
         end else if (pick_tag(ShRecorded, DestFtl, DestMbx, 1'b1, tag)) begin
           data.tag = tag;
           data.gen = u_fv.gen_q[tag];
@@ -420,7 +421,8 @@ module tb_hn_fv_trk;
       end
 
       // FREES
-      if (!free_valid && (to_free.size() != 0) && ($urandom_range(0, 1) == 0)) begin
+      if (!free_valid && (to_free.size() != 0) && (u_fv.owed_q[to_free[0]] == '0) &&
+          ($urandom_range(0, 1) == 0)) begin
         free_tag = to_free.pop_front();
         free_valid = 1'b1;
       end
