@@ -10,6 +10,7 @@ module hn_fv_trk_sim
     input hn_fv_phase_e [NumTags-1:0]          phase_i,  // shadow, per tag
     input logic         [NumTags-1:0][GenW-1:0] gen_i,
     input logic         [NumTags-1:0][     3:0] open_i,
+    input logic         [NumTags-1:0][     3:0] owed_i,  // be_done results owed, any generation
     input logic         [NumTags-1:0]          err_i,
     input hn_status_t   [NumTags-1:0]          status_i,  // accepted COMPLETE
     input logic         [NumTags-1:0][    31:0] dw0_i,
@@ -64,6 +65,7 @@ module hn_fv_trk_sim
   `HN_ASSERT(trk_stale_no_write_a, stale_i |=> !state_we_i)
   `HN_ASSERT(trk_stale_done_a, done_valid_i && (done_i.gen != gen_i[done_i.tag]) |->
              (done_i.status == DoneAborted))
+  `HN_ASSERT(trk_done_owed_a, done_valid_i |-> (owed_i[done_i.tag] != '0))
   `HN_ASSERT(trk_xfer_live_a, xfer_valid_i |-> (xfer_i.req.gen == gen_i[xfer_i.req.tag]) &&
              ((phase_i[xfer_i.req.tag] == ShRecorded) || (phase_i[xfer_i.req.tag] == ShCompleted)))
 

@@ -120,6 +120,7 @@ module tb_hn_fv_trk;
   hn_fv_phase_e [NumTags-1:0] phases;
   logic [NumTags-1:0][GenW-1:0] gens;
   logic [NumTags-1:0][3:0] opens;
+  logic [NumTags-1:0][3:0] oweds;
   logic [NumTags-1:0] errs;
   hn_status_t [NumTags-1:0] statuses;
   logic [NumTags-1:0][31:0] dw0s;
@@ -132,6 +133,7 @@ module tb_hn_fv_trk;
       phases[t] = u_fv.phase_q[t];
       gens[t] = u_fv.gen_q[t];
       opens[t] = u_fv.open_q[t];
+      oweds[t] = u_fv.owed_q[t];
       errs[t] = u_fv.err_q[t];
       statuses[t] = u_fv.status_q[t];
       dw0s[t] = u_fv.dw0_q[t];
@@ -149,6 +151,7 @@ module tb_hn_fv_trk;
       .phase_i        (phases),
       .gen_i          (gens),
       .open_i         (opens),
+      .owed_i         (oweds),
       .err_i          (errs),
       .status_i       (statuses),
       .dw0_i          (dw0s),
