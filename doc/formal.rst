@@ -190,8 +190,9 @@ The harness follows every tag through the phases its users see: free, taken
 (handed out on ``io_tag`` or ``adm_tag``), recorded, completed (a COMPLETE with
 the current generation was accepted) and posted (the completion was taken on
 ``cpl``). It also keeps each tag's generation, the DATA requests of the current
-generation whose ``be_done`` has not been taken, and the transfers sent to the
-data path whose result has not come back.
+generation whose ``be_done`` has not been taken, the DATA requests of any
+generation still owed a ``be_done``, and the transfers sent to the data path
+whose result has not come back.
 
 The environment obeys these rules:
 
@@ -212,6 +213,11 @@ The environment obeys these rules:
   may name any tag.
 - The data path answers each transfer once, with its tag and generation.
 - A tag is freed once, after its completion was taken.
+- A tag is freed only once every ``be_done`` of that tag has been taken, and a
+  controller reset comes only once every ``be_done`` has been taken. The
+  specification sets no such limit. We need it because the generation has 4
+  bits, so a ``be_done`` held back over 16 generations of its tag would carry
+  the generation of a later command (see the known issues in the README).
 - Data pointers and DW1 are zero, CIDs and DW0 use two bits and status
   fields three bits, so that the proof stays small.
 
@@ -246,29 +252,129 @@ The environment obeys these rules:
    * - ``stale_done_a``, ``xfer_live_a``
      - A ``be_done`` for an old generation reports DoneAborted, and every
        transfer carries the current generation of a dispatched tag.
+   * - ``done_owed_a``
+     - A ``be_done`` is offered only for a tag that is still owed one, counted
+       over all DATA requests of the tag, stale ones included, so no request
+       gets two.
    * - ``io_offer_bound_a``, ``adm_offer_bound_a``
      - While a tag of the stream is free, one is offered within 10 cycles
        (``NumTags`` + 2, the initializer pass and the free-list read).
 
-The tracker proof is bounded at 17 cycles and was not closed by induction. The
-initializer holds every tag for the first 9 cycles, so the first tags are
-offered in cycle 9. Within the bound every I/O tag can be handed out, a tag
-can be recorded and sent DATA whose transfer result comes back, a command
-without DATA can complete and free its tag, and stale requests can arrive. A
-completion that waited for DATA, the second hand-out of a tag and the
-initializer pass after a controller reset need more cycles and fall outside
-the bound. A bound that covers two hand-outs of every tag would be about 25
-cycles (the last I/O tag is first offered in cycle 14, and the cover trace
-frees a tag 6 cycles after its first offer), and bound 17 alone takes
-about 16 minutes here, so the bound was not raised. The simulation below covers
-all three. The cover task (bound 17) reaches a stale DATA request, all six
-I/O tags in use, a freed tag and a transfer result.
+Invariants
+~~~~~~~~~~
 
-An induction proof of the tracker needs invariants that tie the state RAM,
-the record RAM, both free-tag queues (a RAM and an output buffer each) and the
-output queues to the shadow, tag by tag. They are not written. A PDR run (abc
-``pdr``) on the same harness without them reached frame 16 in about
-20 minutes with 14 of its outputs still open, and was stopped.
+For an induction proof the harness holds invariants that tie the tracker's
+state to the shadow, tag by tag. Each is a clocked assertion in one of four
+groups (``HN_FV_GROUP``, one ``prove_*`` task each), and all of them run in
+the bounded proof and in the simulation below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Group
+     - Task
+     - Invariants
+   * - 1
+     - ``prove_list``
+     - Pointers and levels of both free-tag queues and their output buffers.
+       Every listed word (RAM between the pointers, the word being read and
+       the buffer) is a free tag of the list's stream with its current
+       generation, and a free tag that is not returning stands in its list
+       exactly once. The ownership, generation and count properties.
+   * - 2
+     - ``prove_state``
+     - Initializer position and pass. The second stage holds the RAM words of
+       its tag, read or forwarded, and request fields that agree with the
+       tag. The state word of each tag matches its phase and generation, with
+       a record, COMPLETE or free in the second stage taken into account. The
+       record matches the shadow, and so do the holder, range and total of
+       DATA.
+   * - 3
+     - ``prove_count``
+     - The data count of a tag equals its waiting transfers, transfers out,
+       counted ``be_done`` results of its current generation and taken
+       results not yet counted down. The shadow's open DATA count is the same
+       sum plus a DATA in the second stage, and the ``be_done`` results owed
+       per tag match the queues. The active count matches the state words.
+   * - 4
+     - ``prove_out``
+     - Queue pointers and room for what the second stage pushes. Every
+       waiting transfer, ``be_done``, taken result and completion matches the
+       shadow. The stale flag matches the second stage, a transfer error is
+       in the shadow, a held status matches, and an idle cycle leaves the
+       queues empty. The completion, stale and ``done_owed_a`` properties.
+
+The tracker's own count of owed results (``owed_q``, simulation only) is
+checked against the same sums by ``inv_rtl_owed_a``, which the proof flow
+does not build.
+
+A group task asserts its own checks and assumes the others in the cycle
+before. The proof flow compares an asserted expression with ``$past`` of an
+assumed one in the same cycle, so the harness writes the cycle before as
+``$past(expr, 2)``. With ``$past(expr)``, two tasks that each assume the
+other's check both pass when both checks are false (a two-register example
+showed this in induction and in a bounded run).
+
+The run times below, up to the results table, come from single tasks run by
+hand outside ``make formal``. None of the groups closed by induction at depth
+2. With every check in one induction, yices ran 30 minutes without an answer,
+and bitwuzla and boolector 10 minutes each. Group 1 alone ran 36 minutes, and
+abc ``pdr`` was at frame 5 after 5 minutes, when each was stopped. Each of the
+thirteen induction counterexamples before that pointed to a missing invariant,
+which was then added. The set may therefore be complete, but the induction step
+is too large for these solvers on this machine (load average 20 to 45). ``make
+formal`` does not run the ``prove_*`` tasks.
+
+Bounded proof and its depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Task ``bmc`` proves the properties to a bound of 18 cycles, and task
+``bmc_inv`` the invariants to a bound of 12 cycles, both with abc ``bmc3``. The
+invariants are kept out of ``bmc`` because, asserted with the properties, they
+made the run much slower (frame 11 after 118 s, against frame 14 after 27 s for
+the properties alone, on the same loaded machine). The initializer holds every
+tag for the first 9 cycles, so the first tags are offered in cycle 9. Within 18
+cycles every I/O tag can be handed out, a tag can be recorded and sent DATA
+whose transfer result comes back, a command without DATA can complete and free
+its tag, and stale requests can arrive. A completion that waited for DATA, the
+second hand-out of most tags and the initializer pass after a controller reset
+need more cycles. In simulation the invariants also flag bugs 4 and 5 of the
+table below (``inv_count_a`` and ``inv_moving_a`` for bug 5), and task ``bmc``
+run against bug 5 fails ``cpl_data_done_a`` in frame 15. A failing abc ``bmc3``
+run ends as ERROR without a trace, because the trace cannot be converted, so a
+trace needs a rerun with an ``smtbmc`` engine.
+
+Two hand-outs of every tag take at least 37 cycles. The first tags are offered
+in cycle 9. Before its second hand-out each of the 8 tags needs a record, a
+COMPLETE and a free, and each of these 24 operations takes the one admission of
+a cycle, so the last free enters no earlier than cycle 33. A freed tag is
+offered 4 cycles after its free enters. Task ``twice`` finds the first cycle
+with two hand-outs of every tag as the failure of ``twice_probe_a``. It found
+none up to frame 26, after 345 s in a run that took the invariants as given,
+and was stopped, so the figure of 37 comes from this count and not from a run.
+A bound of 37 is out of reach: abc ``bmc3`` on the harness before the
+invariants took 91 s to frame 17, 243 s to frame 18 and 1,015 s to frame 19,
+and had not finished frame 20 after 45 minutes. Assuming every invariant in the
+cycle before (proved by the same bounded run, which keeps it sound) did not
+make the frames cheaper.
+
+The progress properties fail at a bound of 26. A bounded run that took every
+invariant as given found ``adm_offer_bound_a`` failing in frame 26 (it could
+not write the trace, so the case below was worked through by hand). Both admin
+tags are taken in cycles 9 and 10. Tag 0 is recorded, completed by dispatch,
+posted and freed, and its free enters in cycle 14. The tracker is idle in cycle
+16, so a controller reset may come in cycle 17, before the freed tag is
+offered. The admin stream has then waited 2 cycles with a free tag and no
+offer, and the count goes on through the reset cycle and the 8 cycles of the
+initializer, so in cycle 25 a free admin tag has waited 10 cycles. The property
+counts the cycles before the reset, which the bound of ``NumTags`` + 2 does not
+allow for. The I/O stream fails the same way once all six I/O tags are in use.
+The property and its bound are left as they are, ``make formal`` checks them
+only to 18 cycles, and the case is listed in the README's known issues.
+
+The cover task (bound 17) reaches a stale DATA request, all six I/O tags in
+use, a freed tag and a transfer result.
 
 Completion engine
 -----------------
@@ -337,10 +443,14 @@ Results
 
 The figures come from one ``make formal`` run with ``FORMAL_JOBS=4`` on an
 8-core machine that other jobs shared (load average 30 to 50), so run times
-are wall-clock and vary with load. The run took 18 minutes and ended with ``16 passed, 0 failed``. On this machine the
-tracker proof, the CQ pipe cover and the CQ groups ``prove_ram`` and
-``prove_model`` each take longer than the 8 minutes the target aims at, so
-their limits are 25, 20 and 30 minutes.
+are wall-clock and vary with load. The run took 18 minutes and ended with ``16 passed, 0 failed``.
+The tracker rows come from a later run of the tracker entries of
+``formal/run.sh`` alone (three proofs side by side, load average about 20),
+which ended with ``5 passed, 0 failed`` in 362 s. On this machine the
+CQ pipe cover and the CQ groups ``prove_ram`` and ``prove_model`` each take
+longer than the 8 minutes the target aims at, so their limits are 20 and 30
+minutes. The tracker's ``bmc`` task keeps a limit of 25 minutes, and
+``bmc_inv`` and the cover have 15 minutes each.
 
 .. list-table::
    :header-rows: 1
@@ -401,20 +511,25 @@ their limits are 25, 20 and 30 minutes.
      - 3
      - 29 s
      - PASS
-   * - Tracker proof
+   * - Tracker properties (``bmc``)
      - BMC
-     - 17
-     - 937 s
+     - 18
+     - 357 s
+     - PASS
+   * - Tracker invariants (``bmc_inv``)
+     - BMC
+     - 12
+     - 251 s
      - PASS
    * - Tracker cover
      - cover
      - 17
-     - 121 s
+     - 181 s
      - PASS, all 4 reached (steps 10 to 16)
    * - Tracker simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - 1 s or less each
+     - 2 to 3 s each
      - PASS
    * - CQ pipe simulation, seeds 1 and 2
      - 100,000 cycles
@@ -515,8 +630,15 @@ of the named group failed on the property in the last column (UNKNOWN, which
 What the proofs leave out
 -------------------------
 
-- The tracker proof is bounded at 17 cycles (see above), and the completion
-  engine is not proved.
+- The tracker proof is bounded at 18 cycles for its properties and 12 for its
+  invariants, short of the 37 cycles that two hand-outs of every tag need, and
+  the induction did not close (see above). The completion engine is not
+  proved.
+- The progress properties of the tracker fail at 26 cycles after a controller
+  reset (see above).
+- The tracker harness takes two rules the specification does not state: a tag
+  is freed, and a controller reset applied, only once every ``be_done`` of it
+  has been taken.
 - The enterprise build of the CQ pipe is not proved. PRP-list CQs, page ops
   and their wake-up responses are outside the CQ proof.
 - Abort lookups are driven in the tracker proof but their answers are not
