@@ -361,17 +361,21 @@ make the frames cheaper.
 
 The progress properties fail at a bound of 26. A bounded run that took every
 invariant as given found ``adm_offer_bound_a`` failing in frame 26 (it could
-not write the trace, so the case below was worked through by hand). Both admin
-tags are taken in cycles 9 and 10. Tag 0 is recorded, completed by dispatch,
-posted and freed, and its free enters in cycle 14. The tracker is idle in cycle
-16, so a controller reset may come in cycle 17, before the freed tag is
-offered. The admin stream has then waited 2 cycles with a free tag and no
-offer, and the count goes on through the reset cycle and the 8 cycles of the
-initializer, so in cycle 25 a free admin tag has waited 10 cycles. The property
-counts the cycles before the reset, which the bound of ``NumTags`` + 2 does not
-allow for. The I/O stream fails the same way once all six I/O tags are in use.
-The property and its bound are left as they are, ``make formal`` checks them
-only to 18 cycles, and the case is listed in the README's known issues.
+not write the trace, so the case below was worked through by hand and then run
+in simulation). Both admin tags are taken in cycles 9 and 10. Tag 0 is
+recorded, completed by dispatch, posted and freed, and its free is taken in
+cycle 14. The tracker is idle in cycle 16, so a controller reset may come in
+cycle 17, before the freed tag is offered. The admin stream has then waited 2
+cycles with a free tag and no offer, and the count goes on through the reset
+cycle and the 8 cycles of the initializer, so in cycle 25 a free admin tag has
+waited 10 cycles. The property counts the cycles before the reset, which the
+bound of ``NumTags`` + 2 does not allow for. By the same reasoning, not run,
+the I/O stream fails the same way once all six I/O tags are in use. The
+property and its bound are left as they are, ``make formal`` checks them only
+to 18 cycles, and the case is listed in the README's known issues. The
+testbench runs it with ``+OFFER_RESET`` (row ``fv_trk_offer_reset`` of
+``dv/tests.list``, status ``known``), where ``adm_offer_bound_a`` and
+``trk_adm_offer_a`` fail and no assumption does.
 
 The cover task (bound 17) reaches a stale DATA request, all six I/O tags in
 use, a freed tag and a transfer result.

@@ -241,6 +241,49 @@ module tb_hn_fv_trk;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    // RESET BEFORE THE OFFER OF A FREED TAG
+    // Both admin tags are taken and tag 0 is freed, and a controller reset
+    // comes before tag 0 is offered again. The free admin tag then waits
+    // through the initializer pass and past the offer bound.
+    if ($test$plusargs("OFFER_RESET")) begin
+      adm_tag_ready = 1'b1;
+      while (!(adm_tag_valid && (adm_tag.tag == '0))) @(negedge clk);
+      next = adm_tag;
+      repeat (2) @(negedge clk);
+      adm_tag_ready = 1'b0;
+      rec = '0;
+      rec.tag = next.tag;
+      rec.gen = next.gen;
+      rec.rec.dest = DestNone;
+      rec_valid = 1'b1;
+      do @(posedge clk); while (!rec_ready);
+      @(negedge clk);
+      rec_valid = 1'b0;
+      disp = make_cpl(next.tag, next.gen);
+      disp_valid = 1'b1;
+      do @(posedge clk); while (!disp_ready);
+      @(negedge clk);
+      disp_valid = 1'b0;
+      cpl_ready = 1'b1;
+      do @(posedge clk); while (!cpl_valid);
+      @(negedge clk);
+      cpl_ready = 1'b0;
+      free_tag = next.tag;
+      free_valid = 1'b1;
+      data_abort = 1'b1;
+      do @(posedge clk); while (!free_ready);
+      @(negedge clk);
+      free_valid = 1'b0;
+      repeat (2) @(negedge clk);
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+      data_abort = 1'b0;
+      repeat (20) @(negedge clk);
+      $display("offer after reset case ran");
+      $finish;
+    end
+
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       // HANDSHAKES AT THE EDGE
       @(posedge clk);
