@@ -317,10 +317,10 @@ other's check both pass when both checks are false (a two-register example
 showed this in induction and in a bounded run).
 
 The run times below, up to the results table, come from single tasks run by
-hand outside ``make formal``. None of the groups closed by induction at depth
-2. With every check in one induction, yices ran 30 minutes without an answer,
-and bitwuzla and boolector 10 minutes each. Group 1 alone ran 36 minutes, and
-abc ``pdr`` was at frame 5 after 5 minutes, when each was stopped. Each of the
+hand outside ``make formal``. No group closed by induction of depth 2. With
+every check in one induction, yices ran 30 minutes without an answer, and
+bitwuzla and boolector 10 minutes each. Group 1 alone ran 36 minutes, and abc
+``pdr`` was at frame 5 after 5 minutes, when each was stopped. Each of the
 thirteen induction counterexamples before that pointed to a missing invariant,
 which was then added. The set may therefore be complete, but the induction step
 is too large for these solvers on this machine (load average 20 to 45). ``make
