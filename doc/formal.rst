@@ -320,8 +320,8 @@ The run times below, up to the results table, come from single tasks run by
 hand outside ``make formal``. No group closed by induction of depth 2. With
 every check in one induction, yices ran 30 minutes without an answer, and
 bitwuzla and boolector 10 minutes each. Group 1 alone ran 36 minutes, and abc
-``pdr`` was at frame 5 after 5 minutes, when each was stopped. Each of the
-thirteen induction counterexamples before that pointed to a missing invariant,
+``pdr`` was at frame 5 after 5 minutes, when each was stopped. Each of about a
+dozen induction counterexamples before that pointed to a missing invariant,
 which was then added. The set may therefore be complete, but the induction step
 is too large for these solvers on this machine (load average 20 to 45). ``make
 formal`` does not run the ``prove_*`` tasks.
@@ -434,13 +434,16 @@ as checks on the testbench. The checker modules ``hn_fv_trk_sim`` and
 implication, cycle delays and repetition, and the harness assertions and the
 units' own assertions run as well. The tracker testbench runs 100,000 cycles
 with random readies, stale requests, transfer errors, abort lookups and about
-one controller reset in 2,000 cycles. The CQ testbench runs 100,000 cycles over
-queue sizes of 2 to 65,536 entries with random holds and controller resets.
-Each testbench fails unless it reached tag reuse, completions after DATA,
-stale requests and resets (tracker) or phase 0 posts, granted admin posts,
-refused reservations and refused doorbells (CQ pipe). The CQ testbench also
-checks ``cq_state_match_a``, which compares head, tail, phase, reserved count
-and size in the write stage with the model.
+one controller reset in 2,000 cycles. It sends no stale DATA for a tag that
+waits for its free, and frees a tag only once its ``be_done`` results have been
+taken. With ``+OFFER_RESET`` it runs instead the directed case of a controller
+reset before the offer of a freed tag (see the tracker proof). The CQ testbench
+runs 100,000 cycles over queue sizes of 2 to 65,536 entries with random holds
+and controller resets. Each testbench fails unless it reached tag reuse,
+completions after DATA, stale requests and resets (tracker) or phase 0 posts,
+granted admin posts, refused reservations and refused doorbells (CQ pipe). The
+CQ testbench also checks ``cq_state_match_a``, which compares head, tail,
+phase, reserved count and size in the write stage with the model.
 
 Results
 -------
