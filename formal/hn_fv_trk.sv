@@ -462,7 +462,7 @@ module hn_fv_trk
 
   // A tag is freed, and a controller reset applied, only once every be_done of
   // the tag has been taken. The generation has 4 bits, so a be_done held back
-  // over 16 frees of its tag would carry the generation of a later command.
+  // over 16 generations of its tag would carry the generation of a later command.
   `HN_FV_ASSUME(free_owed_m, !free_valid_i || (owed_q[free_tag_i] == '0))
   `HN_FV_ASSUME(clear_owed_m, !clear_i || owed_none)
 
@@ -606,7 +606,7 @@ module hn_fv_trk
     end
   end
 
-  // Free-tag queues: RAM words between the pointers, the word read and the buffer
+  // Free-tag queues, each the RAM words between the pointers, the word read and the buffer
   localparam int unsigned AdmPtrW = (NumAdminTags > 1) ? $clog2(NumAdminTags) : 1;
   localparam int unsigned IoPtrW = $clog2(NumIoTags);
 
