@@ -317,14 +317,18 @@ other's check both pass when both checks are false (a two-register example
 showed this in induction and in a bounded run).
 
 The run times below, up to the results table, come from single tasks run by
-hand outside ``make formal``. No group closed by induction of depth 2. With
-every check in one induction, yices ran 30 minutes without an answer, and
-bitwuzla and boolector 10 minutes each. Group 1 alone ran 36 minutes, and abc
-``pdr`` was at frame 5 after 5 minutes, when each was stopped. Each of about a
-dozen induction counterexamples before that pointed to a missing invariant,
-which was then added. The set may therefore be complete, but the induction step
-is too large for these solvers on this machine (load average 20 to 45). ``make
-formal`` does not run the ``prove_*`` tasks.
+hand outside ``make formal``. Groups 1, 2 and 4 close by k-induction of depth 2
+with yices, ``prove_list`` in 1,938 s, ``prove_state`` in 125 s and
+``prove_out`` in 1,443 s, with up to three tasks side by side at a load average
+of about 20. Group 3 (``prove_count``) gave no answer within 2,100 s. The
+groups prove the tracker only together, because each takes the others as given,
+so the tracker is not yet proved without a bound. Before the split, with every
+check in one induction, yices ran 30 minutes without an answer, bitwuzla and
+boolector 10 minutes each, and abc ``pdr`` was at frame 5 after 5 minutes when
+it was stopped. Each of about a dozen induction counterexamples on the way
+pointed to a missing invariant, which was then added. ``make formal`` does not
+run the ``prove_*`` tasks, which take far longer than the 8 minutes the target
+aims at.
 
 Bounded proof and its depth
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,10 +641,11 @@ of the named group failed on the property in the last column (UNKNOWN, which
 What the proofs leave out
 -------------------------
 
-- The tracker proof is bounded at 18 cycles for its properties and 12 for its
-  invariants, short of the 37 cycles that two hand-outs of every tag need, and
-  the induction did not close (see above). The completion engine is not
-  proved.
+- The tracker proof of ``make formal`` is bounded at 18 cycles for its
+  properties and 12 for its invariants, short of the 37 cycles that two
+  hand-outs of every tag need. Of the four induction groups, which prove the
+  tracker only together, ``prove_count`` has not closed (see above). The
+  completion engine is not proved.
 - The progress properties of the tracker fail at 26 cycles after a controller
   reset (see above).
 - The tracker harness takes two rules the specification does not state: a tag
