@@ -327,8 +327,8 @@ check in one induction, yices ran 30 minutes without an answer, bitwuzla and
 boolector 10 minutes each, and abc ``pdr`` was at frame 5 after 5 minutes when
 it was stopped. Each of about a dozen induction counterexamples on the way
 pointed to a missing invariant, which was then added. ``make formal`` does not
-run the ``prove_*`` tasks, which take far longer than the 8 minutes the target
-aims at.
+run the ``prove_*`` tasks, most of which take far longer than the 8 minutes the
+target aims at.
 
 Bounded proof and its depth
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
