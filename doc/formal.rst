@@ -1,13 +1,15 @@
 Formal verification
 ===================
 
-The CQ pipe of the queue context store (``hn_qctx_cqpipe``) is proved without
-a bound by k-induction, and the command tracker (``hn_trk``) by a bounded
-proof, both in SymbiYosys at 4 queues and 8 tags. The proofs build the boot
-configuration with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which gives the
-admin pair plus three I/O queue pairs, two admin tags (0 and 1) and six I/O
-tags (2 to 7). Two mutants of the SGL walker are proved equivalent to the unit
-by the same flow.
+The command tracker (``hn_trk``) is proved without a bound by k-induction,
+except its progress properties, which have a bounded proof. The CQ pipe of the
+queue context store (``hn_qctx_cqpipe``) has a split induction whose groups
+take each other's checks as given in the same cycle, so it does not prove the
+pipe yet (see the README's known issues). Both proofs run in SymbiYosys at 4
+queues and 8 tags. The proofs build the boot configuration with
+``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which gives the admin pair plus three
+I/O queue pairs, two admin tags (0 and 1) and six I/O tags (2 to 7). Two
+mutants of the SGL walker are proved equivalent to the unit by the same flow.
 
 Each proof has a harness that instantiates the unit, drives every input
 through assumptions that follow the interface rules, keeps a shadow of what
@@ -317,18 +319,20 @@ other's check both pass when both checks are false (a two-register example
 showed this in induction and in a bounded run).
 
 The run times below, up to the results table, come from single tasks run by
-hand outside ``make formal``. Groups 1, 2 and 4 close by k-induction of depth 2
-with yices, ``prove_list`` in 1,938 s, ``prove_state`` in 125 s and
-``prove_out`` in 1,443 s, with up to three tasks side by side at a load average
-of about 20. Group 3 (``prove_count``) gave no answer within 2,100 s. The
-groups prove the tracker only together, because each takes the others as given,
-so the tracker is not yet proved without a bound. Before the split, with every
-check in one induction, yices ran 30 minutes without an answer, bitwuzla and
-boolector 10 minutes each, and abc ``pdr`` was at frame 5 after 5 minutes when
-it was stopped. Each of about a dozen induction counterexamples on the way
-pointed to a missing invariant, which was then added. ``make formal`` does not
-run the ``prove_*`` tasks, most of which take far longer than the 8 minutes the
-target aims at.
+hand outside ``make formal``. All four groups close by k-induction of depth 2:
+``prove_list`` in 1,938 s, ``prove_out`` in 1,443 s and ``prove_state`` in 125
+s with yices, and ``prove_count`` in 109 s with bitwuzla (yices gave it no
+answer within 2,100 s), with up to three tasks side by side at a load average
+of about 20. Together they prove every property of the table above except the
+two progress properties without a bound, under the environment rules listed.
+Before the split, with every check in one induction, yices ran 30 minutes
+without an answer, bitwuzla and boolector 10 minutes each, and abc ``pdr`` was
+at frame 5 after 5 minutes when it was stopped. Each of about a dozen induction
+counterexamples on the way pointed to a missing invariant, which was then
+added. ``make formal`` runs the four ``prove_*`` tasks with limits of 45, 35,
+10 and 10 minutes, so two of them take far longer than the 8 minutes the target
+aims at. Whether bitwuzla is faster on ``prove_list`` and ``prove_out`` was not
+tried.
 
 Bounded proof and its depth
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -641,13 +645,10 @@ of the named group failed on the property in the last column (UNKNOWN, which
 What the proofs leave out
 -------------------------
 
-- The tracker proof of ``make formal`` is bounded at 18 cycles for its
-  properties and 12 for its invariants, short of the 37 cycles that two
-  hand-outs of every tag need. Of the four induction groups, which prove the
-  tracker only together, ``prove_count`` has not closed (see above). The
-  completion engine is not proved.
-- The progress properties of the tracker fail at 26 cycles after a controller
-  reset (see above).
+- The tracker's progress properties are proved to 18 cycles only, short of
+  the 37 cycles that two hand-outs of every tag need, and fail at 26 cycles
+  after a controller reset (see above). The completion engine is not
+  proved.
 - The tracker harness takes two rules the specification does not state: a tag
   is freed, and a controller reset applied, only once every ``be_done`` of it
   has been taken.

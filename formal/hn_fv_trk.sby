@@ -26,7 +26,10 @@ bmc: abc bmc3
 bmc_inv: abc bmc3
 cover: smtbmc boolector
 twice: abc bmc3
-prove: smtbmc yices
+prove_list: smtbmc yices
+prove_state: smtbmc yices
+prove_count: smtbmc bitwuzla
+prove_out: smtbmc yices
 
 [script]
 bmc: read_slang -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_trk hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_trk_pkg.sv hn_trk_tag_fifo.sv hn_trk_free.sv hn_trk_out.sv hn_trk_abort_index.sv hn_trk_admit.sv hn_trk_update.sv hn_trk.sv hn_fv_pkg.sv hn_fv_trk.sv

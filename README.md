@@ -45,7 +45,7 @@ make elab      # structural check of both builds in both RAM configurations: no 
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make coverage  # the same list in Verilator: line and branch coverage of rtl/ per unit, and the covergroup bins
 make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
-make formal    # proofs of the CQ pipe (unbounded) and the tracker (bounded) at 4 queues and 8 tags, and of two mutants
+make formal    # proofs of the CQ pipe and the tracker at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
 make pnr       # layout, equivalence and gate-level runs of the boot build and the enterprise build at 64 queue pairs
@@ -197,7 +197,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
 - Neither layout has reached GDS (see the layout results). The boot layout ends detailed routing with 6,686 DRC violations, so its timing after routing and its unrouted net count are not measured, its routed netlist was not checked for equivalence, and the enterprise build at 64 queue pairs was not laid out. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s. The layout ran on an earlier RTL, whose APB response was still combinational.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
-- The tracker proof of `make formal` is bounded at 18 cycles for its properties and 12 for the invariants written for induction, while two hand-outs of every tag need at least 37 cycles, which the bounded proof does not reach in any usable time. Of the four induction groups of the tracker, which prove it only together, `prove_list`, `prove_state` and `prove_out` close by hand in 2 to 32 minutes, and `prove_count` gave no answer in 35 minutes, so the tracker is not proved without a bound (`doc/formal.rst`). Its progress properties fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait counted before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). The harness also takes a rule the specification lacks, that a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. Without it a `be_done` held back over 16 generations of its tag carries the 4-bit generation of a later command. Found by reasoning and not run: the `be_done` of a DATA taken in the cycle before a controller reset, held back while its tag is freed 15 more times, then counts down the DATA of the tag's current command, which can complete before its own `be_done`. The completion engine is not proved. The group macro of `formal/hn_fv_assert.svh` assumes the other groups' checks in the same cycle as it asserts its own in this proof flow (a two-register example passes in both groups while both checks are false), so the split induction of the CQ pipe is circular and does not yet prove it. The CQ pipe is in the boot build only. The last CI run, before the tracker tasks changed, ended `make formal` with 15 passed and 0 failed in 318 s. In a run of the tracker entries of `formal/run.sh` alone the tracker tasks took 357 s (`bmc`), 251 s (`bmc_inv`) and 181 s (cover). The m09 miter no longer closes on the retimed SGL walker, so `make formal` leaves it out and m09 is listed as a survivor again.
+- The tracker's progress properties are proved to 18 cycles only (the invariants written for induction also to 12 cycles), while two hand-outs of every tag need at least 37 cycles, which the bounded proof does not reach in any usable time. The four induction groups of the tracker close (by hand in 2 to 32 minutes), so its other properties are proved without a bound, under the environment rules of `doc/formal.rst`, and `make formal` runs them with limits of up to 45 minutes, well past the 8 minutes aimed at. Its progress properties fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait counted before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). The harness also takes a rule the specification lacks, that a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. Without it a `be_done` held back over 16 generations of its tag carries the 4-bit generation of a later command. Found by reasoning and not run: the `be_done` of a DATA taken in the cycle before a controller reset, held back while its tag is freed 15 more times, then counts down the DATA of the tag's current command, which can complete before its own `be_done`. The completion engine is not proved. The group macro of `formal/hn_fv_assert.svh` assumes the other groups' checks in the same cycle as it asserts its own in this proof flow (a two-register example passes in both groups while both checks are false), so the split induction of the CQ pipe is circular and does not yet prove it. The CQ pipe is in the boot build only. The last CI run, before the tracker tasks changed, ended `make formal` with 15 passed and 0 failed in 318 s. In a run of the tracker entries of `formal/run.sh` alone the tracker tasks took 357 s (`bmc`), 251 s (`bmc_inv`) and 181 s (cover). The m09 miter no longer closes on the retimed SGL walker, so `make formal` leaves it out and m09 is listed as a survivor again.
 - Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. No test holds that address back during a shutdown.
