@@ -536,6 +536,16 @@ minutes. The tracker's ``bmc`` task keeps a limit of 25 minutes, and
      - 12
      - 251 s
      - PASS
+   * - Tracker ``prove_list``, ``prove_state``, ``prove_out`` (run by hand)
+     - k-induction, yices
+     - 2
+     - 1,938 s, 125 s, 1,443 s
+     - PASS
+   * - Tracker ``prove_count`` (run by hand)
+     - k-induction, bitwuzla
+     - 2
+     - 109 s
+     - PASS
    * - Tracker cover
      - cover
      - 17
