@@ -11,8 +11,13 @@ mkdir -p "$BUILD"
 # proof file, task, folder the proof runs in and limit in seconds
 proofs=(
   "hn_fv_trk bmc $here 1500"
+  "hn_fv_trk bmc_inv $here 900"
   "hn_fv_cq cover $here 1200"
   "hn_fv_trk cover $here 900"
+  "hn_fv_trk prove_list $here 2700"
+  "hn_fv_trk prove_out $here 2100"
+  "hn_fv_trk prove_state $here 600"
+  "hn_fv_trk prove_count $here 600"
   "hn_fv_cq prove_ram $here 1800"
   "hn_fv_cq prove_model $here 1800"
   "hn_fv_cq prove_b $here 600"

@@ -120,6 +120,7 @@ module tb_hn_fv_trk;
   hn_fv_phase_e [NumTags-1:0] phases;
   logic [NumTags-1:0][GenW-1:0] gens;
   logic [NumTags-1:0][3:0] opens;
+  logic [NumTags-1:0][3:0] oweds;
   logic [NumTags-1:0] errs;
   hn_status_t [NumTags-1:0] statuses;
   logic [NumTags-1:0][31:0] dw0s;
@@ -132,6 +133,7 @@ module tb_hn_fv_trk;
       phases[t] = u_fv.phase_q[t];
       gens[t] = u_fv.gen_q[t];
       opens[t] = u_fv.open_q[t];
+      oweds[t] = u_fv.owed_q[t];
       errs[t] = u_fv.err_q[t];
       statuses[t] = u_fv.status_q[t];
       dw0s[t] = u_fv.dw0_q[t];
@@ -149,6 +151,7 @@ module tb_hn_fv_trk;
       .phase_i        (phases),
       .gen_i          (gens),
       .open_i         (opens),
+      .owed_i         (oweds),
       .err_i          (errs),
       .status_i       (statuses),
       .dw0_i          (dw0s),
@@ -237,6 +240,49 @@ module tb_hn_fv_trk;
     clears = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // RESET BEFORE THE OFFER OF A FREED TAG
+    // Both admin tags are taken and tag 0 is freed, and a controller reset
+    // comes before tag 0 is offered again. The free admin tag then waits
+    // through the initializer pass and past the offer bound.
+    if ($test$plusargs("OFFER_RESET")) begin
+      adm_tag_ready = 1'b1;
+      while (!(adm_tag_valid && (adm_tag.tag == '0))) @(negedge clk);
+      next = adm_tag;
+      repeat (2) @(negedge clk);
+      adm_tag_ready = 1'b0;
+      rec = '0;
+      rec.tag = next.tag;
+      rec.gen = next.gen;
+      rec.rec.dest = DestNone;
+      rec_valid = 1'b1;
+      do @(posedge clk); while (!rec_ready);
+      @(negedge clk);
+      rec_valid = 1'b0;
+      disp = make_cpl(next.tag, next.gen);
+      disp_valid = 1'b1;
+      do @(posedge clk); while (!disp_ready);
+      @(negedge clk);
+      disp_valid = 1'b0;
+      cpl_ready = 1'b1;
+      do @(posedge clk); while (!cpl_valid);
+      @(negedge clk);
+      cpl_ready = 1'b0;
+      free_tag = next.tag;
+      free_valid = 1'b1;
+      data_abort = 1'b1;
+      do @(posedge clk); while (!free_ready);
+      @(negedge clk);
+      free_valid = 1'b0;
+      repeat (2) @(negedge clk);
+      clear = 1'b1;
+      @(negedge clk);
+      clear = 1'b0;
+      data_abort = 1'b0;
+      repeat (20) @(negedge clk);
+      $display("offer after reset case ran");
+      $finish;
+    end
 
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       // HANDSHAKES AT THE EDGE
@@ -381,12 +427,13 @@ module tb_hn_fv_trk;
         data.total = XferLenW'(4096);
         data.length = XferLenW'(4);
         data.reqid = ReqIdW'($urandom);
+        // A posted tag waits for its free, which needs every be_done of the tag taken
         if ($urandom_range(0, 19) == 0) begin
           data.tag = TagW'($urandom);
           data.gen = u_fv.gen_q[data.tag] - 4'($urandom_range(1, 3));
           data.fw = 1'($urandom);
-          data_valid = 1'b1;
-          stale_sent++;
+          data_valid = (u_fv.phase_q[data.tag] != ShPosted);
+          if (data_valid) stale_sent++;
         end else if (pick_tag(ShRecorded, DestFtl, DestMbx, 1'b1, tag)) begin
           data.tag = tag;
           data.gen = u_fv.gen_q[tag];
@@ -420,7 +467,8 @@ module tb_hn_fv_trk;
       end
 
       // FREES
-      if (!free_valid && (to_free.size() != 0) && ($urandom_range(0, 1) == 0)) begin
+      if (!free_valid && (to_free.size() != 0) && (u_fv.owed_q[to_free[0]] == '0) &&
+          ($urandom_range(0, 1) == 0)) begin
         free_tag = to_free.pop_front();
         free_valid = 1'b1;
       end

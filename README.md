@@ -219,7 +219,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - Neither layout has reached GDS (see the layout results). Detailed routing of the boot build leaves thousands of spacing violations at the pins of the register file macros, so its timing after routing and its unrouted net count are not measured and there is no routed netlist to check for equivalence. The enterprise build at 64 queue pairs has the same macros. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s in an earlier run.
 - `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset), also with reset releases that never meet a clock edge. In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. Whether the netlist or the checker is at fault is not known yet. The top-level `smoke` test passes on the same netlist.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
-- The tracker proof of `make formal` is bounded at 17 cycles, which does not reach a tag's second hand-out (about 25 cycles would). The invariants an induction proof of the tracker needs are not written. The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero; these depths reach the first refused post and one wrap of a CQ but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only, and the invariants an induction proof of the engine needs are not written. The CQ pipe is proved without a bound, in the boot build only. In the last CI run `make formal` ended with 15 passed and 0 failed in 318 s, the tracker bound taking 303 s.
+- The tracker's progress properties are proved to 18 cycles only (the invariants written for induction also to 12 cycles), while two hand-outs of every tag need at least 37 cycles, which the bounded proof does not reach in any usable time. The four induction groups of the tracker close (by hand in 2 to 32 minutes), so its other properties are proved without a bound, under the environment rules of `doc/formal.rst`, and `make formal` runs them with limits of up to 45 minutes, well past the 8 minutes aimed at. Its progress properties fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait counted before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). The harness also takes a rule the specification lacks, that a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. Without it a `be_done` held back over 16 generations of its tag carries the 4-bit generation of a later command. Found by reasoning and not run: the `be_done` of a DATA taken in the cycle before a controller reset, held back while its tag is freed 15 more times, then counts down the DATA of the tag's current command, which can complete before its own `be_done`. The group macro of `formal/hn_fv_assert.svh` assumes the other groups' checks in the same cycle as it asserts its own in this proof flow (a two-register example passes in both groups while both checks are false), so the split induction of the CQ pipe is circular and does not yet prove it. The CQ pipe is in the boot build only. The last CI run, before the tracker tasks changed, ended `make formal` with 15 passed and 0 failed in 318 s. In a run of the tracker entries of `formal/run.sh` alone the tracker tasks took 357 s (`bmc`), 251 s (`bmc_inv`) and 181 s (cover). The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero; these depths reach the first refused post and one wrap of a CQ but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only, and the invariants an induction proof of the engine needs are not written.
 - Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. `top_shutdown_list_cq_enterprise` holds that address back during a shutdown and is listed as a known issue.
