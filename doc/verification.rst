@@ -314,8 +314,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - no ``CtlFlushAll`` before the offer is taken, only that offer taken
        during the reset and none after ``CtlFlushAll``, the reset completes,
        tags in use before the reset run again (Resets and mode changes,
-       Resource and reset rules). Known issue: CSTS.RDY stays 1 after both
-       reset handshakes.
+       Resource and reset rules)
    * - ``intr_coalesce``
      - Set Features 08h with the timer stopped (THR 3, entries one at a time
        and four at once), THR 255 with TIME 3 (one entry, then five inside one
@@ -454,8 +453,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        held back by host memory, flushes in batches of 20 until an entry waits
        for its page, then a normal shutdown, then the reads released
      - SHST 10b within 20,000 cycles while the entries still wait, then every
-       entry written after the shutdown (Shutdown, Resource and reset rules).
-       Known issue: the shutdown waits for the parked entries
+       entry written after the shutdown (Shutdown, Resource and reset rules)
    * - ``reset_first_cycle``
      - ``rst_ni`` pulsed in mid-traffic, with a BAR0 write of AQA, an APB
        write, a DATA and a COMPLETE on ``be_rsp`` offered from the first cycle
@@ -481,10 +479,10 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        the head doorbells of CQ 3 before its Create and of the deleted CQ. At
        each clear the model checks every admin entry written, and the reset
        checks of ``reset_full`` apply. After each reset Number of Queues is back at the
-       build maximum and the queues can be created again. Known issue: in
-       the enterprise build with seed 1 the firmware model reads a mailbox
-       entry just after writing ``ApbRstAck``, while the reset clears the
-       mailbox, and takes the zero entry for a command with CID 0
+       build maximum and the queues can be created again. The firmware
+       model's reads of a mailbox entry in the pass that wrote ``ApbRstAck``
+       may meet the reset's clear of the mailbox, and such an entry, which
+       reads zero from the clear on and matches no command, is dropped
    * - ``reset_traffic``
      - ten rounds of 200 reads and writes on two SQs with the FTL answering
        normally, page size changed at each enable, then eight more commands

@@ -1482,12 +1482,10 @@
     host_run = 0;
     repeat (20) @(posedge clk_i);
     host_clear();
-    if (csts[0]) begin
-      note($sformatf("CC.EN clear at %0d, offer tag %0d taken at %0d, CtlFlushAll at %0d, firmware reset ACKs %0d",
+    if (csts[0])
+      fail($sformatf({"CSTS.RDY still 1 after the reset handshakes: CC.EN clear at %0d, offer tag %0d taken ",
+                      "at %0d, CtlFlushAll at %0d, firmware reset ACKs %0d"},
                      clear_cycle, offered.tag, take_cycle, flush_cycle, fw_rst_acks));
-      watch = 0;
-      return;
-    end
     if (!flushed) fail("controller reset finished without CtlFlushAll");
     if (takes != 1) fail($sformatf("%0d commands taken on be_cmd during the reset, expected the one offered", takes));
     else if (!(take_cycle < flush_cycle))
