@@ -713,13 +713,13 @@ Figures
 ~~~~~~~
 
 The last run of ``make coverage`` on the final RTL, in a clean clone on eight
-cores that ran nothing else but the other CI targets, took 984 s, of which the
-builds took about five minutes. Every run ended, with 107 passed and 0 failed
-(the two ``unit_beif`` runs fail as listed known issues). It gave 98.9% of
-lines (5,133 of 5,189) and 97.0% of branch arms (2,293 of 2,365), and 87 of
-the 91 covergroup bins hit with the other four waived. ``mport`` is lowest
-(88.6% of lines, 80.9% of branch arms), then ``beif`` (91.2% of branch arms)
-and ``rst`` (92.7% of branch arms).
+cores that ran nothing else but the other CI targets, took 1,446 s. Every run
+ended, with 122 passed and 0 failed (``fv_trk_offer_reset`` fails as a listed
+known issue). It gave 99.1% of lines (5,267 of 5,317) and 97.3% of branch arms
+(2,339 of 2,403), and 87 of the 91 covergroup bins hit with the other four
+waived. ``mport`` is lowest (88.2% of lines, 80.0% of branch arms), then
+``rst`` (92.2% of branch arms) and ``qctx`` (95.6% of branch arms). The
+Verilator run of ``top_sq_sleep_enterprise`` alone takes 664 s.
 
 An earlier run on the integrated RTL (before the wraps of the 65,536-entry
 queues were left out and the random read run shortened to 500 commands) took

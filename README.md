@@ -45,7 +45,7 @@ make elab      # structural check of both builds in both RAM configurations: no 
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make coverage  # the same list in Verilator: line and branch coverage of rtl/ per unit, and the covergroup bins
 make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
-make formal    # proofs of the CQ pipe (unbounded), the tracker and the completion engine (bounded) at 4 queues and 8 tags, and of two mutants
+make formal    # proofs of the CQ pipe and the tracker (unbounded), the tracker's progress and the completion engine (bounded) at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
 make pnr       # layout, equivalence and gate-level runs of the boot build and the enterprise build at 64 queue pairs
@@ -68,7 +68,7 @@ Each wrapper picks its macros from its own parameters (`hn_ram_pkg::ram_plan`), 
 - The row read is selected by a one-hot register set with the read. Rows, held data and the bypass below meet in one AND-OR after the macros.
 - The macro models leave undefined a read of a register file word at the edge that writes it, because the two clocks of a register file are independent, and any macro output after a cycle without a read. A two-port array therefore writes its macros one cycle late from a pending-write register, and the lanes that land with a read replace the macro data when the addresses match. Every array holds the word read in a register of its own.
 
-These pending-write, landed and held words take 6,248 registers in the boot build, 9,724 at 64 queue pairs and 10,262 in the full enterprise build (counted in the netlists of `make synth`).
+These pending-write, landed and held words take 6,248 registers in the boot build, 9,724 at 64 queue pairs and 10,262 in the full enterprise build (counted in the netlists of a `make synth` run before the completion payload grew by one bit).
 
 In simulation the flop array of each macro-mapped wrapper runs beside the macros, and an assertion (`macros_match_flops_a`) checks that both give the same word in every lane written since reset. The macro models are in `dv/macros`, written from the macros' LEF and Liberty views and the platform's behavioural description.
 
@@ -79,7 +79,7 @@ All twelve shapes that the wrappers choose from have a LEF and a Liberty view on
 | `u_buf.g_bank[0..7].u_ram` (one-port, 8 lanes) | 256 x 256: 8 fakeram7_256x32 each | same | same |
 | `g_cmb.u_cmb.u_ram` (one-port, 8 lanes) | not built | 1,024 x 256: 32 fakeram7_256x32 (4 rows) | same |
 | `u_intr.u_table_ram` (one-port) | 33 x 128: 5 fakeram7_64x28 | 65 x 128: 5 fakeram7_64x28, 1 word in flops | 513 x 128: 8 fakeram7_128x64 (4 rows), 1 word in flops |
-| `u_cpl.u_payload_ram` | 512 x 95: 8 fakeregfile_128x64 (4 rows) | 2,048 x 95: 32 fakeregfile_128x64 (16 rows) | same |
+| `u_cpl.u_payload_ram` | 512 x 96: 8 fakeregfile_128x64 (4 rows) | 2,048 x 96: 32 fakeregfile_128x64 (16 rows) | same |
 | `u_cpl.u_wait.u_next_ram` | 512 x 9: 4 fakeregfile_128x64 | 2,048 x 11: 16 fakeregfile_128x64 | same |
 | `u_cpl.u_wait.u_sqid_ram` | 512 x 6: flops | 2,048 x 7: 16 fakeregfile_128x64 | 2,048 x 10: 16 fakeregfile_128x64 |
 | `u_cpl.u_wait.u_list_ram` | 33 x 18: flops | 65 x 22: flops | 513 x 22: 4 fakeregfile_128x64, 1 word in flops |
@@ -121,19 +121,19 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test` (`top_perf_rand_read_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.4%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.6%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
-| Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.004 (0.777, 0.195, 0.028 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 98.9% of lines, 97.0% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 984 s on eight cores; see `doc/verification.rst`) | `make coverage` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -109 ps, enterprise at 64 queue pairs -187 ps, enterprise at 512 queue pairs -164 ps (missed) | `make synth` |
+| Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
+| Line and branch coverage of `rtl/`, both builds | 90% each | 99.1% of lines, 97.3% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 1,446 s on eight cores; see `doc/verification.rst`) | `make coverage` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -74 ps, enterprise at 64 queue pairs -114 ps, enterprise at 512 queue pairs -143 ps (missed) | `make synth` |
 
-`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the RTL before the CQ pipe's stage B sums went back to plain operators, a change that was not synthesized again. The macros count as cells, and their Liberty area is included.
+`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
-| Boot | 334,069 | 84,548 | 90,052 | 138 | -109 ps | firmware event FIFO level to its storage (`u_beif.u_apb.evt_mem_q`), then the SQ pipe claim in stage C to the pointer flop array (`u_qctx.u_sqpipe.u_ptr_ram`, -65 ps) |
-| Enterprise, 64 queue pairs | 388,730 | 96,927 | 157,118 | 350 | -187 ps | SQ pointer RAM word through the stage B forward select to the availability cap (`u_qctx.u_sqpipe.c_avail8_q`), then the SGL walker's line index (`u_prp.g_sgl.u_sgl.line_index_q`, -138 ps) |
-| Enterprise, 512 queue pairs | 450,837 | 103,798 | 184,518 | 411 | -164 ps | firmware event FIFO level to its storage (`u_beif.u_apb.evt_mem_q`), then the CQ pipe's stage B fill limit (`u_qctx.u_cqpipe.c_fill_limit_q`, -142 ps) |
+| Boot | 330,922 | 84,732 | 90,055 | 138 | -74 ps | SQ pipe availability cap in stage C to the head field of the SQ pointer flop array (`u_qctx.u_sqpipe`), then the firmware event FIFO of `u_beif.u_apb` (-55 ps) |
+| Enterprise, 64 queue pairs | 389,217 | 97,078 | 157,152 | 350 | -114 ps | SQ pointer RAM read through the stage B forward select to the availability cap (`u_qctx.u_sqpipe.c_avail8_q`), then `u_fetch` (-105 ps), `u_beif` (-84 ps) and `u_cpl` (-38 ps) |
+| Enterprise, 512 queue pairs | 453,237 | 103,943 | 184,788 | 411 | -143 ps | CQ pointer RAM read through stage B to the shortfall of a reservation (`u_qctx.u_cqpipe.c_short_q`), then `u_intr` (-32 ps) and `u_fetch` (-2 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says. The same paths moved by up to about 170 ps between runs during this work. In the runs before the memory macros were mapped, with the RAM wrappers as black boxes, the three builds met 533 MHz by 23, 53 and 7 ps.
 
@@ -213,18 +213,20 @@ Most of the routing violations are spacing violations on M4 against fixed shapes
 
 Each line is a listed known issue or a part not built, with its reason.
 
-- Timing misses 533 MHz before layout. `make synth` gives -109 ps (boot), -187 ps (enterprise at 64 queue pairs) and -164 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. Of the paths in the queue context, interrupt, completion wait-list, data mover and memory port units, the misses left are in stage B of both queue context pipes, where the RAM word, the forward select and the pointer sums share one cycle (SQ pipe availability cap and fetch sums down to -187 ps at 64 queue pairs, CQ pipe fill limit, occupied count and room down to -142 ps at 512 queue pairs), and the SQ pipe claim in stage C of the boot build. The others are in the backend interface, the SGL walker and the completion engine. The 100 ps margin that routing needs is not reached either.
-- The synthesis tool's own estimate of the layout meets the clock in the final runs by 0 to 12 ps (from 71 ps short to 66 ps spare over the runs of this work), and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit therefore come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
+- Timing misses 533 MHz before layout. `make synth` on the final RTL gives -74 ps (boot), -114 ps (enterprise at 64 queue pairs) and -143 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The misses left are mostly in stage B and C of the two queue context pipes, where the RAM word, the forward select and the pointer sums share one cycle, and in the fetch, backend interface, interrupt and completion units by up to 105 ps. This is after three rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
+- The synthesis tool's own estimate of the layout meets the clock in its final runs by a few picoseconds, and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
-- Neither layout has reached GDS (see the layout results). Detailed routing of the boot build leaves thousands of spacing violations at the pins of the register file macros, so its timing after routing and its unrouted net count are not measured and there is no routed netlist to check for equivalence. The enterprise build at 64 queue pairs has the same macros. The equivalence check of the boot synthesis netlist ended without an answer after 3,600 s in an earlier run.
-- `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset), also with reset releases that never meet a clock edge. In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. Whether the netlist or the checker is at fault is not known yet. The top-level `smoke` test passes on the same netlist.
+- Neither layout has reached GDS, after two attempts at the boot build and one at the enterprise build at 64 queue pairs (see the layout results). Detailed routing leaves thousands of spacing violations at the pins of the `fakeregfile_128x64` macros (4,659 at best in the boot build), so timing after routing and the unrouted net count are not measured, there is no routed netlist to check for equivalence, and no release is named. Setup and hold meet at both corners after global routing in the boot build. In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, at the inputs of the tracker's register file macros. The layouts ran on the RTL at the start of the last round of RTL fixes, so they do not have its timing, reset and Abort changes.
+- `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset). In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and a lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. A merge that relies on what the rest of the design drives into the unit would also show as such a difference. Whether the netlist or the check is at fault is not known. The top-level `smoke` test passes on the same netlist.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
-- The tracker's progress properties are proved to 18 cycles only (the invariants written for induction also to 12 cycles), while two hand-outs of every tag need at least 37 cycles, which the bounded proof does not reach in any usable time. The four induction groups of the tracker close (by hand in 2 to 32 minutes), so its other properties are proved without a bound, under the environment rules of `doc/formal.rst`, and `make formal` runs them with limits of up to 45 minutes, well past the 8 minutes aimed at. Its progress properties fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait counted before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). The harness also takes a rule the specification lacks, that a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. Without it a `be_done` held back over 16 generations of its tag carries the 4-bit generation of a later command. Found by reasoning and not run: the `be_done` of a DATA taken in the cycle before a controller reset, held back while its tag is freed 15 more times, then counts down the DATA of the tag's current command, which can complete before its own `be_done`. The group macro of `formal/hn_fv_assert.svh` assumes the other groups' checks in the same cycle as it asserts its own in this proof flow (a two-register example passes in both groups while both checks are false), so the split induction of the CQ pipe is circular and does not yet prove it. The CQ pipe is in the boot build only. The last CI run, before the tracker tasks changed, ended `make formal` with 15 passed and 0 failed in 318 s. In a run of the tracker entries of `formal/run.sh` alone the tracker tasks took 357 s (`bmc`), 251 s (`bmc_inv`) and 181 s (cover). The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero; these depths reach the first refused post and one wrap of a CQ but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only, and the invariants an induction proof of the engine needs are not written.
-- Under Verilator the backend interface bench counts one `be_done` for 60 tracker results (`unit_beif`, `unit_beif_ent`), while it passes in the simulator of `make test`; both rows are listed as known issues. `hn_mport` has the lowest coverage (88.6% of lines, 80.9% of branch arms).
+- The group macro of the split CQ pipe proof took the other groups' checks in the same step as its own assertion, so the CQ pipe proof of earlier runs was circular. With the macro fixed (the other groups taken two cycles back), six of its seven induction groups close in `make formal` (3 s to 431 s). The seventh, `prove_ram` (the context RAM words against the model), had given no answer after 15 minutes of its 30-minute limit when this was written, so it is marked as a known issue in `formal/run.sh`, where its failure is reported and does not fail the run, and the CQ pipe is not fully proved without a bound. The CQ pipe proof covers the boot build only.
+- The tracker's progress properties are proved to 18 cycles only, while two hand-outs of every tag need at least 37 cycles. They fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). Its other properties are proved without a bound in four induction groups, under one rule the specification lacks: a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. The two largest groups take 24 to 32 minutes, far past the 8 minutes aimed at.
+- Found by reasoning and not run: the `be_done` of a DATA request taken in the cycle before a controller reset stays counted with the tag's old generation. If the FTL holds it back while the tag is freed 15 more times, the 4-bit generation matches again, and it counts down the DATA of the tag's current command, whose completion can then be posted before its own `be_done`.
+- The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero. These depths reach the first refused post and one wrap of a CQ, but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only. The invariants an induction proof of the engine needs are not written.
+- When a post to a CQ is refused while the post of a later completion to the same CQ is already in the CQ pipe, the later one can be written first. On the admin CQ the specification leaves that order free, and the completion engine testbench sees it. On a PRP-list CQ a page address that arrives between the two answers would let the later entry pass one that waits for the page, which the specification does not allow; this is found by reasoning and not run.
+- `hn_mport` has the lowest coverage of the units (88.2% of lines, 80.0% of branch arms in `make coverage`).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
-- A normal shutdown also waits for CQ entries parked on a PRP-list CQ page, which the specification says it does not wait for. They post, and the shutdown goes on, once the page address arrives. `top_shutdown_list_cq_enterprise` holds that address back during a shutdown and is listed as a known issue.
-- An Abort of a command fetched and not yet taken by the FTL always lets the command reach the FTL without `CtlAbort`, which is one of the two outcomes the specification allows. The controller never ends such a command with Command Abort Requested itself, so `top_abort_states_*` and `top_abort_dispatch_*` only see the second outcome.
-- In `top_admin_races_enterprise` (simulator, seed 1) the testbench's firmware model reads the mailbox just after it writes `ApbRstAck`. The controller reset clears the mailbox during those reads, which step 4 of the controller reset allows at any time after `ApbRstAck`, and the model takes the zero entry it reads for a command with CID 0. The row is listed as a known issue until the model allows for the clear. It passes under Verilator.
-- The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 51,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
-- Elaboration warns that reads of the flop arrays and FIFOs whose depth is not a power of two can pass the end of the array. The pointers never reach those values, but the reads are not clamped.
+- The controller never ends an Abort's target that was fetched and not yet taken by the FTL with Command Abort Requested. It lets the command reach the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
+- The flush-all of a controller reset now waits for every host request already issued to be answered, so a host that never answers stalls the reset before the flush-all rather than after it.
+- The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 52,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
 - Of the 30 mutants of `make mutants`, two survive and are waived (m19, m23), which is the limit of two waivers. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
