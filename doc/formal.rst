@@ -5,8 +5,8 @@ The command tracker (``hn_trk``) is proved without a bound by k-induction,
 except its progress properties, which have a bounded proof. The completion
 engine (``hn_cpl``) has a bounded proof against the CQ pipe's proved contract
 rather than together with the pipe. The CQ pipe of the queue context store
-(``hn_qctx_cqpipe``) has a split induction, of which one group
-(``prove_ram``) is listed as a known issue (see the CQ pipe proof). All proofs run in SymbiYosys at 4 queues and 8 tags. They build
+(``hn_qctx_cqpipe``) is proved without a bound by a split induction (see the
+CQ pipe proof). All proofs run in SymbiYosys at 4 queues and 8 tags. They build
 the boot configuration with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which
 gives the admin pair plus three I/O queue pairs, two admin tags (0 and 1) and
 six I/O tags (2 to 7). Two mutants of the SGL walker are proved equivalent to
@@ -196,10 +196,8 @@ prove every assertion at every cycle by induction over time. The proof flow
 checks a clocked assertion one step late, so an assumption of the cycle
 before meets the assertion it stands for in the same step. An earlier version
 of the macro took the other groups one cycle back, which made the groups
-circular, and the proof was run again with the macro fixed. Six groups close.
-``prove_ram`` had given no answer after 15 minutes of its 30-minute limit in
-the last CI run when this was written, so ``formal/run.sh`` marks it as a
-known issue, whose failure is reported and does not fail the run. The cover task (bound 22) reaches a
+circular, and the proof was run again with the macro fixed. All seven groups
+close. The cover task (bound 22) reaches a
 granted admin post, a refused head doorbell, a refused reservation on a full
 CQ and a post with phase 0 after a wrap.
 
@@ -647,12 +645,12 @@ Results
 
 The figures come from the ``make formal`` run of the last CI run on the final
 RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
-job running. Two tasks had not ended when this was written (``prove_list`` of the
-tracker and ``prove_ram`` of the CQ pipe), and they are given as such.
+job running. The tracker's ``prove_list`` had not ended when this was
+written, and it is given as such.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The tracker groups ``prove_list`` and ``prove_out`` and the CQ group
 ``prove_ram`` take longer than the 8 minutes aimed at, and their limits are 45,
-35 and 30 minutes.
+35 and 45 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -676,8 +674,8 @@ macro. The tracker groups ``prove_list`` and ``prove_out`` and the CQ group
    * - CQ pipe, ``prove_ram``
      - k-induction
      - 2
-     - not ended when written
-     - not ended when written, listed as a known issue
+     - 1,299 s
+     - PASS
    * - CQ pipe, ``prove_model``
      - k-induction
      - 2

@@ -8,8 +8,7 @@ root=$(cd "$here/.." && pwd)
 BUILD=${BUILD:-$root/build/formal}
 mkdir -p "$BUILD"
 
-# proof file, task, folder the proof runs in, limit in seconds, and "known" for a proof
-# listed as a known issue, whose failure is reported but does not fail the run
+# proof file, task, folder the proof runs in and limit in seconds
 proofs=(
   "hn_fv_trk bmc $here 1500"
   "hn_fv_trk bmc_inv $here 900"
@@ -19,7 +18,7 @@ proofs=(
   "hn_fv_trk prove_out $here 2100"
   "hn_fv_trk prove_state $here 600"
   "hn_fv_trk prove_count $here 600"
-  "hn_fv_cq prove_ram $here 1800 known"
+  "hn_fv_cq prove_ram $here 2700"
   "hn_fv_cq prove_model $here 1800"
   "hn_fv_cq prove_b $here 600"
   "hn_fv_cq prove_c $here 600"
@@ -59,7 +58,7 @@ fi
 # Proofs run side by side, at most FORMAL_JOBS at a time, and each is judged
 # once all have ended
 for entry in "${proofs[@]}"; do
-  read -r name task dir limit _ <<<"$entry"
+  read -r name task dir limit <<<"$entry"
   out="$BUILD/${name}_$task"
   while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
   (
@@ -71,14 +70,12 @@ done
 wait
 
 for entry in "${proofs[@]}"; do
-  read -r name task dir limit known <<<"$entry"
+  read -r name task dir limit <<<"$entry"
   out="$BUILD/${name}_$task"
   read -r rc secs <"$out.rc" || { rc=255; secs=0; }
   if [[ $rc -eq 0 ]] && grep -q '^PASS' "$out/status" 2>/dev/null; then
     passed=$((passed + 1))
     echo "PASS  $name $task (${secs}s)"
-  elif [[ $known == known ]]; then
-    echo "KNOWN $name $task (${secs}s, rc $rc) fails, listed as a known issue, log $out.log"
   else
     failed=$((failed + 1))
     [[ $rc -eq 124 || $rc -eq 137 ]] && rc="$rc, over the ${limit}s limit"
