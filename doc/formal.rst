@@ -649,8 +649,9 @@ job running. The tracker's ``prove_list`` had not ended when this was
 written, and it is given as such.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The tracker groups ``prove_list`` and ``prove_out`` and the CQ group
-``prove_ram`` take longer than the 8 minutes aimed at, and their limits are 45,
-35 and 45 minutes.
+``prove_ram`` take longer than the 8 minutes aimed at, and their limits are 60,
+35 and 45 minutes. ``prove_list`` had run for 33 minutes in that run when this
+was written, against 1,938 s in an earlier run by hand.
 
 .. list-table::
    :header-rows: 1
