@@ -7,6 +7,7 @@ prove_list prove
 prove_state prove
 prove_count prove
 prove_out prove
+prove_offer prove
 
 [options]
 bmc: mode bmc
@@ -26,10 +27,11 @@ bmc: abc bmc3
 bmc_inv: abc bmc3
 cover: smtbmc boolector
 twice: abc bmc3
-prove_list: smtbmc yices
-prove_state: smtbmc yices
+prove_list: smtbmc bitwuzla
+prove_state: smtbmc bitwuzla
 prove_count: smtbmc bitwuzla
-prove_out: smtbmc yices
+prove_out: smtbmc bitwuzla
+prove_offer: smtbmc bitwuzla
 
 [script]
 bmc: read_slang -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_trk hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_trk_pkg.sv hn_trk_tag_fifo.sv hn_trk_free.sv hn_trk_out.sv hn_trk_abort_index.sv hn_trk_admit.sv hn_trk_update.sv hn_trk.sv hn_fv_pkg.sv hn_fv_trk.sv
@@ -40,6 +42,7 @@ prove_list: read_slang -DHN_FV_GROUP=1 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL -
 prove_state: read_slang -DHN_FV_GROUP=2 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_trk hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_trk_pkg.sv hn_trk_tag_fifo.sv hn_trk_free.sv hn_trk_out.sv hn_trk_abort_index.sv hn_trk_admit.sv hn_trk_update.sv hn_trk.sv hn_fv_pkg.sv hn_fv_trk.sv
 prove_count: read_slang -DHN_FV_GROUP=3 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_trk hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_trk_pkg.sv hn_trk_tag_fifo.sv hn_trk_free.sv hn_trk_out.sv hn_trk_abort_index.sv hn_trk_admit.sv hn_trk_update.sv hn_trk.sv hn_fv_pkg.sv hn_fv_trk.sv
 prove_out: read_slang -DHN_FV_GROUP=4 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_trk hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_trk_pkg.sv hn_trk_tag_fifo.sv hn_trk_free.sv hn_trk_out.sv hn_trk_abort_index.sv hn_trk_admit.sv hn_trk_update.sv hn_trk.sv hn_fv_pkg.sv hn_fv_trk.sv
+prove_offer: read_slang -DHN_FV_GROUP=5 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_trk hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_trk_pkg.sv hn_trk_tag_fifo.sv hn_trk_free.sv hn_trk_out.sv hn_trk_abort_index.sv hn_trk_admit.sv hn_trk_update.sv hn_trk.sv hn_fv_pkg.sv hn_fv_trk.sv
 prep -top hn_fv_trk
 bmc: chformal -assert -remove c:*inv_*
 bmc_inv: chformal -assert -remove c:* c:*inv_* %d

@@ -72,15 +72,9 @@ module hn_fv_trk
     name: assume property (@(posedge clk_i) (first_q || $past(first_q) || $past(expr, 2))); \
   end
 
-// A check of the bounded proof only, which no group takes as given
-`define HN_FV_BOUNDED(name, expr) \
-  if (`HN_FV_GROUP == 0) begin : name``_g \
-    name: assert property (@(posedge clk_i) (expr)); \
-  end
-
   localparam int unsigned OpenW = 4;
   localparam int unsigned WaitW = 5;
-  localparam int unsigned OfferBound = NumTags + 2;  // initializer pass and free-list read
+  localparam int unsigned OfferBound = 3;  // free-list write, RAM read and output buffer
 
 
   // ---------------------------------------------------------------------------
@@ -336,12 +330,17 @@ module hn_fv_trk
     else stale_q <= stale_in && !clear_i;
   end
 
-  // Cycles a free tag of each stream has waited for its offer
+  // Cycles a free tag of each stream has waited for its offer. The tag lists
+  // are in reset during a controller reset and the initializer pass that
+  // follows it, so those cycles are not counted.
   logic [WaitW-1:0] adm_wait_q;
   logic [WaitW-1:0] io_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      adm_wait_q <= '0;
+      io_wait_q  <= '0;
+    end else if (clear_i || u_trk.init_busy_q) begin
       adm_wait_q <= '0;
       io_wait_q  <= '0;
     end else begin
@@ -509,10 +508,10 @@ module hn_fv_trk
                               (phase_q[xfer_o.req.tag] == ShRecorded ||
                                phase_q[xfer_o.req.tag] == ShCompleted)))
 
-  // Progress of the free lists, proved to a bound only
-  `HN_FV_BOUNDED(adm_offer_bound_a, !rst_ni || (32'(adm_wait_q) < OfferBound) ||
+  // Progress of the free lists
+  `HN_FV_INV(5, adm_offer_bound_a, !rst_ni || (32'(adm_wait_q) < OfferBound) ||
                                    (32'(adm_used) == NumAdminTags) || adm_tag_valid_o)
-  `HN_FV_BOUNDED(io_offer_bound_a, !rst_ni || (32'(io_wait_q) < OfferBound) ||
+  `HN_FV_INV(5, io_offer_bound_a, !rst_ni || (32'(io_wait_q) < OfferBound) ||
                                   (32'(io_used) == NumIoTags) || io_tag_valid_o)
 
   // A be_done answers a DATA request of its tag still owed one
@@ -775,6 +774,48 @@ module hn_fv_trk
                  ((32'(u_trk.u_out.u_xfer_fifo.level_q) + 32'(u_trk.s1_xfer) <= QueueDepth) &&
                   (32'(u_trk.u_out.u_cpl_fifo.level_q) + 32'(u_trk.s1_cpl) <= QueueDepth) &&
                   (32'(u_trk.u_out.u_evt_fifo.level_q) + 32'(u_trk.s1_evt) <= QueueDepth)))))
+
+  // Free tags of each stream on their way to the offer. Outside the
+  // initializer pass a tag the shadow has freed is counted by the list, or its
+  // free or initializer write is in the second stage.
+  logic adm_back;
+  logic io_back;
+  logic [TagW:0] adm_free_n;
+  logic [TagW:0] io_free_n;
+
+  assign adm_back = s1_valid && ((s1_kind == OpFree) || (s1_kind == OpInit)) &&
+      (32'(s1_tag) < NumAdminTags);
+  assign io_back = s1_valid && ((s1_kind == OpFree) || (s1_kind == OpInit)) &&
+      (32'(s1_tag) >= NumAdminTags);
+  assign adm_free_n = (TagW + 1)'(u_trk.u_free.u_adm_free.stored_q) +
+      (TagW + 1)'(u_trk.u_free.u_adm_free.read_pending_q) +
+      (TagW + 1)'(u_trk.u_free.u_adm_free.u_out.level_q);
+  assign io_free_n = (TagW + 1)'(u_trk.u_free.u_io_free.stored_q) +
+      (TagW + 1)'(u_trk.u_free.u_io_free.read_pending_q) +
+      (TagW + 1)'(u_trk.u_free.u_io_free.u_out.level_q);
+
+  `HN_FV_INV(5, inv_adm_back_a, !rst_ni || u_trk.init_busy_q ||
+                                  (32'(adm_free_n) + 32'(adm_used) + 32'(adm_back) == NumAdminTags))
+  `HN_FV_INV(5, inv_io_back_a, !rst_ni || u_trk.init_busy_q ||
+                                 (32'(io_free_n) + 32'(io_used) + 32'(io_back) == NumIoTags))
+
+  // A waiting free tag has moved one step down the list for every cycle waited
+  `HN_FV_INV(5, inv_adm_wait_a, !rst_ni || (adm_wait_q == '0) ||
+               (!u_trk.init_busy_q &&
+                (((adm_wait_q == WaitW'(1)) && ((u_trk.u_free.u_adm_free.stored_q != '0) ||
+                                                u_trk.u_free.u_adm_free.read_pending_q ||
+                                                (u_trk.u_free.u_adm_free.u_out.level_q != '0))) ||
+                 ((adm_wait_q == WaitW'(2)) && (u_trk.u_free.u_adm_free.read_pending_q ||
+                                                (u_trk.u_free.u_adm_free.u_out.level_q != '0))) ||
+                 ((adm_wait_q == WaitW'(3)) && (u_trk.u_free.u_adm_free.u_out.level_q != '0)))))
+  `HN_FV_INV(5, inv_io_wait_a, !rst_ni || (io_wait_q == '0) ||
+               (!u_trk.init_busy_q &&
+                (((io_wait_q == WaitW'(1)) && ((u_trk.u_free.u_io_free.stored_q != '0) ||
+                                               u_trk.u_free.u_io_free.read_pending_q ||
+                                               (u_trk.u_free.u_io_free.u_out.level_q != '0))) ||
+                 ((io_wait_q == WaitW'(2)) && (u_trk.u_free.u_io_free.read_pending_q ||
+                                               (u_trk.u_free.u_io_free.u_out.level_q != '0))) ||
+                 ((io_wait_q == WaitW'(3)) && (u_trk.u_free.u_io_free.u_out.level_q != '0)))))
 
   // Initializer and the second stage
   `HN_FV_INV(2, inv_init_a, !rst_ni ||

@@ -3,7 +3,7 @@ module hn_fv_trk_sim
   import hn_pkg::*;
   import hn_fv_pkg::*;
 #(
-    parameter int unsigned OfferBound = 10
+    parameter int unsigned OfferBound = 3
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
@@ -26,6 +26,7 @@ module hn_fv_trk_sim
     input logic         [TagW:0]               io_used_i,
     input logic         [TagW:0]               adm_used_i,
     input logic                                returning_i,
+    input logic                                resetting_i,  // controller reset or initializer pass
     input logic                                cpl_valid_i,
     input hn_cpl_req_t                         cpl_i,
     input logic                                done_valid_i,
@@ -70,9 +71,9 @@ module hn_fv_trk_sim
              ((phase_i[xfer_i.req.tag] == ShRecorded) || (phase_i[xfer_i.req.tag] == ShCompleted)))
 
   // PROGRESS
-  `HN_ASSERT(trk_adm_offer_a, ((32'(adm_used_i) < NumAdminTags) && !adm_tag_valid_i)
+  `HN_ASSERT(trk_adm_offer_a, ((32'(adm_used_i) < NumAdminTags) && !adm_tag_valid_i && !resetting_i)
              [* OfferBound] |=> (32'(adm_used_i) == NumAdminTags) || adm_tag_valid_i)
-  `HN_ASSERT(trk_io_offer_a, ((32'(io_used_i) < NumIoTags) && !io_tag_valid_i)
+  `HN_ASSERT(trk_io_offer_a, ((32'(io_used_i) < NumIoTags) && !io_tag_valid_i && !resetting_i)
              [* OfferBound] |=> (32'(io_used_i) == NumIoTags) || io_tag_valid_i)
 
 endmodule

@@ -143,8 +143,10 @@ module tb_hn_fv_trk;
     end
   end
 
+  localparam int unsigned OfferBound = 3;
+
   hn_fv_trk_sim #(
-      .OfferBound(NumTags + 2)
+      .OfferBound(OfferBound)
   ) u_sva (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -167,6 +169,7 @@ module tb_hn_fv_trk;
       .io_used_i      (u_fv.io_used),
       .adm_used_i     (u_fv.adm_used),
       .returning_i    (u_fv.returning),
+      .resetting_i    (clear || u_fv.u_trk.init_busy_q),
       .cpl_valid_i    (cpl_valid),
       .cpl_i          (cpl),
       .done_valid_i   (done_valid),
@@ -243,8 +246,9 @@ module tb_hn_fv_trk;
 
     // RESET BEFORE THE OFFER OF A FREED TAG
     // Both admin tags are taken and tag 0 is freed, and a controller reset
-    // comes before tag 0 is offered again. The free admin tag then waits
-    // through the initializer pass and past the offer bound.
+    // comes before tag 0 is offered again. The free admin tag waits through
+    // the initializer pass, and an admin tag must be offered within the bound
+    // once the pass has ended.
     if ($test$plusargs("OFFER_RESET")) begin
       adm_tag_ready = 1'b1;
       while (!(adm_tag_valid && (adm_tag.tag == '0))) @(negedge clk);
@@ -279,8 +283,22 @@ module tb_hn_fv_trk;
       @(negedge clk);
       clear = 1'b0;
       data_abort = 1'b0;
-      repeat (20) @(negedge clk);
-      $display("offer after reset case ran");
+      quiet_cycles = 0;
+      while (u_fv.u_trk.init_busy_q && (quiet_cycles < 4 * NumTags)) begin
+        @(negedge clk);
+        quiet_cycles++;
+      end
+      pick = 0;
+      while (!adm_tag_valid && (pick <= OfferBound)) begin
+        @(negedge clk);
+        pick++;
+      end
+      if (u_fv.u_trk.init_busy_q || !adm_tag_valid) begin
+        $error("no admin tag offered within %0d cycles of the initializer pass", OfferBound);
+      end else begin
+        $display("admin tag %0d offered %0d cycles after the initializer pass", adm_tag.tag, pick);
+        $display("PASS");
+      end
       $finish;
     end
 
