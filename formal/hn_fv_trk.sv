@@ -61,7 +61,7 @@ module hn_fv_trk
 );
   `include "hn_fv_assert.svh"
 
-// A check of group 1 to 4. A run of one group asserts the checks of that group
+// A check of group 1 to 5. A run of one group asserts the checks of that group
 // and takes the others as given in the cycle before. The proof flow compares
 // an asserted expression with the $past of an assumed one in the same cycle,
 // so the cycle before is $past(expr, 2) here.
