@@ -2,7 +2,7 @@ Formal verification
 ===================
 
 The command tracker (``hn_trk``) is proved without a bound by k-induction,
-except its progress properties, which have a bounded proof. The completion
+its progress properties included. The completion
 engine (``hn_cpl``) has a bounded proof against the CQ pipe's proved contract
 rather than together with the pipe. The CQ pipe of the queue context store
 (``hn_qctx_cqpipe``) is proved without a bound by a split induction (see the
@@ -73,10 +73,11 @@ line.
 
 The cover tasks remove every assertion before they search, because the
 assertions play no part in reaching a cover and only slow the solver. Each
-task names its solver in its ``.sby`` file: Boolector for the tracker,
-Bitwuzla for the mutant miters and the CQ groups that relate counts
-(``prove_count``, ``prove_ram``, ``prove_model``), the bounded model checker
-of ABC (``bmc3``) for the completion engine groups, and Yices for the rest. In
+task names its solver in its ``.sby`` file: Boolector for the tracker cover,
+Bitwuzla for the tracker induction groups, the mutant miters and the CQ groups
+that relate counts (``prove_count``, ``prove_ram``, ``prove_model``), the
+bounded model checker of ABC (``bmc3``) for the bounded tracker tasks and the
+completion engine groups, and Yices for the rest. In
 our runs Boolector took the tracker cover in under a third of the time Yices
 needed, and Bitwuzla the m09 miter in about a fifth.
 
@@ -275,14 +276,29 @@ The environment obeys these rules:
        over all DATA requests of the tag, stale ones included, so no request
        gets two.
    * - ``io_offer_bound_a``, ``adm_offer_bound_a``
-     - While a tag of the stream is free, one is offered within 10 cycles
-       (``NumTags`` + 2, the initializer pass and the free-list read).
+     - While a tag of the stream is free, one is offered within 3 cycles
+       (``OfferBound``, the free-list write, the RAM read and the output
+       buffer). Cycles of a controller reset and of the initializer pass that
+       follows it or ``rst_ni`` are not counted.
+
+The progress properties need no fairness assumption, because the tag offers
+wait on no input. A cycle counts towards the bound when the shadow holds a
+free tag of the stream and the stream offers none, so the count starts at the
+later of the free and the end of the initializer pass. We leave out the
+controller reset and the initializer pass because the specification gives no
+bound there. The tag lists are among the per-tag tables that return to their
+reset state in step 4 of a controller reset, and no port offers while the
+logic behind it is in reset. An earlier version of the properties counted
+those cycles against a bound of ``NumTags`` + 2 and failed when a controller
+reset came after a free and before the freed tag was offered, because the
+wait before the reset and the 8 cycles of the initializer pass added up to 10
+(``fv_trk_offer_reset`` in ``dv/tests.list`` runs that case).
 
 Invariants
 ~~~~~~~~~~
 
 For an induction proof the harness holds invariants that tie the tracker's
-state to the shadow, tag by tag. Each is a clocked assertion in one of four
+state to the shadow, tag by tag. Each is a clocked assertion in one of five
 groups (``HN_FV_GROUP``, one ``prove_*`` task each), and all of them run in
 the bounded proof and in the simulation below.
 
@@ -322,6 +338,13 @@ the bounded proof and in the simulation below.
        shadow. The stale flag matches the second stage, a transfer error is
        in the shadow, a held status matches, and an idle cycle leaves the
        queues empty. The completion, stale and ``done_owed_a`` properties.
+   * - 5
+     - ``prove_offer``
+     - Outside the initializer pass, the tags of a stream in its list plus
+       its tags in use plus a free or initializer write of the stream in the
+       second stage equal the stream's tag count. A free tag that has waited
+       1, 2 or 3 cycles is at least as far down the list as the RAM, the read
+       or the output buffer, and none waits longer. The progress properties.
 
 The tracker's own count of owed results (``owed_q``, simulation only) is
 checked against the same sums by ``inv_rtl_owed_a``, which the proof flow
@@ -334,27 +357,37 @@ assumed one in the same cycle, so the harness writes the cycle before as
 other's check both pass when both checks are false (a two-register example
 showed this in induction and in a bounded run).
 
-The run times below, up to the results table, come from single tasks run by
-hand outside ``make formal``. All four groups close by k-induction of depth 2:
-``prove_list`` in 1,938 s, ``prove_out`` in 1,443 s and ``prove_state`` in 125
-s with yices, and ``prove_count`` in 109 s with bitwuzla (yices gave it no
-answer within 2,100 s), with up to three tasks side by side at a load average
-of about 20. Together they prove every property of the table above except the
-two progress properties without a bound, under the environment rules listed.
-Before the split, with every check in one induction, yices ran 30 minutes
-without an answer, bitwuzla and boolector 10 minutes each, and abc ``pdr`` was
-at frame 5 after 5 minutes when it was stopped. Each of about a dozen induction
-counterexamples on the way pointed to a missing invariant, which was then
-added. ``make formal`` runs the four ``prove_*`` tasks with limits of 45, 35,
-10 and 10 minutes, so two of them take far longer than the 8 minutes the target
-aims at. Whether bitwuzla is faster on ``prove_list`` and ``prove_out`` was not
-tried.
+All five groups close by k-induction of depth 2 with bitwuzla. Together they
+prove every property of the table above without a bound, under the
+environment rules listed. We ran the tasks by hand outside ``make formal``,
+three at a time, while other jobs kept the load average of the 8-core machine
+between 15 and 40. Each group took between 23 s and 373 s (see the results
+table for the last run).
+With yices, ``prove_list`` had taken 1,938 s and ``prove_out`` 903 s to
+1,443 s, and yices gave ``prove_count`` no answer within 2,100 s. We also
+split ``prove_list`` into three groups (each free list and the listed count)
+and ``prove_out`` into three (queues, queue slots and properties). With
+bitwuzla the parts took 74 s to 108 s each, no less than the whole group,
+so the groups were kept whole. Before the first split, with every check in
+one induction, yices ran 30 minutes without an answer, bitwuzla and boolector
+10 minutes each, and abc ``pdr`` was at frame 5 after 5 minutes when it was
+stopped. Each of about a dozen induction counterexamples on the way pointed
+to a missing invariant, which was then added.
+
+To check that the progress proof can fail, ``prove_offer`` was run on two
+copies of the harness. With ``OfferBound`` at 2 the induction step fails on
+``adm_offer_bound_a``. With the old count, which goes on through the
+controller reset and the initializer pass, it fails on ``inv_adm_wait_a`` and
+``inv_io_wait_a``. Both runs end as UNKNOWN, which ``make formal`` counts as a
+failure. In simulation a bound of 2 fails both progress assertions on seed 1,
+and so does the old count in the ``+OFFER_RESET`` case.
 
 Bounded proof and its depth
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Task ``bmc`` proves the properties to a bound of 18 cycles, and task
-``bmc_inv`` the invariants to a bound of 12 cycles, both with abc ``bmc3``. The
+``bmc_inv`` the invariants to a bound of 12 cycles, both with abc ``bmc3``.
+Both are kept as a quick check that does not rest on the invariants. The
 invariants are kept out of ``bmc`` because, asserted with the properties, they
 made the run much slower (frame 11 after 118 s, against frame 14 after 27 s for
 the properties alone, on the same loaded machine). The initializer holds every
@@ -363,43 +396,24 @@ cycles every I/O tag can be handed out, a tag can be recorded and sent DATA
 whose transfer result comes back, a command without DATA can complete and free
 its tag, and stale requests can arrive. A completion that waited for DATA, the
 second hand-out of most tags and the initializer pass after a controller reset
-need more cycles. In simulation the invariants also flag bugs 4 and 5 of the
-table below (``inv_count_a`` and ``inv_moving_a`` for bug 5), and task ``bmc``
-run against bug 5 fails ``cpl_data_done_a`` in frame 15. A failing abc ``bmc3``
-run ends as ERROR without a trace, because the trace cannot be converted, so a
-trace needs a rerun with an ``smtbmc`` engine.
+need more cycles, which the induction groups cover. In simulation the
+invariants also flag bugs 4 and 5 of the table below (``inv_count_a`` and
+``inv_moving_a`` for bug 5), and task ``bmc`` run against bug 5 fails
+``cpl_data_done_a`` in frame 15. A failing abc ``bmc3`` run ends as ERROR
+without a trace, because the trace cannot be converted, so a trace needs a
+rerun with an ``smtbmc`` engine.
 
 Two hand-outs of every tag take at least 37 cycles. The first tags are offered
 in cycle 9. Before its second hand-out each of the 8 tags needs a record, a
 COMPLETE and a free, and each of these 24 operations takes the one admission of
 a cycle, so the last free enters no earlier than cycle 33. A freed tag is
-offered 4 cycles after its free enters. Task ``twice`` finds the first cycle
-with two hand-outs of every tag as the failure of ``twice_probe_a``. It found
-none up to frame 26, after 345 s in a run that took the invariants as given,
-and was stopped, so the figure of 37 comes from this count and not from a run.
-A bound of 37 is out of reach: abc ``bmc3`` on the harness before the
-invariants took 91 s to frame 17, 243 s to frame 18 and 1,015 s to frame 19,
-and had not finished frame 20 after 45 minutes. Assuming every invariant in the
-cycle before (proved by the same bounded run, which keeps it sound) did not
-make the frames cheaper.
-
-The progress properties fail at a bound of 26. A bounded run that took every
-invariant as given found ``adm_offer_bound_a`` failing in frame 26 (it could
-not write the trace, so the case below was worked through by hand and then run
-in simulation). Both admin tags are taken in cycles 9 and 10. Tag 0 is
-recorded, completed by dispatch, posted and freed, and its free is taken in
-cycle 14. The tracker is idle in cycle 16, so a controller reset may come in
-cycle 17, before the freed tag is offered. The admin stream has then waited 2
-cycles with a free tag and no offer, and the count goes on through the reset
-cycle and the 8 cycles of the initializer, so in cycle 25 a free admin tag has
-waited 10 cycles. The property counts the cycles before the reset, which the
-bound of ``NumTags`` + 2 does not allow for. By the same reasoning, not run,
-the I/O stream fails the same way once all six I/O tags are in use. The
-property and its bound are left as they are, ``make formal`` checks them only
-to 18 cycles, and the case is listed in the README's known issues. The
-testbench runs it with ``+OFFER_RESET`` (row ``fv_trk_offer_reset`` of
-``dv/tests.list``, status ``known``), where ``adm_offer_bound_a`` and
-``trk_adm_offer_a`` fail and no assumption does.
+offered 4 cycles after its free enters. Task ``twice`` (not run by ``make
+formal``) looks for the first cycle with two hand-outs of every tag as the
+failure of ``twice_probe_a``. It found none up to frame 26, after 345 s in a
+run that took the invariants as given, and was stopped. A bounded proof to 37
+cycles is out of reach (abc ``bmc3`` took 1,015 s to frame 19 and had not
+finished frame 20 after 45 minutes), which is why the progress properties are
+proved by induction.
 
 The cover task (bound 17) reaches a stale DATA request, all six I/O tags in
 use, a freed tag and a transfer result.
@@ -614,7 +628,9 @@ with random readies, stale requests, transfer errors, abort lookups and about
 one controller reset in 2,000 cycles. It sends no stale DATA for a tag that
 waits for its free, and frees a tag only once its ``be_done`` results have been
 taken. With ``+OFFER_RESET`` it runs instead the directed case of a controller
-reset before the offer of a freed tag (see the tracker proof). The CQ testbench
+reset before the offer of a freed tag (see the tracker proof), and fails unless
+an admin tag is offered within ``OfferBound`` cycles of the end of the
+initializer pass. The CQ testbench
 runs 100,000 cycles over queue sizes of 2 to 65,536 entries with random holds
 and controller resets. Each testbench fails unless it reached tag reuse,
 completions after DATA, stale requests and resets (tracker) or phase 0 posts,
@@ -645,13 +661,12 @@ Results
 
 The figures come from the ``make formal`` run of the last CI run on the final
 RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
-job running. The tracker's ``prove_list`` had not ended when this was
-written, and it is given as such.
+job running, except the tracker rows. The tracker tasks were run by hand
+outside ``make formal`` with the limits of ``formal/run.sh``, three at a time,
+while other jobs kept the load average of the machine between 31 and 37.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
-macro. The tracker groups ``prove_list`` and ``prove_out`` and the CQ group
-``prove_ram`` take longer than the 8 minutes aimed at, and their limits are 60,
-35 and 45 minutes. ``prove_list`` had run for 33 minutes in that run when this
-was written, against 1,938 s in an earlier run by hand.
+macro. The CQ group ``prove_ram`` takes longer than the 8 minutes aimed at,
+and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -715,33 +730,56 @@ was written, against 1,938 s in an earlier run by hand.
    * - Tracker properties (``bmc``)
      - BMC
      - 18
-     - 139 s
+     - 403 s
      - PASS
    * - Tracker invariants (``bmc_inv``)
      - BMC
      - 12
-     - 115 s
+     - 236 s
      - PASS
-   * - Tracker ``prove_list``, ``prove_state``, ``prove_out``
-     - k-induction, yices
+   * - Tracker ``prove_list``
+     - k-induction, bitwuzla
      - 2
-     - not ended when written, 159 s and 971 s
-     - ``prove_state`` and ``prove_out`` PASS, ``prove_list`` not ended when written (it passed in 1,938 s in an earlier run by hand)
+     - 128 s
+     - PASS
+   * - Tracker ``prove_state``
+     - k-induction, bitwuzla
+     - 2
+     - 147 s
+     - PASS
    * - Tracker ``prove_count``
      - k-induction, bitwuzla
      - 2
-     - 118 s
+     - 373 s
+     - PASS
+   * - Tracker ``prove_out``
+     - k-induction, bitwuzla
+     - 2
+     - 193 s
+     - PASS
+   * - Tracker ``prove_offer``
+     - k-induction, bitwuzla
+     - 2
+     - 67 s
      - PASS
    * - Tracker cover
      - cover
      - 17
-     - 98 s
+     - 178 s
      - PASS, all 4 reached (steps 10 to 16)
    * - Tracker simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - 2 to 3 s each
-     -  s
+     - 5 s each
+     - PASS. Seed 1: 15,166 tags reused, 5,126 completions after DATA, 2,039
+       stale requests, 52 controller resets. Seed 2: 15,026, 5,187, 1,957 and
+       54.
+   * - Tracker simulation, ``+OFFER_RESET``
+     - directed
+     -
+     - 1 s
+     - PASS, an admin tag is offered in the first cycle after the initializer
+       pass
    * - CQ pipe simulation, seeds 1 and 2
      - 100,000 cycles
      -
@@ -934,9 +972,8 @@ the first failing assertion.
 What the proofs leave out
 -------------------------
 
-- The tracker's progress properties are proved to 18 cycles only, short of
-  the 37 cycles that two hand-outs of every tag need, and fail at 26 cycles
-  after a controller reset (see above).
+- The tracker's progress bound does not count the cycles of a controller
+  reset and of the initializer pass after it (see the tracker proof).
 - The tracker harness takes two rules the specification does not state: a tag
   is freed, and a controller reset applied, only once every ``be_done`` of it
   has been taken.

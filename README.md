@@ -45,7 +45,7 @@ make elab      # structural check of both builds in both RAM configurations: no 
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make coverage  # the same list in Verilator: line and branch coverage of rtl/ per unit, and the covergroup bins
 make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
-make formal    # proofs of the CQ pipe and the tracker (unbounded), the tracker's progress and the completion engine (bounded) at 4 queues and 8 tags, and of two mutants
+make formal    # proofs of the CQ pipe and the tracker with its progress (unbounded) and the completion engine (bounded) at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
 make pnr       # layout, equivalence and gate-level runs of the boot build and the enterprise build at 64 queue pairs
@@ -220,7 +220,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset). In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and a lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. A merge that relies on what the rest of the design drives into the unit would also show as such a difference. Whether the netlist or the check is at fault is not known. The top-level `smoke` test passes on the same netlist.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
 - The group macro of the split CQ pipe proof took the other groups' checks in the same step as its own assertion, so the CQ pipe proof of earlier runs was circular. With the macro fixed (the other groups taken two cycles back), all seven induction groups close in `make formal`, in 3 s to 1,299 s (`prove_ram`, which has a limit of 45 minutes). The CQ pipe proof covers the boot build only.
-- The tracker's progress properties are proved to 18 cycles only, while two hand-outs of every tag need at least 37 cycles. They fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). Its other properties are proved without a bound in four induction groups, under one rule the specification lacks: a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. The two largest groups take 16 to over 33 minutes (limits 35 and 60 minutes), far past the 8 minutes aimed at.
+- The tracker proof takes one rule the specification lacks: a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. Under that rule every tracker property, progress included, is proved without a bound in five induction groups. The progress bound of 3 cycles leaves out the cycles of a controller reset and of the initializer pass after it, for which the specification gives no bound (see `doc/formal.rst`).
 - Found by reasoning and not run: the `be_done` of a DATA request taken in the cycle before a controller reset stays counted with the tag's old generation. If the FTL holds it back while the tag is freed 15 more times, the 4-bit generation matches again, and it counts down the DATA of the tag's current command, whose completion can then be posted before its own `be_done`.
 - The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero. These depths reach the first refused post and one wrap of a CQ, but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only. The invariants an induction proof of the engine needs are not written.
 - When a post to a CQ is refused while the post of a later completion to the same CQ is already in the CQ pipe, the later one can be written first. On the admin CQ the specification leaves that order free, and the completion engine testbench sees it. On a PRP-list CQ a page address that arrives between the two answers would let the later entry pass one that waits for the page, which the specification does not allow; this is found by reasoning and not run.
