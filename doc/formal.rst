@@ -364,11 +364,15 @@ three at a time, while other jobs kept the load average of the 8-core machine
 between 15 and 40. Each group took between 23 s and 373 s (see the results
 table for the last run).
 With yices, ``prove_list`` had taken 1,938 s and ``prove_out`` 903 s to
-1,443 s, and yices gave ``prove_count`` no answer within 2,100 s. We also
-split ``prove_list`` into three groups (each free list and the listed count)
-and ``prove_out`` into three (queues, queue slots and properties). With
-bitwuzla the parts took 74 s to 108 s each, no less than the whole group,
-so the groups were kept whole. Before the first split, with every check in
+1,443 s, and yices gave ``prove_count`` no answer within 2,100 s. Boolector
+gave ``prove_count`` no answer within 5 minutes. We also split ``prove_list``
+into three groups (each free list and the listed count) and ``prove_out`` into
+three (queues, queue slots and properties). With bitwuzla the parts took 74 s
+to 131 s each, about as long as the whole group (105 s and 115 s at a lower
+load). ``prove_count`` split in two took 177 s and 128 s, run side by side with
+the whole group, which took 203 s. The splits cost more processor time than
+they save in wall time, so the groups were kept whole. Before the first split,
+with every check in
 one induction, yices ran 30 minutes without an answer, bitwuzla and boolector
 10 minutes each, and abc ``pdr`` was at frame 5 after 5 minutes when it was
 stopped. Each of about a dozen induction counterexamples on the way pointed
