@@ -230,6 +230,8 @@ module tb_hn_fv_trk;
     hn_cpl_req_t cpl_seen;
     hn_tag_t next;
     int pick;
+    int init_cycles;
+    int offer_cycles;
 
     for (int t = 0; t < NumTags; t++) begin
       data_left[t] = 0;
@@ -283,20 +285,21 @@ module tb_hn_fv_trk;
       @(negedge clk);
       clear = 1'b0;
       data_abort = 1'b0;
-      quiet_cycles = 0;
-      while (u_fv.u_trk.init_busy_q && (quiet_cycles < 4 * NumTags)) begin
+      init_cycles = 0;
+      while (u_fv.u_trk.init_busy_q && (init_cycles < 4 * NumTags)) begin
         @(negedge clk);
-        quiet_cycles++;
+        init_cycles++;
       end
-      pick = 0;
-      while (!adm_tag_valid && (pick <= OfferBound)) begin
+      offer_cycles = 0;
+      while (!adm_tag_valid && (offer_cycles <= OfferBound)) begin
         @(negedge clk);
-        pick++;
+        offer_cycles++;
       end
       if (u_fv.u_trk.init_busy_q || !adm_tag_valid) begin
         $error("no admin tag offered within %0d cycles of the initializer pass", OfferBound);
       end else begin
-        $display("admin tag %0d offered %0d cycles after the initializer pass", adm_tag.tag, pick);
+        $display("admin tag %0d offered %0d cycles after the initializer pass", adm_tag.tag,
+                 offer_cycles);
         $display("PASS");
       end
       $finish;
