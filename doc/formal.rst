@@ -665,9 +665,10 @@ Results
 
 The figures come from the ``make formal`` run of the last CI run on the final
 RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
-job running, except the tracker rows. The tracker tasks were run by hand
-outside ``make formal`` with the limits of ``formal/run.sh``, three at a time,
-while other jobs kept the load average of the machine between 31 and 37.
+job running, except the tracker rows. The tracker rows come from a copy of
+``formal/run.sh`` that held only the tracker entries, with the same limits and
+``FORMAL_JOBS=3``, while other jobs kept the load average of the machine
+between 29 and 34. It took 7 minutes 41 s.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The CQ group ``prove_ram`` takes longer than the 8 minutes aimed at,
 and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
@@ -734,47 +735,47 @@ and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
    * - Tracker properties (``bmc``)
      - BMC
      - 18
-     - 403 s
+     - 305 s
      - PASS
    * - Tracker invariants (``bmc_inv``)
      - BMC
      - 12
-     - 236 s
+     - 223 s
      - PASS
    * - Tracker ``prove_list``
      - k-induction, bitwuzla
      - 2
-     - 128 s
+     - 84 s
      - PASS
    * - Tracker ``prove_state``
      - k-induction, bitwuzla
      - 2
-     - 147 s
+     - 108 s
      - PASS
    * - Tracker ``prove_count``
      - k-induction, bitwuzla
      - 2
-     - 373 s
+     - 152 s
      - PASS
    * - Tracker ``prove_out``
      - k-induction, bitwuzla
      - 2
-     - 193 s
+     - 158 s
      - PASS
    * - Tracker ``prove_offer``
      - k-induction, bitwuzla
      - 2
-     - 67 s
+     - 45 s
      - PASS
    * - Tracker cover
      - cover
      - 17
-     - 178 s
+     - 149 s
      - PASS, all 4 reached (steps 10 to 16)
    * - Tracker simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - 5 s each
+     - 2 s each
      - PASS. Seed 1: 15,166 tags reused, 5,126 completions after DATA, 2,039
        stale requests, 52 controller resets. Seed 2: 15,026, 5,187, 1,957 and
        54.
@@ -783,7 +784,8 @@ and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
      -
      - 1 s
      - PASS, an admin tag is offered in the first cycle after the initializer
-       pass
+       pass (row ``fv_trk_offer_reset`` of ``dv/tests.list``, run by the test
+       runner rather than ``formal/run.sh``)
    * - CQ pipe simulation, seeds 1 and 2
      - 100,000 cycles
      -
@@ -829,7 +831,8 @@ CQ pipe rows were first run against an earlier bounded CQ proof (bound 17),
 and bugs 7 to 10 again against the induction proof (in its version at QSIZE
 1 to 3 or 65535), where the induction step
 of the named group failed on the property in the last column (UNKNOWN, which
-``make formal`` counts as a failure).
+``make formal`` counts as a failure). Tracker bugs 1, 4 and 6 were run in the
+same way against the tracker induction groups with bitwuzla.
 
 .. list-table::
    :header-rows: 1
@@ -846,7 +849,7 @@ of the named group failed on the property in the last column (UNKNOWN, which
      - ``io_push`` loses its tag range check, so admin tags join the I/O list
      - ``io_tag_owned_a``, ``io_count_bound_a``
      - 10
-     - bounded proof only
+     - ``prove_list``, ``inv_io_ram_a``, ``inv_listed_a`` and ``io_count_bound_a``
    * - 2
      - ``hn_trk.sv``
      - the first initializer pass writes generation 1 instead of 0
@@ -864,7 +867,7 @@ of the named group failed on the property in the last column (UNKNOWN, which
      - ``count_o`` leaves out the read in flight
      - ``io_count_exact_a``
      - 12
-     - bounded proof only
+     - ``prove_list``, ``io_count_exact_a``
    * - 5
      - ``hn_trk.sv``
      - a COMPLETE posts at once whatever the data count (``if (state_cur.count == '0)`` becomes ``if (1'b1)``)
@@ -876,7 +879,7 @@ of the named group failed on the property in the last column (UNKNOWN, which
      - ``adm_tag_valid_o`` waits for ``adm_tag_ready_i``
      - ``adm_offer_bound_a``
      - 12
-     - bounded proof only
+     - ``prove_offer``, ``adm_offer_bound_a``
    * - 7
      - ``hn_qctx_cqpipe.sv``
      - a post keeps the phase at wrap (``c_ptr_q.phase ^ c_wrap`` becomes ``c_ptr_q.phase``)
