@@ -332,7 +332,7 @@ module hn_fv_trk
 
   // Cycles a free tag of each stream has waited for its offer. The tag lists
   // are in reset during a controller reset and the initializer pass that
-  // follows it, so those cycles are not counted.
+  // follows it or rst_ni, so those cycles are not counted.
   logic [WaitW-1:0] adm_wait_q;
   logic [WaitW-1:0] io_wait_q;
 
