@@ -363,6 +363,7 @@ environment rules listed. We ran the tasks by hand outside ``make formal``,
 three at a time, while other jobs kept the load average of the 8-core machine
 between 15 and 40. Each group took between 23 s and 373 s (see the results
 table for the last run).
+
 With yices, ``prove_list`` had taken 1,938 s and ``prove_out`` 903 s to
 1,443 s, and yices gave ``prove_count`` no answer within 2,100 s. Boolector
 gave ``prove_count`` no answer within 5 minutes. We also split ``prove_list``
@@ -372,11 +373,10 @@ to 131 s each, about as long as the whole group (105 s and 115 s at a lower
 load). ``prove_count`` split in two took 177 s and 128 s, run side by side with
 the whole group, which took 203 s. The splits cost more processor time than
 they save in wall time, so the groups were kept whole. Before the first split,
-with every check in
-one induction, yices ran 30 minutes without an answer, bitwuzla and boolector
-10 minutes each, and abc ``pdr`` was at frame 5 after 5 minutes when it was
-stopped. Each of about a dozen induction counterexamples on the way pointed
-to a missing invariant, which was then added.
+with every check in one induction, yices ran 30 minutes without an answer,
+bitwuzla and boolector 10 minutes each, and abc ``pdr`` was at frame 5 after 5
+minutes when it was stopped. Each of about a dozen induction counterexamples
+on the way pointed to a missing invariant, which was then added.
 
 To check that the progress proof can fail, ``prove_offer`` was run on two
 copies of the harness. With ``OfferBound`` at 2 the induction step fails on
@@ -391,7 +391,7 @@ Bounded proof and its depth
 
 Task ``bmc`` proves the properties to a bound of 18 cycles, and task
 ``bmc_inv`` the invariants to a bound of 12 cycles, both with abc ``bmc3``.
-Both are kept as a quick check that does not rest on the invariants. The
+Both are kept as quick checks that do not rest on the invariants. The
 invariants are kept out of ``bmc`` because, asserted with the properties, they
 made the run much slower (frame 11 after 118 s, against frame 14 after 27 s for
 the properties alone, on the same loaded machine). The initializer holds every
@@ -668,7 +668,7 @@ RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
 job running, except the tracker rows. The tracker rows come from a copy of
 ``formal/run.sh`` that held only the tracker entries, with the same limits and
 ``FORMAL_JOBS=3``, while other jobs kept the load average of the machine
-between 29 and 34. It took 7 minutes 41 s.
+between 17 and 25. It took 6 minutes 13 s.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The CQ group ``prove_ram`` takes longer than the 8 minutes aimed at,
 and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
@@ -735,42 +735,42 @@ and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
    * - Tracker properties (``bmc``)
      - BMC
      - 18
-     - 305 s
+     - 248 s
      - PASS
    * - Tracker invariants (``bmc_inv``)
      - BMC
      - 12
-     - 223 s
+     - 188 s
      - PASS
    * - Tracker ``prove_list``
      - k-induction, bitwuzla
      - 2
-     - 84 s
+     - 61 s
      - PASS
    * - Tracker ``prove_state``
      - k-induction, bitwuzla
      - 2
-     - 108 s
+     - 83 s
      - PASS
    * - Tracker ``prove_count``
      - k-induction, bitwuzla
      - 2
-     - 152 s
+     - 121 s
      - PASS
    * - Tracker ``prove_out``
      - k-induction, bitwuzla
      - 2
-     - 158 s
+     - 102 s
      - PASS
    * - Tracker ``prove_offer``
      - k-induction, bitwuzla
      - 2
-     - 45 s
+     - 23 s
      - PASS
    * - Tracker cover
      - cover
      - 17
-     - 149 s
+     - 131 s
      - PASS, all 4 reached (steps 10 to 16)
    * - Tracker simulation, seeds 1 and 2
      - 100,000 cycles
