@@ -18,6 +18,7 @@ module hn_fifo #(
     output logic [LevelW-1:0] level_o
 );
   `include "hn_assert.svh"
+  `include "hn_ram_view.svh"
 
   logic [Width-1:0] mem_q[Depth];
   logic [PtrW-1:0] rd_ptr_q;
@@ -67,9 +68,7 @@ module hn_fifo #(
 
     always_comb begin
       for (int entry = 0; entry < ReadDepth; entry++) begin
-        logic [PtrW-1:0] source;
-        source = PtrW'((entry < Depth) ? entry : entry - ReadDepth / 2);
-        read_view[entry] = mem_q[source];
+        read_view[entry] = mem_q[PtrW'(read_view_source(entry, Depth, ReadDepth))];
       end
     end
 

@@ -17,6 +17,7 @@ module hn_ram_1p #(
     output logic [Width-1:0] rdata_o
 );
   `include "hn_assert.svh"
+  `include "hn_ram_view.svh"
 
   // MACRO CHOICE
   // With HN_RAM_MACROS an array over 4,096 bits is built from the platform's one-port
@@ -60,9 +61,7 @@ module hn_ram_1p #(
 
         always_comb begin
           for (int word = 0; word < ReadWords; word++) begin
-            logic [AddrW-1:0] source;
-            source = AddrW'((word < Words) ? word : word - ReadWords / 2);
-            read_view[word] = mem_q[source];
+            read_view[word] = mem_q[AddrW'(read_view_source(word, Words, ReadWords))];
           end
         end
 
@@ -92,9 +91,7 @@ module hn_ram_1p #(
 
         always_comb begin
           for (int word = 0; word < ReadWords; word++) begin
-            logic [AddrW-1:0] source;
-            source = AddrW'((word < Words) ? word : word - ReadWords / 2);
-            read_view[word] = mem_q[source];
+            read_view[word] = mem_q[AddrW'(read_view_source(word, Words, ReadWords))];
           end
         end
 

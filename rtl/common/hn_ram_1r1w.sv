@@ -18,6 +18,7 @@ module hn_ram_1r1w #(
     output logic [Width-1:0] rdata_o
 );
   `include "hn_assert.svh"
+  `include "hn_ram_view.svh"
 
   // MACRO CHOICE
   // With HN_RAM_MACROS an array over 4,096 bits is built from the platform's register
@@ -61,9 +62,7 @@ module hn_ram_1r1w #(
 
         always_comb begin
           for (int word = 0; word < ReadWords; word++) begin
-            logic [AddrW-1:0] source;
-            source = AddrW'((word < Words) ? word : word - ReadWords / 2);
-            read_view[word] = mem_q[source];
+            read_view[word] = mem_q[AddrW'(read_view_source(word, Words, ReadWords))];
           end
         end
 
@@ -93,9 +92,7 @@ module hn_ram_1r1w #(
 
         always_comb begin
           for (int word = 0; word < ReadWords; word++) begin
-            logic [AddrW-1:0] source;
-            source = AddrW'((word < Words) ? word : word - ReadWords / 2);
-            read_view[word] = mem_q[source];
+            read_view[word] = mem_q[AddrW'(read_view_source(word, Words, ReadWords))];
           end
         end
 
