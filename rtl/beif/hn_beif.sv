@@ -603,6 +603,13 @@ module hn_beif
       done_taken_by_ftl_a,
       trk_offer && done_ready_o |-> be_done_valid_o && be_done_ready_i && (be_done_o == done_i))
   `HN_ASSERT(no_cmd_in_reset_a, abort |-> !(cmd_valid_i && cmd_ready_o))
+
+  // No tracker result is offered or was just taken, and no DATA request is on its
+  // way to the tracker, when the tables clear. A be_done counted with an old
+  // generation would otherwise meet a later command of its tag.
+  `HN_ASSERT(clear_without_done_a, ctrl_i.clear |-> !done_valid_i && !data_valid_o)
+  `HN_ASSERT(no_clear_after_done_a,
+             (done_valid_i && done_ready_o) || (data_valid_o && data_ready_i) |=> !ctrl_i.clear)
   `HN_ASSERT(nothing_to_tracker_in_reset_a,
              abort |-> !(data_take_ftl || data_take_fw || cpl_take_ftl || cpl_take_fw))
   `HN_ASSERT_STABLE(buf_req_stable_a, buf_req_valid_o, buf_req_ready_i, buf_req_o)

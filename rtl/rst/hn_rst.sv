@@ -218,6 +218,9 @@ module hn_rst
       RstDrain: if (drain_done) state_d = RstFlush;
       RstFlush: if (flush_sent) state_d = RstFlushWait;
       RstFlushWait: if (flush_acked_q && fw_acked_q) state_d = RstIdle1;
+      // The tracker and the backend interface are idle only once every be_done they
+      // queued has been taken, so none is left to be counted after the generations
+      // advance.
       RstIdle1: if (all_idle) state_d = RstClear;
       RstClear: state_d = RstIdle2;
       RstIdle2: if (settle_q == '0 && all_idle) state_d = RstOff;
@@ -489,6 +492,7 @@ module hn_rst
   `HN_ASSERT(ready_after_handshake_a, rdy_q |-> !fw_event_q || resetting)
   `HN_ASSERT(no_fetch_in_reset_a, resetting |-> !ctrl_o.fetch_en && !ctrl_o.post_en)
   `HN_ASSERT(clear_one_cycle_a, ctrl_o.clear |=> !ctrl_o.clear)
+  `HN_ASSERT(clear_after_be_done_a, ctrl_o.clear |-> $past(all_idle && flush_acked_q))
   `HN_ASSERT(
       ctrl_decode_a,
       (ctrl_o.clear == (state_q == RstClear)) && (ctrl_o.ready == running) && (ctrl_o.data_abort == resetting))

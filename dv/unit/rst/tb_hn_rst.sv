@@ -151,6 +151,16 @@ module tb_hn_rst;
 
   always @(posedge clk) if (rst_n && evt_valid) events.push_back(evt);
 
+  int unsigned clears = 0;
+  longint unsigned clear_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && ctrl.clear) begin
+      clears++;
+      clear_cycle = cycle;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // STEPS
   // ---------------------------------------------------------------------------
@@ -431,6 +441,34 @@ module tb_hn_rst;
     active_cmds <= 0;
     cc.shn = ShnNone;
     clear_enable();
+
+    // be_done results still waiting hold the controller reset: those of the tracker
+    // hold the flush-all, and the table clear also waits for the backend interface
+    enable();
+    flushes = 0;
+    clears  = 0;
+    idle[IdleTrk]  <= 1'b0;
+    idle[IdleBeif] <= 1'b0;
+    cc.en = 1'b0;
+    repeat (200) @(posedge clk);
+    if (flushes != 0) fail("CtlFlushAll offered while the tracker is busy");
+    idle[IdleTrk] <= 1'b1;
+    repeat (40) @(posedge clk);
+    if (flushes != 1) fail($sformatf("%0d flush-all messages once the tracker is idle", flushes));
+    repeat (200) @(posedge clk);
+    if (clears != 0) fail("tables cleared while the backend interface is busy");
+    if (csts.rdy !== 1'b1) fail("CSTS.RDY cleared while the backend interface is busy");
+    begin
+      longint unsigned release_cycle;
+      release_cycle = cycle;
+      idle[IdleBeif] <= 1'b1;
+      repeat (20) @(posedge clk);
+      if (clears != 1) fail($sformatf("%0d table clears once every unit is idle", clears));
+      else if (clear_cycle <= release_cycle)
+        fail("tables cleared before the backend interface was idle");
+      if (csts.rdy !== 1'b0) fail("CSTS.RDY not cleared once every unit is idle");
+    end
+    repeat (4) @(posedge clk);
 
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL with %0d errors", errors);
