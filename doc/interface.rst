@@ -1726,11 +1726,22 @@ controller reset. The steps are visible in this order:
    accepted. Firmware gets a reset event (``ApbRstStatus`` bit 0 and
    ``ApbIrqStatus`` bit 3). From the clearing write until step 5, COMPLETEs
    are dropped and DATA requests end with ``DoneAborted``, without events.
-4. After the ACK and ``ApbRstAck``, every per-queue, per-tag and per-vector
-   table returns to its reset state: queues, tags, the mailbox, aggregation
-   counts and timers, and the PBA. Every tag generation advances by one. The
-   Number of Queues allocation returns to the build maximum.
+   ``CtlFlushAll`` can wait for the FTL to take the ``be_done`` of DATA
+   requests accepted before the clearing write, so the FTL must keep taking
+   ``be_done`` while it waits for ``CtlFlushAll``.
+4. After the ACK and ``ApbRstAck``, and once every ``be_done`` of a DATA
+   request accepted on ``be_rsp`` before the ACK has been taken, every
+   per-queue, per-tag and per-vector table returns to its reset state:
+   queues, tags, the mailbox, aggregation counts and timers, and the PBA.
+   Every tag generation advances by one. The Number of Queues allocation
+   returns to the build maximum.
 5. CSTS.RDY, CSTS.CFS and CSTS.SHST clear together.
+
+An FTL that holds ``be_done_ready_i`` low therefore holds the controller reset
+before step 4. For a firmware DATA request, the entry in the DATA done queue
+counts as its ``be_done``. Because no ``be_done`` from before the reset is left
+when the generations advance, none of them can match a later generation of
+its tag.
 
 CC, AQA, ASQ, ACQ, CMBMSC, the MSI-X table, the APB settings, the event queue
 and the firmware DATA done queue keep their contents. BAR0 registers can be
@@ -1771,7 +1782,7 @@ Ports during and after a reset
      - after ``rst_ni``, as while running until both handshakes end. After a controller reset, checked normally (stale generations dropped)
    * - ``be_done``
      - no valid
-     - works
+     - works, and step 4 waits for it
      - works
    * - ``be_ctl``
      - no valid
@@ -1830,7 +1841,9 @@ The model check of the queue protocol (``make model``, described in
   the flush is handled normally.
 - A DATA request counts as done when its ``be_done`` has been accepted. The
   CQ entry of a command, and the reuse of its tag on ``be_cmd``, always
-  follow the last ``be_done`` of that tag.
+  follow the last ``be_done`` of that tag. This holds across a controller
+  reset too, because its step 4 follows every ``be_done`` of the commands
+  from before it.
 - The SQ head of an entry is read when the entry takes its CQ slot, in the
   order of the CQ's slots, so for one SQ the SQ head never moves backwards
   along a CQ.
