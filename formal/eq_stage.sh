@@ -11,7 +11,7 @@ contexts=$2
 shift 2
 mkdir -p "$dest/src"
 cd "$root"
-cp rtl/hn_pkg.sv rtl/common/hn_assert.svh rtl/common/hn_rr_pick.sv rtl/common/hn_ram_1r1w.sv \
+cp rtl/hn_pkg.sv rtl/common/hn_assert.svh rtl/common/hn_ram_view.svh rtl/common/hn_rr_pick.sv rtl/common/hn_ram_1r1w.sv \
   rtl/prp/hn_prp_sgl.sv formal/hn_fv_assert.svh formal/hn_eq_sgl.sv "$dest/src/"
 cp formal/hn_eq_sgl.sby "$dest/"
 sed "s/localparam int unsigned NumCtx = [0-9]*;/localparam int unsigned NumCtx = $contexts;/" \

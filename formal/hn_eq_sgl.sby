@@ -18,6 +18,7 @@ prep -top hn_eq_sgl
 [files]
 src/hn_pkg.sv
 src/hn_assert.svh
+src/hn_ram_view.svh
 src/hn_fv_assert.svh
 src/hn_prp_pkg.sv
 src/hn_rr_pick.sv

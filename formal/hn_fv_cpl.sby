@@ -31,6 +31,7 @@ setundef -init -zero
 [files]
 ../rtl/hn_pkg.sv
 ../rtl/common/hn_assert.svh
+../rtl/common/hn_ram_view.svh
 ../rtl/common/hn_fifo.sv
 ../rtl/common/hn_ram_1r1w.sv
 ../rtl/common/hn_rr_pick.sv

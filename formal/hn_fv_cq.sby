@@ -41,6 +41,7 @@ cover: opt_clean
 [files]
 ../rtl/hn_pkg.sv
 ../rtl/common/hn_assert.svh
+../rtl/common/hn_ram_view.svh
 ../rtl/common/hn_ram_1r1w.sv
 ../rtl/common/hn_rr_pick.sv
 ../rtl/qctx/hn_qctx_pkg.sv

@@ -50,6 +50,7 @@ twice: chformal -assert -remove c:*_g.*
 [files]
 ../rtl/hn_pkg.sv
 ../rtl/common/hn_assert.svh
+../rtl/common/hn_ram_view.svh
 ../rtl/common/hn_fifo.sv
 ../rtl/common/hn_ram_1r1w.sv
 ../rtl/trk/hn_trk_pkg.sv
