@@ -75,6 +75,7 @@ module hn_cpl
   logic [RingDepth-1:0] park_q;  // sent to the wait list without a post
   logic [RingDepth-1:0] counted_q;  // in the tracker's shutdown count
   logic [RingDepth-1:0] cq_done_q;
+  logic [RingDepth-1:0] in_pipe_q;  // post issued, its answer not yet back
   logic [RingDepth-1:0] ok_q;
   logic [RingDepth-1:0] sq_done_q;
   logic [RingW:0] wr_ptr_q;
@@ -125,6 +126,7 @@ module hn_cpl
   logic [RingDepth-1:0] cq_match_q;  // ring entry has the CQ of cq_slot
   logic cq_pending;
   logic [RingDepth-1:0] ahead_parked;
+  logic ahead_in_pipe;
   logic cq_waiting;
   logic park_now;
   logic cq_advance;
@@ -192,9 +194,14 @@ module hn_cpl
   // of the same CQ in the ring is about to join it.
   assign ahead_parked = valid_q & (park_q | (cq_done_q & ~ok_q)) & cq_match_q;
 
+  // A post also waits while an older post of its CQ is in the CQ pipe. Were
+  // that one refused, a wake-up handled between the two would give this one
+  // the slot, ahead of an entry that now waits and must be posted first.
+  assign ahead_in_pipe = |(in_pipe_q & cq_match_q);
+
   assign park_now = !cq_slot.repost && (cq_waiting || (|ahead_parked));
   assign cq_advance = cq_pending && run && !clear &&
-      (park_now || (cq_out_ready && cq_track_ready));
+      (park_now || (!ahead_in_pipe && cq_out_ready && cq_track_ready));
   assign cq_load = cq_advance && !park_now;
   assign cq_track_push = cq_load;
 
@@ -422,6 +429,7 @@ module hn_cpl
       park_q <= '0;
       counted_q <= '0;
       cq_done_q <= '0;
+      in_pipe_q <= '0;
       ok_q <= '0;
       sq_done_q <= '0;
       epoch_q <= 1'b0;
@@ -434,6 +442,7 @@ module hn_cpl
       park_q <= '0;
       counted_q <= '0;
       cq_done_q <= '0;
+      in_pipe_q <= '0;
       ok_q <= '0;
       sq_done_q <= '0;
       epoch_q <= !epoch_q;
@@ -455,9 +464,11 @@ module hn_cpl
         if (park_now) park_q[cq_idx] <= 1'b1;
         cq_ptr_q <= cq_ptr_q + 1'b1;
       end
+      if (cq_load) in_pipe_q[cq_idx] <= 1'b1;
       if (sq_load_read) sq_ptr_q <= sq_ptr_q + 1'b1;
       if (cq_live) begin
         cq_done_q[cq_track.idx] <= 1'b1;
+        in_pipe_q[cq_track.idx] <= 1'b0;
         ok_q[cq_track.idx] <= cq_rsp_i.ok;
       end
       if (sq_live) sq_done_q[sq_track.idx] <= 1'b1;
@@ -755,6 +766,18 @@ module hn_cpl
   `HN_ASSERT(cq_next_copy_a, cq_pending && (cq_ptr_q + 1'b1 != wr_ptr_q) && !clear
                              |-> (cq_next_cqid_q == ring_q[cq_idx_nx].cqid))
   `HN_COVER(park_cover_c, cq_advance && park_now)
+  logic pipe_shared;
+  always_comb begin
+    pipe_shared = 1'b0;
+    for (int i = 0; i < RingDepth; i++) begin
+      for (int j = i + 1; j < RingDepth; j++) begin
+        if (in_pipe_q[i] && in_pipe_q[j] && (ring_q[i].cqid == ring_q[j].cqid)) pipe_shared = 1'b1;
+      end
+    end
+  end
+  `HN_ASSERT(one_post_per_cq_a, !pipe_shared)
+  `HN_ASSERT(in_pipe_tracked_a, 32'($countones(in_pipe_q)) <= 32'(cq_track_level))
+  `HN_COVER(post_behind_pipe_c, cq_pending && run && !park_now && ahead_in_pipe)
   `HN_ASSERT(page_unpark_parked_a, page_unpark |-> (page_parked_q != '0))
   `HN_ASSERT(page_parked_in_range_a, page_parked_q <= (TagW + 1)'(NumTags))
   `HN_COVER(page_park_cover_c, page_park)

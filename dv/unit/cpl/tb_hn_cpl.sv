@@ -205,6 +205,9 @@ module tb_hn_cpl;
   longint sq_last_due;
   longint lat_start;
   int idle_latency;
+  int page_after_tag;  // a page op follows this tag's post into the pipe
+  int watch_cq;
+  int watch_grants[$];  // tags granted on watch_cq, in pipe order
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -347,6 +350,13 @@ module tb_hn_cpl;
     r.ien = cqs[q].ien;
     if (!tags[op.tag].busy || tags[op.tag].posted || tags[op.tag].cqid != q)
       fail($sformatf("post for tag %0d not expected on CQ %0d", op.tag, q));
+    // slots of one CQ go in the order the completions were accepted
+    for (int u = 0; u < NumTbTags; u++) begin
+      if (u != op.tag && tags[u].busy && !tags[u].posted && tags[u].cqid == q &&
+          tags[u].accept_time < tags[op.tag].accept_time)
+        fail($sformatf("CQ %0d tag %0d posted before tag %0d, accepted earlier", q, op.tag, u));
+    end
+    if (q == watch_cq) watch_grants.push_back(op.tag);
     tags[op.tag].posted = 1'b1;
     begin
       slot_ref_t ref_slot;
@@ -566,6 +576,18 @@ module tb_hn_cpl;
         op.due   = push_due(cq_last_due, cq_lat > 0 ? cq_lat : $urandom_range(3, 8));
         if (cq_op.kind != CqOpPost || cq_op.src != SrcCpl) fail("unexpected CQ op");
         cq_pipe.push_back(op);
+        if (op.tag == page_after_tag && op.qid == watch_cq) begin
+          pipe_op_t pg;
+          pg.kind = CqOpPage;
+          pg.src = SrcRegs;
+          pg.qid = op.qid;
+          pg.tag = 0;
+          pg.value = 0;
+          pg.epoch = epoch;
+          pg.due = push_due(cq_last_due, 1);
+          cq_pipe.push_back(pg);
+          page_after_tag = -1;
+        end
       end
       for (int i = 0; i < host_events.size(); i++) begin
         if (host_events[i].due <= cycle) begin
@@ -871,6 +893,8 @@ module tb_hn_cpl;
     sq_last_due = 0;
     lat_start = -1;
     idle_latency = -1;
+    page_after_tag = -1;
+    watch_cq = 0;
     prev_post_en = 1'b0;
     prev_aw_valid = 1'b0;
     prev_cq_op_valid = 1'b0;
@@ -1017,6 +1041,45 @@ module tb_hn_cpl;
       if (entries_written != written_before + 6)
         fail($sformatf("%0d entries written after the page arrived, expected 6", entries_written - written_before));
       if (page_parked != 0) fail($sformatf("%0d entries counted as parked after the page arrived", page_parked));
+    end
+
+    // ORDER BEHIND A PAGE WAIT
+    // CQ 1 is a PRP list whose tail page is not known. Two completions are
+    // posted back to back, and the page address reaches the CQ pipe right
+    // after the first post. The first is refused and waits for the page, and
+    // the second was accepted after it, so it must take the slot after it.
+    begin
+      config_cqs(1'b1);
+      cqs[1].list = 1'b1;
+      cqs[1].page_missing = 1'b1;
+      cq_lat = 5;
+      sq_lat = 4;
+      watch_grants.delete();
+      watch_cq = 1;
+      page_after_tag = 0;
+      for (int t = 0; t < 2; t++) begin
+        hn_cpl_req_t nr;
+        while (req_valid) @(posedge clk);
+        nr = '0;
+        nr.tag = TagW'(t);
+        nr.sqid = 1;
+        nr.cqid = 1;
+        nr.cid = 16'(16'h3000 + t);
+        nr.status = hn_status(SctGeneric, ScSuccess);
+        nr.dw0 = 32'(t);
+        nr.dw1 = 32'h0;
+        nr.counted = 1'b1;
+        req <= nr;
+        req_valid <= 1'b1;
+        tags[t].busy = 1'b1;
+        @(posedge clk);
+      end
+      drain_all();
+      if (page_after_tag >= 0) fail("first post of the page wait case never issued");
+      if (watch_grants.size() != 2 || watch_grants[0] != 0 || watch_grants[1] != 1)
+        fail($sformatf("CQ 1 slots 0 and 1 granted to tags %p, expected '{0, 1}", watch_grants));
+      else $display("page wait case: slots granted in acceptance order");
+      watch_cq = 0;
     end
 
     if (irq_expect.size() != 0)
