@@ -1546,6 +1546,11 @@ address has not arrived. They wait in order in the CQ's wait list, later
 entries for that CQ queue behind them, and they are posted when the address
 arrives.
 
+On every CQ the entries take their slots in the order in which their
+completions reach the completion engine. An entry that waits therefore holds
+back every later completion of its CQ until it has been posted, also when room
+or the page address arrives before the later one is posted.
+
 A claim of an I/O SQ reserves up to its batch size in slots of the bound CQ
 and takes entries from the SQ at the same time. The batch is the smaller of
 the two grants. Slots reserved and not used are given back to the CQ, and
