@@ -121,7 +121,7 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test` (`top_perf_rand_read_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.6%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.5%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.1% of lines, 97.3% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 1,446 s on eight cores; see `doc/verification.rst`) | `make coverage` |
