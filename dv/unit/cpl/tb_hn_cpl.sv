@@ -205,7 +205,9 @@ module tb_hn_cpl;
   longint sq_last_due;
   longint lat_start;
   int idle_latency;
-  int page_after_tag;  // a page op follows this tag's post into the pipe
+  int event_after_tag;  // a host event follows this tag's post into the pipe
+  int event_kind;
+  int event_value;
   int watch_cq;
   int watch_grants[$];  // tags granted on watch_cq, in pipe order
 
@@ -576,17 +578,17 @@ module tb_hn_cpl;
         op.due   = push_due(cq_last_due, cq_lat > 0 ? cq_lat : $urandom_range(3, 8));
         if (cq_op.kind != CqOpPost || cq_op.src != SrcCpl) fail("unexpected CQ op");
         cq_pipe.push_back(op);
-        if (op.tag == page_after_tag && op.qid == watch_cq) begin
-          pipe_op_t pg;
-          pg.kind = CqOpPage;
-          pg.src = SrcRegs;
-          pg.qid = op.qid;
-          pg.tag = 0;
-          pg.value = 0;
-          pg.epoch = epoch;
-          pg.due = push_due(cq_last_due, 1);
-          cq_pipe.push_back(pg);
-          page_after_tag = -1;
+        if (op.tag == event_after_tag && op.qid == watch_cq) begin
+          pipe_op_t ev;
+          ev.kind = event_kind;
+          ev.src = SrcRegs;
+          ev.qid = op.qid;
+          ev.tag = 0;
+          ev.value = event_value;
+          ev.epoch = epoch;
+          ev.due = push_due(cq_last_due, 1);
+          cq_pipe.push_back(ev);
+          event_after_tag = -1;
         end
       end
       for (int i = 0; i < host_events.size(); i++) begin
@@ -893,7 +895,9 @@ module tb_hn_cpl;
     sq_last_due = 0;
     lat_start = -1;
     idle_latency = -1;
-    page_after_tag = -1;
+    event_after_tag = -1;
+    event_kind = CqOpPage;
+    event_value = 0;
     watch_cq = 0;
     prev_post_en = 1'b0;
     prev_aw_valid = 1'b0;
@@ -1056,7 +1060,9 @@ module tb_hn_cpl;
       sq_lat = 4;
       watch_grants.delete();
       watch_cq = 1;
-      page_after_tag = 0;
+      event_kind = CqOpPage;
+      event_value = 0;
+      event_after_tag = 0;
       for (int t = 0; t < 2; t++) begin
         hn_cpl_req_t nr;
         while (req_valid) @(posedge clk);
@@ -1075,10 +1081,69 @@ module tb_hn_cpl;
         @(posedge clk);
       end
       drain_all();
-      if (page_after_tag >= 0) fail("first post of the page wait case never issued");
+      if (event_after_tag >= 0) fail("first post of the page wait case never issued");
       if (watch_grants.size() != 2 || watch_grants[0] != 0 || watch_grants[1] != 1)
         fail($sformatf("CQ 1 slots 0 and 1 granted to tags %p, expected '{0, 1}", watch_grants));
       else $display("page wait case: slots granted in acceptance order");
+      watch_cq = 0;
+    end
+
+    // ORDER BEHIND A ROOM WAIT
+    // CQ 2 holds two entries, and tag 2 fills it. The host consumes that entry,
+    // and its head doorbell reaches the CQ pipe right after the post of tag 0,
+    // which is refused for room. Tag 1 was accepted after tag 0, so the slots
+    // go to tags 2, 0 and 1 in that order.
+    begin
+      int n;
+      hn_cpl_req_t nr;
+      config_cqs(1'b1);
+      cqs[2].size = 2;
+      cq_lat = 5;
+      sq_lat = 4;
+      host_on = 1'b0;
+      watch_grants.delete();
+      watch_cq = 2;
+      for (int i = 0; i < 3; i++) begin
+        int t;
+        t = (i == 0) ? 2 : i - 1;
+        while (req_valid) @(posedge clk);
+        if (i == 1) begin
+          // tag 2 written, then taken by the host, whose doorbell is held back
+          n = 0;
+          while (!tags[2].bdone) begin
+            @(posedge clk);
+            n++;
+            if (n > 2000) $fatal(1, "first entry of the room wait case never written");
+          end
+          slot_written[2][0] = 1'b0;
+          slot_tag[2][0] = -1;
+          cqs[2].host_head = 1;
+          event_kind = CqOpHead;
+          event_value = 1;
+          event_after_tag = 0;
+        end
+        nr = '0;
+        nr.tag = TagW'(t);
+        nr.sqid = 2;
+        nr.cqid = 2;
+        nr.cid = 16'(16'h4000 + t);
+        nr.status = hn_status(SctGeneric, ScSuccess);
+        nr.dw0 = 32'(t);
+        nr.dw1 = 32'h0;
+        nr.counted = 1'b0;
+        req <= nr;
+        req_valid <= 1'b1;
+        tags[t].busy = 1'b1;
+        @(posedge clk);
+      end
+      wait_cycles(100);
+      host_on = 1'b1;
+      drain_all();
+      if (event_after_tag >= 0) fail("refused post of the room wait case never issued");
+      if (watch_grants.size() != 3 || watch_grants[0] != 2 || watch_grants[1] != 0 ||
+          watch_grants[2] != 1)
+        fail($sformatf("CQ 2 slots granted to tags %p, expected '{2, 0, 1}", watch_grants));
+      else $display("room wait case: slots granted in acceptance order");
       watch_cq = 0;
     end
 
