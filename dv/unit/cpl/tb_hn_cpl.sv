@@ -580,13 +580,13 @@ module tb_hn_cpl;
         cq_pipe.push_back(op);
         if (op.tag == event_after_tag && op.qid == watch_cq) begin
           pipe_op_t ev;
-          ev.kind = event_kind;
-          ev.src = SrcRegs;
-          ev.qid = op.qid;
-          ev.tag = 0;
+          ev.kind  = event_kind;
+          ev.src   = SrcRegs;
+          ev.qid   = op.qid;
+          ev.tag   = 0;
           ev.value = event_value;
           ev.epoch = epoch;
-          ev.due = push_due(cq_last_due, 1);
+          ev.due   = push_due(cq_last_due, 1);
           cq_pipe.push_back(ev);
           event_after_tag = -1;
         end
