@@ -121,7 +121,7 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test` (`top_perf_rand_read_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.6%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.5%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.1% of lines, 97.3% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 1,446 s on eight cores; see `doc/verification.rst`) | `make coverage` |
@@ -223,7 +223,6 @@ Each line is a listed known issue or a part not built, with its reason.
 - The tracker's progress properties are proved to 18 cycles only, while two hand-outs of every tag need at least 37 cycles. They fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). Its other properties are proved without a bound in four induction groups, under one rule the specification lacks: a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. The two largest groups take 16 to over 33 minutes (limits 35 and 60 minutes), far past the 8 minutes aimed at.
 - An FTL that holds back `be_done` holds the controller reset before its table clear (step 4 in `doc/interface.rst`). The tracker keeps its queued `be_done` results across the clear and matches them by their 4-bit generation alone, so a result left over from before the reset could count down the DATA of a later command of its tag once the generation came round again. The flush-all therefore waits for the tracker's results and the clear also waits for those of the backend interface. `unit_rst` checks both waits. No row of `dv/tests.list` holds `be_done` across a controller reset at the top level, and a run of the block that did so (not in the list) showed the reset waiting before the flush-all until `be_done` was taken.
 - The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero. These depths reach the first refused post and one wrap of a CQ, but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only. The invariants an induction proof of the engine needs are not written.
-- When a post to a CQ is refused while the post of a later completion to the same CQ is already in the CQ pipe, the later one can be written first. On the admin CQ the specification leaves that order free, and the completion engine testbench sees it. On a PRP-list CQ a page address that arrives between the two answers would let the later entry pass one that waits for the page, which the specification does not allow; this is found by reasoning and not run.
 - `hn_mport` has the lowest coverage of the units (88.2% of lines, 80.0% of branch arms in `make coverage`).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - The controller never ends an Abort's target that was fetched and not yet taken by the FTL with Command Abort Requested. It lets the command reach the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
