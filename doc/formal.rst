@@ -234,9 +234,12 @@ The environment obeys these rules:
 - A tag is freed once, after its completion was taken.
 - A tag is freed only once every ``be_done`` of that tag has been taken, and a
   controller reset comes only once every ``be_done`` has been taken. The
-  specification sets no such limit. We need it because the generation has 4
-  bits, so a ``be_done`` held back over 16 generations of its tag would carry
-  the generation of a later command (see the known issues in the README).
+  second rule is step 4 of the controller reset in the specification, which
+  clears the tables only after every ``be_done``. The specification holds a
+  COMPLETE for the ``be_done`` of the tag's current DATA requests but sets no
+  such limit on the free for a DATA request with a stale generation. We need
+  it because the generation has 4 bits, so a ``be_done`` held back over 16
+  generations of its tag would carry the generation of a later command.
 - Data pointers and DW1 are zero, CIDs and DW0 use two bits and status
   fields three bits, so that the proof stays small.
 
@@ -981,9 +984,9 @@ What the proofs leave out
 
 - The tracker's progress bound does not count the cycles of a controller
   reset and of the initializer pass after it (see the tracker proof).
-- The tracker harness takes two rules the specification does not state: a tag
-  is freed, and a controller reset applied, only once every ``be_done`` of it
-  has been taken.
+- The tracker harness takes one rule the specification does not state: a tag
+  is freed only once every ``be_done`` of it has been taken, also that of a
+  DATA request with a stale generation.
 - The completion engine proof is bounded (see above) with fixed small CQ
   sizes, narrowed entry fields and memories starting at zero. It reaches one
   wrap of a CQ but not a second, a wake-up, a controller reset or its progress
