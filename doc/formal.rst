@@ -671,7 +671,7 @@ RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
 job running, except the tracker rows. The tracker rows come from a copy of
 ``formal/run.sh`` that held only the tracker entries, with the same limits and
 ``FORMAL_JOBS=3``, while other jobs kept the load average of the machine
-between 17 and 25. It took 6 minutes 13 s.
+between 18 and 22. It took 6 minutes 11 s.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The CQ group ``prove_ram`` takes longer than the 8 minutes aimed at,
 and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
@@ -738,42 +738,42 @@ and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
    * - Tracker properties (``bmc``)
      - BMC
      - 18
-     - 248 s
+     - 239 s
      - PASS
    * - Tracker invariants (``bmc_inv``)
      - BMC
      - 12
-     - 188 s
+     - 178 s
      - PASS
    * - Tracker ``prove_list``
      - k-induction, bitwuzla
      - 2
-     - 61 s
+     - 76 s
      - PASS
    * - Tracker ``prove_state``
      - k-induction, bitwuzla
      - 2
-     - 83 s
+     - 86 s
      - PASS
    * - Tracker ``prove_count``
      - k-induction, bitwuzla
      - 2
-     - 121 s
+     - 128 s
      - PASS
    * - Tracker ``prove_out``
      - k-induction, bitwuzla
      - 2
-     - 102 s
+     - 114 s
      - PASS
    * - Tracker ``prove_offer``
      - k-induction, bitwuzla
      - 2
-     - 23 s
+     - 24 s
      - PASS
    * - Tracker cover
      - cover
      - 17
-     - 131 s
+     - 124 s
      - PASS, all 4 reached (steps 10 to 16)
    * - Tracker simulation, seeds 1 and 2
      - 100,000 cycles
