@@ -674,7 +674,9 @@ job running, except the tracker rows. The tracker rows come from a copy of
 between 18 and 22. It took 6 minutes 11 s.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The CQ group ``prove_ram`` takes longer than the 8 minutes aimed at,
-and its limit is 45 minutes. Every tracker task has a limit of 10 minutes.
+and its limit is 45 minutes. Every tracker task has a limit of 10 minutes, except ``bmc`` and
+``prove_count``, which took up to 403 s and 373 s at a load average above 30
+and have 15 minutes.
 
 .. list-table::
    :header-rows: 1

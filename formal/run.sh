@@ -10,14 +10,14 @@ mkdir -p "$BUILD"
 
 # proof file, task, folder the proof runs in and limit in seconds
 proofs=(
-  "hn_fv_trk bmc $here 600"
+  "hn_fv_trk bmc $here 900"
   "hn_fv_trk bmc_inv $here 600"
   "hn_fv_cq cover $here 1200"
   "hn_fv_trk cover $here 600"
   "hn_fv_trk prove_list $here 600"
   "hn_fv_trk prove_out $here 600"
   "hn_fv_trk prove_state $here 600"
-  "hn_fv_trk prove_count $here 600"
+  "hn_fv_trk prove_count $here 900"
   "hn_fv_trk prove_offer $here 600"
   "hn_fv_cq prove_ram $here 2700"
   "hn_fv_cq prove_model $here 1800"
