@@ -46,7 +46,12 @@ export -f run_one
 
 rows=$(grep -v -E '^[[:space:]]*(#|$)' "$list")
 while read -r name _; do rm -f "$BUILD/$name.result"; done <<<"$rows"
-xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ <<<"$rows"
+
+# The tests of dv/long_tests.txt start first, longest first, then the rest in list order
+awk 'NR == FNR { if ($1 !~ /^#/ && NF) rank[$1] = ++n; next }
+     { print (($1 in rank) ? rank[$1] : n + 1), FNR, $0 }' "$root/dv/long_tests.txt" - <<<"$rows" |
+  sort -n -k1,1 -k2,2 | cut -d' ' -f3- |
+  xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _
 
 # REPORT
 # In list order. A test without a result file did not run to its end and fails.

@@ -26,6 +26,9 @@ if command -v ccache >/dev/null 2>&1; then
     CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 
+# A top-level build gets up to TOP_BUILD_JOBS compile jobs, any other build one
+TOP_BUILD_JOBS=${TOP_BUILD_JOBS:-$(((JOBS + 1) / 2))}
+
 # CONFIGURATIONS
 # One line per test: name config seed status runtime-plusargs
 : >"$BUILD/tests.txt"
@@ -44,35 +47,29 @@ while read -r name flist top seed known plusargs; do
 done <"$list"
 
 # BUILDS
-# The top-level testbenches build longest, so they start first.
 build_one() {
   local config=$1 flist=$2 top=$3
   shift 3
-  local dir="$BUILD/$config" jobs=2
+  local dir="$BUILD/$config" jobs=${BUILD_JOBS:-1}
   mkdir -p "$dir"
   rm -f "$dir/build.ok"
-  # The top-level builds are the long pole, so they get more compile jobs
-  [[ "$flist" == dv/tb/* ]] && jobs=$((JOBS > 4 ? JOBS / 2 : 2))
   local t0=$SECONDS
   if (cd "$dir" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --binary --timing --assert \
     --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
     "$root/dv/vlt_cover.vlt" -F "$root/$flist" --top-module "$top" "$@" \
-    -Mdir obj -o "V$top" -CFLAGS -O0 --build-jobs "$jobs") >"$dir/build.log" 2>&1; then
+    -Mdir obj -o "V$top" -CFLAGS -O0 --build-jobs "$jobs" --output-groups 0) >"$dir/build.log" 2>&1; then
     touch "$dir/build.ok"
     echo "built $config ($((SECONDS - t0))s)"
   else
     echo "BUILD FAILED $config ($((SECONDS - t0))s), log $dir/build.log"
   fi
 }
-export -f build_one
-{ grep ' dv/tb/' "$BUILD/configs.txt"; grep -v ' dv/tb/' "$BUILD/configs.txt"; } |
-  xargs -P "$JOBS" -L 1 bash -c 'build_one "$@"' _
 
 # RUNS
 run_one() {
   local name=$1 config=$2 top=$3 seed=$4 known=$5
   shift 5
-  local dir="$BUILD/$config" log="$BUILD/runs/$name.log" t0=$SECONDS result
+  local dir="$BUILD/$config" log="$BUILD/runs/$name.log" t0=$SECONDS result line
   mkdir -p "$BUILD/runs/$name"
   rm -f "$BUILD/cov/$name.dat"
   if [[ ! -f "$dir/build.ok" ]]; then
@@ -87,18 +84,81 @@ run_one() {
   fi
   local secs=$((SECONDS - t0))
   if [[ $result == pass ]]; then
-    echo "PASS  $name (${secs}s)"
+    line="PASS  $name (${secs}s)"
   elif [[ "$known" == known ]]; then
-    echo "KNOWN $name (${secs}s) fails, listed as a known issue, log $log"
+    line="KNOWN $name (${secs}s) fails, listed as a known issue, log $log"
   else
-    echo "FAIL  $name (${secs}s), log $log"
+    line="FAIL  $name (${secs}s), log $log"
   fi
+  echo "$line" >>"$BUILD/runs.txt"
+  echo "$line"
 }
-export -f run_one
+
+# SCHEDULE
+# Builds and runs share JOBS slots. A top-level build holds as many slots as it gets compile
+# jobs, any other build one slot, and a run one. Free slots go to the first ready entry of one
+# queue: the top-level builds, the enterprise one first, then the runs of dv/long_tests.txt,
+# longest first, then the other builds, then the other runs in list order. A run is ready once
+# its own build has ended.
+long_rank() {
+  awk 'NR == FNR { if ($1 !~ /^#/ && NF) rank[$1] = ++n; next }
+       { print (($1 in rank) ? rank[$1] : 0), FNR, $0 }' "$root/dv/long_tests.txt" "$BUILD/tests.txt"
+}
+mapfile -t queue < <(
+  { grep ' dv/tb/[^ ]*enterprise' "$BUILD/configs.txt"
+    grep ' dv/tb/' "$BUILD/configs.txt" | grep -v ' dv/tb/[^ ]*enterprise'; } | sed 's/^/build /'
+  long_rank | awk '$1 > 0' | sort -n -k1,1 | cut -d' ' -f3- | sed 's/^/run /'
+  grep -v ' dv/tb/' "$BUILD/configs.txt" | sed 's/^/build /'
+  long_rank | awk '$1 == 0' | sort -n -k2,2 | cut -d' ' -f3- | sed 's/^/run /'
+)
+
 mkdir -p "$BUILD/cov" "$BUILD/runs"
-# Longest first, so the slow top-level runs do not end the list alone
-{ grep 'perf_rand_read' "$BUILD/tests.txt"; grep -v 'perf_rand_read' "$BUILD/tests.txt"; } |
-  xargs -P "$JOBS" -L 1 bash -c 'run_one "$@"' _ | tee "$BUILD/runs.txt"
+: >"$BUILD/runs.txt"
+declare -A held=() build_of=() ended=()
+free=$JOBS
+set -f
+while :; do
+  kept=()
+  for entry in "${queue[@]}"; do
+    fields=($entry)
+    if ((free < 1)); then
+      kept+=("$entry")
+    elif [[ ${fields[0]} == build ]]; then
+      slots=1
+      [[ ${fields[2]} == dv/tb/* ]] && slots=$TOP_BUILD_JOBS
+      ((slots > free)) && slots=$free
+      BUILD_JOBS=$slots build_one "${fields[@]:1}" &
+      held[$!]=$slots
+      build_of[$!]=${fields[1]}
+      free=$((free - slots))
+    elif [[ -n "${ended[${fields[2]}]:-}" ]]; then
+      run_one "${fields[@]:1}" &
+      held[$!]=1
+      free=$((free - 1))
+    else
+      kept+=("$entry")
+    fi
+  done
+  queue=("${kept[@]}")
+  ((${#held[@]})) || break
+  wait -n -p done_pid
+  free=$((free + held[$done_pid]))
+  unset "held[$done_pid]"
+  if [[ -n "${build_of[$done_pid]:-}" ]]; then
+    ended[${build_of[$done_pid]}]=1
+  fi
+done
+set +f
+
+# A test that never started or left no result line fails
+while read -r name _ _ _ known _; do
+  grep -q "^[A-Z]* *$name (" "$BUILD/runs.txt" && continue
+  if [[ "$known" == known ]]; then
+    echo "KNOWN $name did not run, listed as a known issue" | tee -a "$BUILD/runs.txt"
+  else
+    echo "FAIL  $name did not run" | tee -a "$BUILD/runs.txt"
+  fi
+done <"$BUILD/tests.txt"
 
 # COVERAGE
 echo "tests ran in $((SECONDS - start))s"
@@ -106,6 +166,13 @@ dats=("$BUILD"/cov/*.dat)
 if [[ -f "${dats[0]}" ]] && "$VERILATOR_COVERAGE" -write "$BUILD/merged.dat" "${dats[@]}" >"$BUILD/merge.log" 2>&1; then
   python3 "$root/dv/cov_report.py" "$BUILD/merged.dat" "$root" "$root/dv/coverage_waivers.txt" "$BUILD/holes.txt" \
     | tee "$BUILD/report.txt"
+  report_rc=${PIPESTATUS[0]}
+  # A report that ended badly without a failed check, or checked nothing, fails
+  if [[ $report_rc -ne 0 ]] && ! grep -q '^FAIL' "$BUILD/report.txt"; then
+    echo "FAIL  coverage report exited $report_rc" | tee -a "$BUILD/report.txt"
+  elif ! grep -q '^PASS\|^FAIL' "$BUILD/report.txt"; then
+    echo "FAIL  coverage report checked nothing" | tee -a "$BUILD/report.txt"
+  fi
 else
   echo "FAIL  coverage merge, log $BUILD/merge.log" | tee "$BUILD/report.txt"
 fi

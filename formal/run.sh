@@ -55,16 +55,32 @@ if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m09 m12 >"$BUILD/eq_stage.log" 2>&1; then
   failed=$((failed + 1))
 fi
 
-# Proofs run side by side, at most FORMAL_JOBS at a time, and each is judged
-# once all have ended
-for entry in "${proofs[@]}"; do
+# Proofs and simulations run side by side, at most FORMAL_JOBS at a time, and each is
+# judged once all have ended. The proofs with the longest limits start first, so the
+# longest ones do not end the run alone.
+while read -r entry; do
   read -r name task dir limit <<<"$entry"
   out="$BUILD/${name}_$task"
+  rm -f "$out.rc"
   while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
   (
     start=$SECONDS
     cd "$dir" && timeout --kill-after=30 "$limit" sby -f -d "$out" "$name.sby" "$task" >"$out.log" 2>&1
     echo "$? $((SECONDS - start))" >"$out.rc"
+  ) &
+done < <(printf '%s\n' "${proofs[@]}" | sort -s -n -r -k4,4)
+
+for entry in "${sims[@]}"; do
+  read -r flist top seed <<<"$entry"
+  log="$BUILD/${top}_$seed.log"
+  rm -f "$log.rc"
+  while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
+  (
+    start=$SECONDS
+    mkdir -p "$BUILD/${top}_$seed"
+    (cd "$BUILD/${top}_$seed" && timeout 900 $SIM -F "$here/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed") \
+      >"$log" 2>&1 && grep -q '^PASS' "$log"
+    echo "$? $((SECONDS - start))" >"$log.rc"
   ) &
 done
 wait
@@ -87,14 +103,13 @@ done
 for entry in "${sims[@]}"; do
   read -r flist top seed <<<"$entry"
   log="$BUILD/${top}_$seed.log"
-  start=$SECONDS
-  if (cd "$BUILD" && timeout 900 $SIM -F "$here/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed") \
-    >"$log" 2>&1 && grep -q '^PASS' "$log"; then
+  read -r rc secs <"$log.rc" || { rc=255; secs=0; }
+  if [[ $rc -eq 0 ]]; then
     passed=$((passed + 1))
-    echo "PASS  $top seed $seed ($((SECONDS - start))s)"
+    echo "PASS  $top seed $seed (${secs}s)"
   else
     failed=$((failed + 1))
-    echo "FAIL  $top seed $seed ($((SECONDS - start))s), log $log"
+    echo "FAIL  $top seed $seed (${secs}s), log $log"
     grep -E 'ERROR|Error|error' "$log" | sort | uniq -c | sort -rn | head -n 6 | sed 's/^/    /'
   fi
 done
