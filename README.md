@@ -125,6 +125,7 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.1% of lines, 97.3% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 1,446 s on eight cores; see `doc/verification.rst`) | `make coverage` |
+| CI wall time on eight cores | half an hour | not measured since the schedule changed (see the CI run time below). The last run before it took 5,651 s | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -74 ps, enterprise at 64 queue pairs -114 ps, enterprise at 512 queue pairs -143 ps (missed) | `make synth` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
@@ -136,6 +137,22 @@ The targets are the requirements' figures.
 | Enterprise, 512 queue pairs | 453,237 | 103,943 | 184,788 | 411 | -143 ps | CQ pointer RAM read through stage B to the shortfall of a reservation (`u_qctx.u_cqpipe.c_short_q`), then `u_intr` (-32 ps) and `u_fetch` (-2 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says. The same paths moved by up to about 170 ps between runs during this work. In the runs before the memory macros were mapped, with the RAM wrappers as black boxes, the three builds met 533 MHz by 23, 53 and 7 ps.
+
+### CI run time
+
+The last CI run before the present schedule took 5,651 s: lint and elaboration about 100 s, `make test` 385 s, `make coverage` 1,383 s (`top_sq_sleep_enterprise` alone 664 s), `make formal` about 3,650 s with one proof stopped at its 3,600 s limit, and `make mutants` 137 s, one after another. We have not run `.ci/run` since. The figures below come from single builds and runs of the commands that the targets run, on the eight-core machine while other jobs loaded it, so the CPU time is the better guide and the load average is given with each.
+
+| Step | Measured | Load average | Make target |
+|---|---|---|---|
+| Coverage build of the enterprise top level at `-O0`, three compile jobs on three grouped sources (the setting before) | 596 s, 685 s of CPU time | 1 rising to 37 | `make coverage` (build of `dv/vlt_run.sh`) |
+| `top_smoke_enterprise` on that build (3,839 cycles) | 12.9 s of CPU time | 35 | `make coverage` (run of `dv/vlt_run.sh`) |
+| One 4.0 MB testbench source of that build, compiled alone | 58 s of CPU time at `-O0`, over 353 s at `-O1` (stopped there) | 30 to 34 | `make coverage` (compile command of the build) |
+| One 1.6 MB testbench source of that build, compiled alone | 20.5 s of CPU time at `-O0`, 41.7 s at `-Og`, 82 s at `-O1` | 30 to 36 | `make coverage` (compile command of the build) |
+| Coverage build of `unit_arb_ent`, one compile job | 184 s of CPU time at `-O0`, 248 s at `-O1` | 20 to 30 | `make coverage` (build of `dv/vlt_run.sh`) |
+| `unit_arb_ent` on those builds | 345 s of CPU time at `-O0`, 68 s at `-O1`, with identical coverage files | 20 to 28 | `make coverage` (run of `dv/vlt_run.sh`) |
+| Longest tests in the simulator (CPU time) | `top_perf_rand_read_enterprise` 200 s, `top_qwrap_max_enterprise` 82 s, `top_rand_mix_enterprise_macro` 73 s, `top_sq_sleep_enterprise` 60 s, `top_perf_seq_write_enterprise_macro` 56 s, `top_rand_mix_enterprise` 47 s, `top_reset_traffic_enterprise` 46 s, `top_smoke_enterprise` 13 s. Of the unit tests on flop arrays, `unit_arb_ent` 24 s and `unit_qctx_ent` 15 s, every other one under 5 s | 20 to 35 | `make test` (run of `dv/run_tests.sh`) |
+
+From these figures we kept the top-level coverage builds at `-O0` and compiled the builds of the two long unit runs (`unit_arb_ent` and `unit_qctx_ent`) at `-O1`. On `unit_arb_ent`, `-O1` saves 277 s of run time for 64 s more compile. `unit_qctx_ent` was not measured in Verilator, and it is compiled at `-O1` because its time in the simulator is next to that of `unit_arb_ent`. On the top level, at six or more times the compile time of `-O0`, `-O1` would add about 3,000 s of CPU time to each of the two builds, about what it could save on their runs, and it would hold back the start of the longest run by more than it would shorten it. The wall time of the whole CI run with the proofs beside the simulation targets is not measured, and it depends on how long the proofs take once each closes within its limit.
 
 ## Layout
 
