@@ -29,17 +29,17 @@ fi
 # A top-level build gets up to TOP_BUILD_JOBS compile jobs, any other build one
 TOP_BUILD_JOBS=${TOP_BUILD_JOBS:-$(((JOBS + 1) / 2))}
 
-# Builds are compiled at -O0, but those of OPTIMIZED_TESTS, whose runs take far longer than
-# their compile, at -O1. unit_arb_ent ran 345 s of CPU time at -O0 and 68 s at -O1, with the
-# same coverage file, for a compile of 248 s instead of 184 s. -O1 took over six times the
-# compile time of -O0 on a testbench file of the top level, so those builds stay at -O0.
-OPTIMIZED_TESTS=${OPTIMIZED_TESTS:-unit_arb_ent unit_qctx_ent}
+# Compiler optimization of the unit and top-level builds. The slow-path code (constructors
+# and coverage tables) stays at -O0 in both. At -Og the unit_arb_ent build compiled in 187 s
+# of CPU time against 184 s at -O0 and 248 s at -O1, and its run took 99 s against 345 s and
+# 68 s, with the same coverage file in all three.
+UNIT_OPT=${UNIT_OPT:--Og}
+TOP_OPT=${TOP_OPT:--O0}
 
 # CONFIGURATIONS
 # One line per test: name config seed status runtime-plusargs
 : >"$BUILD/tests.txt"
 : >"$BUILD/configs.txt"
-: >"$BUILD/optimized.txt"
 while read -r name flist top seed known plusargs; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   defines=""
@@ -51,23 +51,22 @@ while read -r name flist top seed known plusargs; do
   grep -qx "$config $flist $top$defines" "$BUILD/configs.txt" 2>/dev/null ||
     echo "$config $flist $top$defines" >>"$BUILD/configs.txt"
   echo "$name $config $top $seed ${known:--}$runargs" >>"$BUILD/tests.txt"
-  [[ " $OPTIMIZED_TESTS " == *" $name "* ]] && echo "$config" >>"$BUILD/optimized.txt"
 done <"$list"
 
 # BUILDS
 build_one() {
   local config=$1 flist=$2 top=$3
   shift 3
-  local dir="$BUILD/$config" jobs=${BUILD_JOBS:-1} opt=(-CFLAGS -O0)
-  grep -qx "$config" "$BUILD/optimized.txt" &&
-    opt=(-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1)
+  local dir="$BUILD/$config" jobs=${BUILD_JOBS:-1} opt=$UNIT_OPT
+  [[ "$flist" == dv/tb/* ]] && opt=$TOP_OPT
   mkdir -p "$dir"
   rm -f "$dir/build.ok"
   local t0=$SECONDS
   if (cd "$dir" && timeout "$BUILD_TIMEOUT" "$VERILATOR" --binary --timing --assert \
     --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
     "$root/dv/vlt_cover.vlt" -F "$root/$flist" --top-module "$top" "$@" \
-    -Mdir obj -o "V$top" "${opt[@]}" --build-jobs "$jobs" --output-groups 0) >"$dir/build.log" 2>&1; then
+    -Mdir obj -o "V$top" -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL="$opt" \
+    --build-jobs "$jobs" --output-groups 0) >"$dir/build.log" 2>&1; then
     touch "$dir/build.ok"
     echo "built $config ($((SECONDS - t0))s)"
   else
