@@ -66,7 +66,7 @@ build_one() {
     --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style \
     "$root/dv/vlt_cover.vlt" -F "$root/$flist" --top-module "$top" "$@" \
     -Mdir obj -o "V$top" -MAKEFLAGS OPT_FAST="$opt" -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL="$opt" \
-    --build-jobs "$jobs" --output-groups 0) >"$dir/build.log" 2>&1; then
+    --build-jobs "$jobs") >"$dir/build.log" 2>&1; then
     touch "$dir/build.ok"
     echo "built $config ($((SECONDS - t0))s)"
   else

@@ -145,15 +145,16 @@ The last CI run before the present schedule took 5,651 s: lint and elaboration a
 | Step | Measured | Load average | Make target |
 |---|---|---|---|
 | Coverage build of the enterprise top level at `-O0`, three compile jobs on three grouped sources (the setting before) | 596 s, 685 s of CPU time | 1 rising to 37 | `make coverage` (build of `dv/vlt_run.sh`) |
+| The same build on ungrouped sources (one per generated file), three compile jobs | 524 s, 966 s of CPU time | 21 falling to 18 | `make coverage` (build of `dv/vlt_run.sh`) |
 | `top_smoke_enterprise` on that build (3,839 cycles) | 12.9 s of CPU time | 35 | `make coverage` (run of `dv/vlt_run.sh`) |
 | One 4.0 MB testbench source of that build, compiled alone | 58 s of CPU time at `-O0`, over 353 s at `-O1` (stopped there) | 30 to 34 | `make coverage` (compile command of the build) |
 | One 1.6 MB testbench source of that build, compiled alone | 20.5 s of CPU time at `-O0`, 41.7 s at `-Og`, 82 s at `-O1` | 30 to 36 | `make coverage` (compile command of the build) |
-| Coverage build of the enterprise top level at `-Og`, two compile jobs on ungrouped sources | stopped after 14 minutes, its two largest testbench sources (9.6 MB and 6.9 MB) at over 404 s of CPU time each and unfinished | 19 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
+| Coverage build of the enterprise top level at `-Og`, two compile jobs on ungrouped sources (stopped) | stopped after 14 minutes, its two largest testbench sources (9.6 MB and 6.9 MB) at over 404 s of CPU time each and unfinished | 19 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
 | Coverage build of `unit_arb_ent`, one compile job | 184 s of CPU time at `-O0`, 187 s at `-Og`, 248 s at `-O1` | 20 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
 | `unit_arb_ent` on those builds | 345 s of CPU time at `-O0`, 99 s at `-Og`, 68 s at `-O1`, with identical coverage files | 20 to 28 | `make coverage` (run of `dv/vlt_run.sh`) |
 | Longest tests in the simulator (CPU time) | `top_perf_rand_read_enterprise` 200 s, `top_qwrap_max_enterprise` 82 s, `top_rand_mix_enterprise_macro` 73 s, `top_sq_sleep_enterprise` 60 s, `top_perf_seq_write_enterprise_macro` 56 s, `top_rand_mix_enterprise` 47 s, `top_reset_traffic_enterprise` 46 s, `top_smoke_enterprise` 13 s. Of the unit tests on flop arrays, `unit_arb_ent` 24 s and `unit_qctx_ent` 15 s, every other one under 5 s | 20 to 35 | `make test` (run of `dv/run_tests.sh`) |
 
-From these figures the unit and proof harness builds of `make coverage` are compiled at `-Og`, which cost no more compile time than `-O0` on `unit_arb_ent` and ran it 3.5 times as fast. A list of `unit_rst`, `unit_rst_ent` and `fv_cpl_sim` gave the same line and branch counts at `-Og` as at `-O0` (533 of 544 lines, 305 of 328 arms), and `fv_cpl_sim` ran in 1 s instead of 7 s (load average about 30). The top-level builds stay at `-O0`. `-O1` took over six times the compile time of `-O0` on a 4.0 MB testbench source and `-Og` twice the time on a 1.6 MB one, and in a top-level build at `-Og` the two largest sources had each taken over 400 s of CPU time when we stopped it. The enterprise build, which the longest run waits for, would therefore start its runs several minutes later. Whether their faster runs repay that at the top level is not measured. The wall time of the whole CI run with the proofs beside the simulation targets is not measured, and it depends on how long the proofs take once each closes within its limit.
+From these figures the unit and proof harness builds of `make coverage` are compiled at `-Og`, which cost no more compile time than `-O0` on `unit_arb_ent` and ran it 3.5 times as fast. A list of `unit_rst`, `unit_rst_ent` and `fv_cpl_sim` gave the same line and branch counts at `-Og` as at `-O0` (533 of 544 lines, 305 of 328 arms), and `fv_cpl_sim` ran in 1 s instead of 7 s (load average about 30). The builds keep the sources grouped into one file per compile job, as Verilator does by default, because the ungrouped top-level build took 41% more CPU time for about the same wall time. The top-level builds stay at `-O0`. `-O1` took over six times the compile time of `-O0` on a 4.0 MB testbench source and `-Og` twice the time on a 1.6 MB one, and in a top-level build at `-Og` the two largest sources had each taken over 400 s of CPU time when we stopped it. The enterprise build, which the longest run waits for, would therefore start its runs several minutes later. Whether their faster runs repay that at the top level is not measured. The wall time of the whole CI run with the proofs beside the simulation targets is not measured, and it depends on how long the proofs take once each closes within its limit.
 
 ## Layout
 
