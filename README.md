@@ -150,7 +150,7 @@ The last CI run before the present schedule took 5,651 s: lint and elaboration a
 | One 4.0 MB testbench source of that build, compiled alone | 58 s of CPU time at `-O0`, over 353 s at `-O1` (stopped there) | 30 to 34 | `make coverage` (compile command of the build) |
 | One 1.6 MB testbench source of that build, compiled alone | 20.5 s of CPU time at `-O0`, 41.7 s at `-Og`, 82 s at `-O1` | 30 to 36 | `make coverage` (compile command of the build) |
 | Coverage build of the enterprise top level at `-Og`, two compile jobs on ungrouped sources (stopped) | stopped after 14 minutes, its two largest testbench sources (9.6 MB and 6.9 MB) at over 404 s of CPU time each and unfinished | 19 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
-| Coverage build of `unit_arb_ent`, one compile job | 184 s of CPU time at `-O0`, 187 s at `-Og`, 248 s at `-O1` | 20 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
+| Coverage build of `unit_arb_ent`, one compile job on ungrouped sources | 184 s of CPU time at `-O0`, 187 s at `-Og`, 248 s at `-O1` | 20 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
 | `unit_arb_ent` on those builds | 345 s of CPU time at `-O0`, 99 s at `-Og`, 68 s at `-O1`, with identical coverage files | 20 to 28 | `make coverage` (run of `dv/vlt_run.sh`) |
 | Longest tests in the simulator (CPU time) | `top_perf_rand_read_enterprise` 200 s, `top_qwrap_max_enterprise` 82 s, `top_rand_mix_enterprise_macro` 73 s, `top_sq_sleep_enterprise` 60 s, `top_perf_seq_write_enterprise_macro` 56 s, `top_rand_mix_enterprise` 47 s, `top_reset_traffic_enterprise` 46 s, `top_smoke_enterprise` 13 s. Of the unit tests on flop arrays, `unit_arb_ent` 24 s and `unit_qctx_ent` 15 s, every other one under 5 s | 20 to 35 | `make test` (run of `dv/run_tests.sh`) |
 
