@@ -442,6 +442,10 @@ module hn_fv_cq
                                             (b_valid ? 0 : 1)))
   end
 
+  // The RAM and model invariants are proved one queue per group
+  localparam int unsigned RamGroup = 10;
+  localparam int unsigned ModelGroup = 20;
+
   logic [NumQueues-1:0] rule;  // reservation rule of each queue, as the RAMs hold it
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
@@ -464,11 +468,11 @@ module hn_fv_cq
     assign rule[q] = (DiffW'(ram_occupied) + DiffW'(ptr_mem[q].reserved) <=
                       DiffW'(cfg_mem[q].qsize));
 
-    `HN_FV_PROVE(2, reserve_rule_a, !rst_ni || pending || !u_cq.valid_q[q] || rule[q])
+    `HN_FV_PROVE(RamGroup + q, reserve_rule_a, !rst_ni || pending || !u_cq.valid_q[q] || rule[q])
 
     // Strengthening invariants of the induction
-    `HN_FV_PROVE(7, inv_valid_a, !rst_ni || pending || (u_cq.valid_q[q] == ram_state.valid))
-    `HN_FV_PROVE(2, inv_ram_a, !rst_ni || !ram_state.valid ||
+    `HN_FV_PROVE(ModelGroup + q, inv_valid_a, !rst_ni || pending || (u_cq.valid_q[q] == ram_state.valid))
+    `HN_FV_PROVE(RamGroup + q, inv_ram_a, !rst_ni || !ram_state.valid ||
                                ((QCntW'(cfg_mem[q].qsize) + 1'b1 == ram_state.size) &&
                                 (ptr_mem[q].head == ram_state.head) &&
                                 (ptr_mem[q].tail == ram_state.tail) &&
@@ -476,8 +480,8 @@ module hn_fv_cq
                                 (ptr_mem[q].reserved == ram_state.reserved) &&
                                 (BoundCntW'(ptr_mem[q].bound) == ram_state.bound) &&
                                 cfg_mem[q].pc))
-    `HN_FV_PROVE(7, inv_pending_a, !rst_ni || !pending || !model_q[q].valid)
-    `HN_FV_PROVE(7, inv_model_sane_a, !rst_ni || cq_sane(model_q[q], q == 0))
+    `HN_FV_PROVE(ModelGroup + q, inv_pending_a, !rst_ni || !pending || !model_q[q].valid)
+    `HN_FV_PROVE(ModelGroup + q, inv_model_sane_a, !rst_ni || cq_sane(model_q[q], q == 0))
   end
 
   // Stage B holds the RAM words of its queue, forwarded or read
@@ -530,6 +534,22 @@ module hn_fv_cq
                                 ((u_cq.c_fill_limit_q == c_sums.fill_limit) &&
                                  (u_cq.c_room_q == c_sums.room) &&
                                  (u_cq.c_short_q == c_sums.short_of)))
+  // Stage C writes the model's state after its op, and sets the valid bit
+  // exactly for a queue that the op leaves created. Proving this apart keeps
+  // the grant and wrap sums out of the RAM groups.
+  hn_fv_cq_state_t c_after;
+  assign c_after = cq_next(c_op, before_of(expect_q[1]));
+  `HN_FV_PROVE(8, inv_c_write_a, !rst_ni || !c_valid ||
+                                 ((c_after.valid == (u_cq.c_set_valid ||
+                                                     (u_cq.c_qvalid_q && !u_cq.c_clr_valid))) &&
+                                  (!c_after.valid ||
+                                   ((QCntW'(u_cq.c_cfg_new.qsize) + 1'b1 == c_after.size) &&
+                                    (u_cq.c_ptr_new.head == c_after.head) &&
+                                    (u_cq.c_ptr_new.tail == c_after.tail) &&
+                                    (u_cq.c_ptr_new.phase == c_after.phase) &&
+                                    (u_cq.c_ptr_new.reserved == c_after.reserved) &&
+                                    (BoundCntW'(u_cq.c_ptr_new.bound) == c_after.bound) &&
+                                    u_cq.c_cfg_new.pc))))
   `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
                                                            !c_valid))
 
