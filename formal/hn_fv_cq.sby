@@ -13,6 +13,7 @@ prove_b prove
 prove_c prove
 prove_progress prove
 prove_write prove
+prove_write_count prove
 cover
 
 [options]
@@ -37,6 +38,7 @@ prove_b: smtbmc yices
 prove_c: smtbmc yices
 prove_progress: smtbmc yices
 prove_write: smtbmc bitwuzla
+prove_write_count: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
@@ -53,7 +55,8 @@ prove_model3: read_slang -DHN_FV_GROUP=23 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMA
 prove_b: read_slang -DHN_FV_GROUP=3 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_pick.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
 prove_c: read_slang -DHN_FV_GROUP=4 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_pick.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
 prove_progress: read_slang -DHN_FV_GROUP=5 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_pick.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
-prove_write: read_slang -DHN_FV_GROUP=8 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_pick.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
+prove_write: read_slang -DHN_FV_GROUP=9 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_pick.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
+prove_write_count: read_slang -DHN_FV_GROUP=8 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_pick.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
 cover: read_slang -DHN_FV_COVER_SIZES -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cq hn_pkg.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_qctx_pkg.sv hn_qctx_init.sv hn_qctx_walk_view.sv hn_qctx_walk_step.sv hn_qctx_walk_ctl.sv hn_qctx_pick.sv hn_qctx_cqpipe.sv hn_fv_pkg.sv hn_fv_cq.sv
 prep -top hn_fv_cq
 cover: chformal -assert -remove

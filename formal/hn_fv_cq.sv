@@ -534,12 +534,16 @@ module hn_fv_cq
                                 ((u_cq.c_fill_limit_q == c_sums.fill_limit) &&
                                  (u_cq.c_room_q == c_sums.room) &&
                                  (u_cq.c_short_q == c_sums.short_of)))
+
   // Stage C writes the model's state after its op, and sets the valid bit
   // exactly for a queue that the op leaves created. Proving this apart keeps
-  // the grant and wrap sums out of the RAM groups.
+  // the grant and wrap sums out of the RAM groups, and the reserved count,
+  // which carries the grant, has a group of its own.
   hn_fv_cq_state_t c_after;
   assign c_after = cq_next(c_op, before_of(expect_q[1]));
-  `HN_FV_PROVE(8, inv_c_write_a, !rst_ni || !c_valid ||
+  `HN_FV_PROVE(8, inv_c_write_count_a, !rst_ni || !c_valid || !c_after.valid ||
+                                       (u_cq.c_ptr_new.reserved == c_after.reserved))
+  `HN_FV_PROVE(9, inv_c_write_a, !rst_ni || !c_valid ||
                                  ((c_after.valid == (u_cq.c_set_valid ||
                                                      (u_cq.c_qvalid_q && !u_cq.c_clr_valid))) &&
                                   (!c_after.valid ||
@@ -547,9 +551,9 @@ module hn_fv_cq
                                     (u_cq.c_ptr_new.head == c_after.head) &&
                                     (u_cq.c_ptr_new.tail == c_after.tail) &&
                                     (u_cq.c_ptr_new.phase == c_after.phase) &&
-                                    (u_cq.c_ptr_new.reserved == c_after.reserved) &&
                                     (BoundCntW'(u_cq.c_ptr_new.bound) == c_after.bound) &&
                                     u_cq.c_cfg_new.pc))))
+
   `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
                                                            !c_valid))
 

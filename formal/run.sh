@@ -14,6 +14,7 @@ proofs=(
   "hn_fv_trk bmc_inv $here 900"
   "hn_fv_cq cover $here 1200"
   "hn_fv_cq prove_write $here 600"
+  "hn_fv_cq prove_write_count $here 600"
   "hn_fv_trk cover $here 900"
   "hn_fv_trk prove_list $here 3600"
   "hn_fv_trk prove_out $here 2100"
