@@ -330,6 +330,14 @@ module hn_fv_cq
 `ifdef HN_FV_COVER_SIZES
   `HN_FV_ASSUME(cover_size_m, !take || (op.kind != CqOpCreate) ||
                               (op.create.qsize < QSizeW'(4)) || (op.create.qsize == '1))
+
+  // It also keeps to CQ 0 and 1 and zeroes the fields that no cover reads,
+  // which more than halves its run time
+  for (genvar i = 0; i < CqInputs; i++) begin : g_cover_env
+    `HN_FV_ASSUME(cover_narrow_m, !op_valid_i[i] ||
+                                  ((32'(op_i[i].qid) < 2) && (op_i[i].tag == '0) &&
+                                   (op_i[i].page == '0) && (op_i[i].create.base == '0)))
+  end
 `endif
 
   // ---------------------------------------------------------------------------

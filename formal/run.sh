@@ -12,7 +12,7 @@ mkdir -p "$BUILD"
 proofs=(
   "hn_fv_trk bmc $here 1500"
   "hn_fv_trk bmc_inv $here 900"
-  "hn_fv_cq cover $here 1200"
+  "hn_fv_cq cover $here 600"
   "hn_fv_cq prove_write $here 600"
   "hn_fv_cq prove_write_count $here 600"
   "hn_fv_trk cover $here 900"
