@@ -75,7 +75,8 @@ The cover tasks remove every assertion before they search, because the
 assertions play no part in reaching a cover and only slow the solver. Each
 task names its solver in its ``.sby`` file: Boolector for the tracker,
 Bitwuzla for the mutant miters and the CQ groups that relate counts
-(``prove_count``, ``prove_ram``, ``prove_model``), the bounded model checker
+(``prove_count``, ``prove_write``, ``prove_write_count``, ``prove_ram0`` to
+``prove_ram3`` and ``prove_model0`` to ``prove_model3``), the bounded model checker
 of ABC (``bmc3``) for the completion engine groups, and Yices for the rest. In
 our runs Boolector took the tracker cover in under a third of the time Yices
 needed, and Bitwuzla the m09 miter in about a fifth.
@@ -108,7 +109,9 @@ The environment obeys these rules:
 
 QSIZE and the queue base address are free, so the proof covers every queue
 size from 2 to 65,536 entries. Only the cover task takes QSIZE 1 to 3 or 65535,
-so that small queues wrap within its bound.
+so that small queues wrap within its bound. It also sends ops to CQ 0 and 1
+only, with tag, page pointer and base address zero, because no cover reads
+them and the search took less than half the time that way.
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +141,8 @@ so that small queues wrap within its bound.
      - For every queue the pipe holds valid, posted plus reserved entries in
        the context RAMs never exceed size - 1 (outside the initialization that
        follows a controller reset), and the same holds for the op in the write
-       stage.
+       stage. The simulation checks the same rule for every CQ as
+       ``cq_reserve_rule_a`` and ``cq_reserved_in_room_a``.
    * - ``bound_count_a``
      - Bind, Unbind and Query report the model's count of bound SQs.
    * - ``accept_bound_a``
@@ -173,6 +177,10 @@ The induction rests on these invariants, each also an assertion:
        stage read matches.
    * - ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``
      - The sums stage B prepares for stage C follow from the RAM words.
+   * - ``inv_c_write_count_a``, ``inv_c_write_a``
+     - The words stage C writes are the model's state after the op (size,
+       head, tail, phase, reserved count, bound SQs and the contiguous flag),
+       and the valid bit it leaves matches the model.
    * - ``inv_b_c_apart_a``, ``inv_init_a``, ``inv_pending_a``
      - Stages B and C never hold the same queue, the initializer runs with an
        empty pipe and all valid bits clear, and the model holds no queue while
@@ -187,19 +195,73 @@ The induction rests on these invariants, each also an assertion:
        those takes plus the inputs still ahead of it in the round-robin order
        never exceed the number of inputs.
 
-The induction depth is 2. The proof is split into seven groups (``prove_rsp``,
-``prove_count``, ``prove_ram``, ``prove_model``, ``prove_b``, ``prove_c`` and
-``prove_progress``) that run as separate tasks. Each proves its own assertions
-and assumes every other assertion of the harness up to two cycles back
-(``HN_FV_PROVE`` in ``formal/hn_fv_assert.svh``), so the groups together
-prove every assertion at every cycle by induction over time. The proof flow
-checks a clocked assertion one step late, so an assumption of the cycle
-before meets the assertion it stands for in the same step. An earlier version
-of the macro took the other groups one cycle back, which made the groups
-circular, and the proof was run again with the macro fixed. All seven groups
-close. The cover task (bound 22) reaches a
-granted admin post, a refused head doorbell, a refused reservation on a full
-CQ and a post with phase 0 after a wrap.
+The induction depth is 2. The proof is split into 17 groups that run as
+separate tasks. Each proves its own assertions and assumes every other
+assertion of the harness up to two cycles back (``HN_FV_PROVE`` in
+``formal/hn_fv_assert.svh``), so the groups together prove every assertion at
+every cycle by induction over time. The proof flow checks a clocked assertion
+one step late, so an assumption of the cycle before meets the assertion it
+stands for in the same step. An earlier version of the macro took the other
+groups one cycle back, which made the groups circular, and the proof was run
+again with the macro fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Group
+     - Task
+     - Assertions
+   * - 1
+     - ``prove_rsp``
+     - ``one_rsp_a``, ``rsp_order_a``, ``post_room_a``, ``post_grant_a``,
+       ``post_phase_a``, ``phase_wrap_a``, ``reserved_in_room_a``
+   * - 6
+     - ``prove_count``
+     - ``head_check_a``, ``reserve_grant_a``, ``unreserve_a``,
+       ``bound_count_a``
+   * - 10 to 13
+     - ``prove_ram0`` to ``prove_ram3``
+     - ``reserve_rule_a`` and ``inv_ram_a`` of CQ 0 to 3, one CQ a group
+   * - 20 to 23
+     - ``prove_model0`` to ``prove_model3``
+     - ``inv_valid_a``, ``inv_pending_a`` and ``inv_model_sane_a`` of CQ 0 to
+       3, one CQ a group
+   * - 8
+     - ``prove_write_count``
+     - ``inv_c_write_count_a``
+   * - 9
+     - ``prove_write``
+     - ``inv_c_write_a``
+   * - 3
+     - ``prove_b``
+     - stage B invariants, ``inv_last_a``, ``inv_init_a``
+   * - 4
+     - ``prove_c``
+     - stage C read and sum invariants
+   * - 5
+     - ``prove_progress``
+     - ``accept_bound_a``, ``inv_turn_a``, ``inv_wait_a``
+
+The RAM and model invariants were first proved in one group each, over all
+four CQs, which took about 21 and 7 minutes in CI. With one CQ a group and the
+words of the write stage proved apart (``inv_c_write_a`` and
+``inv_c_write_count_a``), the RAM groups no longer redo the grant and wrap
+sums. All groups close, the longest in 135 s in the run of the results
+table. The cover task (bound 22) reaches a granted admin post and a refused
+head doorbell at step 12, a refused reservation on a full CQ at step 14 and a
+post with phase 0 after a wrap at step 20. The search stops once every cover
+is reached, so a lower bound would not shorten it, and nearly all of its time
+goes into steps 15 to 20.
+
+We compared solvers on single tasks, two at a time on a machine shared with
+other work (load average 20 to 35 on 8 cores). On ``inv_c_write_a`` with the
+reserved count still in it, Bitwuzla closed in 306 s, while Yices and
+Boolector had no answer after 6.7 and 6 minutes and were stopped. On the
+cover task, Yices and Boolector took 511 s and 501 s over the full
+environment, and 207 s and 204 s with the cover environment above. Holding
+``hold_i`` low and ``clear_i`` low as well did not make the search faster.
+ABC ``pdr`` was not tried.
 
 Tracker proof
 -------------
@@ -647,11 +709,16 @@ The figures come from the ``make formal`` run of the last CI run on the final
 RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
 job running. The tracker's ``prove_list`` had not ended when this was
 written, and it is given as such.
-Run times are wall-clock. The CQ pipe groups were run with the fixed group
-macro. The tracker groups ``prove_list`` and ``prove_out`` and the CQ group
-``prove_ram`` take longer than the 8 minutes aimed at, and their limits are 60,
-35 and 45 minutes. ``prove_list`` had run for 33 minutes in that run when this
-was written, against 1,938 s in an earlier run by hand.
+Run times are wall-clock. The tracker groups ``prove_list`` and ``prove_out``
+take longer than the 8 minutes aimed at, and their limits are 60 and 35
+minutes. ``prove_list`` had run for 33 minutes in that run when this was
+written, against 1,938 s in an earlier run by hand.
+
+The CQ pipe rows come from a later run of the CQ pipe tasks and testbench
+alone, through a copy of the lists in ``formal/run.sh`` with
+``FORMAL_JOBS=2``, on a machine shared with other work at a load average of
+18 to 34 on 8 cores. Every CQ pipe task has a limit of 10 minutes in
+``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -665,42 +732,82 @@ was written, against 1,938 s in an earlier run by hand.
    * - CQ pipe, ``prove_rsp``
      - k-induction
      - 2
-     - 11 s
+     - 14 s
      - PASS
    * - CQ pipe, ``prove_count``
      - k-induction
      - 2
-     - 144 s
+     - 16 s
      - PASS
-   * - CQ pipe, ``prove_ram``
+   * - CQ pipe, ``prove_write``
      - k-induction
      - 2
-     - 1,299 s
+     - 86 s
      - PASS
-   * - CQ pipe, ``prove_model``
+   * - CQ pipe, ``prove_write_count``
      - k-induction
      - 2
-     - 433 s
+     - 107 s
+     - PASS
+   * - CQ pipe, ``prove_ram0``
+     - k-induction
+     - 2
+     - 20 s
+     - PASS
+   * - CQ pipe, ``prove_ram1``
+     - k-induction
+     - 2
+     - 52 s
+     - PASS
+   * - CQ pipe, ``prove_ram2``
+     - k-induction
+     - 2
+     - 58 s
+     - PASS
+   * - CQ pipe, ``prove_ram3``
+     - k-induction
+     - 2
+     - 52 s
+     - PASS
+   * - CQ pipe, ``prove_model0``
+     - k-induction
+     - 2
+     - 16 s
+     - PASS
+   * - CQ pipe, ``prove_model1``
+     - k-induction
+     - 2
+     - 91 s
+     - PASS
+   * - CQ pipe, ``prove_model2``
+     - k-induction
+     - 2
+     - 72 s
+     - PASS
+   * - CQ pipe, ``prove_model3``
+     - k-induction
+     - 2
+     - 78 s
      - PASS
    * - CQ pipe, ``prove_b``
      - k-induction
      - 2
-     - 109 s
+     - 135 s
      - PASS
    * - CQ pipe, ``prove_c``
      - k-induction
      - 2
-     - 30 s
+     - 47 s
      - PASS
    * - CQ pipe, ``prove_progress``
      - k-induction
      - 2
-     - 4 s
+     - 9 s
      - PASS
    * - CQ pipe cover
      - cover
      - 22
-     - 256 s
+     - 258 s
      - PASS, all 4 reached (steps 12 to 20)
    * - Mutant m09 miter
      - k-induction
@@ -745,8 +852,10 @@ was written, against 1,938 s in an earlier run by hand.
    * - CQ pipe simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - 1 to 2 s each
-     -  s
+     - 3 s and 1 s
+     - PASS. Seed 1: 12,306 granted posts, 4,546 with phase 0, 4,290 admin
+       posts, 4,050 full refusals and 10,319 refused doorbells. Seed 2:
+       11,584, 4,665, 4,341, 4,824 and 10,573.
    * - Completion engine, ``bmc_post``
      - BMC
      - 12
@@ -783,11 +892,14 @@ Each bug below was planted in a copy of the source outside the repository, and
 the proof was run unchanged against it. The step is the cycle of the first
 failing assertion of the bounded proof. The simulation caught every one of
 them as well. The tracker rows were run before ``cpl_ids_a`` was added. The
-CQ pipe rows were first run against an earlier bounded CQ proof (bound 17),
-and bugs 7 to 10 again against the induction proof (in its version at QSIZE
-1 to 3 or 65535), where the induction step
-of the named group failed on the property in the last column (UNKNOWN, which
-``make formal`` counts as a failure).
+CQ pipe rows were first run against an earlier bounded CQ proof (bound 17).
+Bugs 7, 8 and 10 were run again against the induction proof in its current 17
+groups, where the induction step of the named group failed on the property in
+the last column (UNKNOWN, which ``make formal`` counts as a failure). Because
+each group assumes the others, a group whose own property a bug breaks can
+still pass, and one failing group fails the proof. The line of bug 9 has
+since changed, and it was not run again. Bug 12 was run against the current
+harness only, as a bounded check to depth 14 with every assertion asserted.
 
 .. list-table::
    :header-rows: 1
@@ -840,31 +952,37 @@ of the named group failed on the property in the last column (UNKNOWN, which
      - a post keeps the phase at wrap (``c_ptr_q.phase ^ c_wrap`` becomes ``c_ptr_q.phase``)
      - ``phase_wrap_a``
      - 15
-     - ``prove_rsp``, ``phase_wrap_a``
+     - ``prove_rsp``, ``phase_wrap_a``, and ``prove_write``, ``inv_c_write_a``
    * - 8
      - ``hn_qctx_cqpipe.sv``
      - a head doorbell is no longer checked against the posted tail
      - ``head_check_a``
      - 12
-     - ``prove_count``, ``head_check_a``
+     - ``prove_write``, ``inv_c_write_a`` (``prove_count`` passes)
    * - 9
      - ``hn_qctx_cqpipe.sv``
      - a reservation takes all slots when one more than the room is asked (``c_want_total_q <= c_fill_limit + 1'b1``)
      - ``reserve_grant_a``
      - 12
-     - ``prove_count``, ``reserve_grant_a``
+     - not run again
    * - 10
      - ``hn_qctx_cqpipe.sv``
      - an admin post no longer needs room (``&& (c_fill_limit != '0)`` removed)
      - ``post_room_a``, ``post_grant_a``
      - 14
-     - ``prove_rsp``, ``post_room_a``, ``post_grant_a``
+     - ``prove_write``, ``inv_c_write_a`` (``prove_rsp`` passes)
    * - 11
      - ``hn_qctx_cqpipe.sv``
      - the response of a Query op is dropped
      - ``one_rsp_a``
      - 10
      - not run
+   * - 12
+     - ``hn_qctx_cqpipe.sv``
+     - a reservation is granted in full beyond the room (``&& !c_short_q`` removed from ``c_take_all``)
+     - ``inv_c_write_count_a``
+     - 11
+     - ``prove_write_count``, ``inv_c_write_count_a`` (``prove_count`` passes)
 
 The completion engine bugs below were planted in the same way in a copy of
 ``hn_cpl.sv`` and run against the testbench (seed 1) and, where a step is
@@ -947,8 +1065,19 @@ What the proofs leave out
   and the entry address the harness hands out carries the tag, which a real
   CQ pipe does not. The enterprise build of the engine (PRP-list CQs and their
   page wake-ups) is not checked.
-- The enterprise build of the CQ pipe is not proved. PRP-list CQs, page ops
-  and their wake-up responses are outside the CQ proof.
+- The CQ pipe is proved in the boot build only, where every CQ is
+  contiguous. The enterprise build, with PRP-list CQs, page ops, the list walk
+  and its requests, stale page pointers and the wake-up responses of page ops,
+  is not proved. The harness creates contiguous CQs only and offers no page
+  op, and its model grants a post without asking whether the slot's page is
+  known, so a run with the PRP-list path enabled needs a model of the walk
+  and of the page answers first. That was not in reach for this proof and was
+  not tried.
+- Of a CQ pipe response the proof checks kind, source, queue and tag, the ok
+  bit and count of the op kinds in the property table, and the slot and phase
+  of a granted post. The entry address, ``cmb``, ``cqes``, ``vector`` and
+  ``ien``, the bad doorbell event and the walk outputs are not checked, and
+  the entry size (``iocqes_i``) is free.
 - Abort lookups are driven in the tracker proof but their answers are not
   checked, and neither are the event queue, ``fatal_o`` and
   ``active_cmds_o``.
