@@ -1071,8 +1071,14 @@ What the proofs leave out
   is not proved. The harness creates contiguous CQs only and offers no page
   op, and its model grants a post without asking whether the slot's page is
   known, so a run with the PRP-list path enabled needs a model of the walk
-  and of the page answers first. That was not in reach for this proof and was
-  not tried.
+  and of the page answers first, which was not in reach for this proof. As a
+  first step we ran four groups by hand in the enterprise build, still with
+  contiguous CQs only, 4 queues and 8 tags. ``prove_ram1``, ``prove_write``
+  and ``prove_b`` passed, and the induction step of ``prove_progress`` failed
+  on ``inv_wait_a``. In that counterexample the walk's full flag is high from
+  the first step and holds every op off, because no invariant ties the walk
+  state to the CQs that exist. The progress bound of that build needs
+  invariants of the walk first, and the other groups were not run in it.
 - Of a CQ pipe response the proof checks kind, source, queue and tag, the ok
   bit and count of the op kinds in the property table, and the slot and phase
   of a granted post. The entry address, ``cmb``, ``cqes``, ``vector`` and
