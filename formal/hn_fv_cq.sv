@@ -450,9 +450,15 @@ module hn_fv_cq
                                             (b_valid ? 0 : 1)))
   end
 
-  // The RAM and model invariants are proved one queue per group
+  // The RAM and model invariants are proved one queue per group. The proof
+  // tasks list these groups for 4 queues, so another size would leave some
+  // invariants assumed and never proved.
   localparam int unsigned RamGroup = 10;
   localparam int unsigned ModelGroup = 20;
+
+  if ((`HN_FV_GROUP != 0) && (NumQueues != 4)) begin : g_group_check
+    $error("the proof groups are listed for 4 queues");
+  end
 
   logic [NumQueues-1:0] rule;  // reservation rule of each queue, as the RAMs hold it
 
