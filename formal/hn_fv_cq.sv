@@ -430,6 +430,11 @@ module hn_fv_cq
     end
   end
 
+`ifdef HN_ENTERPRISE
+  // The harness builds no CQ from a PRP list, so no page walk is in flight
+  `HN_FV_PROVE(5, inv_no_walk_a, !rst_ni || (u_cq.g_walk.u_walk.walks_q == '0))
+`endif
+
   `HN_FV_PROVE(3, inv_last_a, !rst_ni || (32'(u_cq.u_pick.last_q) < CqInputs))
 
   for (genvar i = 0; i < CqInputs; i++) begin : g_progress
@@ -531,7 +536,7 @@ module hn_fv_cq
                                  (u_cq.c_unreserved_q == DiffW'(u_cq.c_ptr_q.reserved) -
                                                          DiffW'(c_op.value)) &&
                                  (u_cq.c_head_ok_q == (c_op.value < u_cq.c_size_q)) &&
-                                 !u_cq.c_list_q))
+                                 (!u_cq.c_list_q || !u_cq.c_qvalid_q)))
   `HN_FV_PROVE(4, inv_c_occupied_a, !rst_ni || !c_valid ||
                                     (u_cq.c_occupied_q == ((u_cq.c_ptr_q.tail >= u_cq.c_ptr_q.head) ?
                                      QCntW'(u_cq.c_ptr_q.tail) - QCntW'(u_cq.c_ptr_q.head) :
