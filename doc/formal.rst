@@ -7,7 +7,8 @@ engine (``hn_cpl``) has a bounded proof against the CQ pipe's proved contract
 rather than together with the pipe. The CQ pipe of the queue context store
 (``hn_qctx_cqpipe``) is proved without a bound by a split induction (see the
 CQ pipe proof). All proofs run in SymbiYosys at 4 queues and 8 tags. They build
-the boot configuration with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which
+the boot configuration (the CQ pipe proof the enterprise one as well) with
+``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which
 gives the admin pair plus three I/O queue pairs, two admin tags (0 and 1) and
 six I/O tags (2 to 7). Two mutants of the SGL walker are proved equivalent to
 the unit by the same flow.
@@ -176,7 +177,8 @@ The induction rests on these invariants, each also an assertion:
        from its entry state, the op was legal there, and the valid bit the
        stage read matches.
    * - ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``
-     - The sums stage B prepares for stage C follow from the RAM words.
+     - The sums stage B prepares for stage C follow from the RAM words, and
+       stage C takes an existing CQ as contiguous.
    * - ``inv_c_write_count_a``, ``inv_c_write_a``
      - The words stage C writes are the model's state after the op (size,
        head, tail, phase, reserved count, bound SQs and the contiguous flag),
@@ -189,13 +191,16 @@ The induction rests on these invariants, each also an assertion:
      - Every created queue in the model keeps occupied + reserved below its
        size, head and tail below its size, fewer than 4 bound SQs, and no
        reservation on the admin CQ.
+   * - ``inv_no_walk_a``
+     - Enterprise build only. No list walk is in flight, because no CQ is
+       built from a PRP list.
    * - ``inv_last_a``, ``inv_turn_a``, ``inv_wait_a``
      - The round-robin pointer names an input. The wait count of an input is
        at most twice the takes of other inputs since it began waiting, and
        those takes plus the inputs still ahead of it in the round-robin order
        never exceed the number of inputs.
 
-The induction depth is 2. The proof is split into 17 groups that run as
+The induction depth is 2. The proof is split into 15 groups that run as
 separate tasks. Each proves its own assertions and assumes every other
 assertion of the harness up to two cycles back (``HN_FV_PROVE`` in
 ``formal/hn_fv_assert.svh``), so the groups together prove every assertion at
@@ -241,14 +246,25 @@ again with the macro fixed.
      - stage C read and sum invariants
    * - 5
      - ``prove_progress``
-     - ``accept_bound_a``, ``inv_turn_a``, ``inv_wait_a``
+     - ``accept_bound_a``, ``inv_turn_a``, ``inv_wait_a``, and
+       ``inv_no_walk_a`` in the enterprise build
+
+The same groups run in the enterprise build as tasks ``ent_prove_rsp`` to
+``ent_prove_write_count`` (``HN_ENTERPRISE``, still at 4 queues and 8 tags),
+with contiguous CQs only, so they show that the list walk of that build
+leaves contiguous CQs alone. The walk's in-flight count must be tied to the
+CQs for the induction there. Without ``inv_no_walk_a`` the walk's full flag
+could stand high from the first step and hold every op off, and
+``inv_wait_a`` failed. ``inv_c_sums_a`` also had to allow a list flag in
+stage C for a missing CQ, because the initializer clears the contiguous bit
+of every CQ and the enterprise build reads that bit for any op.
 
 The RAM and model invariants were first proved in one group each, over all
 four CQs, which took about 21 and 7 minutes in CI. With one CQ a group and the
 words of the write stage proved apart (``inv_c_write_a`` and
 ``inv_c_write_count_a``), the RAM groups no longer redo the grant and wrap
-sums. All groups close, the longest in 135 s in the run of the results
-table. The cover task (bound 22) reaches a granted admin post and a refused
+sums. All groups close, the longest (``prove_b``) in 153 s in the run of the
+results table. The cover task (bound 22) reaches a granted admin post and a refused
 head doorbell at step 12, a refused reservation on a full CQ at step 14 and a
 post with phase 0 after a wrap at step 20. The search stops once every cover
 is reached, so a lower bound would not shorten it, and nearly all of its time
@@ -683,6 +699,10 @@ completions after DATA, stale requests and resets (tracker) or phase 0 posts,
 granted admin posts, refused reservations and refused doorbells (CQ pipe). The
 CQ testbench also checks ``cq_state_match_a``, which compares head, tail,
 phase, reserved count and size in the write stage with the model.
+``make formal`` runs the CQ testbench in the boot build only. It was run by
+hand in the enterprise build as well (``+define+HN_ENTERPRISE`` added to
+a copy of its file list), where it passed on seeds 1 and 2 with the same
+counts as in the boot build, because it creates contiguous CQs only.
 
 ``tb_hn_fv_cpl`` drives the completion engine harness in the same way, and
 ``hn_fv_cpl_sim`` holds its properties as concurrent assertions. The
@@ -717,8 +737,8 @@ written, against 1,938 s in an earlier run by hand.
 The CQ pipe rows come from a later run of the CQ pipe tasks and testbench
 alone, through a copy of the lists in ``formal/run.sh`` with
 ``FORMAL_JOBS=2``, on a machine shared with other work at a load average of
-18 to 34 on 8 cores. Every CQ pipe task has a limit of 10 minutes in
-``make formal``.
+15 to 41 on 8 cores. The 33 entries took 14.5 minutes in all. Every CQ pipe
+task has a limit of 10 minutes in ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -732,83 +752,158 @@ alone, through a copy of the lists in ``formal/run.sh`` with
    * - CQ pipe, ``prove_rsp``
      - k-induction
      - 2
-     - 14 s
+     - 11 s
      - PASS
    * - CQ pipe, ``prove_count``
      - k-induction
      - 2
-     - 16 s
+     - 9 s
      - PASS
    * - CQ pipe, ``prove_write``
      - k-induction
      - 2
-     - 86 s
+     - 61 s
      - PASS
    * - CQ pipe, ``prove_write_count``
      - k-induction
      - 2
-     - 107 s
+     - 71 s
      - PASS
    * - CQ pipe, ``prove_ram0``
      - k-induction
      - 2
-     - 20 s
+     - 14 s
      - PASS
    * - CQ pipe, ``prove_ram1``
      - k-induction
      - 2
-     - 52 s
+     - 21 s
      - PASS
    * - CQ pipe, ``prove_ram2``
      - k-induction
      - 2
-     - 58 s
+     - 31 s
      - PASS
    * - CQ pipe, ``prove_ram3``
      - k-induction
      - 2
-     - 52 s
+     - 30 s
      - PASS
    * - CQ pipe, ``prove_model0``
      - k-induction
      - 2
-     - 16 s
+     - 10 s
      - PASS
    * - CQ pipe, ``prove_model1``
      - k-induction
      - 2
-     - 91 s
+     - 68 s
      - PASS
    * - CQ pipe, ``prove_model2``
      - k-induction
      - 2
-     - 72 s
+     - 61 s
      - PASS
    * - CQ pipe, ``prove_model3``
      - k-induction
      - 2
-     - 78 s
+     - 60 s
      - PASS
    * - CQ pipe, ``prove_b``
      - k-induction
      - 2
-     - 135 s
+     - 153 s
      - PASS
    * - CQ pipe, ``prove_c``
      - k-induction
      - 2
-     - 47 s
+     - 37 s
      - PASS
    * - CQ pipe, ``prove_progress``
      - k-induction
      - 2
-     - 9 s
+     - 6 s
      - PASS
    * - CQ pipe cover
      - cover
      - 22
-     - 258 s
+     - 190 s
      - PASS, all 4 reached (steps 12 to 20)
+   * - CQ pipe enterprise build, ``ent_prove_rsp``
+     - k-induction
+     - 2
+     - 18 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_count``
+     - k-induction
+     - 2
+     - 13 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_write``
+     - k-induction
+     - 2
+     - 58 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_write_count``
+     - k-induction
+     - 2
+     - 64 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_ram0``
+     - k-induction
+     - 2
+     - 17 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_ram1``
+     - k-induction
+     - 2
+     - 25 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_ram2``
+     - k-induction
+     - 2
+     - 26 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_ram3``
+     - k-induction
+     - 2
+     - 51 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_model0``
+     - k-induction
+     - 2
+     - 16 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_model1``
+     - k-induction
+     - 2
+     - 60 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_model2``
+     - k-induction
+     - 2
+     - 63 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_model3``
+     - k-induction
+     - 2
+     - 65 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_b``
+     - k-induction
+     - 2
+     - 173 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_c``
+     - k-induction
+     - 2
+     - 45 s
+     - PASS
+   * - CQ pipe enterprise build, ``ent_prove_progress``
+     - k-induction
+     - 2
+     - 9 s
+     - PASS
    * - Mutant m09 miter
      - k-induction
      - 3
@@ -852,7 +947,7 @@ alone, through a copy of the lists in ``formal/run.sh`` with
    * - CQ pipe simulation, seeds 1 and 2
      - 100,000 cycles
      -
-     - 3 s and 1 s
+     - 1 s and 2 s
      - PASS. Seed 1: 12,306 granted posts, 4,546 with phase 0, 4,290 admin
        posts, 4,050 full refusals and 10,319 refused doorbells. Seed 2:
        11,584, 4,665, 4,341, 4,824 and 10,573.
@@ -893,13 +988,15 @@ the proof was run unchanged against it. The step is the cycle of the first
 failing assertion of the bounded proof. The simulation caught every one of
 them as well. The tracker rows were run before ``cpl_ids_a`` was added. The
 CQ pipe rows were first run against an earlier bounded CQ proof (bound 17).
-Bugs 7, 8 and 10 were run again against the induction proof in its current 17
+Bugs 7, 8 and 10 were run again against the induction proof in its current 15
 groups, where the induction step of the named group failed on the property in
 the last column (UNKNOWN, which ``make formal`` counts as a failure). Because
 each group assumes the others, a group whose own property a bug breaks can
 still pass, and one failing group fails the proof. The line of bug 9 has
 since changed, and it was not run again. Bug 12 was run against the current
 harness only, as a bounded check to depth 14 with every assertion asserted.
+These runs came before ``inv_no_walk_a`` was added and ``inv_c_sums_a`` was
+relaxed for missing CQs, and neither change alters the boot build.
 
 .. list-table::
    :header-rows: 1
@@ -1065,20 +1162,13 @@ What the proofs leave out
   and the entry address the harness hands out carries the tag, which a real
   CQ pipe does not. The enterprise build of the engine (PRP-list CQs and their
   page wake-ups) is not checked.
-- The CQ pipe is proved in the boot build only, where every CQ is
-  contiguous. The enterprise build, with PRP-list CQs, page ops, the list walk
-  and its requests, stale page pointers and the wake-up responses of page ops,
-  is not proved. The harness creates contiguous CQs only and offers no page
-  op, and its model grants a post without asking whether the slot's page is
-  known, so a run with the PRP-list path enabled needs a model of the walk
-  and of the page answers first, which was not in reach for this proof. As a
-  first step we ran four groups by hand in the enterprise build, still with
-  contiguous CQs only, 4 queues and 8 tags. ``prove_ram1``, ``prove_write``
-  and ``prove_b`` passed, and the induction step of ``prove_progress`` failed
-  on ``inv_wait_a``. In that counterexample the walk's full flag is high from
-  the first step and holds every op off, because no invariant ties the walk
-  state to the CQs that exist. The progress bound of that build needs
-  invariants of the walk first, and the other groups were not run in it.
+- The CQ pipe is proved with contiguous CQs only, in both builds. PRP-list
+  CQs, page ops, the list walk and its requests, stale page pointers and the
+  wake-up responses of page ops are not proved. The harness creates
+  contiguous CQs only and offers no page op, and its model grants a post
+  without asking whether the slot's page is known, so a run with the PRP-list
+  path enabled needs a model of the walk and of the page answers first, which
+  was not in reach for this proof.
 - Of a CQ pipe response the proof checks kind, source, queue and tag, the ok
   bit and count of the op kinds in the property table, and the slot and phase
   of a granted post. The entry address, ``cmb``, ``cqes``, ``vector`` and
