@@ -277,7 +277,9 @@ Boolector had no answer after 6.7 and 6 minutes and were stopped. On the
 cover task, Yices and Boolector took 511 s and 501 s over the full
 environment, and 207 s and 204 s with the cover environment above. Holding
 ``hold_i`` low and ``clear_i`` low as well did not make the search faster.
-ABC ``pdr`` was not tried.
+ABC ``pdr`` proved ``prove_progress`` in 218 s, against under 10 s by
+k-induction with Yices, and had not ended ``prove_ram0`` when it was stopped
+after 360 s, so it is not used.
 
 Tracker proof
 -------------
