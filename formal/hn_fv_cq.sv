@@ -330,6 +330,14 @@ module hn_fv_cq
 `ifdef HN_FV_COVER_SIZES
   `HN_FV_ASSUME(cover_size_m, !take || (op.kind != CqOpCreate) ||
                               (op.create.qsize < QSizeW'(4)) || (op.create.qsize == '1))
+
+  // It also keeps to CQ 0 and 1 and zeroes the fields that no cover reads,
+  // which more than halves its run time
+  for (genvar i = 0; i < CqInputs; i++) begin : g_cover_env
+    `HN_FV_ASSUME(cover_narrow_m, !op_valid_i[i] ||
+                                  ((32'(op_i[i].qid) < 2) && (op_i[i].tag == '0) &&
+                                   (op_i[i].page == '0) && (op_i[i].create.base == '0)))
+  end
 `endif
 
   // ---------------------------------------------------------------------------
@@ -422,6 +430,11 @@ module hn_fv_cq
     end
   end
 
+`ifdef HN_ENTERPRISE
+  // The harness builds no CQ from a PRP list, so no page walk is in flight
+  `HN_FV_PROVE(5, inv_no_walk_a, !rst_ni || (u_cq.g_walk.u_walk.walks_q == '0))
+`endif
+
   `HN_FV_PROVE(3, inv_last_a, !rst_ni || (32'(u_cq.u_pick.last_q) < CqInputs))
 
   for (genvar i = 0; i < CqInputs; i++) begin : g_progress
@@ -440,6 +453,16 @@ module hn_fv_cq
                                             (32'(others_q[i]) + 32'(turn) <= CqInputs)))
     `HN_FV_PROVE(5, inv_wait_a, !rst_ni || (32'(wait_q[i]) <= 2 * 32'(others_q[i]) +
                                             (b_valid ? 0 : 1)))
+  end
+
+  // The RAM and model invariants are proved one queue per group. The proof
+  // tasks list these groups for 4 queues, so another size would leave some
+  // invariants assumed and never proved.
+  localparam int unsigned RamGroup = 10;
+  localparam int unsigned ModelGroup = 20;
+
+  if ((`HN_FV_GROUP != 0) && (NumQueues != 4)) begin : g_group_check
+    $error("the proof groups are listed for 4 queues");
   end
 
   logic [NumQueues-1:0] rule;  // reservation rule of each queue, as the RAMs hold it
@@ -464,11 +487,11 @@ module hn_fv_cq
     assign rule[q] = (DiffW'(ram_occupied) + DiffW'(ptr_mem[q].reserved) <=
                       DiffW'(cfg_mem[q].qsize));
 
-    `HN_FV_PROVE(2, reserve_rule_a, !rst_ni || pending || !u_cq.valid_q[q] || rule[q])
+    `HN_FV_PROVE(RamGroup + q, reserve_rule_a, !rst_ni || pending || !u_cq.valid_q[q] || rule[q])
 
     // Strengthening invariants of the induction
-    `HN_FV_PROVE(7, inv_valid_a, !rst_ni || pending || (u_cq.valid_q[q] == ram_state.valid))
-    `HN_FV_PROVE(2, inv_ram_a, !rst_ni || !ram_state.valid ||
+    `HN_FV_PROVE(ModelGroup + q, inv_valid_a, !rst_ni || pending || (u_cq.valid_q[q] == ram_state.valid))
+    `HN_FV_PROVE(RamGroup + q, inv_ram_a, !rst_ni || !ram_state.valid ||
                                ((QCntW'(cfg_mem[q].qsize) + 1'b1 == ram_state.size) &&
                                 (ptr_mem[q].head == ram_state.head) &&
                                 (ptr_mem[q].tail == ram_state.tail) &&
@@ -476,8 +499,8 @@ module hn_fv_cq
                                 (ptr_mem[q].reserved == ram_state.reserved) &&
                                 (BoundCntW'(ptr_mem[q].bound) == ram_state.bound) &&
                                 cfg_mem[q].pc))
-    `HN_FV_PROVE(7, inv_pending_a, !rst_ni || !pending || !model_q[q].valid)
-    `HN_FV_PROVE(7, inv_model_sane_a, !rst_ni || cq_sane(model_q[q], q == 0))
+    `HN_FV_PROVE(ModelGroup + q, inv_pending_a, !rst_ni || !pending || !model_q[q].valid)
+    `HN_FV_PROVE(ModelGroup + q, inv_model_sane_a, !rst_ni || cq_sane(model_q[q], q == 0))
   end
 
   // Stage B holds the RAM words of its queue, forwarded or read
@@ -513,7 +536,7 @@ module hn_fv_cq
                                  (u_cq.c_unreserved_q == DiffW'(u_cq.c_ptr_q.reserved) -
                                                          DiffW'(c_op.value)) &&
                                  (u_cq.c_head_ok_q == (c_op.value < u_cq.c_size_q)) &&
-                                 !u_cq.c_list_q))
+                                 (!u_cq.c_list_q || !u_cq.c_qvalid_q)))
   `HN_FV_PROVE(4, inv_c_occupied_a, !rst_ni || !c_valid ||
                                     (u_cq.c_occupied_q == ((u_cq.c_ptr_q.tail >= u_cq.c_ptr_q.head) ?
                                      QCntW'(u_cq.c_ptr_q.tail) - QCntW'(u_cq.c_ptr_q.head) :
@@ -530,6 +553,26 @@ module hn_fv_cq
                                 ((u_cq.c_fill_limit_q == c_sums.fill_limit) &&
                                  (u_cq.c_room_q == c_sums.room) &&
                                  (u_cq.c_short_q == c_sums.short_of)))
+
+  // Stage C writes the model's state after its op, and sets the valid bit
+  // exactly for a queue that the op leaves created. Proving this apart keeps
+  // the grant and wrap sums out of the RAM groups, and the reserved count,
+  // which carries the grant, has a group of its own.
+  hn_fv_cq_state_t c_after;
+  assign c_after = cq_next(c_op, before_of(expect_q[1]));
+  `HN_FV_PROVE(8, inv_c_write_count_a, !rst_ni || !c_valid || !c_after.valid ||
+                                       (u_cq.c_ptr_new.reserved == c_after.reserved))
+  `HN_FV_PROVE(9, inv_c_write_a, !rst_ni || !c_valid ||
+                                 ((c_after.valid == (u_cq.c_set_valid ||
+                                                     (u_cq.c_qvalid_q && !u_cq.c_clr_valid))) &&
+                                  (!c_after.valid ||
+                                   ((QCntW'(u_cq.c_cfg_new.qsize) + 1'b1 == c_after.size) &&
+                                    (u_cq.c_ptr_new.head == c_after.head) &&
+                                    (u_cq.c_ptr_new.tail == c_after.tail) &&
+                                    (u_cq.c_ptr_new.phase == c_after.phase) &&
+                                    (BoundCntW'(u_cq.c_ptr_new.bound) == c_after.bound) &&
+                                    u_cq.c_cfg_new.pc))))
+
   `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
                                                            !c_valid))
 
