@@ -315,6 +315,35 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        during the reset and none after ``CtlFlushAll``, the reset completes,
        tags in use before the reset run again (Resets and mode changes,
        Resource and reset rules)
+   * - ``be_done_reset``
+     - a 2 KiB write with one DATA request whose ``be_done`` the FTL holds,
+       CC.EN cleared, enable, Flush commands on four SQs of 256 entries until
+       every I/O tag but the held one has been handed out at least 17 times,
+       and 288 Get Features 07h on the admin SQ beside them. Then a write
+       whose COMPLETE the FTL sends before its ``be_done``, and the held
+       ``be_done`` released.
+     - the reset completes (flush-all ACK, firmware reset ACK, CSTS.RDY 0)
+       with the ``be_done`` offer held and unchanged, no ``be_cmd`` hand-out
+       of a tag with a ``be_done`` not taken, no CQ entry before a ``be_done``
+       of its tag, the generation of every ``be_cmd`` as counted from the
+       frees and the reset, the held ``be_done`` taken first after the
+       release (Tag generations, Controller reset, Queue protocol rules). A
+       reset that has not cleared CSTS.RDY after 30,000 cycles fails the
+       test, and the ``be_done`` is then released so the rest still runs.
+   * - ``list_cq_order``
+     - enterprise, a PRP-list CQ of three pages and a part with four SQs on
+       it, every read of its list page held until completions wait for it
+       (at least 200 cycles, at most 20,000), FTL completions held and let go
+       in bursts, and an admin SQ of 16 with an admin CQ of 4 entries filled
+       six times by Get Features 07h while the host stops consuming it. The
+       CQ wraps at least twice.
+     - phase and SQHD of every entry. Writes and Flush commands take CQ 1
+       slots in the order their COMPLETEs were taken, where the COMPLETEs are
+       more than 64 cycles apart, because entries waiting for a page are
+       posted in order and later ones queue behind them (CQ slot
+       reservation, Queue protocol rules). Admin entries past the third wait
+       for head doorbells, and I/O keeps completing while the admin CQ is
+       full.
    * - ``intr_coalesce``
      - Set Features 08h with the timer stopped (THR 3, entries one at a time
        and four at once), THR 255 with TIME 3 (one entry, then five inside one

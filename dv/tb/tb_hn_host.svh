@@ -233,6 +233,8 @@
   int unsigned cq_db_batch = 4;
   bit cq_slow;  // hold entries for a while before consuming
   bit cq_hold[int];  // consume nothing from these CQs
+  int cq_order_qid = -1;  // entries of this CQ are kept in consume order
+  tb_cmd cq_order[$];
   int unsigned io_max_out = 64;
 
   task automatic host_clear();
@@ -717,6 +719,7 @@
     // Done
     c.status = s;
     c.done = 1;
+    if (q.qid == cq_order_qid) cq_order.push_back(c);
     outstanding.delete(key);
     foreach (c.seg_addr[i]) mem.revoke(c.seg_addr[i], c.seg_len[i]);
     foreach (c.alloc_base[i]) mem.free(c.alloc_base[i], c.alloc_len[i]);
@@ -813,11 +816,14 @@
     return {8'h0, 4'(cc_iocqes), 4'(cc_iosqes), 2'(shn), 3'(cc_ams), 4'(cc_mps), 3'b000, 3'b000, en};
   endfunction
 
+  // An acq_size of 0 gives the admin CQ the size of the admin SQ
   task automatic ctrl_enable(int unsigned mps = 0, int unsigned sqes = 6, int unsigned cqes = 4,
-                             int unsigned asize = 32, int unsigned ams = 0, bit expect_ok = 1);
+                             int unsigned asize = 32, int unsigned ams = 0, bit expect_ok = 1,
+                             int unsigned acq_size = 0);
     tb_sq sq;
     tb_cq cq;
     logic [31:0] csts;
+    if (acq_size == 0) acq_size = asize;
     step($sformatf("enable, MPS %0d", mps));
     cc_mps = mps;
     cc_iosqes = sqes;
@@ -829,20 +835,20 @@
     sq.live = 1;
     cq = new();
     cq.qid = 0;
-    cq.size = asize;
+    cq.size = acq_size;
     cq.es = 16;
     cq.pc = 1;
     cq.vector = 0;
     cq.ien = 1;
     cq.phase = 1;
-    cq.base = mem.alloc(asize * 16, 4096);
-    mem.grant(cq.base, asize * 16, RgnCq, 0, 0, 1, 0);
+    cq.base = mem.alloc(acq_size * 16, 4096);
+    mem.grant(cq.base, acq_size * 16, RgnCq, 0, 0, 1, 0);
     cq.live = 1;
     sqs[0] = sq;
     cqs[0] = cq;
     refm.reset();
     if (!vec_addr.exists(0)) msix_program(0);
-    wr32(RegAqa, {4'h0, 12'(asize - 1), 4'h0, 12'(asize - 1)});
+    wr32(RegAqa, {4'h0, 12'(acq_size - 1), 4'h0, 12'(asize - 1)});
     wr64(RegAsq, sq.base);
     wr64(RegAcq, cq.base);
     wr32(RegCc, cc_value(1));

@@ -383,6 +383,7 @@ module tb_hn_top;
 `include "tb_hn_tests_periph.svh"
 `include "tb_hn_tests_cover.svh"
 `include "tb_hn_tests_closure.svh"
+`include "tb_hn_tests_hold.svh"
 `include "tb_hn_tests.svh"
 
   // ---------------------------------------------------------------------------
