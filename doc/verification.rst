@@ -330,6 +330,12 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        release (Tag generations, Controller reset, Queue protocol rules). A
        reset that has not cleared CSTS.RDY after 30,000 cycles fails the
        test, and the ``be_done`` is then released so the rest still runs.
+   * - ``be_done_cycle``
+     - as ``be_done_reset`` without the reset. The FTL sends the COMPLETE of
+       the held write at once, and the write's queues are the four SQs of the
+       Flush commands.
+     - the same checks, and the held write's CQ entry only after its
+       ``be_done`` is taken
    * - ``list_cq_order``
      - enterprise, a PRP-list CQ of three pages and a part with four SQs on
        it, every read of its list page held until completions wait for it

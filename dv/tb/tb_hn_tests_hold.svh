@@ -1,5 +1,5 @@
   // ---------------------------------------------------------------------------
-  // BE_DONE HELD ACROSS A CONTROLLER RESET
+  // BE_DONE HELD WHILE EVERY TAG CYCLES, WITH OR WITHOUT A CONTROLLER RESET
   // ---------------------------------------------------------------------------
   // Watcher state at module scope, as the forked watchers of the other tests
   int unsigned bdr_uses[int];  // be_cmd takes by tag
@@ -92,7 +92,21 @@
     return least;
   endfunction
 
-  task automatic t_be_done_reset();
+  // Waits until every command but the held one has its entry
+  task automatic bdr_drain(tb_cmd held, int unsigned limit = 400000);
+    longint unsigned start;
+    int open;
+    step("drain");
+    start = cycle;
+    do begin
+      repeat (16) @(posedge clk_i);
+      open = 0;
+      foreach (outstanding[k]) if (outstanding[k].kind != KindAer && outstanding[k] != held) open++;
+    end while (open != 0 && cycle - start < limit);
+    if (open != 0) fail($sformatf("%0d commands still open after %0d cycles", open, limit));
+  endtask
+
+  task automatic t_be_done_cycle(bit with_reset);
     localparam int unsigned Rounds = 17;
     localparam int unsigned NumSq = 4;
     tb_cmd c, held_cmd;
@@ -105,7 +119,8 @@
 
     power_on();
     ctrl_enable(0, 6, 4, 32);
-    pair(1, 64);
+    if (with_reset) pair(1, 64);
+    else for (int q = 1; q <= NumSq; q++) pair(q, 256);
     bdr_uses.delete();
     bdr_pending.delete();
     bdr_gen.delete();
@@ -123,10 +138,12 @@
       bdr_watcher();
     join_none
 
-    // One DATA request of 2 KiB, its be_done offered and held
+    // One DATA request of 2 KiB, its be_done offered and held. Without the reset the FTL
+    // completes the write at once, so its CQ entry waits for that be_done.
     step("write of one DATA request, be_done held");
     ftl_done_block = 1;
     ftl_fast = 1;
+    ftl_complete_early = !with_reset;
     s = shape_random();
     s.off1 = 0;
     s.err = 0;
@@ -142,6 +159,13 @@
       bdr_watch = 0;
       return;
     end
+    if (!with_reset) begin
+      longint unsigned t0;
+      t0 = cycle;
+      while (complete_cycle < held_cmd.submit_cycle && cycle - t0 < 20000) @(posedge clk_i);
+      if (complete_cycle < held_cmd.submit_cycle) fail("no COMPLETE for the write with its be_done held");
+    end
+    ftl_complete_early = 0;
     ftl_fast = 0;
     bdr_held = be_done;
     bdr_holding = 1;
@@ -150,45 +174,47 @@
     note($sformatf("be_done of tag %0d gen %0d req %0d held, status %0d", held_tag, bdr_held.gen, bdr_held.reqid,
                    bdr_held.status));
 
-    // Controller reset: flush-all ACK and firmware reset ACK, CSTS.RDY clears with the be_done still held
-    step("CC.EN clear with be_done held");
-    acks0 = ftl_flush_all_acks;
-    rst_acks0 = fw_rst_acks;
-    wr32(RegCc, cc_value(0));
-    clear_cycle = cycle;
-    do begin
-      rd32(RegCsts, csts);
-      repeat (20) @(posedge clk_i);
-    end while (csts[0] && cycle - clear_cycle < 30000);
-    ready_cycle = cycle;
-    if (ftl_flush_all_acks != acks0 + 1)
-      fail($sformatf("%0d flush-all ACKs during the reset, expected 1", ftl_flush_all_acks - acks0));
-    if (fw_rst_acks != rst_acks0 + 1)
-      fail($sformatf("%0d firmware reset ACKs during the reset, expected 1", fw_rst_acks - rst_acks0));
-    if (csts[0]) begin
-      // The reset has no step that waits for be_done. Let the be_done go to see whether it was the cause.
-      fail($sformatf({"CSTS.RDY still 1 %0d cycles after CC.EN clear, with %0d flush-all ACK and %0d firmware ",
-                      "reset ACK, while be_done is held"}, cycle - clear_cycle, ftl_flush_all_acks - acks0,
-                     fw_rst_acks - rst_acks0));
-      ftl_done_block = 0;
-      wait_csts(32'h1, 32'h0, csts, 20000);
-      note($sformatf("be_done released at %0d, taken at %0d, CSTS.RDY 0 seen at %0d", ready_cycle, bdr_held_take,
-                     cycle));
+    if (with_reset) begin
+      // Controller reset: flush-all ACK and firmware reset ACK, CSTS.RDY clears with the be_done still held
+      step("CC.EN clear with be_done held");
+      acks0 = ftl_flush_all_acks;
+      rst_acks0 = fw_rst_acks;
+      wr32(RegCc, cc_value(0));
+      clear_cycle = cycle;
+      do begin
+        rd32(RegCsts, csts);
+        repeat (20) @(posedge clk_i);
+      end while (csts[0] && cycle - clear_cycle < 30000);
       ready_cycle = cycle;
-    end else if (!bdr_holding) fail("held be_done taken during the reset");
-    host_run = 0;
-    repeat (20) @(posedge clk_i);
-    host_clear();
-    note($sformatf("CC.EN clear at %0d, CSTS.RDY 0 seen at %0d", clear_cycle, ready_cycle));
+      if (ftl_flush_all_acks != acks0 + 1)
+        fail($sformatf("%0d flush-all ACKs during the reset, expected 1", ftl_flush_all_acks - acks0));
+      if (fw_rst_acks != rst_acks0 + 1)
+        fail($sformatf("%0d firmware reset ACKs during the reset, expected 1", fw_rst_acks - rst_acks0));
+      if (csts[0]) begin
+        // The reset has no step that waits for be_done. Let the be_done go to see whether it was the cause.
+        fail($sformatf({"CSTS.RDY still 1 %0d cycles after CC.EN clear, with %0d flush-all ACK and %0d firmware ",
+                        "reset ACK, while be_done is held"}, cycle - clear_cycle, ftl_flush_all_acks - acks0,
+                       fw_rst_acks - rst_acks0));
+        ftl_done_block = 0;
+        wait_csts(32'h1, 32'h0, csts, 20000);
+        note($sformatf("be_done released at %0d, taken at %0d, CSTS.RDY 0 seen at %0d", ready_cycle, bdr_held_take,
+                       cycle));
+        ready_cycle = cycle;
+      end else if (!bdr_holding) fail("held be_done taken during the reset");
+      host_run = 0;
+      repeat (20) @(posedge clk_i);
+      host_clear();
+      note($sformatf("CC.EN clear at %0d, CSTS.RDY 0 seen at %0d", clear_cycle, ready_cycle));
 
-    // Every generation advances at the reset. The held command was never freed.
-    foreach (bdr_gen[t]) bdr_gen[t] = (bdr_gen[t] + 1) % 16;
-    bdr_gen[held_tag] = (int'(bdr_held.gen) + 1) % 16;
-    bdr_resets++;
+      // Every generation advances at the reset. The held command was never freed.
+      foreach (bdr_gen[t]) bdr_gen[t] = (bdr_gen[t] + 1) % 16;
+      bdr_gen[held_tag] = (int'(bdr_held.gen) + 1) % 16;
+      bdr_resets++;
 
-    step("enable with be_done held");
-    ctrl_enable(0, 6, 4, 32);
-    for (int q = 1; q <= NumSq; q++) pair(q, 256);
+      step("enable with be_done held");
+      ctrl_enable(0, 6, 4, 32);
+      for (int q = 1; q <= NumSq; q++) pair(q, 256);
+    end
     io_max_out = NumSq * 255;
     cq_db_batch = 32;
     cq_poll_gap = 2;
@@ -233,7 +259,7 @@
       flush_count += issued;
       if (issued == 0) repeat (8) @(posedge clk_i);
     end
-    wait_idle();
+    bdr_drain(held_cmd);
     while (!admin_done) @(posedge clk_i);
     least = bdr_least_use(held_tag, least_tag);
     note($sformatf("%0d Flush and %0d admin commands after the enable, least used I/O tag %0d taken %0d times",
@@ -265,8 +291,16 @@
     if (bdr_final_data == 0) fail("no DATA request taken for the write");
     if (ftl_done_block && bdr_final.posted)
       fail($sformatf("CQ entry of the write at %0d while the held be_done blocks its own", bdr_final.post_cycle));
+    if (!with_reset && held_cmd.posted)
+      fail($sformatf("CQ entry of the held write at %0d with its be_done not taken", held_cmd.post_cycle));
     ftl_done_block = 0;
     wait_cmd(bdr_final);
+    if (!with_reset) begin
+      wait_cmd(held_cmd);
+      if (held_cmd.posted && held_cmd.post_cycle <= bdr_held_take)
+        fail($sformatf("CQ entry of the held write at %0d, its be_done taken at %0d", held_cmd.post_cycle,
+                       bdr_held_take));
+    end
     ftl_complete_early = 0;
     wait_idle();
     if (bdr_holding) fail("held be_done never taken");
@@ -491,7 +525,8 @@
   task automatic run_test_hold(string name, output bit found);
     found = 1'b1;
     case (name)
-      "be_done_reset": fork t_be_done_reset(); join
+      "be_done_reset": fork t_be_done_cycle(1); join
+      "be_done_cycle": fork t_be_done_cycle(0); join
       "list_cq_order": fork t_list_cq_order(); join
       default: found = 1'b0;
     endcase
