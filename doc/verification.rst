@@ -343,7 +343,8 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        in bursts, and an admin SQ of 16 with an admin CQ of 4 entries filled
        six times by Get Features 07h while the host stops consuming it. The
        CQ wraps at least twice.
-     - phase and SQHD of every entry. Writes and Flush commands take CQ 1
+     - completions from at least two SQs wait at one release, phase and
+       SQHD of every entry. Writes and Flush commands take CQ 1
        slots in the order their COMPLETEs were taken, where the COMPLETEs are
        more than 64 cycles apart, because entries waiting for a page are
        posted in order and later ones queue behind them (CQ slot

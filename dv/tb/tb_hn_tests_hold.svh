@@ -335,6 +335,7 @@
   int unsigned lco_holds;
   int unsigned lco_waited;  // releases with CQ 1 completions waiting
   int unsigned lco_most_waiting;
+  int unsigned lco_most_sqs;  // SQs with completions waiting at one release
 
   task automatic lco_watcher();
     while (lco_watch) begin
@@ -378,6 +379,11 @@
       end while (lco_hold_run && (cycle - t0 < hold || (waiting < 8 && cycle - t0 < 20000)));
       if (waiting != 0) lco_waited++;
       if (waiting > lco_most_waiting) lco_most_waiting = waiting;
+      begin
+        bit sq_seen[int];
+        foreach (lco_open[k]) sq_seen[lco_open[k].sqid] = 1;
+        if (sq_seen.size() > lco_most_sqs) lco_most_sqs = sq_seen.size();
+      end
       u_mem.hold_addr_lo = 1;
       u_mem.hold_addr_hi = 0;
       repeat (300) @(posedge clk_i);
@@ -419,6 +425,7 @@
     lco_holds = 0;
     lco_waited = 0;
     lco_most_waiting = 0;
+    lco_most_sqs = 0;
     lco_open.delete();
     cq_order.delete();
     cq_order_qid = 1;
@@ -509,13 +516,15 @@
       end
       if (swaps > 5) fail($sformatf("%0d entries of CQ 1 in all behind later COMPLETEs", swaps));
       note($sformatf({"CQ 1: %0d entries, %0d checked for order, %0d page reads held, %0d with completions ",
-                      "waiting, at most %0d"}, cq_order.size(), checked, lco_holds, lco_waited, lco_most_waiting));
+                      "waiting, at most %0d from %0d SQs"}, cq_order.size(), checked, lco_holds, lco_waited,
+                     lco_most_waiting, lco_most_sqs));
     end
     cq_order_qid = -1;
     if (cqs[1].consumed < 2 * size) fail($sformatf("CQ 1 took %0d entries, not two wraps of %0d", cqs[1].consumed, size));
     io_max_out = 64;
     if (lco_holds < 3) fail($sformatf("only %0d CQ 1 page reads held", lco_holds));
     if (lco_waited == 0) fail("no completion of CQ 1 waited for a held page read");
+    if (lco_most_sqs < 2) fail("completions of CQ 1 from one SQ only waited for a held page read");
     else cover_hit("list_cq_order_page_wait");
     if (admin_fills != admin_rounds) fail($sformatf("admin CQ full in %0d of %0d rounds", admin_fills, admin_rounds));
     if (io_during_hold == 0) fail("no completion while the admin CQ was full");
