@@ -310,7 +310,7 @@
     if (bdr_final.posted && bdr_final.post_cycle <= bdr_final_last_done)
       fail($sformatf("CQ entry of the write at %0d, its last be_done at %0d", bdr_final.post_cycle,
                      bdr_final_last_done));
-    if (bdr_final_tag == held_tag) cover_hit("be_done_reset_final_on_held_tag");
+    if (bdr_final_tag == held_tag) cover_hit("be_done_final_on_held_tag");
     note($sformatf("write tag %0d gen %0d: %0d DATA, last own be_done %0d, entry %0d, held be_done taken at %0d",
                    bdr_final_tag, bdr_final_gen, bdr_final_data, bdr_final_last_done, bdr_final.post_cycle,
                    bdr_held_take));
