@@ -1017,6 +1017,69 @@ a time and ran the tests on it (boot build, seed 1).
      - ``delete_sq_window`` (``delete_sq_load`` never finds a command between
        fetch and dispatch at the deleting mark)
 
+Seed sweep
+----------
+
+We ran every top-level test that draws its commands at random, in both
+builds, on ten seeds that no row of ``dv/tests.list`` uses (101 to 110), in
+the simulator with the environment of ``make test``, two runs at a time. These
+are the tests that use the shared traffic generator (``admin_checks``,
+``admin_races``, ``axi_err_kinds``, ``bad_doorbell``, ``be_done_hold``,
+``cq_db_race``, ``cq_full``, ``delete_sq_load``, ``delete_sq_reserve``,
+``en_clear``, ``entry_sizes``, ``ftl_bad_kind``, ``intr_mask``, ``mps``,
+``qwrap``, ``rand_mix``, ``random_init``, ``reset_cmd_held``,
+``reset_first_cycle``, ``reset_full``, ``rst_pulse``, ``shutdown``,
+``shutdown_abrupt``) and ``reset_traffic``, 48 runs a seed. ``random_init``
+took the run's seed for its initial state too. The other top-level tests,
+which build their own command sequences with random shapes and latencies, the
+performance measurements and the runs on the memory macro models were not
+swept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Seeds
+     - Runs passed
+     - Runs failed
+   * - 101
+     - 47 of 48
+     - ``shutdown_abrupt`` (enterprise)
+   * - 102
+     - 48 of 48
+     - none
+   * - 103
+     - 47 of 48
+     - ``delete_sq_load`` (boot)
+   * - 104 to 108
+     - 240 of 240
+     - none
+   * - 109
+     - 47 of 48
+     - ``shutdown_abrupt`` (enterprise)
+   * - 110
+     - 47 of 48
+     - ``delete_sq_load`` (enterprise)
+
+In all 476 of 480 runs passed. The runs took 9,490 s of wall clock summed over runs, on a shared machine, and the longest took 246 s.
+
+A failing run is a row of ``dv/tests.list`` with its seed and status
+``known``. Passing runs are not listed.
+
+- ``top_shutdown_abrupt_enterprise_s101`` and ``_s109``: a fetch AR is
+  first offered in the cycle ``CtlShutdownAbrupt`` is taken (seed 101, five
+  cycles after the CC.SHN write, accepted two cycles later) or three cycles
+  after it (seed 109, nine cycles after the write). The specification says
+  that fetching stops and the message is offered at once, and the test
+  allows no fetch after the message.
+- ``top_delete_sq_load_boot_s103`` and ``top_delete_sq_load_enterprise_s110``:
+  the traffic generator is still writing SQ 1 when the test issues Delete
+  I/O SQ, and the test allows Command Aborted due to SQ Deletion only for
+  commands submitted before that. Commands submitted 110 to 140 cycles after
+  the Delete and fetched before ``CtlFlushSq`` was taken ended with that
+  status, which the specification allows for a command claimed before the
+  deleting mark. This is a fault of the test.
+
 Known limits
 ------------
 

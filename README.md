@@ -223,8 +223,8 @@ Each line is a listed known issue or a part not built, with its reason.
 - The tracker's progress properties are proved to 18 cycles only, while two hand-outs of every tag need at least 37 cycles. They fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). Its other properties are proved without a bound in four induction groups, under one rule the specification lacks: a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. The two largest groups take 16 to over 33 minutes (limits 35 and 60 minutes), far past the 8 minutes aimed at.
 - Found by reasoning and not run: the `be_done` of a DATA request taken in the cycle before a controller reset stays counted with the tag's old generation. If the FTL holds it back while the tag is freed 15 more times, the 4-bit generation matches again, and it counts down the DATA of the tag's current command, whose completion can then be posted before its own `be_done`.
 - `top_be_done_reset_boot` and `top_be_done_reset_enterprise` fail. While the FTL holds a `be_done` offer, a controller reset offers no `CtlFlushAll`, raises no firmware reset event and keeps CSTS.RDY at 1 for 30,000 cycles, although no step of the controller reset in the specification waits for `be_done`. Once the `be_done` is taken the reset ends about 550 cycles (boot) or 2,100 cycles (enterprise) later. The test then releases it and runs the rest, which passes, so the case of every tag being handed out 17 times while that `be_done` stays held across the reset cannot be reached.
-- `top_shutdown_abrupt_enterprise_s101` fails. On that seed a fetch AR is first offered in the cycle that `CtlShutdownAbrupt` is taken and accepted two cycles later, and the test allows no fetch after the message. The specification gives no bound between the SHN write, the end of fetching and the message.
-- `top_delete_sq_load_boot_s103` fails because of the test. It issues Delete I/O SQ while its traffic still writes that SQ, and allows Command Aborted due to SQ Deletion only for commands submitted before the Delete, so a later command fetched before the flush ends with a status the specification allows and the test does not.
+- `top_shutdown_abrupt_enterprise_s101` and `top_shutdown_abrupt_enterprise_s109` fail. On seed 101 a fetch AR is first offered in the cycle that `CtlShutdownAbrupt` is taken (five cycles after the SHN write) and accepted two cycles later. On seed 109 a fetch AR is first offered three cycles after the message is taken (nine cycles after the SHN write). The specification says that fetching stops and the message is offered at once, and the test allows no fetch after the message.
+- `top_delete_sq_load_boot_s103` and `top_delete_sq_load_enterprise_s110` fail because of the test. It issues Delete I/O SQ while its traffic still writes that SQ, and allows Command Aborted due to SQ Deletion only for commands submitted before the Delete, so a later command fetched before the flush ends with a status the specification allows and the test does not.
 - The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero. These depths reach the first refused post and one wrap of a CQ, but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only. The invariants an induction proof of the engine needs are not written.
 - When a post to a CQ is refused while the post of a later completion to the same CQ is already in the CQ pipe, the later one can be written first. On the admin CQ the specification leaves that order free, and the completion engine testbench sees it. On a PRP-list CQ a page address that arrives between the two answers would let the later entry pass one that waits for the page, which the specification does not allow; this is found by reasoning and not run.
 - `hn_mport` has the lowest coverage of the units (88.2% of lines, 80.0% of branch arms in `make coverage`).
