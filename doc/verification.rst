@@ -315,6 +315,42 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        during the reset and none after ``CtlFlushAll``, the reset completes,
        tags in use before the reset run again (Resets and mode changes,
        Resource and reset rules)
+   * - ``be_done_reset``
+     - a 2 KiB write with one DATA request whose ``be_done`` the FTL holds,
+       CC.EN cleared, enable, Flush commands on four SQs of 256 entries until
+       every I/O tag but the held one has been handed out at least 17 times,
+       and 288 Get Features 07h on the admin SQ beside them. Then a write
+       whose COMPLETE the FTL sends before its ``be_done``, and the held
+       ``be_done`` released.
+     - the reset completes (flush-all ACK, firmware reset ACK, CSTS.RDY 0)
+       with the ``be_done`` offer held and unchanged, no ``be_cmd`` hand-out
+       of a tag with a ``be_done`` not taken, no CQ entry before a ``be_done``
+       of its tag, the generation of every ``be_cmd`` as counted from the
+       frees and the reset, the held ``be_done`` taken first after the
+       release (Tag generations, Controller reset, Queue protocol rules). A
+       reset that has not cleared CSTS.RDY after 30,000 cycles fails the
+       test, and the ``be_done`` is then released so the rest still runs.
+   * - ``be_done_cycle``
+     - as ``be_done_reset`` without the reset. The FTL sends the COMPLETE of
+       the held write at once, and the write's queues are the four SQs of the
+       Flush commands.
+     - the same checks, and the held write's CQ entry only after its
+       ``be_done`` is taken
+   * - ``list_cq_order``
+     - enterprise, a PRP-list CQ of three pages and a part with four SQs on
+       it, every read of its list page held until completions wait for it
+       (at least 200 cycles, at most 20,000), FTL completions held and let go
+       in bursts, and an admin SQ of 16 with an admin CQ of 4 entries filled
+       six times by Get Features 07h while the host stops consuming it. The
+       CQ wraps at least twice.
+     - completions from at least two SQs wait at one release, phase and
+       SQHD of every entry. Writes and Flush commands take CQ 1
+       slots in the order their COMPLETEs were taken, where the COMPLETEs are
+       more than 64 cycles apart, because entries waiting for a page are
+       posted in order and later ones queue behind them (CQ slot
+       reservation, Queue protocol rules). Admin entries past the third wait
+       for head doorbells, and I/O keeps completing while the admin CQ is
+       full.
    * - ``intr_coalesce``
      - Set Features 08h with the timer stopped (THR 3, entries one at a time
        and four at once), THR 255 with TIME 3 (one entry, then five inside one
@@ -980,6 +1016,69 @@ a time and ran the tests on it (boot build, seed 1).
    * - Command Aborted due to SQ Deletion replaced by Command Abort Requested
      - ``delete_sq_window`` (``delete_sq_load`` never finds a command between
        fetch and dispatch at the deleting mark)
+
+Seed sweep
+----------
+
+We ran every top-level test that draws its commands at random, in both
+builds, on ten seeds that no row of ``dv/tests.list`` uses (101 to 110), in
+the simulator with the environment of ``make test``, two runs at a time. These
+are the tests that use the shared traffic generator (``admin_checks``,
+``admin_races``, ``axi_err_kinds``, ``bad_doorbell``, ``be_done_hold``,
+``cq_db_race``, ``cq_full``, ``delete_sq_load``, ``delete_sq_reserve``,
+``en_clear``, ``entry_sizes``, ``ftl_bad_kind``, ``intr_mask``, ``mps``,
+``qwrap``, ``rand_mix``, ``random_init``, ``reset_cmd_held``,
+``reset_first_cycle``, ``reset_full``, ``rst_pulse``, ``shutdown``,
+``shutdown_abrupt``) and ``reset_traffic``, 48 runs a seed. ``random_init``
+took the run's seed for its initial state too. The other top-level tests,
+which build their own command sequences with random shapes and latencies, the
+performance measurements and the runs on the memory macro models were not
+swept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Seeds
+     - Runs passed
+     - Runs failed
+   * - 101
+     - 47 of 48
+     - ``shutdown_abrupt`` (enterprise)
+   * - 102
+     - 48 of 48
+     - none
+   * - 103
+     - 47 of 48
+     - ``delete_sq_load`` (boot)
+   * - 104 to 108
+     - 240 of 240
+     - none
+   * - 109
+     - 47 of 48
+     - ``shutdown_abrupt`` (enterprise)
+   * - 110
+     - 47 of 48
+     - ``delete_sq_load`` (enterprise)
+
+In all 476 of 480 runs passed. The runs took 9,490 s of wall clock summed over runs, on a shared machine, and the longest took 246 s.
+
+A failing run is a row of ``dv/tests.list`` with its seed and status
+``known``. Passing runs are not listed.
+
+- ``top_shutdown_abrupt_enterprise_s101`` and ``_s109``: a fetch AR is
+  first offered in the cycle ``CtlShutdownAbrupt`` is taken (seed 101, five
+  cycles after the CC.SHN write, accepted two cycles later) or three cycles
+  after it (seed 109, nine cycles after the write). The specification says
+  that fetching stops and the message is offered at once, and the test
+  allows no fetch after the message.
+- ``top_delete_sq_load_boot_s103`` and ``top_delete_sq_load_enterprise_s110``:
+  the traffic generator is still writing SQ 1 when the test issues Delete
+  I/O SQ, and the test allows Command Aborted due to SQ Deletion only for
+  commands submitted before that. Commands submitted 110 to 140 cycles after
+  the Delete and fetched before ``CtlFlushSq`` was taken ended with that
+  status, which the specification allows for a command claimed before the
+  deleting mark. This is a fault of the test.
 
 Known limits
 ------------
