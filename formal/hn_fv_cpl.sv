@@ -57,6 +57,10 @@ module hn_fv_cpl
 `define HN_FV_CPL_CHECK(group, name, expr) \
   if ((`HN_FV_CPL_GROUP == 0) || (`HN_FV_CPL_GROUP == (group))) begin : name``_g \
     name: assert property (@(posedge clk_i) (expr)); \
+  end else if ((`HN_FV_CPL_GROUP >= 6) && ((group) == 5)) begin : name``_p \
+    name: assume property (@(posedge clk_i) (expr)); \
+  end else if ((`HN_FV_CPL_GROUP >= 6) && ((group) >= 6)) begin : name``_h \
+    name: assume property (@(posedge clk_i) (first_q || $past(first_q) || $past(expr, 2))); \
   end
 
   localparam int unsigned DiffW = QCntW + 1;
@@ -592,18 +596,31 @@ module hn_fv_cpl
   `HN_FV_ASSUME(b_stable_m, first_q || !$past(rst_ni && b_valid_i && !b_ready) ||
                             (b_valid_i && (b_i == $past(b_i))))
 
+`ifdef HN_FV_DEEP
+  // The deep bounded tasks take completions of two tags only, both admin
+  // (HN_FV_DEEP == 1) or both on CQ 1 (HN_FV_DEEP == 2), with posting on from
+  // the second cycle, no controller reset, no error response, doorbells on
+  // that CQ only and no responses to other clients
+  `HN_FV_ASSUME(deep_run_m, first_q || (post_en_i && !data_abort_i && !clear_i))
+  `HN_FV_ASSUME(deep_quiet_m, !other_valid_i && (db_qid_i == QidW'((`HN_FV_DEEP == 1) ? 0 : 1)) &&
+                              (!b_valid_i || (b_i.resp == AxiOkay)))
+  `HN_FV_ASSUME(deep_tags_m, !req_valid_i || ((`HN_FV_DEEP == 1) ? (32'(req.tag) < 2) :
+                                              ((32'(req.tag) >= 2) && (32'(req.tag) < 4) &&
+                                               (req.cqid == QidW'(1)))))
+`endif
+
   // ---------------------------------------------------------------------------
   // PROPERTIES
   // ---------------------------------------------------------------------------
   // Posts: only of a completion taken and not yet posted or in the pipe, on
   // its own CQ, in the form the CQ pipe proof assumes of this client
-  `HN_FV_CPL_CHECK(1, post_offer_a, !rst_ni || !cq_op_valid ||
+  `HN_FV_CPL_CHECK(6, post_offer_a, !rst_ni || !cq_op_valid ||
                               ((cq_op.kind == CqOpPost) && (cq_op.src == SrcCpl) &&
                                (state_q[cq_op.tag] == TagTaken) && !in_pipe_q[cq_op.tag] &&
                                (cq_op.qid == req_q[cq_op.tag].cqid)))
-  `HN_FV_CPL_CHECK(1, post_stable_a, first_q || !$past(rst_ni && cq_op_valid && !cq_op_ready_i) ||
+  `HN_FV_CPL_CHECK(5, post_stable_a, first_q || !$past(rst_ni && cq_op_valid && !cq_op_ready_i) ||
                                (cq_op_valid && (cq_op == $past(cq_op))))
-  `HN_FV_CPL_CHECK(1, clear_quiet_a, !rst_ni || !clear_i || !cq_op_valid)
+  `HN_FV_CPL_CHECK(5, clear_quiet_a, !rst_ni || !clear_i || !cq_op_valid)
 
   // A completion taken while others of its CQ wait is posted after them
   logic [NumTags-1:0] taken_mask;
@@ -616,34 +633,617 @@ module hn_fv_cpl
 
   // No CQ holds more than size - 1 entries and reservations
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
-    `HN_FV_CPL_CHECK(1, no_overrun_a, !rst_ni || (DiffW'(occupied[q]) + DiffW'(reserved[q]) <
+    `HN_FV_CPL_CHECK(6, no_overrun_a, !rst_ni || (DiffW'(occupied[q]) + DiffW'(reserved[q]) <
                                             DiffW'(cq_size[q])))
   end
 
   // Entry writes: one AW of one beat at the granted slot of a posted
   // completion, and W with its own fields, the granted phase and the SQ head
-  `HN_FV_CPL_CHECK(2, entry_slot_a, !rst_ni || !aw_valid ||
+  `HN_FV_CPL_CHECK(7, entry_slot_a, !rst_ni || !aw_valid ||
                               (aw_match && (aw.len == '0) && !aw.cmb &&
                                (aw.id[MAxiIdW-1:WrIdW] == IdCplBase[MAxiIdW-1:WrIdW]) &&
                                !wr_aw_q[aw.id[WrIdW-1:0]]))
-  `HN_FV_CPL_CHECK(2, entry_strb_a, !rst_ni || !w_valid ||
+  `HN_FV_CPL_CHECK(7, entry_strb_a, !rst_ni || !w_valid ||
                               ((!aw_valid || aw_match) && (w.strb == w_strb) && w.last))
-  `HN_FV_CPL_CHECK(2, entry_data_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) || (w.data == w_data))
+  `HN_FV_CPL_CHECK(7, entry_data_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) || (w.data == w_data))
   `HN_FV_CPL_CHECK(2, entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
                               (steps(w_sqhd, watch_floor_q, 17'h10000) <=
                                steps(sq_head_q[w_req.sqid], watch_floor_q, 17'h10000)))
 
   // After the write response: free, retire and message
-  `HN_FV_CPL_CHECK(3, free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
-  `HN_FV_CPL_CHECK(3, irq_after_b_a, !rst_ni || !irq_valid || (irq_pick != '0))
-  `HN_FV_CPL_CHECK(3, sq_op_a, !rst_ni || !sq_op_valid ||
+  `HN_FV_CPL_CHECK(7, free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
+  `HN_FV_CPL_CHECK(7, irq_after_b_a, !rst_ni || !irq_valid || (irq_pick != '0))
+  `HN_FV_CPL_CHECK(7, sq_op_a, !rst_ni || !sq_op_valid ||
                          ((sq_op.src == SrcCpl) && ((sq_op.kind == SqOpHeadRead) ||
                           ((sq_op.kind == SqOpRetire) && (retire_credit_q[sq_op.qid] != '0)))))
-  `HN_FV_CPL_CHECK(3, fatal_a, !rst_ni || !error_q || fatal)
+  `HN_FV_CPL_CHECK(7, fatal_a, !rst_ni || !error_q || fatal)
 
   // Progress under a prompt environment
   for (genvar t = 0; t < NumTags; t++) begin : g_progress
     `HN_FV_CPL_CHECK(4, progress_a, !rst_ni || error_q || (32'(wait_q[t]) < ProgressBound))
+  end
+
+  // ---------------------------------------------------------------------------
+  // INVARIANTS OF THE POST PATH
+  // ---------------------------------------------------------------------------
+  // These tie the ring pointers and flags, the post and track FIFOs and the
+  // modelled CQ pipe together. They name no tag state, so they hold whatever
+  // the wait lists hand back, and group 5 proves them by induction alone.
+  localparam int unsigned TrackDepth = 16;
+  localparam int unsigned TrackPtrW = $clog2(TrackDepth);
+
+  logic [RingW:0] ring_count;  // entries between the head and the insert point
+  logic [RingW:0] ring_issued;  // of those, past the post issue
+  logic [RingW:0] ring_read;  // of those, past the SQ head read issue
+  logic [RingW-1:0] ring_age[RingDepth];  // distance of each slot from the head
+  logic [RingDepth-1:0] ring_posting;  // issued, not parked and not answered
+  logic [3:0] posting_count;
+  logic [1:0] line_count;
+  hn_fv_pipe_op_t line_old[PipeLatency];  // valid pipe entries, oldest first
+  hn_cpl_track_t track_at[TrackDepth];  // track FIFO entries, oldest first
+  hn_cq_op_t out_at[2];  // post FIFO entries, oldest first
+  hn_cq_op_t out_expect[2];
+  logic [TrackPtrW:0] track_level;
+  logic [1:0] out_level;
+
+  always_comb begin
+    ring_count = u_cpl.wr_ptr_q - u_cpl.rd_ptr_q;
+    ring_issued = u_cpl.cq_ptr_q - u_cpl.rd_ptr_q;
+    ring_read = u_cpl.sq_ptr_q - u_cpl.rd_ptr_q;
+    posting_count = '0;
+    for (int i = 0; i < RingDepth; i++) begin
+      ring_age[i] = RingW'(i) - u_cpl.rd_ptr_q[RingW-1:0];
+      ring_posting[i] = u_cpl.valid_q[i] && ((RingW + 1)'(ring_age[i]) < ring_issued) &&
+          !u_cpl.park_q[i] && !u_cpl.cq_done_q[i];
+      posting_count = posting_count + 4'(ring_posting[i]);
+    end
+
+    line_count = '0;
+    for (int k = 0; k < PipeLatency; k++) line_old[k] = '0;
+    for (int s = PipeLatency - 1; s >= 0; s--) begin
+      if (cq_line_q[s].valid) begin
+        line_old[line_count] = cq_line_q[s];
+        line_count = line_count + 1'b1;
+      end
+    end
+
+    track_level = u_cpl.u_cq_track.level_q;
+    for (int j = 0; j < TrackDepth; j++) begin
+      track_at[j] = u_cpl.u_cq_track.mem_q[TrackPtrW'(u_cpl.u_cq_track.rd_ptr_q + TrackPtrW'(j))];
+    end
+    out_level = u_cpl.u_cq_out.level_q;
+    for (int m = 0; m < 2; m++) begin
+      out_at[m] = u_cpl.u_cq_out.mem_q[1'(u_cpl.u_cq_out.rd_ptr_q + 1'(m))];
+      out_expect[m] = '0;
+      out_expect[m].kind = CqOpPost;
+      out_expect[m].src = SrcCpl;
+      out_expect[m].qid = u_cpl.ring_q[track_at[32'(line_count)+m].idx].cqid;
+      out_expect[m].tag = u_cpl.ring_q[track_at[32'(line_count)+m].idx].tag;
+    end
+  end
+
+  `HN_FV_CPL_CHECK(5, inv_ring_ptrs_a, !rst_ni || ((ring_count <= (RingW + 1)'(RingDepth)) &&
+                                                (ring_issued <= ring_count) &&
+                                                (ring_read <= ring_count)))
+  for (genvar i = 0; i < RingDepth; i++) begin : g_ring_inv
+    // valid marks exactly the live slots, and a slot not yet issued has no outcome
+    `HN_FV_CPL_CHECK(5, inv_ring_valid_a, !rst_ni ||
+                     (u_cpl.valid_q[i] == ((RingW + 1)'(ring_age[i]) < ring_count)))
+    `HN_FV_CPL_CHECK(5, inv_ring_fresh_a, !rst_ni || !u_cpl.valid_q[i] ||
+                     ((RingW + 1)'(ring_age[i]) < ring_issued) ||
+                     (!u_cpl.park_q[i] && !u_cpl.cq_done_q[i] && !u_cpl.ok_q[i]))
+    `HN_FV_CPL_CHECK(5, inv_ring_unread_a, !rst_ni || !u_cpl.valid_q[i] ||
+                     ((RingW + 1)'(ring_age[i]) < ring_read) || !u_cpl.sq_done_q[i])
+    `HN_FV_CPL_CHECK(5, inv_ring_outcome_a, !rst_ni || !u_cpl.valid_q[i] ||
+                     (!(u_cpl.park_q[i] && u_cpl.cq_done_q[i]) && (u_cpl.cq_done_q[i] || !u_cpl.ok_q[i])))
+  end
+
+  // The issue head and its registered look-ups are copies of the ring
+  `HN_FV_CPL_CHECK(5, inv_issue_copy_a, !rst_ni || !u_cpl.cq_pending ||
+                   ((u_cpl.cq_slot == u_cpl.ring_q[u_cpl.cq_idx]) &&
+                    (((u_cpl.cq_match_q ^ u_cpl.cq_match_chk) & u_cpl.valid_q) == '0) &&
+                    ((u_cpl.cq_ptr_q + 1'b1 == u_cpl.wr_ptr_q) ||
+                     (u_cpl.cq_next_cqid_q == u_cpl.ring_q[u_cpl.cq_idx_nx].cqid))))
+
+  // FIFO pointers follow their levels
+  `HN_FV_CPL_CHECK(5, inv_fifo_ptrs_a, !rst_ni ||
+                   ((u_cpl.u_cq_track.level_q <= (TrackPtrW + 1)'(TrackDepth)) &&
+                    (u_cpl.u_cq_track.wr_ptr_q ==
+                     TrackPtrW'(u_cpl.u_cq_track.rd_ptr_q + u_cpl.u_cq_track.level_q)) &&
+                    (u_cpl.u_cq_out.level_q <= 2'd2) &&
+                    (u_cpl.u_cq_out.wr_ptr_q == 1'(u_cpl.u_cq_out.rd_ptr_q + u_cpl.u_cq_out.level_q))))
+
+  // Every post issued and not answered has a track entry, in ring order, and
+  // sits in the modelled pipe (oldest first) or in the post FIFO behind it
+  `HN_FV_CPL_CHECK(5, inv_track_count_a, !rst_ni ||
+                   ((32'(track_level) == 32'(posting_count)) &&
+                    (32'(track_level) == 32'(line_count) + 32'(out_level))))
+  for (genvar j = 0; j < TrackDepth; j++) begin : g_track_inv
+    `HN_FV_CPL_CHECK(5, inv_track_entry_a, !rst_ni || (32'(track_level) <= j) ||
+                     ((track_at[j].epoch == u_cpl.epoch_q) && !track_at[j].retire &&
+                      ring_posting[track_at[j].idx] &&
+                      ((j + 1 >= TrackDepth) || (32'(track_level) <= j + 1) ||
+                       (ring_age[track_at[j].idx] < ring_age[track_at[(j+1)%TrackDepth].idx]))))
+  end
+  for (genvar k = 0; k < PipeLatency; k++) begin : g_line_inv
+    `HN_FV_CPL_CHECK(5, inv_line_entry_a, !rst_ni || (32'(line_count) <= k) ||
+                     ((line_old[k].kind == 4'(CqOpPost)) &&
+                      (line_old[k].tag == u_cpl.ring_q[track_at[k].idx].tag) &&
+                      (line_old[k].qid == u_cpl.ring_q[track_at[k].idx].cqid)))
+  end
+  for (genvar m = 0; m < 2; m++) begin : g_out_inv
+    `HN_FV_CPL_CHECK(5, inv_out_entry_a, !rst_ni || (32'(out_level) <= m) || (out_at[m] == out_expect[m]))
+  end
+
+  // SQ track entries: at most the oldest is left from before a clear, and the
+  // head reads of the current epoch match the ring slots read and not answered
+  logic [1:0] sq_line_count;
+  hn_fv_pipe_op_t sq_line_old[PipeLatency];
+  hn_cpl_track_t sq_at[TrackDepth];
+  logic [TrackPtrW:0] sq_level;
+  logic [TrackDepth-1:0] sq_current_read;
+  logic [RingDepth-1:0] ring_reading;
+  logic [4:0] sq_read_count;
+  logic [4:0] reading_count;
+
+  always_comb begin
+    sq_line_count = '0;
+    for (int k = 0; k < PipeLatency; k++) sq_line_old[k] = '0;
+    for (int s = PipeLatency - 1; s >= 0; s--) begin
+      if (sq_line_q[s].valid) begin
+        sq_line_old[sq_line_count] = sq_line_q[s];
+        sq_line_count = sq_line_count + 1'b1;
+      end
+    end
+
+    sq_level = u_cpl.u_sq_track.level_q;
+    sq_read_count = '0;
+    for (int j = 0; j < TrackDepth; j++) begin
+      sq_at[j] = u_cpl.u_sq_track.mem_q[TrackPtrW'(u_cpl.u_sq_track.rd_ptr_q + TrackPtrW'(j))];
+      sq_current_read[j] = (32'(sq_level) > j) && (sq_at[j].epoch == u_cpl.epoch_q) && !sq_at[j].retire;
+      sq_read_count = sq_read_count + 5'(sq_current_read[j]);
+    end
+    reading_count = '0;
+    for (int i = 0; i < RingDepth; i++) begin
+      ring_reading[i] = u_cpl.valid_q[i] && ((RingW + 1)'(ring_age[i]) < ring_read) &&
+          !u_cpl.sq_done_q[i];
+      reading_count = reading_count + 5'(ring_reading[i]);
+    end
+  end
+
+  `HN_FV_CPL_CHECK(5, inv_sq_fifo_a, !rst_ni ||
+                   ((sq_level <= (TrackPtrW + 1)'(TrackDepth)) &&
+                    (u_cpl.u_sq_track.wr_ptr_q == TrackPtrW'(u_cpl.u_sq_track.rd_ptr_q + sq_level)) &&
+                    (32'(sq_level) == 32'(sq_line_count) + 32'(u_cpl.sq_op_valid_q)) &&
+                    (sq_read_count == reading_count)))
+  for (genvar j = 0; j < TrackDepth; j++) begin : g_sq_inv
+    `HN_FV_CPL_CHECK(5, inv_sq_entry_a, !rst_ni || (32'(sq_level) <= j) ||
+                     (((j == 0) || (sq_at[j].epoch == u_cpl.epoch_q)) &&
+                      (!sq_current_read[j] || ring_reading[sq_at[j].idx]) &&
+                      ((32'(sq_line_count) <= j) ||
+                       (sq_line_old[(j < PipeLatency) ? j : 0].kind ==
+                        (sq_at[j].retire ? 4'(SqOpRetire) : 4'(SqOpHeadRead)))) &&
+                      ((32'(sq_line_count) != j) ||
+                       (u_cpl.sq_op_q.kind == (sq_at[j].retire ? SqOpRetire : SqOpHeadRead)))))
+    for (genvar n = j + 1; n < TrackDepth; n++) begin : g_pair
+      `HN_FV_CPL_CHECK(5, inv_sq_order_a, !rst_ni || !sq_current_read[j] || !sq_current_read[n] ||
+                       (ring_age[sq_at[j].idx] < ring_age[sq_at[n].idx]))
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INVARIANTS OF THE TAGS
+  // ---------------------------------------------------------------------------
+  // A ghost of the wait lists follows the list operations the ring head
+  // issues. Each listed tag has its CQ and a position, counted from the pops
+  // and appends of that CQ, so the lists in RAM can be compared entry by
+  // entry. Group 6 proves these invariants and the post properties that rest
+  // on them.
+  localparam int unsigned PosW = TagW + 1;
+  localparam logic [2:0] WaitIdle = 3'd0;
+  localparam logic [2:0] WaitOpList = 3'd1;
+  localparam logic [2:0] WaitPopNext = 3'd2;
+  localparam logic [2:0] WaitPeekList = 3'd3;
+  localparam logic [2:0] WaitPeekSqid = 3'd4;
+
+  logic [NumTags-1:0] listed_q;
+  logic [QidW-1:0] list_cq_q[NumTags];
+  logic [PosW-1:0] list_pos_q[NumTags];
+  logic [PosW-1:0] appends_q[NumQueues];
+  logic [PosW-1:0] pops_q[NumQueues];
+  logic list_append;
+  logic list_pop;
+
+  assign list_append = u_cpl.list_valid && u_cpl.list_ready && (u_cpl.list_kind == ListAppend);
+  assign list_pop = u_cpl.list_valid && u_cpl.list_ready && (u_cpl.list_kind == ListPop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= '0;
+      for (int t = 0; t < NumTags; t++) begin
+        list_cq_q[t] <= '0;
+        list_pos_q[t] <= '0;
+      end
+      for (int q = 0; q < NumQueues; q++) begin
+        appends_q[q] <= '0;
+        pops_q[q] <= '0;
+      end
+    end else if (clear_i) begin
+      listed_q <= '0;
+      for (int q = 0; q < NumQueues; q++) pops_q[q] <= appends_q[q];
+    end else begin
+      if (list_append) begin
+        listed_q[u_cpl.hd_slot.tag] <= 1'b1;
+        list_cq_q[u_cpl.hd_slot.tag] <= u_cpl.hd_slot.cqid;
+        list_pos_q[u_cpl.hd_slot.tag] <= appends_q[u_cpl.hd_slot.cqid];
+        appends_q[u_cpl.hd_slot.cqid] <= appends_q[u_cpl.hd_slot.cqid] + 1'b1;
+      end
+      if (list_pop) begin
+        listed_q[u_cpl.hd_slot.tag] <= 1'b0;
+        pops_q[u_cpl.hd_slot.cqid] <= pops_q[u_cpl.hd_slot.cqid] + 1'b1;
+      end
+    end
+  end
+
+  logic [2:0] wait_state;
+  logic [PosW-1:0] list_len[NumQueues];
+  logic [PosW-1:0] list_members[NumQueues];
+  logic [TagW-1:0] list_mem_head[NumQueues];
+  logic [TagW-1:0] list_mem_tail[NumQueues];
+  logic [TagW-1:0] next_mem[NumTags];
+  logic [QidW-1:0] sqid_mem[NumTags];
+  logic [NumTags-1:0] is_head;  // listed at the pop position of its CQ
+  logic [NumTags-1:0] is_tail;  // listed at the last append position of its CQ
+  logic [NumTags-1:0] in_ring;
+  logic [NumTags-1:0] in_ring_repost;
+  logic [NumTags-1:0] in_line;
+  logic [4:0] repost_count;
+  logic list_op_pending;  // an append or pop between accept and its RAM writes
+  logic op_pop;
+
+  always_comb begin
+    wait_state = 3'(u_cpl.u_wait.state_q);
+    op_pop = (u_cpl.u_wait.kind_q == ListPop);
+    list_op_pending = (wait_state == WaitOpList) || (wait_state == WaitPopNext);
+    for (int q = 0; q < NumQueues; q++) begin
+      list_len[q] = appends_q[q] - pops_q[q];
+      list_members[q] = '0;
+      list_mem_head[q] = u_cpl.u_wait.u_list_ram.g_flops.g_memory.mem_q[q][2*TagW-1:TagW];
+      list_mem_tail[q] = u_cpl.u_wait.u_list_ram.g_flops.g_memory.mem_q[q][TagW-1:0];
+    end
+    for (int t = 0; t < NumTags; t++) begin
+      next_mem[t] = u_cpl.u_wait.u_next_ram.g_flops.g_memory.mem_q[t];
+      sqid_mem[t] = u_cpl.u_wait.u_sqid_ram.g_flops.g_memory.mem_q[t];
+      is_head[t] = listed_q[t] && (list_pos_q[t] == pops_q[list_cq_q[t]]);
+      is_tail[t] = listed_q[t] && (list_pos_q[t] == appends_q[list_cq_q[t]] - 1'b1);
+      for (int q = 0; q < NumQueues; q++) begin
+        if (listed_q[t] && (list_cq_q[t] == QidW'(q))) list_members[q] = list_members[q] + 1'b1;
+      end
+    end
+    in_ring = '0;
+    in_ring_repost = '0;
+    repost_count = '0;
+    for (int i = 0; i < RingDepth; i++) begin
+      if (u_cpl.valid_q[i]) begin
+        in_ring[u_cpl.ring_q[i].tag] = 1'b1;
+        if (u_cpl.ring_q[i].repost) begin
+          in_ring_repost[u_cpl.ring_q[i].tag] = 1'b1;
+          repost_count = repost_count + 1'b1;
+        end
+      end
+    end
+    in_line = '0;
+    for (int s = 0; s < PipeLatency; s++) begin
+      if (cq_line_q[s].valid) in_line[cq_line_q[s].tag] = 1'b1;
+    end
+  end
+
+  // Lists: lengths, members and positions
+  for (genvar q = 0; q < NumQueues; q++) begin : g_list_inv
+    `HN_FV_CPL_CHECK(6, inv_list_len_a, !rst_ni ||
+                     ((list_members[q] == list_len[q]) && (list_len[q] <= PosW'(NumTags)) &&
+                      (u_cpl.u_wait.waiting_q[q] == ((list_len[q] != '0) ||
+                       (list_op_pending && op_pop && (u_cpl.u_wait.qid_q == QidW'(q)))))))
+    // the RAM word of a list, except while an operation on it is pending
+    `HN_FV_CPL_CHECK(6, inv_list_word_a, !rst_ni || (list_len[q] == '0) ||
+                     (list_op_pending && (u_cpl.u_wait.qid_q == QidW'(q))) ||
+                     (listed_q[list_mem_head[q]] && (list_cq_q[list_mem_head[q]] == QidW'(q)) &&
+                      is_head[list_mem_head[q]] &&
+                      listed_q[list_mem_tail[q]] && (list_cq_q[list_mem_tail[q]] == QidW'(q)) &&
+                      is_tail[list_mem_tail[q]]))
+  end
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag_inv
+    `HN_FV_CPL_CHECK(6, inv_listed_a, !rst_ni || !listed_q[t] ||
+                     ((32'(list_cq_q[t]) < NumQueues) &&
+                      (PosW'(list_pos_q[t] - pops_q[list_cq_q[t]]) < list_len[list_cq_q[t]]) &&
+                      ((state_q[t] == TagTaken) || (in_ring_repost[t] && (state_q[t] == TagPosted))) && (req_q[t].cqid == list_cq_q[t]) &&
+                      (sqid_mem[t] == req_q[t].sqid) &&
+                      (in_ring[t] == in_ring_repost[t]) && (!in_ring_repost[t] || is_head[t])))
+    for (genvar u = 0; u < NumTags; u++) begin : g_pair
+      if (u != t) begin : g_other
+        `HN_FV_CPL_CHECK(6, inv_list_pos_a, !rst_ni || !listed_q[t] || !listed_q[u] ||
+                         (list_cq_q[t] != list_cq_q[u]) || (list_pos_q[t] != list_pos_q[u]))
+        // the link of each member but the tail, except the old tail of a
+        // pending append
+        `HN_FV_CPL_CHECK(6, inv_list_next_a, !rst_ni || !listed_q[t] || !listed_q[u] ||
+                         (list_cq_q[t] != list_cq_q[u]) || (list_pos_q[u] != list_pos_q[t] + 1'b1) ||
+                         ((wait_state == WaitOpList) && !op_pop && (u_cpl.u_wait.tag_q == TagW'(u))) ||
+                         (next_mem[t] == TagW'(u)))
+      end
+    end
+    // ring entries: one per tag, the ghost shadow state by outcome
+    `HN_FV_CPL_CHECK(6, inv_ring_tag_a, !rst_ni || !in_ring[t] || in_ring_repost[t] || !listed_q[t])
+  end
+  `HN_FV_CPL_CHECK(6, inv_repost_a, !rst_ni ||
+                   ((repost_count <= 5'd1) &&
+                    ((repost_count == '0) || (u_cpl.u_wait.drain_busy_q && !u_cpl.u_wait.drain_valid_q &&
+                                               (wait_state != WaitPeekList) &&
+                                               (wait_state != WaitPeekSqid) &&
+                                               !(list_op_pending && op_pop)))))
+  for (genvar i = 0; i < RingDepth; i++) begin : g_ring_tag_inv
+    for (genvar n = i + 1; n < RingDepth; n++) begin : g_pair
+      `HN_FV_CPL_CHECK(6, inv_ring_unique_a, !rst_ni || !u_cpl.valid_q[i] || !u_cpl.valid_q[n] ||
+                       (u_cpl.ring_q[i].tag != u_cpl.ring_q[n].tag))
+    end
+    `HN_FV_CPL_CHECK(6, inv_ring_shadow_a, !rst_ni || !u_cpl.valid_q[i] ||
+                     ((req_q[u_cpl.ring_q[i].tag].cqid == u_cpl.ring_q[i].cqid) &&
+                      (req_q[u_cpl.ring_q[i].tag].sqid == u_cpl.ring_q[i].sqid) &&
+                      (!u_cpl.ring_q[i].repost ||
+                       (listed_q[u_cpl.ring_q[i].tag] && (u_cpl.ring_q[i].cqid == u_cpl.u_wait.drain_qid_q))) &&
+                      (state_q[u_cpl.ring_q[i].tag] ==
+                       ((u_cpl.cq_done_q[i] && u_cpl.ok_q[i]) ? TagPosted : TagTaken)) &&
+                      (!u_cpl.cq_done_q[i] || u_cpl.ok_q[i] || refused_q[u_cpl.ring_q[i].tag]) &&
+                      (ring_posting[i] || !in_line[u_cpl.ring_q[i].tag])))
+  end
+  // tags in the pipe are posts of the ring, and no other tag is marked
+  `HN_FV_CPL_CHECK(6, inv_in_pipe_a, !rst_ni || (in_pipe_q == in_line))
+  for (genvar k = 0; k < PipeLatency; k++) begin : g_line_tag_inv
+    for (genvar n = k + 1; n < PipeLatency; n++) begin : g_pair
+      `HN_FV_CPL_CHECK(6, inv_line_unique_a, !rst_ni || !cq_line_q[k].valid || !cq_line_q[n].valid ||
+                       (cq_line_q[k].tag != cq_line_q[n].tag))
+    end
+  end
+
+  // Before posting first starts after a reset nothing is issued or listed
+  `HN_FV_CPL_CHECK(6, inv_before_run_a, !rst_ni || post_en_q || down_q ||
+                   ((listed_q == '0) && (ring_issued == '0) && !u_cpl.u_wait.drain_busy_q &&
+                    !u_cpl.u_wait.drain_valid_q && (wait_state == WaitIdle)))
+
+  // Bitmaps past the last CQ and the drain candidate's copies of its bits
+  `HN_FV_CPL_CHECK(6, inv_wait_maps_a, !rst_ni ||
+                   (((u_cpl.u_wait.waiting_q >> NumQueues) == '0) &&
+                    ((u_cpl.u_wait.blocked_q >> NumQueues) == '0) &&
+                    (!u_cpl.u_wait.cand_valid_q ||
+                     ((32'(u_cpl.u_wait.cand_qid_q) < NumQueues) &&
+                      (u_cpl.u_wait.cand_waiting_q == u_cpl.u_wait.waiting_q[u_cpl.u_wait.cand_qid_q]) &&
+                      (u_cpl.u_wait.cand_blocked_q == u_cpl.u_wait.blocked_q[u_cpl.u_wait.cand_qid_q])))))
+
+  // Wait engine registers while an operation or a peek is under way
+  `HN_FV_CPL_CHECK(6, inv_wait_state_a, !rst_ni ||
+                   ((wait_state <= WaitPeekSqid) &&
+                    ((wait_state != WaitOpList) ||
+                     ((u_cpl.u_wait.kind_q != ListRelease) &&
+                      ((!op_pop && !u_cpl.u_wait.was_waiting_q) ||
+                       (u_cpl.u_wait.list_rdata ==
+                        {list_mem_head[u_cpl.u_wait.qid_q], list_mem_tail[u_cpl.u_wait.qid_q]})) &&
+                      (op_pop ? (u_cpl.u_wait.drain_busy_q && !listed_q[u_cpl.u_wait.tag_q] &&
+                                 (list_mem_head[u_cpl.u_wait.qid_q] == u_cpl.u_wait.tag_q) &&
+                                 (PosW'(pops_q[u_cpl.u_wait.qid_q] + list_len[u_cpl.u_wait.qid_q]) ==
+                                  appends_q[u_cpl.u_wait.qid_q]) &&
+                                 ((list_len[u_cpl.u_wait.qid_q] == '0) ||
+                                  (listed_q[list_mem_tail[u_cpl.u_wait.qid_q]] &&
+                                   is_tail[list_mem_tail[u_cpl.u_wait.qid_q]] &&
+                                   (list_cq_q[list_mem_tail[u_cpl.u_wait.qid_q]] == u_cpl.u_wait.qid_q) &&
+                                   (next_mem[u_cpl.u_wait.tag_q] != u_cpl.u_wait.tag_q) &&
+                                   listed_q[next_mem[u_cpl.u_wait.tag_q]] &&
+                                   is_head[next_mem[u_cpl.u_wait.tag_q]] &&
+                                   (list_cq_q[next_mem[u_cpl.u_wait.tag_q]] == u_cpl.u_wait.qid_q))) &&
+                                 ((list_len[u_cpl.u_wait.qid_q] != '0) ||
+                                  (list_mem_tail[u_cpl.u_wait.qid_q] == u_cpl.u_wait.tag_q))) :
+                       (listed_q[u_cpl.u_wait.tag_q] && is_tail[u_cpl.u_wait.tag_q] &&
+                        (list_cq_q[u_cpl.u_wait.tag_q] == u_cpl.u_wait.qid_q) &&
+                        (u_cpl.u_wait.was_waiting_q == (list_len[u_cpl.u_wait.qid_q] != PosW'(1))) &&
+                        ((list_len[u_cpl.u_wait.qid_q] == PosW'(1)) ||
+                         (is_head[list_mem_head[u_cpl.u_wait.qid_q]] &&
+                          listed_q[list_mem_head[u_cpl.u_wait.qid_q]] &&
+                          (list_cq_q[list_mem_head[u_cpl.u_wait.qid_q]] == u_cpl.u_wait.qid_q) &&
+                          listed_q[list_mem_tail[u_cpl.u_wait.qid_q]] &&
+                          (list_cq_q[list_mem_tail[u_cpl.u_wait.qid_q]] == u_cpl.u_wait.qid_q) &&
+                          (PosW'(list_pos_q[list_mem_tail[u_cpl.u_wait.qid_q]] + 2'd2) ==
+                           appends_q[u_cpl.u_wait.qid_q])))))))))
+  `HN_FV_CPL_CHECK(6, inv_wait_pop_a, !rst_ni || (wait_state != WaitPopNext) ||
+                   (u_cpl.u_wait.drain_busy_q && !listed_q[u_cpl.u_wait.tag_q] &&
+                    (u_cpl.u_wait.head_q == u_cpl.u_wait.tag_q) &&
+                    (list_mem_head[u_cpl.u_wait.qid_q] == u_cpl.u_wait.tag_q) &&
+                    ((u_cpl.u_wait.head_q == u_cpl.u_wait.tail_q) == (list_len[u_cpl.u_wait.qid_q] == '0)) &&
+                    ((list_len[u_cpl.u_wait.qid_q] == '0) ||
+                     ((list_mem_tail[u_cpl.u_wait.qid_q] == u_cpl.u_wait.tail_q) &&
+                      listed_q[u_cpl.u_wait.tail_q] && is_tail[u_cpl.u_wait.tail_q] &&
+                      (list_cq_q[u_cpl.u_wait.tail_q] == u_cpl.u_wait.qid_q) &&
+                      listed_q[u_cpl.u_wait.next_rdata] && is_head[u_cpl.u_wait.next_rdata] &&
+                      (list_cq_q[u_cpl.u_wait.next_rdata] == u_cpl.u_wait.qid_q)))))
+  `HN_FV_CPL_CHECK(6, inv_wait_peek_a, !rst_ni ||
+                   (((wait_state != WaitPeekList) && (wait_state != WaitPeekSqid)) ||
+                    (u_cpl.u_wait.drain_busy_q && !u_cpl.u_wait.drain_valid_q && (list_len[u_cpl.u_wait.qid_q] != '0))) &&
+                   ((wait_state != WaitPeekList) ||
+                    (u_cpl.u_wait.list_rdata ==
+                        {list_mem_head[u_cpl.u_wait.qid_q], list_mem_tail[u_cpl.u_wait.qid_q]})) &&
+                   ((wait_state != WaitPeekSqid) ||
+                    (is_head[u_cpl.u_wait.head_q] && (list_cq_q[u_cpl.u_wait.head_q] == u_cpl.u_wait.qid_q) &&
+                     (u_cpl.u_wait.sqid_rdata == req_q[u_cpl.u_wait.head_q].sqid))))
+  `HN_FV_CPL_CHECK(6, inv_drain_a, !rst_ni || !u_cpl.u_wait.drain_valid_q ||
+                   (u_cpl.u_wait.drain_busy_q && (repost_count == '0) && is_head[u_cpl.u_wait.drain_tag_q] &&
+                    (list_cq_q[u_cpl.u_wait.drain_tag_q] == u_cpl.u_wait.drain_qid_q) &&
+                    (u_cpl.u_wait.drain_sqid_q == req_q[u_cpl.u_wait.drain_tag_q].sqid) &&
+                    (wait_state != WaitPeekList) && (wait_state != WaitPeekSqid) &&
+                    !(list_op_pending && op_pop)))
+  // a drain under way has its head reposted, on offer or being read, unless
+  // a controller reset dropped the repost
+  `HN_FV_CPL_CHECK(6, inv_drain_busy_a, !rst_ni || !u_cpl.u_wait.drain_busy_q ||
+                   (wait_state == WaitPeekList) || (wait_state == WaitPeekSqid) ||
+                   u_cpl.u_wait.drain_valid_q || (repost_count == 5'd1) || (list_op_pending && op_pop) || down_q)
+
+  // Entry writes and the work after their responses
+  localparam int unsigned ActDepth = 4;
+  localparam int unsigned ActPtrW = $clog2(ActDepth);
+
+  hn_cpl_act_t act_at[ActDepth];
+  logic [ActPtrW:0] act_level;
+  logic [ActDepth-1:0] act_live;  // entry present
+  logic [NumTags-1:0] aw_owner;  // tag of the AW on offer
+  logic [NumTags-1:0] act_owner;  // tag of an entry still owed its free
+  logic [NumTags-1:0][5:0] wr_owners;  // write IDs with an AW taken, per tag
+  logic [WrIdW-1:0] aw_id;
+  logic [ActDepth-1:0] act_class;  // vector and IEN of some CQ
+
+  hn_cpl_post_t post_at[RingDepth];  // copies, field selects of a memory are not taken
+  hn_cpl_write_t wr_info[CplIds];
+
+  always_comb begin
+    for (int i = 0; i < RingDepth; i++) post_at[i] = u_cpl.post_q[i];
+    for (int i = 0; i < CplIds; i++) wr_info[i] = u_cpl.wr_info_q[i];
+    act_level = u_cpl.u_act_fifo.level_q;
+    aw_id = aw.id[WrIdW-1:0];
+    aw_owner = '0;
+    if (aw_valid) aw_owner[aw_tag] = 1'b1;
+    act_owner = '0;
+    for (int j = 0; j < ActDepth; j++) begin
+      act_at[j] = u_cpl.u_act_fifo.mem_q[ActPtrW'(u_cpl.u_act_fifo.rd_ptr_q + ActPtrW'(j))];
+      act_live[j] = (32'(act_level) > j);
+      act_class[j] = 1'b0;
+      for (int q = 0; q < NumQueues; q++) begin
+        if ((act_at[j].info.vector == cq_vector_i[q]) && (act_at[j].info.ien == cq_ien_i[q])) begin
+          act_class[j] = 1'b1;
+        end
+      end
+      if (act_live[j] && !((j == 0) && u_cpl.free_done_q)) act_owner[act_at[j].info.tag] = 1'b1;
+    end
+    for (int t = 0; t < NumTags; t++) begin
+      wr_owners[t] = '0;
+      for (int i = 0; i < CplIds; i++) begin
+        if (wr_aw_q[i] && (wr_tag_q[i] == TagW'(t))) wr_owners[t] = wr_owners[t] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < RingDepth; i++) begin : g_ring_post_inv
+    `HN_FV_CPL_CHECK(7, inv_ring_post_a, !rst_ni || !u_cpl.valid_q[i] || !u_cpl.cq_done_q[i] ||
+                     !u_cpl.ok_q[i] ||
+                     ((post_at[i].addr == entry_addr(u_cpl.ring_q[i].cqid,
+                                                          slot_q[u_cpl.ring_q[i].tag],
+                                                          cq_wide_i[u_cpl.ring_q[i].cqid],
+                                                          u_cpl.ring_q[i].tag)) &&
+                      (post_at[i].phase == slot_phase_q[u_cpl.ring_q[i].tag]) &&
+                      (post_at[i].wide == cq_wide_i[u_cpl.ring_q[i].cqid]) &&
+                      !post_at[i].cmb &&
+                      (post_at[i].vector == cq_vector_i[u_cpl.ring_q[i].cqid]) &&
+                      (post_at[i].ien == cq_ien_i[u_cpl.ring_q[i].cqid])))
+  end
+  `HN_FV_CPL_CHECK(7, inv_aw_a, !rst_ni || !aw_valid ||
+                   ((state_q[aw_tag] == TagPosted) && aw_match && !in_ring[aw_tag] &&
+                    (aw.len == '0) && !aw.cmb && (aw.id[MAxiIdW-1:WrIdW] == IdCplBase[MAxiIdW-1:WrIdW]) &&
+                    u_cpl.wr_busy_q[aw_id] && !wr_aw_q[aw_id] && !u_cpl.wr_stale_q[aw_id] &&
+                    (wr_info[aw_id].tag == aw_tag) &&
+                    (wr_info[aw_id].sqid == req_q[aw_tag].sqid) &&
+                    (wr_info[aw_id].vector == cq_vector_i[req_q[aw_tag].cqid]) &&
+                    (wr_info[aw_id].ien == cq_ien_i[req_q[aw_tag].cqid]) &&
+                    (w_valid ? !wr_w_q[aw_id] : wr_w_q[aw_id])))
+  `HN_FV_CPL_CHECK(7, inv_w_a, !rst_ni || !w_valid || aw_valid ||
+                   (wr_aw_q[last_aw_id_q] && !wr_w_q[last_aw_id_q] &&
+                    (wr_tag_q[last_aw_id_q] == last_aw_tag_q)))
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag_post_inv
+    `HN_FV_CPL_CHECK(7, inv_tag_where_a, !rst_ni ||
+                     (((state_q[t] != TagPosted) || (in_ring[t] != aw_owner[t])) &&
+                      ((state_q[t] == TagWritten) == (wr_owners[t] != '0)) && (wr_owners[t] <= 6'd1) &&
+                      ((state_q[t] == TagDone) == act_owner[t])))
+  end
+  for (genvar i = 0; i < CplIds; i++) begin : g_wr_inv
+    `HN_FV_CPL_CHECK(7, inv_wr_a, !rst_ni ||
+                     ((u_cpl.wr_busy_q[i] == (wr_aw_q[i] || (aw_valid && (aw_id == WrIdW'(i))))) &&
+                      (u_cpl.wr_busy_q[i] || !wr_w_q[i]) &&
+                      (!wr_aw_q[i] ||
+                       ((state_q[wr_tag_q[i]] == TagWritten) && !u_cpl.wr_stale_q[i] &&
+                        (wr_info[i].tag == wr_tag_q[i]) &&
+                        (wr_info[i].sqid == req_q[wr_tag_q[i]].sqid) &&
+                        (wr_info[i].vector == cq_vector_i[req_q[wr_tag_q[i]].cqid]) &&
+                        (wr_info[i].ien == cq_ien_i[req_q[wr_tag_q[i]].cqid])))))
+  end
+  `HN_FV_CPL_CHECK(7, inv_act_fifo_a, !rst_ni ||
+                   ((act_level <= (ActPtrW + 1)'(ActDepth)) &&
+                    (u_cpl.u_act_fifo.wr_ptr_q == ActPtrW'(u_cpl.u_act_fifo.rd_ptr_q + act_level)) &&
+                    (!u_cpl.free_offer_q || (act_live[0] && !u_cpl.free_done_q)) &&
+                    (!u_cpl.irq_offer_q || (act_live[0] && !u_cpl.irq_done_q && !act_at[0].err)) &&
+                    (act_live[0] || (!u_cpl.free_done_q && !u_cpl.irq_done_q && !u_cpl.retire_done_q)) &&
+                    (error_q == u_cpl.fatal_q) && ((u_cpl.wr_stale_q & u_cpl.wr_busy_q) == '0)))
+  for (genvar j = 0; j < ActDepth; j++) begin : g_act_inv
+    `HN_FV_CPL_CHECK(7, inv_act_entry_a, !rst_ni || !act_live[j] ||
+                     ((act_at[j].epoch == u_cpl.epoch_q) && !act_at[j].stale && act_class[j] &&
+                      (((j == 0) && u_cpl.free_done_q) ||
+                       ((state_q[act_at[j].info.tag] == TagDone) &&
+                        (act_at[j].info.sqid == req_q[act_at[j].info.tag].sqid) &&
+                        (act_at[j].info.vector == cq_vector_i[req_q[act_at[j].info.tag].cqid]) &&
+                        (act_at[j].info.ien == cq_ien_i[req_q[act_at[j].info.tag].cqid])))))
+    for (genvar n = j + 1; n < ActDepth; n++) begin : g_pair
+      `HN_FV_CPL_CHECK(7, inv_act_unique_a, !rst_ni || !act_live[n] ||
+                       (act_at[j].info.tag != act_at[n].info.tag) || ((j == 0) && u_cpl.free_done_q))
+    end
+  end
+
+  // Entry fields of the watched tag, in the payload RAM and its read word
+  logic [$bits(hn_cpl_payload_t)-1:0] watch_payload;
+  logic [$bits(hn_cpl_payload_t)-1:0] head_payload;
+
+  assign watch_payload = u_cpl.u_payload_ram.g_flops.g_memory.mem_q[watch_tag_i];
+  assign head_payload = u_cpl.u_payload_ram.g_flops.g_memory.mem_q[u_cpl.hd_slot.tag];
+
+  `HN_FV_CPL_CHECK(7, inv_watch_a, !rst_ni ||
+                   ((watch_req_q.cqid == req_q[watch_tag_i].cqid) &&
+                    (watch_req_q.sqid == req_q[watch_tag_i].sqid) &&
+                    (((state_q[watch_tag_i] != TagTaken) && (state_q[watch_tag_i] != TagPosted)) ||
+                     (watch_payload[$bits(hn_cpl_payload_t)-1:1] ==
+                      {watch_req_q.cid, watch_req_q.status, watch_req_q.dw0, watch_req_q.dw1}))))
+  `HN_FV_CPL_CHECK(7, inv_payload_read_a, !rst_ni || !u_cpl.payload_ok_q ||
+                   (u_cpl.hd_valid && (u_cpl.payload == head_payload)))
+
+  // Credits of the harness against the entries still owed a retire or a
+  // message. The bound on each message credit keeps the sums from wrapping.
+  logic [4:0] retire_owed[NumQueues];
+  logic [4:0] irq_owed[NumQueues];
+  logic [4:0] irq_credits[NumQueues];
+
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      retire_owed[q] = 5'(u_cpl.sq_op_valid_q && (u_cpl.sq_op_q.kind == SqOpRetire) &&
+                          (u_cpl.sq_op_q.qid == QidW'(q)));
+      irq_owed[q] = '0;
+      irq_credits[q] = '0;
+      for (int j = 0; j < ActDepth; j++) begin
+        if (act_live[j] && (act_at[j].info.sqid == QidW'(q)) && !((j == 0) && u_cpl.retire_done_q)) begin
+          retire_owed[q] = retire_owed[q] + 1'b1;
+        end
+        if (act_live[j] && !act_at[j].err && (act_at[j].info.vector == cq_vector_i[q]) &&
+            (act_at[j].info.ien == cq_ien_i[q]) && !((j == 0) && u_cpl.irq_done_q)) begin
+          irq_owed[q] = irq_owed[q] + 1'b1;
+        end
+      end
+      for (int r = 0; r < NumQueues; r++) begin
+        if ((cq_vector_i[r] == cq_vector_i[q]) && (cq_ien_i[r] == cq_ien_i[q])) begin
+          irq_credits[q] = irq_credits[q] + 5'(irq_credit_q[r]);
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < NumQueues; q++) begin : g_credit_inv
+    `HN_FV_CPL_CHECK(7, inv_credit_a, !rst_ni ||
+                     ((5'(retire_credit_q[q]) == retire_owed[q]) && (irq_credits[q] == irq_owed[q]) &&
+                      (irq_credit_q[q] <= CreditW'(ActDepth))))
+  end
+
+  // CQ model in range
+  for (genvar q = 0; q < NumQueues; q++) begin : g_model_inv
+    `HN_FV_CPL_CHECK(6, inv_cq_model_a, !rst_ni || ((QCntW'(head_q[q]) < cq_size[q]) &&
+                                                  (QCntW'(tail_q[q]) < cq_size[q])))
   end
 
   // ---------------------------------------------------------------------------
@@ -652,6 +1252,20 @@ module hn_fv_cpl
   `HN_FV_COVER(park_c, rst_ni && at_post.valid && !post_ok)
   `HN_FV_COVER(entry_c, rst_ni && aw_take && w_take)
   `HN_FV_COVER(wrap_c, rst_ni && grant && (tail_next == '0) && !phase_q[post_q])
+
+`ifdef HN_FV_DEEP
+  // second wrap of a 2-entry CQ since the last reset
+  logic [NumQueues-1:0] wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) wrapped_q <= '0;
+    else if (clear_i) wrapped_q <= '0;
+    else if (grant && (tail_next == '0)) wrapped_q[post_q] <= 1'b1;
+  end
+
+  `HN_FV_COVER(wrap_twice_c, rst_ni && grant && (tail_next == '0) && wrapped_q[post_q] &&
+                             (cq_size[post_q] == QCntW'(2)))
+`endif
 
   logic unused_bits;
   assign unused_bits = ^{fatal_resp};

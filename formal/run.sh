@@ -27,10 +27,15 @@ proofs=(
   "hn_fv_cq prove_progress $here 600"
   "hn_eq_sgl m09 $BUILD/eq 300"
   "hn_eq_sgl m12 $BUILD/eq 600"
-  "hn_fv_cpl bmc_post $here 1200"
-  "hn_fv_cpl bmc_entry $here 1200"
-  "hn_fv_cpl bmc_after $here 900"
-  "hn_fv_cpl cover $here 600"
+  "hn_fv_cpl prove_ring $here 480"
+  "hn_fv_cpl prove_tags $here 900"
+  "hn_fv_cpl prove_write $here 900"
+  "hn_fv_cpl bmc_post $here 480"
+  "hn_fv_cpl bmc_entry $here 480"
+  "hn_fv_cpl deep_post $here 480"
+  "hn_fv_cpl deep_entry $here 480"
+  "hn_fv_cpl cover $here 480"
+  "hn_fv_cpl cover_deep $here 480"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
