@@ -3,8 +3,9 @@ Formal verification
 
 The command tracker (``hn_trk``) is proved without a bound by k-induction,
 except its progress properties, which have a bounded proof. The completion
-engine (``hn_cpl``) has a bounded proof against the CQ pipe's proved contract
-rather than together with the pipe. The CQ pipe of the queue context store
+engine (``hn_cpl``) is proved against the CQ pipe's proved contract rather
+than together with the pipe, by k-induction except for two properties with a
+bounded proof and its progress bound, which only the simulation checks. The CQ pipe of the queue context store
 (``hn_qctx_cqpipe``) is proved without a bound by a split induction (see the
 CQ pipe proof). All proofs run in SymbiYosys at 4 queues and 8 tags. They build
 the boot configuration with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``, which
@@ -45,8 +46,8 @@ included, run in that simulation as well.
      - tag phases of the completion engine harness, the entry address and
        layout the harness expects, and the progress bound
    * - ``formal/hn_fv_cpl.sv``, ``formal/hn_fv_cpl.sby``
-     - completion engine harness with the modelled CQ and SQ pipes, and its
-       bounded proof
+     - completion engine harness with the modelled CQ and SQ pipes, its
+       invariants, and its induction and bounded proofs
    * - ``formal/hn_fv_cpl_sim.sv``, ``formal/tb_hn_fv_cpl.sv``, ``formal/hn_fv_cpl.f``
      - completion engine properties as concurrent assertions, random
        testbench, file list
@@ -74,9 +75,10 @@ line.
 The cover tasks remove every assertion before they search, because the
 assertions play no part in reaching a cover and only slow the solver. Each
 task names its solver in its ``.sby`` file: Boolector for the tracker,
-Bitwuzla for the mutant miters and the CQ groups that relate counts
-(``prove_count``, ``prove_ram``, ``prove_model``), the bounded model checker
-of ABC (``bmc3``) for the completion engine groups, and Yices for the rest. In
+Bitwuzla for the mutant miters, the CQ groups that relate counts
+(``prove_count``, ``prove_ram``, ``prove_model``) and the completion engine
+induction, the bounded model checker of ABC (``bmc3``) for the completion
+engine's bounded tasks, and Yices for the rest. In
 our runs Boolector took the tracker cover in under a third of the time Yices
 needed, and Bitwuzla the m09 miter in about a fifth.
 
@@ -461,45 +463,55 @@ The rest of the environment obeys these rules:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 28 56 16
 
    * - Property
      - Rule
+     - Proof
    * - ``post_offer_a``
      - Every post offered is a CqOpPost from the engine, for a completion
        taken and neither posted nor in the pipe, on the CQ its request named.
        With the pipe's grant rule this means every completion is posted at
        most once and an I/O post always has its reservation, which is the
        rule the CQ pipe proof assumes of the engine.
+     - induction (6)
    * - ``post_stable_a``, ``clear_quiet_a``
      - A post offer stays unchanged until taken, and none is on offer in the
        cycle of a clear (both assumed by the CQ pipe proof).
+     - induction (5)
    * - ``post_order_a``
      - A completion taken while earlier ones of its CQ wait after a refusal is
        granted only after them.
+     - bounded
    * - ``no_overrun_a``
      - For every CQ, occupied + reserved stays below the size.
+     - induction (6)
    * - ``entry_slot_a``
      - An entry AW has one beat, an ID of the engine's range with no write
        response due, and the address of a posted completion's granted slot.
+     - induction (7)
    * - ``entry_strb_a``, ``entry_data_a``, ``entry_sqhd_a``
      - W carries the entry in the half the slot selects (16-byte entries) or
        in the low half with every strobe set (32-byte entries). For the
        watched tag (any tag, fixed for a run) it holds the request's DW0, DW1,
        CID, SQ ID and status and the granted phase, and its SQHD is a head of
        that SQ read no earlier than when the request was taken.
+     - induction (7), ``entry_sqhd_a`` bounded
    * - ``free_after_b_a``, ``irq_after_b_a``, ``sq_op_a``
      - The tag is freed, an MSI-X request offered and the SQ's outstanding
        count retired only after the entry's write response (the message only
        for an OKAY response, on the vector and IEN of its CQ). Every SQ op is
        a head read or a retire of the engine.
+     - induction (7)
    * - ``fatal_a``
      - An error write response raises ``fatal_o`` until the next clear.
+     - induction (7)
    * - ``progress_a``
      - A completion reaches its entry AW within 48 prompt cycles, counted
        while posting runs, every ready of the engine's outputs is high and,
        for the admin CQ, the CQ has room. No error response may have come
        since the last clear.
+     - simulation only
 
 The engine's ports carry nothing of the data writes, so the rule that an
 entry is written only after the write responses of its command's data is
@@ -520,41 +532,154 @@ Two behaviours of the engine are allowed by the harness on purpose:
   clear and is dropped. ``clear_quiet_a`` covers the CQ pipe only, and
   whether the SQ pipe takes an op in that cycle is not checked.
 
-The engine was not closed by induction. Its ring, the two track FIFOs, the
-post FIFO, the write IDs and the wait lists in RAM would each need invariants
-that tie them to the shadow tag by tag, and these are not written. PDR (abc
-``pdr``) on the post and entry groups, without such invariants, ran 15 and 13
-minutes without an answer and was stopped. The
-properties are proved by bounded model checking instead, in three groups run
-as separate tasks (``bmc_post`` for the post properties, ``bmc_entry`` for the
-entry writes and ``bmc_after`` for the work after the write response). Unlike
-the CQ pipe groups, each group stands alone and assumes nothing of the
-others, so each holds to its own depth. ``progress_a`` belongs to none of
-them, because its bound is longer than any depth reached. To reach useful
-depths the bounded tasks:
+Induction and its invariants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- fix the CQ sizes at 2, 2, 3 and 4 entries (CQ 0 to 3) and keep two bits of
-  CID, DW0, DW1 and SC, with the other entry fields zero (``HN_FV_SMALL``)
-- start every memory and FIFO word at zero, where the hardware starts with
-  unknown contents
-- leave the engine's own assertions to the simulation.
+Most of the properties are proved without a bound, by k-induction in three
+groups that run as separate tasks, all with Bitwuzla. Group 5 (``prove_ring``,
+depth 3) proves the ring and FIFO invariants below, ``post_stable_a`` and
+``clear_quiet_a`` on their own. These invariants name no tag state, so they
+hold whatever the wait lists hand back. Group 6 (``prove_tags``, depth 4)
+proves the wait-list and ring tag invariants, ``post_offer_a`` and
+``no_overrun_a``. Group 7 (``prove_write``, depth 4) proves the invariants of
+the entry writes and of the work after their responses, and the entry and
+after-response properties. Groups 6 and 7 take the checks of group 5 as
+given, because ``prove_ring`` proves them alone, and each takes the other's
+checks as held two cycles back, in the same way as the CQ pipe groups
+(``HN_FV_CPL_CHECK`` in the harness). Every invariant is a clocked assertion
+of the harness, so the simulation below runs all of them too.
 
-The depths are given with the results. They reach one wrap of a CQ, because
-a CQ may start at its last slot, but not two wraps of a 2-entry CQ. The cover
-task reaches the first refused post in step 8, and a second wrap needs two
-more posts, each after a head doorbell that follows the previous grant and
-the second after a tag has come back free, which lies well beyond the depths
-reached. Each further cycle of depth roughly doubled or tripled the solver
-time here, on a shared machine with a load of 20 to 40, and runs of the three
-groups to depths 14, 13 and 18 had checked only steps 0 to 12, 0 to 11 and
-0 to 14 after 17 minutes, when they were stopped. The bounded tasks
-therefore cover the first completions of each CQ after reset, a first wrap
-with its phase inversion, a refused admin post and its parking, and the entry
-writes and their write responses. Waking, reposting, a second wrap,
-controller resets and the progress bound of 48 cycles lie beyond their depth
-and are checked by the simulation below only. The cover task reaches a
-refused post (``park_c``), an entry write (``entry_c``) and a granted post
-that wraps the tail and inverts the phase to 0 (``wrap_c``).
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group 5 invariant
+     - Rule
+   * - ``inv_ring_ptrs_a``, ``inv_ring_valid_a``
+     - The issue and head read pointers of the ring lie between its head and
+       insert pointers, and the valid bits mark exactly the slots in between.
+   * - ``inv_ring_fresh_a``, ``inv_ring_unread_a``, ``inv_ring_outcome_a``
+     - A slot not yet issued has no park bit and no post outcome, a slot not
+       yet read has no SQ head, and no slot is both parked and answered or
+       OK without an answer.
+   * - ``inv_issue_copy_a``
+     - The registered issue head, its CQ matches and the CQ of the next slot
+       are copies of the ring.
+   * - ``inv_fifo_ptrs_a``, ``inv_track_count_a``, ``inv_track_entry_a``, ``inv_line_entry_a``, ``inv_out_entry_a``
+     - Every post issued and not answered has one entry of the current epoch
+       in the CQ track FIFO, in ring order, and sits in the modelled pipe
+       (oldest first) or in the post FIFO behind it, with the tag and CQ of
+       its slot.
+   * - ``inv_sq_fifo_a``, ``inv_sq_entry_a``, ``inv_sq_order_a``
+     - The SQ track FIFO holds the ops of the SQ op register and of the
+       modelled SQ pipe. Only its oldest entry may be left from before a
+       clear, and its head reads of the current epoch are the ring slots read
+       and not answered, in ring order.
+
+Groups 6 and 7 keep a ghost of the wait lists, updated on the list operations
+that the ring head issues. Each listed tag has its CQ and a position counted from
+the appends and pops of that CQ, so the list RAM, the link RAM and the SQ ID
+RAM can be compared entry by entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 8 57
+
+   * - Invariant
+     - Group
+     - Rule
+   * - ``inv_list_len_a``, ``inv_listed_a``, ``inv_list_pos_a``
+     - 6
+     - A list holds its appends less its pops at distinct positions, and its
+       waiting bit is set exactly while it is not empty or its last entry is
+       being popped. A listed tag is taken (or posted while its repost waits
+       at the ring head) on the list's CQ, its SQ ID is in the SQ ID RAM, and
+       it is in the ring only as the repost of its list's head.
+   * - ``inv_list_word_a``, ``inv_list_next_a``
+     - 6
+     - The list word of a CQ names the tags at its head and tail positions,
+       and the link of each listed tag names the tag at the next position,
+       except for the words that an operation under way is about to write.
+   * - ``inv_wait_state_a``, ``inv_wait_pop_a``, ``inv_wait_peek_a``, ``inv_wait_maps_a``
+     - 6
+     - The registers of the wait engine during an append, a pop and a peek,
+       the bitmap bits past the last CQ, and the drain candidate's copies of
+       its bits.
+   * - ``inv_drain_a``, ``inv_drain_busy_a``, ``inv_repost_a``, ``inv_before_run_a``
+     - 6
+     - The drain offer is the head of its list. At most one repost is in the
+       ring, and only while a drain is under way. A drain under way has its
+       head being read, on offer, reposted or being popped, unless a
+       controller reset dropped the repost. Nothing is listed or issued
+       before posting first starts after a reset.
+   * - ``inv_ring_unique_a``, ``inv_ring_shadow_a``, ``inv_in_pipe_a``, ``inv_line_unique_a``
+     - 6
+     - Ring slots hold distinct tags with the CQ and SQ of their requests. A
+       slot answered OK holds a posted tag and every other slot a taken one,
+       and only a slot whose post is out has its tag in the modelled pipe.
+   * - ``inv_ring_post_a``, ``inv_aw_a``, ``inv_w_a``, ``inv_tag_where_a``, ``inv_wr_a``
+     - 7
+     - The post response kept for a slot answered OK is the granted address,
+       phase, entry size, vector and IEN of its tag. The AW on offer and every
+       write ID with a response due belong to a posted or written tag, with
+       write information that matches its request. A posted tag is in the
+       ring or on the AW, a written tag holds exactly one write ID, and a done
+       tag has an entry in the work FIFO that still owes its free.
+   * - ``inv_act_fifo_a``, ``inv_act_entry_a``, ``inv_act_unique_a``, ``inv_credit_a``
+     - 7
+     - The work FIFO after the write responses, its done flags and pending
+       offers, ``fatal_o`` against the error responses seen, and the
+       harness's retire and message credits against the entries that still
+       owe them.
+   * - ``inv_watch_a``, ``inv_payload_read_a``
+     - 7
+     - The payload word of the watched tag holds its request's fields while
+       the tag is taken or posted, and the payload read word is that of the
+       ring head.
+   * - ``inv_cq_model_a``
+     - 6
+     - The model's head and tail lie within the CQ.
+
+The group 6 and 7 invariants read internal names of both modules (the ring, its
+FIFOs, the wait engine's state, RAMs and drain registers, the write IDs and
+the work FIFO), so a change there must be followed in the harness.
+
+Bounded part
+~~~~~~~~~~~~
+
+Two properties are proved to a bound only:
+
+- ``post_order_a`` would need invariants that tie the order of each wait list
+  and of the ring to the harness's record of older completions, and these are
+  not written.
+- ``entry_sqhd_a`` is not an invariant of the engine. The SQ head index wraps
+  at 65,536, so the modular comparison of the harness fails once an SQ has
+  moved a full lap while a completion waits, which the engine cannot see.
+
+Tasks ``bmc_post`` (``post_order_a``) and ``bmc_entry`` (``entry_sqhd_a``)
+check them to 12 steps in the full environment. Tasks ``deep_post`` and
+``deep_entry`` check them to 18 steps in a narrowed environment
+(``HN_FV_DEEP``): only the two admin tags complete, posting runs from the
+second cycle, and there is no controller reset, no error response, no head
+doorbell on another CQ and no response to another client. All four use ABC's
+``bmc3``. A completion that comes back to a 2-entry CQ needs its tag freed
+and taken again, so a second wrap takes 17 steps (``cover_deep`` reaches
+``wrap_twice_c`` there), and depth 18 covers it. A refused completion posted
+again from the wait list needs more steps than the depth, so no bounded task
+reaches a wake-up.
+
+To keep the bounded tasks and the induction small, every task but the
+simulation fixes the CQ sizes at 2, 2, 3 and 4 entries (CQ 0 to 3) and keeps
+two bits of CID, DW0, DW1 and SC, with the other entry fields zero
+(``HN_FV_SMALL``). The bounded tasks also start every memory and FIFO word at
+zero, where the hardware starts with unknown contents. The induction does not
+depend on the start state. The engine's own assertions are left to the
+simulation in every task.
+
+``progress_a`` is in no task, because its bound of 48 cycles is longer than
+any depth reached. The cover task reaches a refused post (``park_c``), an
+entry write (``entry_c``) and a granted post that wraps the tail and inverts
+the phase to 0 (``wrap_c``).
 
 Mutant equivalence
 ------------------
@@ -645,7 +770,10 @@ Results
 
 The figures come from the ``make formal`` run of the last CI run on the final
 RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
-job running. The tracker's ``prove_list`` had not ended when this was
+job running, except the completion engine rows. These come from its tasks run
+by hand with the same commands, at most two at a time on a shared machine with
+a load average of 15 to 35. Its ``prove_tags`` and ``prove_write`` took 6 to 8
+minutes there, near the 8 minutes aimed at, and have limits of 15 minutes. The tracker's ``prove_list`` had not ended when this was
 written, and it is given as such.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The tracker groups ``prove_list`` and ``prove_out`` and the CQ group
@@ -747,31 +875,56 @@ was written, against 1,938 s in an earlier run by hand.
      -
      - 1 to 2 s each
      -  s
-   * - Completion engine, ``bmc_post``
+   * - Completion engine, ``prove_ring``
+     - k-induction
+     - 3
+     - 37 s
+     - PASS
+   * - Completion engine, ``prove_tags``
+     - k-induction
+     - 4
+     - 463 s
+     - PASS
+   * - Completion engine, ``prove_write``
+     - k-induction
+     - 4
+     - 350 s
+     - PASS
+   * - Completion engine, ``bmc_post`` (``post_order_a``)
      - BMC
      - 12
-     - 69 s
+     - 15 s
      - PASS
-   * - Completion engine, ``bmc_entry``
+   * - Completion engine, ``bmc_entry`` (``entry_sqhd_a``)
      - BMC
      - 12
-     - 140 s
+     - 20 s
      - PASS
-   * - Completion engine, ``bmc_after``
+   * - Completion engine, ``deep_post`` (``post_order_a``, narrowed)
      - BMC
-     - 15
-     - 28 s
+     - 18
+     - 25 s
+     - PASS
+   * - Completion engine, ``deep_entry`` (``entry_sqhd_a``, narrowed)
+     - BMC
+     - 18
+     - 234 s
      - PASS
    * - Completion engine cover
      - cover
      - 10
-     - 13 s
+     - 24 s
      - PASS, all 3 reached (steps 7 to 9)
+   * - Completion engine ``cover_deep``
+     - cover
+     - 18
+     - 41 s
+     - PASS, all 4 reached, ``wrap_twice_c`` in step 17
    * - Completion engine simulation, seeds 1 and 2
      - 102,000 cycles
      -
-     - 1 to 2 s each
-     -  s
+     - 3 s each
+     - PASS. Seed 1: 8,612 entries, 576 refused posts, 433 posts after a
        wake-up, 1,415 wraps of 2-entry CQs, 19 controller resets, longest
        prompt wait 27 cycles (admin) and 9 (I/O). Seed 2: 9,389, 985, 676,
        1,372, 20, 26 and 10.
@@ -869,7 +1022,11 @@ of the named group failed on the property in the last column (UNKNOWN, which
 The completion engine bugs below were planted in the same way in a copy of
 ``hn_cpl.sv`` and run against the testbench (seed 1) and, where a step is
 given, against the named bounded task. The cycle is the testbench cycle of
-the first failing assertion.
+the first failing assertion. Bug 13 was also run against ``prove_tags``,
+whose base case passed (no I/O post is offered within its 4 steps) and whose
+induction step failed on ``inv_out_entry_a``, which ``make formal`` counts as
+a failure. The other bugs were not run against the induction tasks, and the
+bounded tasks named in the table had the property groups of that run.
 
 .. list-table::
    :header-rows: 1
@@ -940,13 +1097,16 @@ What the proofs leave out
 - The tracker harness takes two rules the specification does not state: a tag
   is freed, and a controller reset applied, only once every ``be_done`` of it
   has been taken.
-- The completion engine proof is bounded (see above) with fixed small CQ
-  sizes, narrowed entry fields and memories starting at zero. It reaches one
-  wrap of a CQ but not a second, a wake-up, a controller reset or its progress
-  bound, which only the simulation checks. The SQ pipe's latency and answers are assumed,
-  and the entry address the harness hands out carries the tag, which a real
-  CQ pipe does not. The enterprise build of the engine (PRP-list CQs and their
-  page wake-ups) is not checked.
+- The completion engine induction and its bounded tasks fix the CQ sizes at
+  2, 2, 3 and 4 entries and narrow the entry fields. ``post_order_a`` and
+  ``entry_sqhd_a`` hold to 12 steps in the full environment and to 18 in the
+  narrowed one, which covers two wraps of the 2-entry admin CQ but not a
+  wake-up from the wait list or a controller reset. That a parked
+  completion is woken and posted once room appears, and the progress bound
+  of 48 cycles, are checked by the simulation only. The SQ pipe's latency
+  and answers are assumed, and the entry address the harness hands out
+  carries the tag, which a real CQ pipe does not. The enterprise build of the
+  engine (PRP-list CQs and their page wake-ups) is not checked.
 - The enterprise build of the CQ pipe is not proved. PRP-list CQs, page ops
   and their wake-up responses are outside the CQ proof.
 - Abort lookups are driven in the tracker proof but their answers are not
