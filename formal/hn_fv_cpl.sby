@@ -17,11 +17,12 @@ prove_write: depth 4
 bmc: mode bmc
 bmc: depth 12
 deep: mode bmc
-deep: depth 18
+deep_post: depth 22
+deep_entry: depth 18
 cover: mode cover
 cover: depth 10
 cover_deep: mode cover
-cover_deep: depth 18
+cover_deep: depth 20
 multiclock off
 
 [engines]
@@ -37,10 +38,10 @@ prove_tags: read_slang -DHN_FV_CPL_GROUP=6 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM
 prove_write: read_slang -DHN_FV_CPL_GROUP=7 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 bmc_post: read_slang -DHN_FV_CPL_GROUP=1 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 bmc_entry: read_slang -DHN_FV_CPL_GROUP=2 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-deep_post: read_slang -DHN_FV_CPL_GROUP=1 -DHN_FV_SMALL -DHN_FV_DEEP=1 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-deep_entry: read_slang -DHN_FV_CPL_GROUP=2 -DHN_FV_SMALL -DHN_FV_DEEP=1 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
+deep_post: read_slang -DHN_FV_CPL_GROUP=1 -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
+deep_entry: read_slang -DHN_FV_CPL_GROUP=2 -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 cover: read_slang -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-cover_deep: read_slang -DHN_FV_SMALL -DHN_FV_DEEP=1 -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
+cover_deep: read_slang -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 prep -top hn_fv_cpl
 chformal -assert -remove hn_cpl hn_cpl_wait hn_fifo hn_ram_1r1w hn_rr_pick
 cover: chformal -assert -remove

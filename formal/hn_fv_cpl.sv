@@ -597,16 +597,12 @@ module hn_fv_cpl
                             (b_valid_i && (b_i == $past(b_i))))
 
 `ifdef HN_FV_DEEP
-  // The deep bounded tasks take completions of two tags only, both admin
-  // (HN_FV_DEEP == 1) or both on CQ 1 (HN_FV_DEEP == 2), with posting on from
-  // the second cycle, no controller reset, no error response, doorbells on
-  // that CQ only and no responses to other clients
+  // The deep bounded tasks take completions of the admin tags only, with
+  // posting on from the second cycle, no controller reset, no error response,
+  // doorbells on the admin CQ only and no responses to other clients
   `HN_FV_ASSUME(deep_run_m, first_q || (post_en_i && !data_abort_i && !clear_i))
-  `HN_FV_ASSUME(deep_quiet_m, !other_valid_i && (db_qid_i == QidW'((`HN_FV_DEEP == 1) ? 0 : 1)) &&
-                              (!b_valid_i || (b_i.resp == AxiOkay)))
-  `HN_FV_ASSUME(deep_tags_m, !req_valid_i || ((`HN_FV_DEEP == 1) ? (32'(req.tag) < 2) :
-                                              ((32'(req.tag) >= 2) && (32'(req.tag) < 4) &&
-                                               (req.cqid == QidW'(1)))))
+  `HN_FV_ASSUME(deep_quiet_m, !other_valid_i && (db_qid_i == '0) && (!b_valid_i || (b_i.resp == AxiOkay)))
+  `HN_FV_ASSUME(deep_tags_m, !req_valid_i || (32'(req.tag) < NumAdminTags))
 `endif
 
   // ---------------------------------------------------------------------------
@@ -1265,6 +1261,8 @@ module hn_fv_cpl
 
   `HN_FV_COVER(wrap_twice_c, rst_ni && grant && (tail_next == '0) && wrapped_q[post_q] &&
                              (cq_size[post_q] == QCntW'(2)))
+  // a refused completion granted from its wait list
+  `HN_FV_COVER(wake_c, rst_ni && grant && refused_q[grant_tag])
 `endif
 
   logic unused_bits;
