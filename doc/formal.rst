@@ -657,16 +657,19 @@ Two properties are proved to a bound only:
   moved a full lap while a completion waits, which the engine cannot see.
 
 Tasks ``bmc_post`` (``post_order_a``) and ``bmc_entry`` (``entry_sqhd_a``)
-check them to 12 steps in the full environment. Tasks ``deep_post`` and
-``deep_entry`` check them to 18 steps in a narrowed environment
+check them to 12 steps in the full environment. Tasks ``deep_post`` (22
+steps) and ``deep_entry`` (18 steps) check them in a narrowed environment
 (``HN_FV_DEEP``): only the two admin tags complete, posting runs from the
 second cycle, and there is no controller reset, no error response, no head
 doorbell on another CQ and no response to another client. All four use ABC's
 ``bmc3``. A completion that comes back to a 2-entry CQ needs its tag freed
 and taken again, so a second wrap takes 17 steps (``cover_deep`` reaches
-``wrap_twice_c`` there), and depth 18 covers it. A refused completion posted
-again from the wait list needs more steps than the depth, so no bounded task
-reaches a wake-up.
+``wrap_twice_c`` there), and both depths cover it. A refused completion
+granted again from its wait list (``wake_c``) is first reached in step 19,
+so ``deep_post`` covers a wake-up and ``deep_entry`` does not. The full
+environment reaches neither within 12 steps, and each further step of
+``bmc_post`` took several times as long as the one before (step 14 ended
+after 64 s).
 
 To keep the bounded tasks and the induction small, every task but the
 simulation fixes the CQ sizes at 2, 2, 3 and 4 entries (CQ 0 to 3) and keeps
@@ -902,8 +905,8 @@ was written, against 1,938 s in an earlier run by hand.
      - PASS
    * - Completion engine, ``deep_post`` (``post_order_a``, narrowed)
      - BMC
-     - 18
-     - 25 s
+     - 22
+     - 109 s
      - PASS
    * - Completion engine, ``deep_entry`` (``entry_sqhd_a``, narrowed)
      - BMC
@@ -917,9 +920,9 @@ was written, against 1,938 s in an earlier run by hand.
      - PASS, all 3 reached (steps 7 to 9)
    * - Completion engine ``cover_deep``
      - cover
-     - 18
-     - 41 s
-     - PASS, all 4 reached, ``wrap_twice_c`` in step 17
+     - 20
+     - 233 s
+     - PASS, all 5 reached, ``wrap_twice_c`` in step 17, ``wake_c`` in step 19
    * - Completion engine simulation, seeds 1 and 2
      - 102,000 cycles
      -
@@ -1099,11 +1102,12 @@ What the proofs leave out
   has been taken.
 - The completion engine induction and its bounded tasks fix the CQ sizes at
   2, 2, 3 and 4 entries and narrow the entry fields. ``post_order_a`` and
-  ``entry_sqhd_a`` hold to 12 steps in the full environment and to 18 in the
-  narrowed one, which covers two wraps of the 2-entry admin CQ but not a
-  wake-up from the wait list or a controller reset. That a parked
-  completion is woken and posted once room appears, and the progress bound
-  of 48 cycles, are checked by the simulation only. The SQ pipe's latency
+  ``entry_sqhd_a`` hold to 12 steps in the full environment and to 22 and
+  18 steps in the narrowed one, which covers two wraps of the 2-entry admin
+  CQ (and, for ``post_order_a``, a wake-up from the wait list) but no
+  controller reset. That a parked completion is woken and posted once room
+  appears, and the progress bound of 48 cycles, are liveness properties and
+  are checked by the simulation only. The SQ pipe's latency
   and answers are assumed, and the entry address the harness hands out
   carries the tag, which a real CQ pipe does not. The enterprise build of the
   engine (PRP-list CQs and their page wake-ups) is not checked.
