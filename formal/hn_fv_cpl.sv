@@ -48,9 +48,10 @@ module hn_fv_cpl
 );
   `include "hn_fv_assert.svh"
 
-  // The bounded proof runs the property groups as separate tasks. Each group
-  // stands alone and assumes nothing of the others, so every task holds to
-  // its own depth.
+  // Each task proves one group. The bounded groups (1 and 2) and the ring
+  // group (5) stand alone. Groups 6 and 7 take group 5 as given, because its
+  // own task proves it, and each takes the other's checks as held two cycles
+  // back, for the reason given in hn_fv_assert.svh.
 `ifndef HN_FV_CPL_GROUP
 `define HN_FV_CPL_GROUP 0
 `endif
