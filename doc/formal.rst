@@ -667,9 +667,9 @@ and taken again, so a second wrap takes 17 steps (``cover_deep`` reaches
 ``wrap_twice_c`` there), and both depths cover it. A refused completion
 granted again from its wait list (``wake_c``) is first reached in step 19,
 so ``deep_post`` covers a wake-up and ``deep_entry`` does not. The full
-environment reaches neither within 12 steps, and each further step of
-``bmc_post`` took several times as long as the one before (step 14 ended
-after 64 s).
+environment reaches neither within 12 steps. In a run of ``bmc_post`` to 20
+steps by hand, each step past 12 took several times as long as the one
+before, so the full environment stays at 12.
 
 To keep the bounded tasks and the induction small, every task but the
 simulation fixes the CQ sizes at 2, 2, 3 and 4 entries (CQ 0 to 3) and keeps
@@ -775,8 +775,9 @@ The figures come from the ``make formal`` run of the last CI run on the final
 RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
 job running, except the completion engine rows. These come from its tasks run
 by hand with the same commands, at most two at a time on a shared machine with
-a load average of 15 to 35. Its ``prove_tags`` and ``prove_write`` took 6 to 8
-minutes there, near the 8 minutes aimed at, and have limits of 15 minutes. The tracker's ``prove_list`` had not ended when this was
+a load average of 15 to 35. Its ``prove_tags`` and ``prove_write`` took 418 s and 278 s in that run
+(463 s and 350 s in an earlier one), near the 8 minutes aimed at, and have
+limits of 15 minutes. The tracker's ``prove_list`` had not ended when this was
 written, and it is given as such.
 Run times are wall-clock. The CQ pipe groups were run with the fixed group
 macro. The tracker groups ``prove_list`` and ``prove_out`` and the CQ group
@@ -881,17 +882,17 @@ was written, against 1,938 s in an earlier run by hand.
    * - Completion engine, ``prove_ring``
      - k-induction
      - 3
-     - 37 s
+     - 57 s
      - PASS
    * - Completion engine, ``prove_tags``
      - k-induction
      - 4
-     - 463 s
+     - 418 s
      - PASS
    * - Completion engine, ``prove_write``
      - k-induction
      - 4
-     - 350 s
+     - 278 s
      - PASS
    * - Completion engine, ``bmc_post`` (``post_order_a``)
      - BMC
@@ -901,32 +902,32 @@ was written, against 1,938 s in an earlier run by hand.
    * - Completion engine, ``bmc_entry`` (``entry_sqhd_a``)
      - BMC
      - 12
-     - 20 s
+     - 22 s
      - PASS
    * - Completion engine, ``deep_post`` (``post_order_a``, narrowed)
      - BMC
      - 22
-     - 109 s
+     - 80 s
      - PASS
    * - Completion engine, ``deep_entry`` (``entry_sqhd_a``, narrowed)
      - BMC
      - 18
-     - 234 s
+     - 214 s
      - PASS
    * - Completion engine cover
      - cover
      - 10
-     - 24 s
+     - 29 s
      - PASS, all 3 reached (steps 7 to 9)
    * - Completion engine ``cover_deep``
      - cover
      - 20
-     - 233 s
+     - 198 s
      - PASS, all 5 reached, ``wrap_twice_c`` in step 17, ``wake_c`` in step 19
    * - Completion engine simulation, seeds 1 and 2
      - 102,000 cycles
      -
-     - 3 s each
+     - 1 to 2 s each
      - PASS. Seed 1: 8,612 entries, 576 refused posts, 433 posts after a
        wake-up, 1,415 wraps of 2-entry CQs, 19 controller resets, longest
        prompt wait 27 cycles (admin) and 9 (I/O). Seed 2: 9,389, 985, 676,
@@ -1121,7 +1122,8 @@ What the proofs leave out
 - Entry addresses are not checked, and ``rst_ni`` is asserted only at the
   start.
 - The harnesses read registers inside the units by name (the tracker's
-  initializer and second stage, and the CQ pipe's stage registers, context
-  RAM words, initializer and round-robin pointer for the invariants), so a
-  rename there must be followed in the harness. The mutant miter names every
+  initializer and second stage, the CQ pipe's stage registers, context RAM
+  words, initializer and round-robin pointer, and most of the completion
+  engine's state for the invariants), so a rename there must be followed in
+  the harness. The mutant miter names every
   register of ``hn_prp_sgl`` in the same way.

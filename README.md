@@ -222,7 +222,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - The group macro of the split CQ pipe proof took the other groups' checks in the same step as its own assertion, so the CQ pipe proof of earlier runs was circular. With the macro fixed (the other groups taken two cycles back), all seven induction groups close in `make formal`, in 3 s to 1,299 s (`prove_ram`, which has a limit of 45 minutes). The CQ pipe proof covers the boot build only.
 - The tracker's progress properties are proved to 18 cycles only, while two hand-outs of every tag need at least 37 cycles. They fail at 26 cycles when a controller reset follows a free before the freed tag is offered, because the wait before the reset and the initializer pass together exceed the bound of 10 cycles (`fv_trk_offer_reset`, a known issue in `dv/tests.list`). Its other properties are proved without a bound in four induction groups, under one rule the specification lacks: a tag is freed, and a controller reset applied, only once every `be_done` of it has been taken. The two largest groups take 16 to over 33 minutes (limits 35 and 60 minutes), far past the 8 minutes aimed at.
 - Found by reasoning and not run: the `be_done` of a DATA request taken in the cycle before a controller reset stays counted with the tag's old generation. If the FTL holds it back while the tag is freed 15 more times, the 4-bit generation matches again, and it counts down the DATA of the tag's current command, whose completion can then be posted before its own `be_done`.
-- The completion engine is proved against the CQ pipe's contract by k-induction in three groups (`prove_ring`, `prove_tags`, `prove_write`), with CQ sizes fixed at 2 to 4 entries and entry fields narrowed, except `post_order_a` and `entry_sqhd_a`. These two hold to 12 steps in the full environment and to 22 and 18 steps in a narrowed one (two admin tags, no controller reset, no error response), which covers two wraps of the 2-entry admin CQ and, for `post_order_a`, a wake-up from the wait list, but no controller reset. That every parked completion is woken and posted, and the engine's progress bound of 48 cycles, are checked in simulation only, and the enterprise build of the engine (PRP-list CQs, page wake-ups and the page-parked count) is not proved.
+- The completion engine is proved against the CQ pipe's contract by k-induction in three groups (`prove_ring`, `prove_tags`, `prove_write`), with CQ sizes fixed at 2 to 4 entries and entry fields narrowed, except `post_order_a` and `entry_sqhd_a`. These two hold to 12 steps in the full environment and to 22 and 18 steps in a narrowed one (two admin tags, no controller reset, no error response), which covers two wraps of the 2-entry admin CQ and, for `post_order_a`, a wake-up from the wait list, but no controller reset. That every parked completion is woken and posted, and the engine's progress bound of 48 cycles, are checked in simulation only, and the enterprise build of the engine (PRP-list CQs, page wake-ups and the page-parked count) is not proved. The two larger induction groups took 418 s and 278 s by hand on a loaded machine, near the 8 minutes aimed at (limits 15 minutes).
 - When a post to a CQ is refused while the post of a later completion to the same CQ is already in the CQ pipe, the later one can be written first. On the admin CQ the specification leaves that order free, and the completion engine testbench sees it. On a PRP-list CQ a page address that arrives between the two answers would let the later entry pass one that waits for the page, which the specification does not allow; this is found by reasoning and not run.
 - `hn_mport` has the lowest coverage of the units (88.2% of lines, 80.0% of branch arms in `make coverage`).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
