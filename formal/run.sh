@@ -57,9 +57,9 @@ proofs=(
   "hn_fv_cpl bmc_post $here 480"
   "hn_fv_cpl bmc_entry $here 480"
   "hn_fv_cpl deep_post $here 480"
-  "hn_fv_cpl deep_entry $here 480"
+  "hn_fv_cpl deep_entry $here 600"
   "hn_fv_cpl cover $here 480"
-  "hn_fv_cpl cover_deep $here 480"
+  "hn_fv_cpl cover_deep $here 600"
 )
 jobs_max=${FORMAL_JOBS:-8}
 

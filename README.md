@@ -45,7 +45,7 @@ make elab      # structural check of both builds in both RAM configurations: no 
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make coverage  # the same list in Verilator: line and branch coverage of rtl/ per unit, and the covergroup bins
 make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
-make formal    # proofs of the CQ pipe and the tracker with its progress (unbounded) and the completion engine (bounded) at 4 queues and 8 tags, and of two mutants
+make formal    # proofs of the CQ pipe, the tracker (unbounded, progress included) and the completion engine (unbounded but for post order and SQ head) at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
 make pnr       # layout, equivalence and gate-level runs of the boot build and the enterprise build at 64 queue pairs
