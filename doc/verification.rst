@@ -244,8 +244,14 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - SHST 10b with only the waiting entries open, which post after the
        shutdown and are dropped by the reset (Shutdown, Resource and reset rules)
    * - ``delete_sq_load``
-     - Delete I/O SQ while two SQs on one CQ are busy
-     - SQ deletion, flush SQ, no fetched command lost
+     - Delete I/O SQ while two SQs on one CQ are busy and the traffic keeps
+       writing SQ 1 until the Delete completes
+     - SQ deletion, flush SQ, no fetched command lost. A command of SQ 1
+       submitted before the Delete completes may end with its FTL status or
+       Command Aborted due to SQ Deletion, the latter only if ``be_cmd``
+       never took it and always if its fetch started after ``CtlFlushSq``.
+       Every SQ 1 entry comes before the Delete's entry (Delete I/O
+       Submission Queue, Requests that meet)
    * - ``delete_sq_held``
      - 24 commands fetched while ``be_cmd`` takes nothing, then Delete I/O
        SQ, with ``be_cmd`` opened once ``CtlFlushSq`` arrives
@@ -1072,13 +1078,15 @@ A failing run is a row of ``dv/tests.list`` with its seed and status
   after it (seed 109, nine cycles after the write). The specification says
   that fetching stops and the message is offered at once, and the test
   allows no fetch after the message.
-- ``top_delete_sq_load_boot_s103`` and ``top_delete_sq_load_enterprise_s110``:
-  the traffic generator is still writing SQ 1 when the test issues Delete
-  I/O SQ, and the test allows Command Aborted due to SQ Deletion only for
-  commands submitted before that. Commands submitted 110 to 140 cycles after
-  the Delete and fetched before ``CtlFlushSq`` was taken ended with that
-  status, which the specification allows for a command claimed before the
-  deleting mark. This is a fault of the test.
+- ``top_delete_sq_load_boot_s103`` and ``top_delete_sq_load_enterprise_s110``
+  failed because of the test. The traffic generator is still writing SQ 1
+  when the test issues Delete I/O SQ, and the test allowed Command Aborted
+  due to SQ Deletion only for commands submitted before that. Commands
+  submitted 110 to 140 cycles after the Delete and fetched before
+  ``CtlFlushSq`` was taken ended with that status, which the specification
+  allows for a command claimed before the deleting mark. The test now
+  allows it for every SQ 1 command submitted until the Delete completes,
+  and both rows pass with status ``-``.
 
 Known limits
 ------------

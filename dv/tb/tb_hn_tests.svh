@@ -591,13 +591,48 @@
   // DELETE SQ UNDER LOAD
   // ---------------------------------------------------------------------------
   task automatic t_delete_sq_load();
-    tb_cmd c;
+    tb_cmd c, sq1[int];
+    int unsigned sq1_taken[int];
+    longint unsigned issue_cycle, flush_cycle;
+    int unsigned late, aborted, taken_after_issue;
+    bit watch, flushed;
     power_on();
     ctrl_enable(0, 6, 4, 8);
     pair(1, 128);
     pair(2, 128, 1);
     pair(3, 32, 1);
     io_max_out = 200;
+
+    // Watch SQ 1: its commands, their be_cmd takes and its CtlFlushSq
+    watch = 1;
+    flushed = 0;
+    issue_cycle = '1;
+    fork
+      while (watch) begin
+        @(posedge clk_i);
+        foreach (outstanding[k])
+          if (outstanding[k].sqid == 1 && outstanding[k].kind == KindIo && !sq1.exists(outstanding[k].cid)) begin
+            sq1[outstanding[k].cid] = outstanding[k];
+
+            // Submitted after the Delete was issued, so it may still be claimed before the deleting mark
+            if (outstanding[k].submit_cycle >= issue_cycle)
+              outstanding[k].ok_status.push_back(st(SctGeneric, ScAbortSqDeleted));
+          end
+        if (be_cmd_valid && be_cmd_ready && be_cmd.sqid == 1) begin
+          int cid;
+          cid = be_cmd.sqe[31:16];
+          sq1_taken[cid] = sq1_taken.exists(cid) ? sq1_taken[cid] + 1 : 1;
+          if (flushed && sq1.exists(cid) && sq1[cid].fetch_cycle >= flush_cycle)
+            fail($sformatf("SQ 1 CID %0d fetched at %0d, after CtlFlushSq at %0d, taken on be_cmd", cid,
+                           sq1[cid].fetch_cycle, flush_cycle));
+        end
+        if (be_ctl_valid && be_ctl_ready && be_ctl.kind == CtlFlushSq && be_ctl.sqid == 1 && !flushed) begin
+          flushed = 1;
+          flush_cycle = cycle;
+        end
+      end
+    join_none
+
     fork
       traffic(150, '{1, 2});
     join_none
@@ -612,12 +647,49 @@
         ftl_block = 0;
       end
     join_none
-    delete_sq(1, c);
-    expect_status(c, StOk, "Delete SQ 1 under load");
+
+    // The traffic keeps writing SQ 1 until the Delete completes
+    issue_cycle = cycle;
+    delete_sq(1, c, 0);
+    wait_cmd(c);
+    watch = 0;
     disable fork;
+    expect_status(c, StOk, "Delete SQ 1 under load");
+    if (!flushed) fail("Delete SQ 1 completed without CtlFlushSq");
     foreach (sqs[q]) if (q == 2) ring_sq(sqs[q]);
     traffic(40, '{2, 3});
     wait_idle();
+
+    // SQ 1 outcomes: aborted only without be_cmd, and every entry read after CtlFlushSq aborted
+    late = 0;
+    aborted = 0;
+    taken_after_issue = 0;
+    foreach (sq1[cid]) begin
+      int unsigned n;
+      bit sq_deleted;
+      if (!sq1[cid].fetched) continue;
+      n = sq1_taken.exists(cid) ? sq1_taken[cid] : 0;
+      sq_deleted = sq1[cid].status == st(SctGeneric, ScAbortSqDeleted);
+      if (!sq1[cid].done) fail($sformatf("SQ 1 CID %0d fetched and not completed", cid));
+      if (n > 1) fail($sformatf("SQ 1 CID %0d taken %0d times on be_cmd", cid, n));
+      if (n != 0 && sq_deleted) fail($sformatf("SQ 1 CID %0d taken on be_cmd completed with 0h/08h", cid));
+      if (n == 0 && sq1[cid].done && !sq_deleted)
+        fail($sformatf("SQ 1 CID %0d not taken on be_cmd completed with %s", cid, st_str(sq1[cid].status)));
+      if (flushed && sq1[cid].fetch_cycle >= flush_cycle) begin
+        late++;
+        if (!sq_deleted)
+          fail($sformatf("SQ 1 CID %0d fetched at %0d, after CtlFlushSq at %0d, completed with %s", cid,
+                         sq1[cid].fetch_cycle, flush_cycle, st_str(sq1[cid].status)));
+      end
+      if (sq_deleted) aborted++;
+      if (n != 0 && sq1[cid].submit_cycle >= issue_cycle) taken_after_issue++;
+      if (sq1[cid].posted && sq1[cid].post_cycle >= c.post_cycle)
+        fail($sformatf("SQ 1 CID %0d entry at %0d, not before the Delete SQ 1 entry at %0d", cid,
+                       sq1[cid].post_cycle, c.post_cycle));
+    end
+    note($sformatf({"SQ 1: %0d commands, %0d aborted by the deletion, %0d fetched after CtlFlushSq, %0d submitted ",
+                    "after the Delete taken by the FTL"}, sq1.size(), aborted, late, taken_after_issue));
+
     delete_sq(2, c);
     expect_status(c, StOk, "Delete SQ 2");
     delete_sq(3, c);
