@@ -323,25 +323,33 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        Resource and reset rules)
    * - ``be_done_reset``
      - a 2 KiB write with one DATA request whose ``be_done`` the FTL holds,
-       CC.EN cleared, enable, Flush commands on four SQs of 256 entries until
-       every I/O tag but the held one has been handed out at least 17 times,
-       and 288 Get Features 07h on the admin SQ beside them. Then a write
-       whose COMPLETE the FTL sends before its ``be_done``, and the held
-       ``be_done`` released.
-     - the reset completes (flush-all ACK, firmware reset ACK, CSTS.RDY 0)
-       with the ``be_done`` offer held and unchanged, no ``be_cmd`` hand-out
-       of a tag with a ``be_done`` not taken, no CQ entry before a ``be_done``
-       of its tag, the generation of every ``be_cmd`` as counted from the
-       frees and the reset, the held ``be_done`` taken first after the
-       release (Tag generations, Controller reset, Queue protocol rules). A
-       reset that has not cleared CSTS.RDY after 30,000 cycles fails the
-       test, and the ``be_done`` is then released so the rest still runs.
+       then a Flush whose entry counts on masked vector 1, CC.EN cleared and
+       the ``be_done`` held for 4,000 cycles with a tail doorbell written
+       meanwhile, then released. Enable, Flush commands on four SQs of 256
+       entries until every I/O tag has been handed out at least 17 times,
+       and 288 Get Features 07h on the admin SQ beside them, then a write
+       whose COMPLETE the FTL sends before its ``be_done``.
+     - while the ``be_done`` is held, CSTS.RDY stays 1, the PBA bit of
+       vector 1 stays set, the offer is unchanged, and no fetch AR, CQ entry
+       AW, MSI-X or ``be_cmd`` offer starts later than 16 cycles after the
+       clearing write. After the release the held ``be_done`` is taken
+       first, and within 20,000 cycles the reset completes with one
+       flush-all ACK, one firmware reset ACK, CSTS.RDY 0 and the PBA bit
+       clear. Throughout, no ``be_cmd`` hand-out of a tag with a ``be_done``
+       not taken, no CQ entry before a ``be_done`` of its tag, and the
+       generation of every ``be_cmd`` as counted from the frees and the
+       reset (Tag generations, Controller reset, Queue protocol rules)
    * - ``be_done_cycle``
-     - as ``be_done_reset`` without the reset. The FTL sends the COMPLETE of
-       the held write at once, and the write's queues are the four SQs of the
-       Flush commands.
-     - the same checks, and the held write's CQ entry only after its
-       ``be_done`` is taken
+     - a 2 KiB write with one DATA request whose ``be_done`` the FTL holds
+       and whose COMPLETE it sends at once, with no reset. Flush commands on
+       four SQs of 256 entries until every I/O tag but the held one has been
+       handed out at least 17 times, and 288 Get Features 07h beside them.
+       Then a write whose COMPLETE the FTL sends before its ``be_done``, and
+       the held ``be_done`` released.
+     - the ``be_done`` offer held and unchanged, the held ``be_done`` taken
+       first after the release, the held write's CQ entry only after its
+       ``be_done`` is taken, and the hand-out, entry and generation checks of
+       ``be_done_reset``
    * - ``list_cq_order``
      - enterprise, a PRP-list CQ of three pages and a part with four SQs on
        it, every read of its list page held until completions wait for it

@@ -76,6 +76,42 @@
     end
   endtask
 
+  // Offers that must not start while the reset waits for the held be_done
+  bit bdr_quiet;
+  longint unsigned bdr_quiet_from;
+  int unsigned bdr_quiet_fetches;
+
+  task automatic bdr_quiet_watch();
+    bit ar_wait, aw_wait, msix_wait, cmd_wait;
+    ar_wait = 0;
+    aw_wait = 0;
+    msix_wait = 0;
+    cmd_wait = 0;
+    bdr_quiet_fetches = 0;
+    while (bdr_quiet) begin
+      @(posedge clk_i);
+      if (cycle > bdr_quiet_from) begin
+        if (m_arvalid && !ar_wait && m_arid >= IdFetchBase && m_arid < IdPrpBase) begin
+          bdr_quiet_fetches++;
+          fail($sformatf("fetch AR id %h started %0d cycles after the CC.EN clear", m_arid,
+                         cycle - bdr_quiet_from + 16));
+        end
+        if (m_awvalid && !aw_wait && m_awid >= IdCplBase && m_awid < IdPgBase)
+          fail($sformatf("CQ entry AW at %h started %0d cycles after the CC.EN clear", m_awaddr,
+                         cycle - bdr_quiet_from + 16));
+        if (msix_valid && !msix_wait)
+          fail($sformatf("MSI-X offer started %0d cycles after the CC.EN clear", cycle - bdr_quiet_from + 16));
+        if (be_cmd_valid && !cmd_wait)
+          fail($sformatf("be_cmd offer of tag %0d started %0d cycles after the CC.EN clear", be_cmd.tag,
+                         cycle - bdr_quiet_from + 16));
+      end
+      ar_wait = m_arvalid && !m_arready;
+      aw_wait = m_awvalid && !m_awready;
+      msix_wait = msix_valid && !msix_ready;
+      cmd_wait = be_cmd_valid && !be_cmd_ready;
+    end
+  endtask
+
   function automatic int unsigned bdr_least_use(int skip_tag, output int least_tag);
     int unsigned least;
     least = '1;
@@ -108,13 +144,16 @@
 
   task automatic t_be_done_cycle(bit with_reset);
     localparam int unsigned Rounds = 17;
+    localparam int unsigned BdrHold = 4000;  // cycles the be_done is held after CC.EN clear
+    localparam int unsigned BdrResetEnd = 20000;  // cycles from its release to CSTS.RDY 0
     localparam int unsigned NumSq = 4;
     tb_cmd c, held_cmd;
     tb_shape_t s;
     logic [31:0] csts;
-    int held_tag, least_tag;
+    logic [63:0] pba;
+    int held_tag, least_tag, skip_tag;
     int unsigned acks0, rst_acks0, admin_count, flush_count, least, cap;
-    longint unsigned clear_cycle, ready_cycle;
+    longint unsigned clear_cycle, ready_cycle, release_cycle;
     bit admin_done;
 
     power_on();
@@ -170,50 +209,92 @@
     bdr_held = be_done;
     bdr_holding = 1;
     held_tag = be_done.tag;
+    skip_tag = held_tag;
     if (bdr_cmd_of[held_tag] != held_cmd) fail($sformatf("held be_done names tag %0d, not the write's", held_tag));
     note($sformatf("be_done of tag %0d gen %0d req %0d held, status %0d", held_tag, bdr_held.gen, bdr_held.reqid,
                    bdr_held.status));
 
     if (with_reset) begin
-      // Controller reset: flush-all ACK and firmware reset ACK, CSTS.RDY clears with the be_done still held
+      // A masked vector keeps its PBA bit until step 4 returns the PBA to its reset state
+      step("vector 1 masked, a Flush on SQ 1");
+      msix_mask(1, 1);
+      c = flush_cmd();
+      submit(sqs[1], c);
+      wait_cmd(c);
+      repeat (50) @(posedge clk_i);
+      rd64(MsixPbaBase, pba);
+      if (!pba[1]) fail($sformatf("PBA %h: vector 1 bit clear after an entry of CQ 1 while masked", pba));
+
+      // Controller reset with the be_done held. Step 4 waits for it, so the tables are not cleared
+      // and CSTS.RDY stays 1. Fetching, posting, MSI-X and be_cmd stay stopped, and a doorbell is ignored.
       step("CC.EN clear with be_done held");
       acks0 = ftl_flush_all_acks;
       rst_acks0 = fw_rst_acks;
       wr32(RegCc, cc_value(0));
       clear_cycle = cycle;
+      bdr_quiet_from = clear_cycle + 16;
+      bdr_quiet = 1;
+      fork
+        bdr_quiet_watch();
+      join_none
+      repeat (urange(100, 400)) @(posedge clk_i);
+      c = flush_cmd();
+      submit(sqs[1], c);
       do begin
         rd32(RegCsts, csts);
+        if (!csts[0]) break;
         repeat (20) @(posedge clk_i);
-      end while (csts[0] && cycle - clear_cycle < 30000);
+      end while (cycle - clear_cycle < BdrHold);
+      if (!csts[0])
+        fail($sformatf("CSTS.RDY 0 at %0d, %0d cycles after CC.EN clear, with the be_done of before the reset held",
+                       cycle, cycle - clear_cycle));
+      if (!bdr_holding) fail("held be_done taken during the hold");
+      rd64(MsixPbaBase, pba);
+      if (!pba[1]) fail($sformatf("PBA %h: vector 1 bit cleared with the be_done of before the reset held", pba));
+      note($sformatf("%0d cycles held after CC.EN clear: CSTS.RDY %0d, %0d flush-all ACK", cycle - clear_cycle, csts[0],
+                     ftl_flush_all_acks - acks0));
+
+      // Release: the held be_done goes first, then the reset ends within the bound
+      step("held be_done released");
+      release_cycle = cycle;
+      ftl_done_block = 0;
+      begin
+        longint unsigned t0;
+        t0 = cycle;
+        while (bdr_holding && cycle - t0 < 2000) @(posedge clk_i);
+      end
+      if (bdr_holding) fail("held be_done not taken within 2000 cycles of its release");
+      wait_csts(32'h1, 32'h0, csts, BdrResetEnd);
       ready_cycle = cycle;
+      bdr_quiet = 0;
+      if (csts[0])
+        fail($sformatf("CSTS.RDY still 1 %0d cycles after the held be_done was released", cycle - release_cycle));
       if (ftl_flush_all_acks != acks0 + 1)
         fail($sformatf("%0d flush-all ACKs during the reset, expected 1", ftl_flush_all_acks - acks0));
       if (fw_rst_acks != rst_acks0 + 1)
         fail($sformatf("%0d firmware reset ACKs during the reset, expected 1", fw_rst_acks - rst_acks0));
-      if (csts[0]) begin
-        // The reset has no step that waits for be_done. Let the be_done go to see whether it was the cause.
-        fail($sformatf({"CSTS.RDY still 1 %0d cycles after CC.EN clear, with %0d flush-all ACK and %0d firmware ",
-                        "reset ACK, while be_done is held"}, cycle - clear_cycle, ftl_flush_all_acks - acks0,
-                       fw_rst_acks - rst_acks0));
-        ftl_done_block = 0;
-        wait_csts(32'h1, 32'h0, csts, 20000);
-        note($sformatf("be_done released at %0d, taken at %0d, CSTS.RDY 0 seen at %0d", ready_cycle, bdr_held_take,
-                       cycle));
-        ready_cycle = cycle;
-      end else if (!bdr_holding) fail("held be_done taken during the reset");
+      if (ready_cycle <= bdr_held_take)
+        fail($sformatf("CSTS.RDY 0 seen at %0d, held be_done taken at %0d", ready_cycle, bdr_held_take));
+      rd64(MsixPbaBase, pba);
+      if (pba[1]) fail($sformatf("PBA %h: vector 1 bit still set after the reset", pba));
+      msix_mask(1, 0);
+      if (bdr_quiet_fetches != 0)
+        fail($sformatf("%0d fetch ARs after the doorbell written during the reset", bdr_quiet_fetches));
       host_run = 0;
       repeat (20) @(posedge clk_i);
       host_clear();
-      note($sformatf("CC.EN clear at %0d, CSTS.RDY 0 seen at %0d", clear_cycle, ready_cycle));
+      note($sformatf("CC.EN clear at %0d, be_done released at %0d, taken at %0d, CSTS.RDY 0 seen at %0d", clear_cycle,
+                     release_cycle, bdr_held_take, ready_cycle));
 
-      // Every generation advances at the reset. The held command was never freed.
+      // Every generation advances at the reset, the held tag from the generation of its be_done
       foreach (bdr_gen[t]) bdr_gen[t] = (bdr_gen[t] + 1) % 16;
       bdr_gen[held_tag] = (int'(bdr_held.gen) + 1) % 16;
       bdr_resets++;
 
-      step("enable with be_done held");
+      step("enable after the reset");
       ctrl_enable(0, 6, 4, 32);
       for (int q = 1; q <= NumSq; q++) pair(q, 256);
+      skip_tag = -1;
     end
     io_max_out = NumSq * 255;
     cq_db_batch = 32;
@@ -234,7 +315,8 @@
       end
     join_none
 
-    // I/O stream: Flush without data on every SQ until every I/O tag but the held one is used enough
+    // I/O stream: Flush without data on every SQ until every I/O tag is used enough, the held
+    // one left out while its be_done is still held
     step("Flush commands cycling the tags");
     ftl_fast = 1;
     flush_count = 0;
@@ -242,7 +324,7 @@
     least = 0;
     while (flush_count < cap) begin
       int unsigned issued;
-      least = bdr_least_use(held_tag, least_tag);
+      least = bdr_least_use(skip_tag, least_tag);
       if (least >= Rounds) break;
       issued = 0;
       for (int q = 1; q <= NumSq; q++) begin
@@ -261,7 +343,7 @@
     end
     bdr_drain(held_cmd);
     while (!admin_done) @(posedge clk_i);
-    least = bdr_least_use(held_tag, least_tag);
+    least = bdr_least_use(skip_tag, least_tag);
     note($sformatf("%0d Flush and %0d admin commands after the enable, least used I/O tag %0d taken %0d times",
                    flush_count, admin_count, least_tag, least));
     if (least < Rounds)
@@ -274,7 +356,7 @@
 
     // One command with DATA. Its COMPLETE comes before its be_done, so only that be_done may
     // let its CQ entry out.
-    step("write with DATA, then the held be_done released");
+    step(with_reset ? "write with DATA" : "write with DATA, then the held be_done released");
     ftl_complete_early = 1;
     s = shape_random();
     s.err = 0;
