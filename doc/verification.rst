@@ -244,8 +244,14 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - SHST 10b with only the waiting entries open, which post after the
        shutdown and are dropped by the reset (Shutdown, Resource and reset rules)
    * - ``delete_sq_load``
-     - Delete I/O SQ while two SQs on one CQ are busy
-     - SQ deletion, flush SQ, no fetched command lost
+     - Delete I/O SQ while two SQs on one CQ are busy and the traffic keeps
+       writing SQ 1 until the Delete completes
+     - SQ deletion, flush SQ, no fetched command lost. A command of SQ 1
+       submitted before the Delete completes may end with its FTL status or
+       Command Aborted due to SQ Deletion, the latter only if ``be_cmd``
+       never took it and always if its fetch started after ``CtlFlushSq``.
+       Every SQ 1 entry comes before the Delete's entry (Delete I/O
+       Submission Queue, Requests that meet)
    * - ``delete_sq_held``
      - 24 commands fetched while ``be_cmd`` takes nothing, then Delete I/O
        SQ, with ``be_cmd`` opened once ``CtlFlushSq`` arrives
@@ -317,25 +323,33 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        Resource and reset rules)
    * - ``be_done_reset``
      - a 2 KiB write with one DATA request whose ``be_done`` the FTL holds,
-       CC.EN cleared, enable, Flush commands on four SQs of 256 entries until
-       every I/O tag but the held one has been handed out at least 17 times,
-       and 288 Get Features 07h on the admin SQ beside them. Then a write
-       whose COMPLETE the FTL sends before its ``be_done``, and the held
-       ``be_done`` released.
-     - the reset completes (flush-all ACK, firmware reset ACK, CSTS.RDY 0)
-       with the ``be_done`` offer held and unchanged, no ``be_cmd`` hand-out
-       of a tag with a ``be_done`` not taken, no CQ entry before a ``be_done``
-       of its tag, the generation of every ``be_cmd`` as counted from the
-       frees and the reset, the held ``be_done`` taken first after the
-       release (Tag generations, Controller reset, Queue protocol rules). A
-       reset that has not cleared CSTS.RDY after 30,000 cycles fails the
-       test, and the ``be_done`` is then released so the rest still runs.
+       then a Flush whose entry counts on masked vector 1, CC.EN cleared and
+       the ``be_done`` held for 4,000 cycles with a tail doorbell written
+       meanwhile, then released. Enable, Flush commands on four SQs of 256
+       entries until every I/O tag has been handed out at least 17 times,
+       and 288 Get Features 07h on the admin SQ beside them, then a write
+       whose COMPLETE the FTL sends before its ``be_done``.
+     - while the ``be_done`` is held, CSTS.RDY stays 1, the PBA bit of
+       vector 1 stays set, the offer is unchanged, and no fetch AR, CQ entry
+       AW, MSI-X or ``be_cmd`` offer starts later than 16 cycles after the
+       clearing write. After the release the held ``be_done`` is taken
+       first, and within 20,000 cycles the reset completes with one
+       flush-all ACK, one firmware reset ACK, CSTS.RDY 0 and the PBA bit
+       clear. Throughout, no ``be_cmd`` hand-out of a tag with a ``be_done``
+       not taken, no CQ entry before a ``be_done`` of its tag, and the
+       generation of every ``be_cmd`` as counted from the frees and the
+       reset (Tag generations, Controller reset, Queue protocol rules)
    * - ``be_done_cycle``
-     - as ``be_done_reset`` without the reset. The FTL sends the COMPLETE of
-       the held write at once, and the write's queues are the four SQs of the
-       Flush commands.
-     - the same checks, and the held write's CQ entry only after its
-       ``be_done`` is taken
+     - a 2 KiB write with one DATA request whose ``be_done`` the FTL holds
+       and whose COMPLETE it sends at once, with no reset. Flush commands on
+       four SQs of 256 entries until every I/O tag but the held one has been
+       handed out at least 17 times, and 288 Get Features 07h beside them.
+       Then a write whose COMPLETE the FTL sends before its ``be_done``, and
+       the held ``be_done`` released.
+     - the ``be_done`` offer held and unchanged, the held ``be_done`` taken
+       first after the release, the held write's CQ entry only after its
+       ``be_done`` is taken, and the hand-out, entry and generation checks of
+       ``be_done_reset``
    * - ``list_cq_order``
      - enterprise, a PRP-list CQ of three pages and a part with four SQs on
        it, every read of its list page held until completions wait for it
@@ -1072,13 +1086,15 @@ A failing run is a row of ``dv/tests.list`` with its seed and status
   after it (seed 109, nine cycles after the write). The specification says
   that fetching stops and the message is offered at once, and the test
   allows no fetch after the message.
-- ``top_delete_sq_load_boot_s103`` and ``top_delete_sq_load_enterprise_s110``:
-  the traffic generator is still writing SQ 1 when the test issues Delete
-  I/O SQ, and the test allows Command Aborted due to SQ Deletion only for
-  commands submitted before that. Commands submitted 110 to 140 cycles after
-  the Delete and fetched before ``CtlFlushSq`` was taken ended with that
-  status, which the specification allows for a command claimed before the
-  deleting mark. This is a fault of the test.
+- ``top_delete_sq_load_boot_s103`` and ``top_delete_sq_load_enterprise_s110``
+  failed because of the test. The traffic generator is still writing SQ 1
+  when the test issues Delete I/O SQ, and the test allowed Command Aborted
+  due to SQ Deletion only for commands submitted before that. Commands
+  submitted 110 to 140 cycles after the Delete and fetched before
+  ``CtlFlushSq`` was taken ended with that status, which the specification
+  allows for a command claimed before the deleting mark. The test now
+  allows it for every SQ 1 command submitted until the Delete completes,
+  and both rows pass with status ``-``.
 
 Known limits
 ------------
