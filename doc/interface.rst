@@ -1827,6 +1827,13 @@ once. CSTS.ST is always 0.
 - Abrupt (10b): fetching stops and ``CtlShutdownAbrupt`` is offered at once.
   Its ACK sets SHST to 10b.
 
+Fetching has stopped when no SQ read AR can be offered on the host memory
+port any more and every SQ read already taken by that port has returned its
+last beat. Either shutdown message is offered only after that point, so no
+SQ read AR is offered from the cycle the message is first offered until the
+next controller reset. An abrupt shutdown waits for nothing else, and commands
+fetched before it may still be dispatched after the message.
+
 Completions, MSI-X messages, doorbells and DATA requests keep working during
 and after a shutdown. Fetching resumes only after a controller reset and a
 new enable.

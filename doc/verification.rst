@@ -1066,12 +1066,15 @@ In all 476 of 480 runs passed. The runs took 9,490 s of wall clock summed over r
 A failing run is a row of ``dv/tests.list`` with its seed and status
 ``known``. Passing runs are not listed.
 
-- ``top_shutdown_abrupt_enterprise_s101`` and ``_s109``: a fetch AR is
-  first offered in the cycle ``CtlShutdownAbrupt`` is taken (seed 101, five
+- ``top_shutdown_abrupt_enterprise_s101`` and ``_s109``: a fetch AR was
+  first offered in the cycle ``CtlShutdownAbrupt`` was taken (seed 101, five
   cycles after the CC.SHN write, accepted two cycles later) or three cycles
   after it (seed 109, nine cycles after the write). The specification says
   that fetching stops and the message is offered at once, and the test
-  allows no fetch after the message.
+  allows no fetch after the message. The RTL was fixed: either shutdown
+  message now waits for the fetch unit to report that no SQ read can start
+  or is open. Both rows pass and are listed with status ``-``. The sweep
+  above was not run again.
 - ``top_delete_sq_load_boot_s103`` and ``top_delete_sq_load_enterprise_s110``:
   the traffic generator is still writing SQ 1 when the test issues Delete
   I/O SQ, and the test allows Command Aborted due to SQ Deletion only for

@@ -315,6 +315,7 @@ module hn_top
   logic [NumFatal-1:0] fatal;
   logic [NumAxiFatal-1:0][1:0] fatal_resp;
   logic [NumIdle-1:0] idle;
+  logic fetch_quiet;
 
   // ---------------------------------------------------------------------------
   // REGISTERS AND RESET CONTROL
@@ -404,6 +405,7 @@ module hn_top
       .active_cmds_i(active_cmds),
       .page_parked_i(page_parked),
       .idle_i       (idle),
+      .fetch_quiet_i(fetch_quiet),
       .fatal_i      (fatal),
       .fatal_resp_i (fatal_resp),
       .evt_valid_o  (evt_valid[EvtSrcRst]),
@@ -517,6 +519,7 @@ module hn_top
       .probe_busy_o  (claim_probe_busy),
       .fatal_o       (fatal[FatalFetch]),
       .fatal_resp_o  (fatal_resp[FatalFetch]),
+      .ar_quiet_o    (fetch_quiet),
       .idle_o        (idle[IdleFetch])
   );
 
@@ -971,5 +974,26 @@ module hn_top
   `HN_ASSERT_STABLE(be_ctl_stable_a, be_ctl_valid_o, be_ctl_ready_i, be_ctl_o)
   `HN_ASSERT_STABLE(msix_stable_a, msix_valid_o, msix_ready_i, {msix_addr_o, msix_data_o})
   `HN_ASSERT_KNOWN(csts_known_a, csts)
+
+  // No SQ read after CtlShutdownAbrupt has been offered, until the tables clear
+`ifndef SYNTHESIS
+  logic abrupt_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) abrupt_offered_q <= 1'b0;
+    else if (ctrl.clear) abrupt_offered_q <= 1'b0;
+    else if (be_ctl_valid_o && (be_ctl_o.kind == CtlShutdownAbrupt)) abrupt_offered_q <= 1'b1;
+  end
+
+  logic abrupt_offered;
+  logic host_fetch_ar;
+
+  assign abrupt_offered = abrupt_offered_q ||
+      (be_ctl_valid_o && (be_ctl_o.kind == CtlShutdownAbrupt));
+  assign host_fetch_ar = m_axi_arvalid_o && (m_axi_arid_o >= IdFetchBase) &&
+      (m_axi_arid_o < IdFetchBase + MAxiIdW'(FetchIds));
+
+  `HN_ASSERT(no_fetch_after_abrupt_a, abrupt_offered |-> !ar_valid[ArFetch] && !host_fetch_ar)
+`endif
 
 endmodule

@@ -61,6 +61,7 @@ module hn_fetch
 
     output logic       fatal_o,
     output logic [1:0] fatal_resp_o,  // AXI response of the error
+    output logic       ar_quiet_o,    // fetch off and no SQ read can start or is open
     output logic       idle_o
 );
   `include "hn_assert.svh"
@@ -516,6 +517,25 @@ module hn_fetch
       (adm_rob_used == '0) && (!io_out_valid || io_parked) && !adm_out_valid &&
       (id_busy_q == '0) && ((id_live_q == '0) || io_parked) && !ar_valid_o && !r_valid_q;
 
+  // AR QUIET
+  // Only claims make SQ reads, and none is taken while fetch_en is low, so the
+  // flag is held until fetch_en returns. It is held rather than recomputed
+  // because dispatch still sends consume and release work through the claim
+  // unit. Reads the manager port has taken count until their last beat,
+  // because its slice can still hold the AR.
+  logic ar_quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_quiet_q <= 1'b0;
+    end else begin
+      ar_quiet_q <= !ctrl_i.fetch_en && (ar_quiet_q ||
+          (claim_idle && !alloc_valid && !ar_valid_o && (id_busy_q == '0)));
+    end
+  end
+
+  assign ar_quiet_o = ar_quiet_q;
+
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
@@ -525,6 +545,8 @@ module hn_fetch
   assign ar_held = ar_valid_o && !ar_ready_i && !ctrl_i.clear;
 
   `HN_ASSERT(ar_stable_a, ar_held |=> ctrl_i.clear || (ar_valid_o && $stable(ar_o)))
+  `HN_ASSERT(ar_quiet_holds_a,
+             ar_quiet_o && !ctrl_i.fetch_en |-> !alloc_valid && !ar_valid_o && (id_busy_q == '0))
   `HN_ASSERT(ar_burst_limit_a, ar_valid_o |-> (ar_o.len < AxiLenW'(16)))
   `HN_ASSERT(
       ar_id_range_a,

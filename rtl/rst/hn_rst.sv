@@ -40,6 +40,7 @@ module hn_rst
     input logic [         TagW:0]      active_cmds_i,
     input logic [         TagW:0]      page_parked_i,  // of active_cmds_i, waiting for a CQ page
     input logic [    NumIdle-1:0]      idle_i,
+    input logic                        fetch_quiet_i,  // no SQ read can start or is open
     input logic [   NumFatal-1:0]      fatal_i,
     input logic [NumAxiFatal-1:0][1:0] fatal_resp_i,   // AXI response of each AXI source
 
@@ -300,11 +301,14 @@ module hn_rst
   // drops at the write response of the CQ entry. Entries parked for a CQ page
   // stay in it, and the shutdown does not wait for them. After a fatal error
   // no entry is written any more, so the shutdown stops waiting.
+  // Either message waits for the fetch unit to report that no SQ read can
+  // start any more. An abrupt shutdown waits for nothing else, so commands
+  // already fetched may still be dispatched after it.
   logic shn_start;
   logic cmds_done;
 
-  assign cmds_done = fatal_q ||
-      ((quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == page_parked_i));
+  assign cmds_done = fetch_quiet_i && (shut_abrupt_q || fatal_q ||
+      ((quiet_q == '0) && idle_i[IdleFetch] && (active_cmds_i == page_parked_i)));
 
   assign shn_start = (shn_prev_q == ShnNone) &&
       ((cc_i.shn == ShnNormal) || (cc_i.shn == ShnAbrupt)) && !shut_seen_q;
@@ -313,7 +317,7 @@ module hn_rst
     sh_d = sh_q;
     unique case (sh_q)
       ShIdle: begin
-        if (shn_start && running) sh_d = (cc_i.shn == ShnAbrupt) ? ShSend : ShWaitCmds;
+        if (shn_start && running) sh_d = ShWaitCmds;
       end
       ShWaitCmds: if (cmds_done) sh_d = ShSend;
       ShSend: if (shut_load) sh_d = ShAck;
@@ -475,6 +479,11 @@ module hn_rst
   assign evt_valid_o = evt_valid_q;
   assign evt_o = evt_q;
 
+  logic shut_offered;
+
+  assign shut_offered = ctl_valid_o && shut_seen_q &&
+      ((ctl_o.kind == CtlShutdown) || (ctl_o.kind == CtlShutdownAbrupt));
+
   logic unused_inputs;
   assign unused_inputs = ^{cc_write_i, cc_i, aqa_i, ack_i, sq_rsp_i, cq_rsp_i};
 
@@ -506,6 +515,7 @@ module hn_rst
   `HN_ASSERT(
       shutdown_after_cmds_a,
       running && (sh_q == ShSend) && !shut_abrupt_q && !fatal_q |-> (active_cmds_i == page_parked_i))
+  `HN_ASSERT(shutdown_after_fetch_a, shut_offered |-> fetch_quiet_i)
   `HN_ASSERT(parked_within_active_a, page_parked_i <= active_cmds_i)
   `HN_COVER(shutdown_past_parked_c, (sh_q == ShWaitCmds) && cmds_done && (page_parked_i != '0))
   `HN_COVER(shutdown_done_c, (sh_q == ShAck) && ack_shut)

@@ -63,6 +63,8 @@ module tb_hn_fetch;
   logic probe_busy;
   logic fatal;
   logic idle;
+  logic ar_quiet;
+  int n_quiet_wait = 0;
 
   hn_fetch dut (
       .clk_i          (clk),
@@ -115,6 +117,7 @@ module tb_hn_fetch;
       .probe_qid_i    (probe_qid),
       .probe_busy_o   (probe_busy),
       .fatal_o        (fatal),
+      .ar_quiet_o     (ar_quiet),
       .idle_o         (idle)
   );
 
@@ -1266,6 +1269,49 @@ module tb_hn_fetch;
     if (n_disp_adm == adm_before) fail("admin commands stopped behind a stalled FTL");
     quiesce("FTL stall");
 
+    // fetch_en dropped in mid-traffic: the AR quiet flag rises once every read
+    // already claimed has returned, and no AR follows it while fetch_en is low
+    if (ar_quiet) fail("AR quiet flag set while fetch_en is high");
+    traffic(3000);
+
+    // The pick model follows pick_ready, so fetch_en drops with no pick held.
+    // Reads and claims already made are still in flight, and picks are offered
+    // again while fetch_en is low.
+    traffic_on = 0;
+    while (pick_valid || pick_taken_q) @(negedge clk);
+    ctrl.fetch_en = 1'b0;
+    traffic_on = 1;
+    begin
+      int n;
+      n = 0;
+      while (!ar_quiet) begin
+        @(negedge clk);
+        n++;
+        if (n > 5000) begin
+          fail("AR quiet flag not set after fetch_en dropped");
+          break;
+        end
+      end
+      n_quiet_wait = n;
+    end
+    repeat (1000) begin
+      @(negedge clk);
+      if (pick_ready) fail("pick taken while fetch_en is low");
+      if (!ar_quiet) fail("AR quiet flag dropped while fetch_en is low");
+      if (ar_valid) fail("AR offered after the AR quiet flag");
+      if (reads.size() != 0) fail("read open after the AR quiet flag");
+    end
+    // fetch_en returns only after a controller reset
+    traffic_on = 0;
+    host_on = 0;
+    controller_reset();
+    if (!ar_quiet) fail("AR quiet flag dropped by the controller reset");
+    ctrl.fetch_en = 1'b1;
+    repeat (2) @(negedge clk);
+    if (ar_quiet) fail("AR quiet flag kept after fetch_en returned");
+    traffic(3000);
+    quiesce("fetch_en dropped in mid-traffic");
+
     // 128-byte entries, for queues created while CC.IOSQES is 7
     ctrl.iosqes = SqesMax;
     controller_reset();
@@ -1330,6 +1376,7 @@ module tb_hn_fetch;
     $display(
         "tb_hn_fetch: %0d entries dispatched (%0d admin, %0d completed at release, %0d deleting)",
         n_disp, n_disp_adm, n_cpl, n_deleting);
+    $display("tb_hn_fetch: AR quiet %0d cycles after fetch_en dropped in traffic", n_quiet_wait);
     $display(
         "tb_hn_fetch: %0d unclaims, %0d unreserves, %0d refused picks, %0d wide reads, %0d fatal",
         n_unclaim, n_unreserve, n_refused, n_wide, n_fatal);

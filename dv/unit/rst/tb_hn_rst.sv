@@ -50,6 +50,7 @@ module tb_hn_rst;
   logic [TagW:0] active_cmds = '0;
   logic [TagW:0] page_parked = '0;
   logic [NumIdle-1:0] idle = '1;
+  logic fetch_quiet = 1'b1;
   logic [NumFatal-1:0] fatal = '0;
   logic [NumAxiFatal-1:0][1:0] fatal_resp = '0;
   logic evt_valid;
@@ -86,6 +87,7 @@ module tb_hn_rst;
       .active_cmds_i (active_cmds),
       .page_parked_i (page_parked),
       .idle_i        (idle),
+      .fetch_quiet_i (fetch_quiet),
       .fatal_i       (fatal),
       .fatal_resp_i  (fatal_resp),
       .evt_valid_o   (evt_valid),
@@ -123,6 +125,7 @@ module tb_hn_rst;
   int unsigned ack_wait = 0;
   hn_ctl_kind_e ack_kind = CtlFlushAll;
   longint unsigned shutdown_cycle = 0;
+  hn_ctl_kind_e shutdown_kind = CtlShutdown;
 
   always @(posedge clk) begin
     ack_valid  <= 1'b0;
@@ -133,6 +136,7 @@ module tb_hn_rst;
       else begin
         shutdowns++;
         shutdown_cycle = cycle;
+        shutdown_kind = ctl.kind;
       end
       ack_kind = ctl.kind;
       ack_wait = 6;
@@ -439,6 +443,50 @@ module tb_hn_rst;
     if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages after a fatal error", shutdowns));
     if (csts.shst !== ShstComplete) fail("SHST not complete after a fatal error");
     active_cmds <= 0;
+    cc.shn = ShnNone;
+    clear_enable();
+
+    // A normal shutdown with every command done still waits for fetch to report
+    // that no SQ read can start
+    shutdowns = 0;
+    enable();
+    fetch_quiet <= 1'b0;
+    cc.shn = ShnNormal;
+    repeat (30) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdown offered before fetch reported AR quiet");
+    fetch_quiet <= 1'b1;
+    repeat (20) @(posedge clk);
+    if (shutdowns != 1) fail($sformatf("%0d CtlShutdown messages after AR quiet", shutdowns));
+    cc.shn = ShnNone;
+    clear_enable();
+
+    // Abrupt shutdown: CtlShutdownAbrupt waits for AR quiet and for nothing else
+    shutdowns = 0;
+    enable();
+    fetch_quiet <= 1'b0;
+    idle[IdleFetch] <= 1'b0;
+    active_cmds <= 3;
+    cc.shn = ShnAbrupt;
+    repeat (4) @(posedge clk);
+    if (csts.shst !== ShstOccuring) fail($sformatf("SHST %b after SHN 10b", csts.shst));
+    if (ctrl.fetch_en !== 1'b0) fail("fetch_en kept during the abrupt shutdown");
+    repeat (30) @(posedge clk);
+    if (shutdowns != 0) fail("CtlShutdownAbrupt offered before fetch reported AR quiet");
+    begin
+      longint unsigned quiet_cycle;
+      quiet_cycle = cycle;
+      fetch_quiet <= 1'b1;
+      repeat (20) @(posedge clk);
+      if (shutdowns != 1) fail($sformatf("%0d abrupt shutdown messages after AR quiet", shutdowns));
+      else begin
+        if (shutdown_kind != CtlShutdownAbrupt) fail($sformatf("shutdown message %s for SHN 10b", shutdown_kind.name()));
+        if (shutdown_cycle <= quiet_cycle) fail("CtlShutdownAbrupt offered before AR quiet");
+        if (shutdown_cycle > quiet_cycle + 8) fail("CtlShutdownAbrupt more than 8 cycles after AR quiet");
+      end
+    end
+    if (csts.shst !== ShstComplete) fail("SHST not complete after the abrupt shutdown ACK");
+    active_cmds <= 0;
+    idle[IdleFetch] <= 1'b1;
     cc.shn = ShnNone;
     clear_enable();
 

@@ -242,7 +242,6 @@ Each line is a listed known issue or a part not built, with its reason.
 - The tracker proof takes one rule the specification lacks: a tag is freed only once every `be_done` of it has been taken, also the `be_done` of a DATA request with a stale generation. Its other rule, that a controller reset clears the tables only once every `be_done` has been taken, is step 4 of the controller reset. Under these rules every tracker property, progress included, is proved without a bound in five induction groups. The progress bound of 3 cycles leaves out the cycles of a controller reset and of the initializer pass after it, for which the specification gives no bound (see `doc/formal.rst`).
 - An FTL that holds back `be_done` holds the controller reset before its table clear (step 4 in `doc/interface.rst`). The tracker keeps its queued `be_done` results across the clear and matches them by their 4-bit generation alone, so a result left over from before the reset could count down the DATA of a later command of its tag once the generation came round again. The flush-all therefore waits for the tracker's results and the clear also waits for those of the backend interface. `unit_rst` checks both waits. No row of `dv/tests.list` holds `be_done` across a controller reset at the top level, and a run of the block that did so (not in the list) showed the reset waiting before the flush-all until `be_done` was taken.
 - `top_be_done_reset_boot` and `top_be_done_reset_enterprise` fail. While the FTL holds a `be_done` offer, a controller reset offers no `CtlFlushAll`, raises no firmware reset event and keeps CSTS.RDY at 1 for 30,000 cycles, although no step of the controller reset in the specification waits for `be_done`. Once the `be_done` is taken the reset ends about 550 cycles (boot) or 2,100 cycles (enterprise) later. The test then releases it and runs the rest, which passes, so the case of every tag being handed out 17 times while that `be_done` stays held across the reset cannot be reached.
-- `top_shutdown_abrupt_enterprise_s101` and `top_shutdown_abrupt_enterprise_s109` fail. On seed 101 a fetch AR is first offered in the cycle that `CtlShutdownAbrupt` is taken (five cycles after the SHN write) and accepted two cycles later. On seed 109 a fetch AR is first offered three cycles after the message is taken (nine cycles after the SHN write). The specification says that fetching stops and the message is offered at once, and the test allows no fetch after the message.
 - `top_delete_sq_load_boot_s103` and `top_delete_sq_load_enterprise_s110` fail because of the test. It issues Delete I/O SQ while its traffic still writes that SQ, and allows Command Aborted due to SQ Deletion only for commands submitted before the Delete, so a later command fetched before the flush ends with a status the specification allows and the test does not.
 - The completion engine is proved against the CQ pipe's contract by bounded model checking only, in three groups to depths 12, 12 and 15, with CQ sizes fixed at 2 to 4 entries, entry fields narrowed and memories starting at zero. These depths reach the first refused post and one wrap of a CQ, but not two wraps of a 2-entry CQ, a wake-up, a controller reset or the engine's progress bound of 48 cycles, which its testbench checks in simulation only. The invariants an induction proof of the engine needs are not written.
 - `hn_mport` has the lowest coverage of the units (88.2% of lines, 80.0% of branch arms in `make coverage`).
