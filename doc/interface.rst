@@ -1822,8 +1822,8 @@ once. CSTS.ST is always 0.
   them) and entries waiting for a PRP-list CQ page are not waited for. A
   command counts as complete when the write response of its CQ entry has
   returned. Then ``CtlShutdown`` is offered, and its ACK sets SHST to 10b.
-  After a fatal error no CQ entry is written, so ``CtlShutdown`` is then
-  offered without waiting.
+  After a fatal error no CQ entry is written, so ``CtlShutdown`` then does
+  not wait for commands.
 - Abrupt (10b): fetching stops and ``CtlShutdownAbrupt`` is offered at once.
   Its ACK sets SHST to 10b.
 
