@@ -1822,10 +1822,17 @@ once. CSTS.ST is always 0.
   them) and entries waiting for a PRP-list CQ page are not waited for. A
   command counts as complete when the write response of its CQ entry has
   returned. Then ``CtlShutdown`` is offered, and its ACK sets SHST to 10b.
-  After a fatal error no CQ entry is written, so ``CtlShutdown`` is then
-  offered without waiting.
+  After a fatal error no CQ entry is written, so ``CtlShutdown`` then does
+  not wait for commands.
 - Abrupt (10b): fetching stops and ``CtlShutdownAbrupt`` is offered at once.
   Its ACK sets SHST to 10b.
+
+Fetching has stopped when no SQ read AR can be offered on the host memory
+port any more and every SQ read already taken by that port has returned its
+last beat. Either shutdown message is offered only after that point, so no
+SQ read AR is offered from the cycle the message is first offered until the
+next controller reset. An abrupt shutdown waits for nothing else, and commands
+fetched before it may still be dispatched after the message.
 
 Completions, MSI-X messages, doorbells and DATA requests keep working during
 and after a shutdown. Fetching resumes only after a controller reset and a
