@@ -896,9 +896,6 @@ The full list of lines and branch arms is written to ``holes.txt`` in the
 build folder. No line or branch is excluded. These covergroup bins are
 excluded, each with its reason in ``dv/coverage_waivers.txt``:
 
-- ``cg_cq_entry.cp_status.abort_sq_deleted``: in ``delete_sq_load`` and
-  ``delete_sq_held`` the queue in front of ``be_cmd`` takes every fetched
-  command of the deleted SQ before the flush (see the README's known issues).
 - ``cg_fetch.x_count_end.eight_x_queue_end``: no test rings eight entries at
   once while the fetch pointer is eight slots before the end of the queue. A
   directed test is still to be written.
@@ -1028,8 +1025,7 @@ a time and ran the tests on it (boot build, seed 1).
      - ``smoke``, ``rand_mix``, ``qwrap``, ``cq_full``, ``axi_err``,
        ``admin_checks`` (address guard, read data)
    * - Command Aborted due to SQ Deletion replaced by Command Abort Requested
-     - ``delete_sq_window`` (``delete_sq_load`` never finds a command between
-       fetch and dispatch at the deleting mark)
+     - ``delete_sq_window``
 
 Seed sweep
 ----------
