@@ -233,6 +233,8 @@ Most of the routing violations are spacing violations on M4 against fixed shapes
 Each line is a listed known issue or a part not built, with its reason.
 
 - Timing misses 533 MHz before layout. `make synth` on the final RTL gives -74 ps (boot), -114 ps (enterprise at 64 queue pairs) and -143 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The misses left are mostly in stage B and C of the two queue context pipes, where the RAM word, the forward select and the pointer sums share one cycle, and in the fetch, backend interface, interrupt and completion units by up to 105 ps. This is after three rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
+- `make synth` was not run on the last RTL changes: a post of the completion engine waits while an older post of its CQ is in the CQ pipe (one AND-OR of ring flops into the post advance), the fetch unit's quiet flag and the shutdown order in the reset controller. The timing figures above are from the RTL before them.
+- The completion engine keeps at most one post of each CQ in the CQ pipe, and posts leave the ring in order, so a post waiting for the answer to an older post of its CQ also holds back posts of other CQs behind it. The sequential write run went from 99.6% to 99.5% of the read port and the random read run stayed at 129.0 cycles per command, and no other measured target moved.
 - The synthesis tool's own estimate of the layout meets the clock in its final runs by a few picoseconds, and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
 - Neither layout has reached GDS, after two attempts at the boot build and one at the enterprise build at 64 queue pairs (see the layout results). Detailed routing leaves thousands of spacing violations at the pins of the `fakeregfile_128x64` macros (4,659 at best in the boot build), so timing after routing and the unrouted net count are not measured, there is no routed netlist to check for equivalence, and no release is named. Setup and hold meet at both corners after global routing in the boot build. In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, at the inputs of the tracker's register file macros. The layouts ran on the RTL at the start of the last round of RTL fixes, so they do not have its timing, reset and Abort changes.
