@@ -581,8 +581,8 @@ The rest of the environment obeys these rules:
        cycle of a clear (both assumed by the CQ pipe proof).
      - induction (5)
    * - ``post_order_a``
-     - A completion taken while earlier ones of its CQ wait after a refusal is
-       granted only after them.
+     - A completion is granted only after every completion of its CQ that the
+       engine took before it (the CQ's slots follow the order of the takes).
      - bounded
    * - ``no_overrun_a``
      - For every CQ, occupied + reserved stays below the size.
@@ -621,13 +621,8 @@ DATA requests (``cpl_data_done_a`` of the tracker proof), and
 ``entry_slot_a`` allows an entry AW only for a completion the engine has
 taken and posted.
 
-Two behaviours of the engine are allowed by the harness on purpose:
+One behaviour of the engine is allowed by the harness on purpose:
 
-- A completion taken before an older one of the same CQ was refused can be
-  granted first, when its post is already in the pipe and a head doorbell is
-  answered between the two post responses. The older one is then posted from
-  the wait list. The specification leaves the order of admin CQ entries free,
-  so ``post_order_a`` only covers completions taken after the refusal.
 - The engine can offer a head read to the SQ pipe in the cycle of a clear, for
   a completion taken before posting stopped, and its answer comes after the
   clear and is dropped. ``clear_quiet_a`` covers the CQ pipe only, and
@@ -766,8 +761,11 @@ doorbell on another CQ and no response to another client. All four use ABC's
 ``bmc3``. A completion that comes back to a 2-entry CQ needs its tag freed
 and taken again, so a second wrap takes 17 steps (``cover_deep`` reaches
 ``wrap_twice_c`` there), and both depths cover it. A refused completion
-granted again from its wait list (``wake_c``) is first reached in step 19,
-so ``deep_post`` covers a wake-up and ``deep_entry`` does not. The full
+granted again from its wait list (``wake_c``) was first reached in step 19,
+so ``deep_post`` covered a wake-up. Since a post waits for the answer to an
+older post of its CQ, the wake-up comes in step 23, beyond both depths. A run
+of ``deep_post`` to 24 steps by hand had reached step 21 after 219 s, with
+each step taking about twice as long as the one before, and was stopped. The full
 environment reaches neither within 12 steps. In a run of ``bmc_post`` to 20
 steps by hand, each step past 12 took several times as long as the one
 before, so the full environment stays at 12.
@@ -781,9 +779,16 @@ depend on the start state. The engine's own assertions are left to the
 simulation in every task.
 
 ``progress_a`` is in no task, because its bound of 48 cycles is longer than
-any depth reached. The cover task reaches a refused post (``park_c``), an
-entry write (``entry_c``) and a granted post that wraps the tail and inverts
-the phase to 0 (``wrap_c``).
+any depth reached. The cover task ``cover_deep`` (depth 25, in the narrowed
+environment, so every trace it finds is one of the full environment too)
+reaches a refused post (``park_c``), an entry write (``entry_c``), a granted
+post that wraps the tail and inverts the phase to 0 (``wrap_c``), a second
+wrap of the 2-entry admin CQ (``wrap_twice_c``) and a completion granted from
+its wait list (``wake_c``). Its depth was 20 and a cover task of the full
+environment at depth 10 reached the first three, until a post began to wait for
+the answer to an older post of its CQ. That moved the first refused post from
+step 8 to step 12 and the wake-up to step 23, and the full-environment cover
+had not ended step 11 after 8 minutes, so it was dropped.
 
 Mutant equivalence
 ------------------
@@ -894,11 +899,16 @@ alone, through a copy of the lists in ``formal/run.sh`` with
 15 to 41 on 8 cores. The 33 entries took 14.5 minutes in all. Every CQ pipe
 task has a limit of 10 minutes in ``make formal``.
 
-The completion engine rows come from its tasks run
-by hand with the same commands, at most two at a time on a shared machine with
-a load average of 15 to 35. Its ``prove_tags`` and ``prove_write`` took 418 s and 278 s in that run
-(463 s and 350 s in an earlier one), near the 8 minutes aimed at, and have
-limits of 15 minutes.
+The completion engine rows come from its tasks run by hand with the same
+commands, three at a time at a load average of about 20, on the final engine.
+An earlier run, at most two at a time on a shared machine with a load average
+of 15 to 35, was on the engine before a post waited for the
+answer to an older post of its CQ. Its ``prove_tags`` and ``prove_write`` took
+418 s and 278 s in that run (463 s and 350 s in an earlier one). On the final
+engine, at three tasks side by side and a load average of about 20, they took
+956 s and 738 s of wall clock (455 s and 302 s of CPU time), and ``deep_post``
+with the stricter ``post_order_a`` took 652 s (270 s of CPU time), so these
+three have limits of 20 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1138,48 +1148,43 @@ limits of 15 minutes.
    * - Completion engine, ``prove_ring``
      - k-induction
      - 3
-     - 57 s
+     - 131 s
      - PASS
    * - Completion engine, ``prove_tags``
      - k-induction
      - 4
-     - 418 s
+     - 956 s
      - PASS
    * - Completion engine, ``prove_write``
      - k-induction
      - 4
-     - 278 s
+     - 738 s
      - PASS
    * - Completion engine, ``bmc_post`` (``post_order_a``)
      - BMC
      - 12
-     - 15 s
+     - 90 s
      - PASS
    * - Completion engine, ``bmc_entry`` (``entry_sqhd_a``)
      - BMC
      - 12
-     - 22 s
+     - 34 s
      - PASS
    * - Completion engine, ``deep_post`` (``post_order_a``, narrowed)
      - BMC
      - 22
-     - 80 s
+     - 652 s
      - PASS
    * - Completion engine, ``deep_entry`` (``entry_sqhd_a``, narrowed)
      - BMC
      - 18
-     - 214 s
+     - 272 s
      - PASS
-   * - Completion engine cover
-     - cover
-     - 10
-     - 29 s
-     - PASS, all 3 reached (steps 7 to 9)
    * - Completion engine ``cover_deep``
      - cover
-     - 20
-     - 198 s
-     - PASS, all 5 reached, ``wrap_twice_c`` in step 17, ``wake_c`` in step 19
+     - 25
+     - 272 s
+     - PASS, all 5 reached: ``wrap_c`` in step 7, ``entry_c`` 9, ``park_c`` 12, ``wrap_twice_c`` 17, ``wake_c`` 23
    * - Completion engine simulation, seeds 1 and 2
      - 102,000 cycles
      -
@@ -1372,8 +1377,8 @@ What the proofs leave out
   2, 2, 3 and 4 entries and narrow the entry fields. ``post_order_a`` and
   ``entry_sqhd_a`` hold to 12 steps in the full environment and to 22 and
   18 steps in the narrowed one, which covers two wraps of the 2-entry admin
-  CQ (and, for ``post_order_a``, a wake-up from the wait list) but no
-  controller reset. That a parked completion is woken and posted once room
+  CQ but neither a wake-up from the wait list (step 23) nor a controller
+  reset. That a parked completion is woken and posted once room
   appears, and the progress bound of 48 cycles, are liveness properties and
   are checked by the simulation only. The SQ pipe's latency
   and answers are assumed, and the entry address the harness hands out

@@ -6,7 +6,6 @@ bmc_post bmc
 bmc_entry bmc
 deep_post deep
 deep_entry deep
-cover
 cover_deep
 
 [options]
@@ -19,17 +18,14 @@ bmc: depth 12
 deep: mode bmc
 deep_post: depth 22
 deep_entry: depth 18
-cover: mode cover
-cover: depth 10
 cover_deep: mode cover
-cover_deep: depth 20
+cover_deep: depth 25
 multiclock off
 
 [engines]
 prove: smtbmc bitwuzla
 bmc: abc bmc3
 deep: abc bmc3
-cover: smtbmc yices
 cover_deep: smtbmc yices
 
 [script]
@@ -40,12 +36,9 @@ bmc_post: read_slang -DHN_FV_CPL_GROUP=1 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_T
 bmc_entry: read_slang -DHN_FV_CPL_GROUP=2 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 deep_post: read_slang -DHN_FV_CPL_GROUP=1 -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 deep_entry: read_slang -DHN_FV_CPL_GROUP=2 -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-cover: read_slang -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 cover_deep: read_slang -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 prep -top hn_fv_cpl
 chformal -assert -remove hn_cpl hn_cpl_wait hn_fifo hn_ram_1r1w hn_rr_pick
-cover: chformal -assert -remove
-cover: opt_clean
 cover_deep: chformal -assert -remove
 cover_deep: opt_clean
 setundef -init -zero

@@ -494,8 +494,7 @@ module hn_fv_cpl
         refused_q[req.tag] <= 1'b0;
         for (int u = 0; u < NumTags; u++) older_q[u][req.tag] <= 1'b0;
         for (int u = 0; u < NumTags; u++) begin
-          older_q[req.tag][u] <= (state_q[u] == TagTaken) && refused_q[u] &&
-              (req_q[u].cqid == req.cqid);
+          older_q[req.tag][u] <= (state_q[u] == TagTaken) && (req_q[u].cqid == req.cqid);
         end
       end
 

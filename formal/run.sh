@@ -52,14 +52,13 @@ proofs=(
   "hn_eq_sgl m09 $BUILD/eq 300"
   "hn_eq_sgl m12 $BUILD/eq 600"
   "hn_fv_cpl prove_ring $here 480"
-  "hn_fv_cpl prove_tags $here 900"
-  "hn_fv_cpl prove_write $here 900"
+  "hn_fv_cpl prove_tags $here 1200"
+  "hn_fv_cpl prove_write $here 1200"
   "hn_fv_cpl bmc_post $here 480"
   "hn_fv_cpl bmc_entry $here 480"
-  "hn_fv_cpl deep_post $here 480"
+  "hn_fv_cpl deep_post $here 1200"
   "hn_fv_cpl deep_entry $here 600"
-  "hn_fv_cpl cover $here 480"
-  "hn_fv_cpl cover_deep $here 600"
+  "hn_fv_cpl cover_deep $here 900"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
