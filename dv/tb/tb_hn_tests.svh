@@ -590,9 +590,12 @@
   // ---------------------------------------------------------------------------
   // DELETE SQ UNDER LOAD
   // ---------------------------------------------------------------------------
+  // Written by the forked watcher, so at module scope (see SQ deleted with fetched commands held)
+  tb_cmd delete_cmds[int];  // SQ 1 commands by CID
+  int unsigned delete_takes[int];  // be_cmd takes of SQ 1 by CID
+
   task automatic t_delete_sq_load();
-    tb_cmd c, sq1[int];
-    int unsigned sq1_taken[int];
+    tb_cmd c;
     longint unsigned issue_cycle, flush_cycle;
     int unsigned late, aborted, taken_after_issue;
     bit watch, flushed;
@@ -611,8 +614,8 @@
       while (watch) begin
         @(posedge clk_i);
         foreach (outstanding[k])
-          if (outstanding[k].sqid == 1 && outstanding[k].kind == KindIo && !sq1.exists(outstanding[k].cid)) begin
-            sq1[outstanding[k].cid] = outstanding[k];
+          if (outstanding[k].sqid == 1 && outstanding[k].kind == KindIo && !delete_cmds.exists(outstanding[k].cid)) begin
+            delete_cmds[outstanding[k].cid] = outstanding[k];
 
             // Submitted after the Delete was issued, so it may still be claimed before the deleting mark
             if (outstanding[k].submit_cycle >= issue_cycle)
@@ -621,10 +624,10 @@
         if (be_cmd_valid && be_cmd_ready && be_cmd.sqid == 1) begin
           int cid;
           cid = be_cmd.sqe[31:16];
-          sq1_taken[cid] = sq1_taken.exists(cid) ? sq1_taken[cid] + 1 : 1;
-          if (flushed && sq1.exists(cid) && sq1[cid].fetch_cycle >= flush_cycle)
+          delete_takes[cid] = delete_takes.exists(cid) ? delete_takes[cid] + 1 : 1;
+          if (flushed && delete_cmds.exists(cid) && delete_cmds[cid].fetch_cycle >= flush_cycle)
             fail($sformatf("SQ 1 CID %0d fetched at %0d, after CtlFlushSq at %0d, taken on be_cmd", cid,
-                           sq1[cid].fetch_cycle, flush_cycle));
+                           delete_cmds[cid].fetch_cycle, flush_cycle));
         end
         if (be_ctl_valid && be_ctl_ready && be_ctl.kind == CtlFlushSq && be_ctl.sqid == 1 && !flushed) begin
           flushed = 1;
@@ -664,31 +667,31 @@
     late = 0;
     aborted = 0;
     taken_after_issue = 0;
-    foreach (sq1[cid]) begin
+    foreach (delete_cmds[cid]) begin
       int unsigned n;
       bit sq_deleted;
-      if (!sq1[cid].fetched) continue;
-      n = sq1_taken.exists(cid) ? sq1_taken[cid] : 0;
-      sq_deleted = sq1[cid].status == st(SctGeneric, ScAbortSqDeleted);
-      if (!sq1[cid].done) fail($sformatf("SQ 1 CID %0d fetched and not completed", cid));
+      if (!delete_cmds[cid].fetched) continue;
+      n = delete_takes.exists(cid) ? delete_takes[cid] : 0;
+      sq_deleted = delete_cmds[cid].status == st(SctGeneric, ScAbortSqDeleted);
+      if (!delete_cmds[cid].done) fail($sformatf("SQ 1 CID %0d fetched and not completed", cid));
       if (n > 1) fail($sformatf("SQ 1 CID %0d taken %0d times on be_cmd", cid, n));
       if (n != 0 && sq_deleted) fail($sformatf("SQ 1 CID %0d taken on be_cmd completed with 0h/08h", cid));
-      if (n == 0 && sq1[cid].done && !sq_deleted)
-        fail($sformatf("SQ 1 CID %0d not taken on be_cmd completed with %s", cid, st_str(sq1[cid].status)));
-      if (flushed && sq1[cid].fetch_cycle >= flush_cycle) begin
+      if (n == 0 && delete_cmds[cid].done && !sq_deleted)
+        fail($sformatf("SQ 1 CID %0d not taken on be_cmd completed with %s", cid, st_str(delete_cmds[cid].status)));
+      if (flushed && delete_cmds[cid].fetch_cycle >= flush_cycle) begin
         late++;
         if (!sq_deleted)
           fail($sformatf("SQ 1 CID %0d fetched at %0d, after CtlFlushSq at %0d, completed with %s", cid,
-                         sq1[cid].fetch_cycle, flush_cycle, st_str(sq1[cid].status)));
+                         delete_cmds[cid].fetch_cycle, flush_cycle, st_str(delete_cmds[cid].status)));
       end
       if (sq_deleted) aborted++;
-      if (n != 0 && sq1[cid].submit_cycle >= issue_cycle) taken_after_issue++;
-      if (sq1[cid].posted && sq1[cid].post_cycle >= c.post_cycle)
+      if (n != 0 && delete_cmds[cid].submit_cycle >= issue_cycle) taken_after_issue++;
+      if (delete_cmds[cid].posted && delete_cmds[cid].post_cycle >= c.post_cycle)
         fail($sformatf("SQ 1 CID %0d entry at %0d, not before the Delete SQ 1 entry at %0d", cid,
-                       sq1[cid].post_cycle, c.post_cycle));
+                       delete_cmds[cid].post_cycle, c.post_cycle));
     end
     note($sformatf({"SQ 1: %0d commands, %0d aborted by the deletion, %0d fetched after CtlFlushSq, %0d submitted ",
-                    "after the Delete taken by the FTL"}, sq1.size(), aborted, late, taken_after_issue));
+                    "after the Delete taken by the FTL"}, delete_cmds.size(), aborted, late, taken_after_issue));
 
     delete_sq(2, c);
     expect_status(c, StOk, "Delete SQ 2");
