@@ -883,15 +883,21 @@ entries written after one.
 Results
 -------
 
-The figures come from the ``make formal`` run of the last CI run on the final
-RTL, in a clean clone on an 8-core machine, with ``FORMAL_JOBS=8`` and no other
-job running, except the tracker, CQ pipe and completion engine rows. The tracker rows come from a copy of
-``formal/run.sh`` that held only the tracker entries, with the same limits and
-``FORMAL_JOBS=3``, while other jobs kept the load average of the machine
-between 18 and 22. It took 6 minutes 11 s.
-Run times are wall-clock. Every tracker task has a limit of 10 minutes, except ``bmc`` and
-``prove_count``, which took up to 403 s and 373 s at a load average above 30
-and have 15 minutes.
+In the final CI run ``make formal`` ran beside the simulation targets with
+three entries at a time (``FORMAL_JOBS=3``) and passed all 55 of them (49
+proof tasks and the six simulation seeds). The longest were the completion
+engine's ``prove_tags`` (733 s), ``prove_write`` (594 s) and ``deep_post``
+(587 s), then its ``cover_deep`` (251 s) and the CQ pipe's ``ent_prove_b``
+(166 s). Every tracker task ended within 112 s and every CQ pipe group within
+166 s.
+
+The table below gives the run times of the hand runs described with each
+proof, which loaded the machine differently, so they are a guide only. The
+tracker rows come from a copy of ``formal/run.sh`` that held only the tracker
+entries, with the same limits and ``FORMAL_JOBS=3``, at a load average between
+18 and 22 (6 minutes 11 s in all). Every tracker task has a limit of 10
+minutes, except ``bmc`` and ``prove_count``, which took up to 403 s and 373 s
+at a load average above 30 and have 15 minutes.
 
 The CQ pipe rows come from a later run of the CQ pipe tasks and testbench
 alone, through a copy of the lists in ``formal/run.sh`` with

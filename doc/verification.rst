@@ -762,14 +762,13 @@ before the handshake, so the models have not yet updated their state for it.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` on the final RTL, in a clean clone on eight
-cores that ran nothing else but the other CI targets, took 1,446 s. Every run
-ended, with 122 passed and 0 failed (``fv_trk_offer_reset`` fails as a listed
-known issue). It gave 99.1% of lines (5,267 of 5,317) and 97.3% of branch arms
-(2,339 of 2,403), and 87 of the 91 covergroup bins hit with the other four
-waived. ``mport`` is lowest (88.2% of lines, 80.0% of branch arms), then
-``rst`` (92.2% of branch arms) and ``qctx`` (95.6% of branch arms). The
-Verilator run of ``top_sq_sleep_enterprise`` alone takes 664 s.
+The last run of ``make coverage`` on the final RTL, in the final CI run in a
+clean clone on eight cores (five of them for the simulation targets), took
+2,527 s. Every run ended, with 132 passed and 0 failed. It gave 99.0% of lines
+(5,280 of 5,331) and 97.3% of branch arms (2,343 of 2,407), and 87 of the 91
+covergroup bins hit with the other four waived. ``mport`` is lowest (88.2% of
+lines, 80.0% of branch arms). The Verilator run of ``top_sq_sleep_enterprise``
+alone took 800 s there.
 
 An earlier run on the integrated RTL (before the wraps of the 65,536-entry
 queues were left out and the random read run shortened to 500 commands) took

@@ -124,8 +124,8 @@ The targets are the requirements' figures.
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.5%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 99.1% of lines, 97.3% of branch arms, 87 of 91 covergroup bins hit and 4 waived (every run of the coverage list ended, in 1,446 s on eight cores; see `doc/verification.rst`) | `make coverage` |
-| CI wall time on eight cores | half an hour | not measured since the schedule changed (see the CI run time below). The last run before it took 5,651 s | `.ci/run` |
+| Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s in the final CI run (see `doc/verification.rst`) | `make coverage` |
+| CI wall time on eight cores | half an hour | 3,034 s, 388 passed and 0 failed (missed, see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -74 ps, enterprise at 64 queue pairs -114 ps, enterprise at 512 queue pairs -143 ps (missed) | `make synth` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
@@ -140,21 +140,7 @@ Slacks are before layout, with ideal clocks, wires estimated by fan-out and the 
 
 ### CI run time
 
-The last CI run before the present schedule took 5,651 s: lint and elaboration about 100 s, `make test` 385 s, `make coverage` 1,383 s (`top_sq_sleep_enterprise` alone 664 s), `make formal` about 3,650 s with one proof stopped at its 3,600 s limit, and `make mutants` 137 s, one after another. We have not run `.ci/run` since. The figures below come from single builds and runs of the commands that the targets run, on the eight-core machine while other jobs loaded it, so the CPU time is the better guide and the load average is given with each.
-
-| Step | Measured | Load average | Make target |
-|---|---|---|---|
-| Coverage build of the enterprise top level at `-O0`, three compile jobs on three grouped sources (the setting before) | 596 s, 685 s of CPU time | 1 rising to 37 | `make coverage` (build of `dv/vlt_run.sh`) |
-| The same build on ungrouped sources (one per generated file), three compile jobs | 524 s, 966 s of CPU time | 21 falling to 18 | `make coverage` (build of `dv/vlt_run.sh`) |
-| `top_smoke_enterprise` on that build (3,839 cycles) | 12.9 s of CPU time | 35 | `make coverage` (run of `dv/vlt_run.sh`) |
-| One 4.0 MB testbench source of that build, compiled alone | 58 s of CPU time at `-O0`, over 353 s at `-O1` (stopped there) | 30 to 34 | `make coverage` (compile command of the build) |
-| One 1.6 MB testbench source of that build, compiled alone | 20.5 s of CPU time at `-O0`, 41.7 s at `-Og`, 82 s at `-O1` | 30 to 36 | `make coverage` (compile command of the build) |
-| Coverage build of the enterprise top level at `-Og`, two compile jobs on ungrouped sources (stopped) | stopped after 14 minutes, its two largest testbench sources (9.6 MB and 6.9 MB) at over 404 s of CPU time each and unfinished | 19 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
-| Coverage build of `unit_arb_ent`, one compile job on ungrouped sources | 184 s of CPU time at `-O0`, 187 s at `-Og`, 248 s at `-O1` | 20 to 34 | `make coverage` (build of `dv/vlt_run.sh`) |
-| `unit_arb_ent` on those builds | 345 s of CPU time at `-O0`, 99 s at `-Og`, 68 s at `-O1`, with identical coverage files | 20 to 28 | `make coverage` (run of `dv/vlt_run.sh`) |
-| Longest tests in the simulator (CPU time) | `top_perf_rand_read_enterprise` 200 s, `top_qwrap_max_enterprise` 82 s, `top_rand_mix_enterprise_macro` 73 s, `top_sq_sleep_enterprise` 60 s, `top_perf_seq_write_enterprise_macro` 56 s, `top_rand_mix_enterprise` 47 s, `top_reset_traffic_enterprise` 46 s, `top_smoke_enterprise` 13 s. Of the unit tests on flop arrays, `unit_arb_ent` 24 s and `unit_qctx_ent` 15 s, every other one under 5 s | 20 to 35 | `make test` (run of `dv/run_tests.sh`) |
-
-From these figures the unit and proof harness builds of `make coverage` are compiled at `-Og`, which cost no more compile time than `-O0` on `unit_arb_ent` and ran it 3.5 times as fast. A list of `unit_rst`, `unit_rst_ent` and `fv_cpl_sim` gave the same line and branch counts at `-Og` as at `-O0` (533 of 544 lines, 305 of 328 arms), and `fv_cpl_sim` ran in 1 s instead of 7 s (load average about 30). The builds keep the sources grouped into one file per compile job, as Verilator does by default, because the ungrouped top-level build took 41% more CPU time for about the same wall time. The top-level builds stay at `-O0`. `-O1` took over six times the compile time of `-O0` on a 4.0 MB testbench source and `-Og` twice the time on a 1.6 MB one, and in a top-level build at `-Og` the two largest sources had each taken over 400 s of CPU time when we stopped it. The enterprise build, which the longest run waits for, would therefore start its runs several minutes later. Whether their faster runs repay that at the top level is not measured. The wall time of the whole CI run with the proofs beside the simulation targets is not measured, and it depends on how long the proofs take once each closes within its limit.
+The final CI run took 3,034 s on eight cores, against the half hour aimed at. Lint and elaboration run first, side by side. `make test` took 484 s on five cores (169 passed, 0 failed). `make coverage` took 2,527 s, most of it behind the two top-level builds (about 500 s each at `-O0`) and the long top-level runs, which end last. `make mutants` took 392 s beside them on one core, and `make formal` took 1,461 s on the other three cores (55 passed, 0 failed). The run before the present schedule took 5,651 s with the targets one after another and the old proofs. The unit and proof harness builds of `make coverage` are compiled at `-Og`, which ran `unit_arb_ent` 3.5 times as fast as `-O0` for the same compile time, and the top-level builds stay at `-O0`, because `-O1` took over six times as long to compile on one large testbench source. Once the proofs end, their three cores sit idle while the coverage runs finish. In that run the three newest enterprise tests were not yet in `dv/long_tests.txt`, so they started last and ended last (about 700 s each in Verilator). They now start with the other long runs.
 
 ## Layout
 
@@ -250,4 +236,5 @@ Each line is a listed known issue or a part not built, with its reason.
 - The controller never ends an Abort's target that was fetched and not yet taken by the FTL with Command Abort Requested. It lets the command reach the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
 - The flush-all of a controller reset now waits for every host request already issued to be answered, so a host that never answers stalls the reset before the flush-all rather than after it.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 52,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
+- CI misses the half hour it aims at: the final run of `.ci/run` took 3,034 s on eight cores, with `make coverage` (2,527 s on five cores) as the long pole. Its top-level builds compile at `-O0` for about 500 s each and its top-level runs take up to 15 times as long as in the simulator.
 - Of the 30 mutants of `make mutants`, two survive and are waived (m19, m23), which is the limit of two waivers. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
