@@ -808,6 +808,23 @@ module tb_hn_cpl;
     repeat (n) @(posedge clk);
   endtask
 
+  // Offers a successful completion of tag t for one queue pair, with the tag in DW0
+  task automatic offer_success(int t, int qid, logic [15:0] cid, logic counted);
+    hn_cpl_req_t nr;
+    nr = '0;
+    nr.tag = TagW'(t);
+    nr.sqid = QidW'(qid);
+    nr.cqid = QidW'(qid);
+    nr.cid = cid;
+    nr.status = hn_status(SctGeneric, ScSuccess);
+    nr.dw0 = 32'(t);
+    nr.dw1 = 32'h0;
+    nr.counted = counted;
+    req <= nr;
+    req_valid <= 1'b1;
+    tags[t].busy = 1'b1;
+  endtask
+
   task automatic controller_reset();
     // an offer still waiting on req stays up across the clear and is taken later
     traffic_on = 1'b0;
@@ -1004,21 +1021,11 @@ module tb_hn_cpl;
       written_before = entries_written;
       want = 0;
       for (int t = 0; t < 6; t++) begin
-        hn_cpl_req_t nr;
+        logic counted;
         while (req_valid) @(posedge clk);
-        nr = '0;
-        nr.tag = TagW'(t);
-        nr.sqid = 1;
-        nr.cqid = 1;
-        nr.cid = 16'(16'h2000 + t);
-        nr.status = hn_status(SctGeneric, ScSuccess);
-        nr.dw0 = 32'(t);
-        nr.dw1 = 32'h0;
-        nr.counted = (t % 3) != 1;
-        if (nr.counted && Enterprise) want++;
-        req <= nr;
-        req_valid <= 1'b1;
-        tags[t].busy = 1'b1;
+        counted = (t % 3) != 1;
+        if (counted && Enterprise) want++;
+        offer_success(t, 1, 16'(16'h2000 + t), counted);
         @(posedge clk);
       end
       while (req_valid) @(posedge clk);
@@ -1064,20 +1071,8 @@ module tb_hn_cpl;
       event_value = 0;
       event_after_tag = 0;
       for (int t = 0; t < 2; t++) begin
-        hn_cpl_req_t nr;
         while (req_valid) @(posedge clk);
-        nr = '0;
-        nr.tag = TagW'(t);
-        nr.sqid = 1;
-        nr.cqid = 1;
-        nr.cid = 16'(16'h3000 + t);
-        nr.status = hn_status(SctGeneric, ScSuccess);
-        nr.dw0 = 32'(t);
-        nr.dw1 = 32'h0;
-        nr.counted = 1'b1;
-        req <= nr;
-        req_valid <= 1'b1;
-        tags[t].busy = 1'b1;
+        offer_success(t, 1, 16'(16'h3000 + t), 1'b1);
         @(posedge clk);
       end
       drain_all();
@@ -1095,7 +1090,6 @@ module tb_hn_cpl;
     // go to tags 2, 0 and 1 in that order.
     begin
       int n;
-      hn_cpl_req_t nr;
       config_cqs(1'b1);
       cqs[2].size = 2;
       cq_lat = 5;
@@ -1122,18 +1116,7 @@ module tb_hn_cpl;
           event_value = 1;
           event_after_tag = 0;
         end
-        nr = '0;
-        nr.tag = TagW'(t);
-        nr.sqid = 2;
-        nr.cqid = 2;
-        nr.cid = 16'(16'h4000 + t);
-        nr.status = hn_status(SctGeneric, ScSuccess);
-        nr.dw0 = 32'(t);
-        nr.dw1 = 32'h0;
-        nr.counted = 1'b0;
-        req <= nr;
-        req_valid <= 1'b1;
-        tags[t].busy = 1'b1;
+        offer_success(t, 2, 16'(16'h4000 + t), 1'b0);
         @(posedge clk);
       end
       wait_cycles(100);
