@@ -154,6 +154,7 @@ module hn_trk
   logic evt_push;
   hn_event_t evt_d;
   logic out_empty;
+  logic uncounted;
   logic sent_valid;
   logic sent_pop;
   hn_tag_t sent_tag;
@@ -172,6 +173,7 @@ module hn_trk
       .cpl_room_o      (cpl_room),
       .evt_room_o      (evt_room),
       .empty_o         (out_empty),
+      .uncounted_o     (uncounted),
       .xfer_push_i     (xfer_push),
       .xfer_push_data_i(xfer_d),
       .done_push_i     (done_push),
@@ -222,6 +224,8 @@ module hn_trk
       .cpl_room_i      (cpl_room),
       .evt_room_i      (evt_room),
       .abort_busy_i    (abort_busy),
+      .uncounted_i     (uncounted),
+      .data_held_i     (s1_xfer),
       .rec_wr_valid_i  (rec_wr_valid_i),
       .rec_wr_ready_o  (rec_wr_ready_o),
       .rec_wr_i        (rec_wr_i),

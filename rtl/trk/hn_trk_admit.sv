@@ -21,6 +21,8 @@ module hn_trk_admit
     input logic cpl_room_i,
     input logic evt_room_i,
     input logic abort_busy_i,
+    input logic uncounted_i,  // a queued be_done holds no data count
+    input logic data_held_i,  // the second stage holds a DATA request
 
     // requests
     input  logic                     rec_wr_valid_i,
@@ -69,6 +71,16 @@ module hn_trk_admit
   assign cpl_fits = abort_i || (cpl_room_i && evt_room_i);
   assign data_fits = done_room_i && (abort_i || (xfer_room_i && evt_room_i));
 
+  // A free waits for every be_done that holds no count, also for the one the
+  // DATA request in the second stage may push, so the tag's generation never
+  // moves on under a be_done still owed for it. A DATA request then waits a
+  // cycle, so that a run of them cannot hold the free off.
+  logic free_go;
+  logic data_go;
+
+  assign free_go = free_valid_i && !uncounted_i && !data_held_i;
+  assign data_go = data_valid_i && data_fits && !(free_valid_i && data_held_i);
+
   // Records go ahead of frees and data-done ops, so the dispatch handshake
   // does not wait on the free offer of the completion engine.
   always_comb begin
@@ -99,7 +111,7 @@ module hn_trk_admit
       admit_o = 1'b1;
       kind_o = OpRecord;
       rec_wr_ready_o = 1'b1;
-    end else if (free_valid_i) begin
+    end else if (free_go) begin
       admit_o = 1'b1;
       kind_o = OpFree;
       free_ready_o = 1'b1;
@@ -119,7 +131,7 @@ module hn_trk_admit
       admit_o = 1'b1;
       kind_o = OpFtlCpl;
       ftl_cpl_ready_o = 1'b1;
-    end else if (data_valid_i && data_fits) begin
+    end else if (data_go) begin
       admit_o = 1'b1;
       kind_o = OpData;
       data_ready_o = 1'b1;

@@ -18,6 +18,7 @@ module hn_trk_out
     output logic cpl_room_o,
     output logic evt_room_o,
     output logic empty_o,
+    output logic uncounted_o,  // a queued be_done holds no data count
 
     input logic        xfer_push_i,
     input hn_xfer_t    xfer_push_data_i,
@@ -117,6 +118,22 @@ module hn_trk_out
   assign done_o = done_entry.done;
   assign done_fw_o = done_entry.fw;
 
+  // A result without a count (stale, rejected, or aborted for a tag not in
+  // flight) holds back every tag free until it has been taken, because nothing
+  // else orders the free of its tag behind it.
+  logic [OutLevelW-1:0] uncounted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uncounted_q <= '0;
+    end else begin
+      uncounted_q <= uncounted_q + OutLevelW'(done_push_i && !done_counted_i) -
+          OutLevelW'(done_valid_o && done_ready_i && !done_entry.counted);
+    end
+  end
+
+  assign uncounted_o = (uncounted_q != '0);
+
   // A counted result is offered only with room to report its hand-over.
   logic sent_push_ready;
   logic [OutLevelW-1:0] sent_level;
@@ -187,6 +204,8 @@ module hn_trk_out
   `HN_ASSERT(done_push_room_a, done_push_i |-> done_push_ready)
   `HN_ASSERT(cpl_push_room_a, cpl_push_i && !clear_i |-> cpl_push_ready)
   `HN_ASSERT(evt_push_room_a, evt_push_i |-> evt_push_ready)
+  `HN_ASSERT(uncounted_in_queue_a, uncounted_q <= done_level)
+  `HN_ASSERT(uncounted_head_a, done_head_valid && !done_entry.counted |-> uncounted_o)
   `HN_ASSERT_STABLE(xfer_stable_a, xfer_valid_o, xfer_ready_i, xfer_o)
   `HN_ASSERT_STABLE(done_stable_a, done_valid_o, done_ready_i, {done_o, done_fw_o})
   `HN_ASSERT(cpl_stable_a, cpl_held |=> clear_i || (cpl_valid_o && $stable(cpl_o)))
