@@ -385,8 +385,13 @@ from opcode bits 1:0 of the command (01b host to controller, 10b controller to
 host). A command may take any number of DATA requests, in any order and at the
 same time, followed by exactly one COMPLETE. The COMPLETE is held until the
 ``be_done`` of every DATA request of the tag has been taken (for firmware,
-until its entry is in the DATA done queue), so a tag is never handed out again
-while one of its ``be_done`` messages is still waiting.
+until its entry is in the DATA done queue). A tag is freed only once the
+``be_done`` of every DATA request that named it has been taken in the same
+sense, a stale one included, so the generation of a tag never advances while
+one of its ``be_done`` messages is still waiting. A ``be_done`` that holds back
+no COMPLETE (that of a stale DATA request, for example) holds back the free of
+every tag until it is taken, so an FTL that holds it back stops the return of
+tags.
 
 ``hn_be_done_t`` (exactly one per DATA request accepted on ``be_rsp``, in any
 order):
