@@ -459,10 +459,7 @@ module hn_fv_trk
   // A tag is freed once, after its entry was posted
   `HN_FV_ASSUME(free_legal_m, !free_valid_i || (phase_q[free_tag_i] == ShPosted))
 
-  // A tag is freed, and a controller reset applied, only once every be_done of
-  // the tag has been taken. The generation has 4 bits, so a be_done held back
-  // over 16 generations of its tag would carry the generation of a later command.
-  `HN_FV_ASSUME(free_owed_m, !free_valid_i || (owed_q[free_tag_i] == '0))
+  // A controller reset clears the tables only once every be_done has been taken
   `HN_FV_ASSUME(clear_owed_m, !clear_i || owed_none)
 
   // ---------------------------------------------------------------------------
@@ -516,6 +513,11 @@ module hn_fv_trk
 
   // A be_done answers a DATA request of its tag still owed one
   `HN_FV_INV(4, done_owed_a, !rst_ni || !done_valid_o || (owed_q[done_o.tag] != '0))
+
+  // A tag is freed only once every be_done of it has been taken, a stale one
+  // included. The generation has 4 bits, so a be_done left behind by a free
+  // could carry the generation of a later command of its tag.
+  `HN_FV_INV(4, free_done_a, !rst_ni || !free_take || (owed_q[free_tag_i] == '0))
 
   // ---------------------------------------------------------------------------
   // INDUCTION INVARIANTS
@@ -738,6 +740,18 @@ module hn_fv_trk
                                   adm_read_ok)
   `HN_FV_INV(1, inv_io_read_a, !rst_ni || !u_trk.u_free.u_io_free.read_pending_q ||
                                  io_read_ok)
+
+  // be_done results that hold no count
+  logic [NumW-1:0] uncounted_n;
+
+  always_comb begin
+    uncounted_n = '0;
+    for (int k = 0; k < QueueDepth; k++) begin
+      if (done_used[k] && !done_slot[k].counted) uncounted_n = uncounted_n + 1'b1;
+    end
+  end
+
+  `HN_FV_INV(4, inv_uncounted_a, !rst_ni || (NumW'(u_trk.u_out.uncounted_q) == uncounted_n))
 
   // Output queue pointers
   `HN_FV_INV(4, inv_queue_ptr_a, !rst_ni ||
@@ -1052,6 +1066,7 @@ module hn_fv_trk
   `HN_FV_COVER(data_back_c, rst_ni && ddone_take && (ddone_i.done == DoneOk))
   `HN_FV_COVER(stale_data_c, rst_ni && data_take && (data_i.gen != gen_q[data_i.tag]))
   `HN_FV_COVER(freed_c, rst_ni && free_take)
+  `HN_FV_COVER(free_held_c, rst_ni && free_valid_i && !free_ready_o && (owed_q[free_tag_i] != '0))
 
   logic unused_bits;
   assign unused_bits = ^{done_fw, abort_rsp_valid, abort_rsp, active_cmds, evt_valid, evt, fatal};

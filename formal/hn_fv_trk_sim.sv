@@ -33,6 +33,8 @@ module hn_fv_trk_sim
     input hn_be_done_t                         done_i,
     input logic                                xfer_valid_i,
     input hn_xfer_t                            xfer_i,
+    input logic                                free_take_i,
+    input logic         [TagW-1:0]             free_tag_i,
     input logic                                stale_i,     // stale DATA or COMPLETE taken
     input logic                                state_we_i   // tag state written
 );
@@ -67,6 +69,7 @@ module hn_fv_trk_sim
   `HN_ASSERT(trk_stale_done_a, done_valid_i && (done_i.gen != gen_i[done_i.tag]) |->
              (done_i.status == DoneAborted))
   `HN_ASSERT(trk_done_owed_a, done_valid_i |-> (owed_i[done_i.tag] != '0))
+  `HN_ASSERT(trk_free_done_a, free_take_i |-> (owed_i[free_tag_i] == '0))
   `HN_ASSERT(trk_xfer_live_a, xfer_valid_i |-> (xfer_i.req.gen == gen_i[xfer_i.req.tag]) &&
              ((phase_i[xfer_i.req.tag] == ShRecorded) || (phase_i[xfer_i.req.tag] == ShCompleted)))
 

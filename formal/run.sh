@@ -8,16 +8,16 @@ root=$(cd "$here/.." && pwd)
 BUILD=${BUILD:-$root/build/formal}
 mkdir -p "$BUILD"
 
-# proof file, task, folder the proof runs in and limit in seconds
+# proof file, task, folder the proof runs in, limit in seconds and, where given, ci or release
 proofs=(
-  "hn_fv_trk bmc $here 900"
-  "hn_fv_trk bmc_inv $here 600"
-  "hn_fv_trk cover $here 600"
-  "hn_fv_trk prove_list $here 600"
-  "hn_fv_trk prove_out $here 600"
-  "hn_fv_trk prove_state $here 600"
-  "hn_fv_trk prove_count $here 900"
-  "hn_fv_trk prove_offer $here 600"
+  "hn_fv_trk bmc $here 900 release"
+  "hn_fv_trk bmc_inv $here 600 release"
+  "hn_fv_trk cover $here 600 ci"
+  "hn_fv_trk prove_list $here 600 ci"
+  "hn_fv_trk prove_out $here 600 ci"
+  "hn_fv_trk prove_state $here 600 ci"
+  "hn_fv_trk prove_count $here 900 ci"
+  "hn_fv_trk prove_offer $here 600 ci"
   "hn_fv_cq cover $here 600"
   "hn_fv_cq prove_write $here 600"
   "hn_fv_cq prove_write_count $here 600"
@@ -87,7 +87,7 @@ fi
 # judged once all have ended. The proofs with the longest limits start first, so the
 # longest ones do not end the run alone.
 while read -r entry; do
-  read -r name task dir limit <<<"$entry"
+  read -r name task dir limit _ <<<"$entry"
   out="$BUILD/${name}_$task"
   rm -f "$out.rc"
   while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
@@ -114,7 +114,7 @@ done
 wait
 
 for entry in "${proofs[@]}"; do
-  read -r name task dir limit <<<"$entry"
+  read -r name task dir limit _ <<<"$entry"
   out="$BUILD/${name}_$task"
   read -r rc secs <"$out.rc" || { rc=255; secs=0; }
   if [[ $rc -eq 0 ]] && grep -q '^PASS' "$out/status" 2>/dev/null; then

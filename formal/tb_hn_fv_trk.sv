@@ -176,6 +176,8 @@ module tb_hn_fv_trk;
       .done_i         (done),
       .xfer_valid_i   (xfer_valid),
       .xfer_i         (xfer),
+      .free_take_i    (free_valid && free_ready),
+      .free_tag_i     (free_tag),
       .stale_i        (u_fv.stale_in),
       .state_we_i     (u_fv.u_trk.state_we)
   );
@@ -191,6 +193,7 @@ module tb_hn_fv_trk;
   int data_cpls;
   int stale_sent;
   int clears;
+  int held_frees;
   int had_data[NumTags];
 
   function automatic logic pick_tag(input hn_fv_phase_e want, input hn_dest_e dest_a,
@@ -243,6 +246,7 @@ module tb_hn_fv_trk;
     data_cpls = 0;
     stale_sent = 0;
     clears = 0;
+    held_frees = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -304,6 +308,71 @@ module tb_hn_fv_trk;
       end
       $finish;
     end
+
+    // FREE BEHIND A STALE BE_DONE
+    // Admin tag 0 is completed and posted, and a DATA request with an older
+    // generation of it is taken while be_done is held. The free offered next
+    // must wait until that be_done has been taken.
+    adm_tag_ready = 1'b1;
+    while (!(adm_tag_valid && (adm_tag.tag == '0))) @(negedge clk);
+    next = adm_tag;
+    @(negedge clk);
+    adm_tag_ready = 1'b0;
+    rec = '0;
+    rec.tag = next.tag;
+    rec.gen = next.gen;
+    rec.rec.dest = DestNone;
+    rec_valid = 1'b1;
+    do @(posedge clk); while (!rec_ready);
+    @(negedge clk);
+    rec_valid = 1'b0;
+    disp = make_cpl(next.tag, next.gen);
+    disp_valid = 1'b1;
+    do @(posedge clk); while (!disp_ready);
+    @(negedge clk);
+    disp_valid = 1'b0;
+    cpl_ready = 1'b1;
+    do @(posedge clk); while (!cpl_valid);
+    @(negedge clk);
+    cpl_ready = 1'b0;
+    data = '0;
+    data.tag = next.tag;
+    data.gen = next.gen - 1'b1;
+    data.reqid = ReqIdW'(8'h5A);
+    data.total = XferLenW'(4096);
+    data.length = XferLenW'(4);
+    data_valid = 1'b1;
+    do @(posedge clk); while (!data_ready);
+    @(negedge clk);
+    data_valid = 1'b0;
+    stale_sent++;
+    free_tag = next.tag;
+    free_valid = 1'b1;
+    took_free = 1'b0;
+    for (int wait_cycle = 0; (wait_cycle < 20) && !took_free; wait_cycle++) begin
+      @(posedge clk);
+      took_free = free_ready;
+      @(negedge clk);
+    end
+    if (took_free) begin
+      free_valid = 1'b0;
+      $error("tag %0d freed while the be_done of its stale DATA waits", next.tag);
+    end else if (!done_valid || (done.tag != next.tag) || (done.gen != data.gen) ||
+                 (done.status != DoneAborted)) begin
+      $error("no DoneAborted be_done offered for the stale DATA of tag %0d", next.tag);
+    end
+    done_ready = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    done_ready = 1'b0;
+    for (int wait_cycle = 0; (wait_cycle < 10) && !took_free; wait_cycle++) begin
+      @(posedge clk);
+      took_free = free_ready;
+      @(negedge clk);
+    end
+    if (!took_free) $error("tag %0d not freed after its last be_done was taken", next.tag);
+    free_valid = 1'b0;
+    held_frees++;
 
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       // HANDSHAKES AT THE EDGE
@@ -448,13 +517,12 @@ module tb_hn_fv_trk;
         data.total = XferLenW'(4096);
         data.length = XferLenW'(4);
         data.reqid = ReqIdW'($urandom);
-        // A posted tag waits for its free, which needs every be_done of the tag taken
         if ($urandom_range(0, 19) == 0) begin
           data.tag = TagW'($urandom);
           data.gen = u_fv.gen_q[data.tag] - 4'($urandom_range(1, 3));
           data.fw = 1'($urandom);
-          data_valid = (u_fv.phase_q[data.tag] != ShPosted);
-          if (data_valid) stale_sent++;
+          data_valid = 1'b1;
+          stale_sent++;
         end else if (pick_tag(ShRecorded, DestFtl, DestMbx, 1'b1, tag)) begin
           data.tag = tag;
           data.gen = u_fv.gen_q[tag];
@@ -488,10 +556,10 @@ module tb_hn_fv_trk;
       end
 
       // FREES
-      if (!free_valid && (to_free.size() != 0) && (u_fv.owed_q[to_free[0]] == '0) &&
-          ($urandom_range(0, 1) == 0)) begin
+      if (!free_valid && (to_free.size() != 0) && ($urandom_range(0, 1) == 0)) begin
         free_tag = to_free.pop_front();
         free_valid = 1'b1;
+        if (u_fv.owed_q[free_tag] != '0) held_frees++;
       end
 
       // ABORT LOOKUPS
@@ -504,7 +572,9 @@ module tb_hn_fv_trk;
 
     $display("tags reused %0d, completions after data %0d, stale requests %0d, resets %0d",
              reused, data_cpls, stale_sent, clears);
-    if ((reused == 0) || (data_cpls == 0) || (stale_sent == 0) || (clears == 0)) begin
+    $display("frees offered while a be_done of the tag was owed %0d", held_frees);
+    if ((reused == 0) || (data_cpls == 0) || (stale_sent == 0) || (clears == 0) ||
+        (held_frees < 2)) begin
       $error("stimulus missed a case");
     end else begin
       $display("PASS");
