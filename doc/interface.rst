@@ -1857,8 +1857,10 @@ The model check of the queue protocol (``make model``, described in
   holds, and then the ACK. A command of that SQ that reaches the FTL after
   the flush is handled normally.
 - A DATA request counts as done when its ``be_done`` has been accepted. The
-  CQ entry of a command, and the reuse of its tag on ``be_cmd``, always
-  follow the last ``be_done`` of that tag. This holds across a controller
+  CQ entry of a command follows the last ``be_done`` of its DATA requests.
+  The free of its tag, and so its reuse on ``be_cmd``, follows the
+  ``be_done`` of every DATA request that named the tag before the free, a
+  stale one included. This holds across a controller
   reset too, because its step 4 follows every ``be_done`` of the commands
   from before it.
 - The SQ head of an entry is read when the entry takes its CQ slot, in the

@@ -219,7 +219,7 @@ Most of the routing violations are spacing violations on M4 against fixed shapes
 Each line is a listed known issue or a part not built, with its reason.
 
 - Timing misses 533 MHz before layout. `make synth` on the final RTL gives -74 ps (boot), -114 ps (enterprise at 64 queue pairs) and -143 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The misses left are mostly in stage B and C of the two queue context pipes, where the RAM word, the forward select and the pointer sums share one cycle, and in the fetch, backend interface, interrupt and completion units by up to 105 ps. This is after three rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
-- `make synth` was not run on the last RTL changes: a post of the completion engine waits while an older post of its CQ is in the CQ pipe (one AND-OR of ring flops into the post advance), the fetch unit's quiet flag and the shutdown order in the reset controller. The timing figures above are from the RTL before them.
+- `make synth` was not run on the last RTL changes: a post of the completion engine waits while an older post of its CQ is in the CQ pipe (one AND-OR of ring flops into the post advance), the fetch unit's quiet flag, the shutdown order in the reset controller and the tracker's hold of tag frees behind a `be_done` without a data count. The timing figures above are from the RTL before them.
 - The completion engine keeps at most one post of each CQ in the CQ pipe, and posts leave the ring in order, so a post waiting for the answer to an older post of its CQ also holds back posts of other CQs behind it. The sequential write run went from 99.6% to 99.5% of the read port and the random read run stayed at 129.0 cycles per command, and no other measured target moved.
 - The synthesis tool's own estimate of the layout meets the clock in its final runs by a few picoseconds, and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
@@ -227,7 +227,8 @@ Each line is a listed known issue or a part not built, with its reason.
 - `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset). In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and a lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. A merge that relies on what the rest of the design drives into the unit would also show as such a difference. Whether the netlist or the check is at fault is not known. The top-level `smoke` test passes on the same netlist.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
 - The CQ pipe proof covers contiguous CQs only, in both builds. PRP-list CQs, page ops and the list walk of the enterprise build are not proved, because the harness has no model of the walk and its page answers. The entry address and context fields of the pipe's responses and its bad doorbell event are not checked either, and the enterprise build of the CQ pipe testbench was run by hand only.
-- The tracker proof takes one rule the specification lacks: a tag is freed only once every `be_done` of it has been taken, also the `be_done` of a DATA request with a stale generation. Its other rule, that a controller reset clears the tables only once every `be_done` has been taken, is step 4 of the controller reset. Under these rules every tracker property, progress included, is proved without a bound in five induction groups. The progress bound of 3 cycles leaves out the cycles of a controller reset and of the initializer pass after it, for which the specification gives no bound (see `doc/formal.rst`).
+- The tracker proof takes one rule of its environment, that a controller reset clears the tables only once every `be_done` has been taken (step 4 of the controller reset). Under it every tracker property, progress included, is proved without a bound in five induction groups, among them that a tag is freed only once every `be_done` of it has been taken, a stale one included. The progress bound of 3 cycles leaves out the cycles of a controller reset and of the initializer pass after it, for which the specification gives no bound (see `doc/formal.rst`).
+- A queued `be_done` that holds no data count (of a stale, rejected or aborted DATA request) holds back every tag free until the FTL takes it, not only the free of its own tag, so an FTL that holds `be_done` stops the return of tags.
 - An FTL that holds back `be_done` holds the controller reset before its table clear (step 4 in `doc/interface.rst`). The tracker keeps its queued `be_done` results across the clear and matches them by their 4-bit generation alone, so a result left over from before the reset could count down the DATA of a later command of its tag once the generation came round again. The flush-all therefore waits for the tracker's results and the clear also waits for those of the backend interface. `unit_rst` checks both waits. At the top level `top_be_done_reset_boot` and `top_be_done_reset_enterprise` hold a `be_done` for 4,000 cycles after the clearing write and check that CSTS.RDY stays 1 and the PBA is not cleared until it is taken.
 - The completion engine is proved against the CQ pipe's contract by k-induction in three groups (`prove_ring`, `prove_tags`, `prove_write`), with CQ sizes fixed at 2 to 4 entries and entry fields narrowed, except `post_order_a` and `entry_sqhd_a`. These two hold to 12 steps in the full environment and to 22 and 18 steps in a narrowed one (two admin tags, no controller reset, no error response), which covers two wraps of the 2-entry admin CQ but neither a wake-up from the wait list (step 23 since a post waits for the answer to an older post of its CQ) nor a controller reset. That every parked completion is woken and posted, and the engine's progress bound of 48 cycles, are checked in simulation only, and the enterprise build of the engine (PRP-list CQs, page wake-ups and the page-parked count) is not proved. The two larger induction groups took 418 s and 278 s by hand on a loaded machine, near the 8 minutes aimed at (limits 15 minutes).
 - A shutdown message waits for every open SQ read to be answered, so a host that never answers an SQ fetch holds back `CtlShutdown` and `CtlShutdownAbrupt`, as it already held back the flush-all of a controller reset.
