@@ -2,10 +2,9 @@
 prove_ring prove
 prove_tags prove
 prove_write prove
-bmc_post bmc
-bmc_entry bmc
-deep_post deep
-deep_entry deep
+prove_older prove
+prove_order prove
+prove_sqhd prove
 cover_deep
 
 [options]
@@ -13,29 +12,24 @@ prove: mode prove
 prove_ring: depth 3
 prove_tags: depth 4
 prove_write: depth 4
-bmc: mode bmc
-bmc: depth 12
-deep: mode bmc
-deep_post: depth 22
-deep_entry: depth 18
+prove_older: depth 2
+prove_order: depth 2
+prove_sqhd: depth 2
 cover_deep: mode cover
 cover_deep: depth 25
 multiclock off
 
 [engines]
 prove: smtbmc bitwuzla
-bmc: abc bmc3
-deep: abc bmc3
 cover_deep: smtbmc yices
 
 [script]
 prove_ring: read_slang -DHN_FV_CPL_GROUP=5 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 prove_tags: read_slang -DHN_FV_CPL_GROUP=6 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 prove_write: read_slang -DHN_FV_CPL_GROUP=7 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-bmc_post: read_slang -DHN_FV_CPL_GROUP=1 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-bmc_entry: read_slang -DHN_FV_CPL_GROUP=2 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-deep_post: read_slang -DHN_FV_CPL_GROUP=1 -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
-deep_entry: read_slang -DHN_FV_CPL_GROUP=2 -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
+prove_older: read_slang -DHN_FV_CPL_GROUP=8 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
+prove_order: read_slang -DHN_FV_CPL_GROUP=9 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
+prove_sqhd: read_slang -DHN_FV_CPL_GROUP=10 -DHN_FV_SMALL -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 cover_deep: read_slang -DHN_FV_SMALL -DHN_FV_DEEP -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_cpl hn_pkg.sv hn_fifo.sv hn_ram_1r1w.sv hn_rr_pick.sv hn_cpl_pkg.sv hn_cpl_wait.sv hn_cpl.sv hn_fv_cpl_pkg.sv hn_fv_cpl.sv
 prep -top hn_fv_cpl
 chformal -assert -remove hn_cpl hn_cpl_wait hn_fifo hn_ram_1r1w hn_rr_pick

@@ -48,29 +48,33 @@ module hn_fv_cpl
 );
   `include "hn_fv_assert.svh"
 
-  // Each task proves one group. The bounded groups (1 and 2) and the ring
-  // group (5) stand alone. Groups 6 and 7 take group 5 as given, because its
-  // own task proves it, and each takes the other's checks as held two cycles
-  // back, for the reason given in hn_fv_assert.svh.
+  // Each task proves one group. The ring group (5) stands alone. Groups 6 and
+  // 7 take group 5 as given, because its own task proves it, and each takes
+  // the other's checks as held two cycles back, for the reason given in
+  // hn_fv_assert.svh. Groups 8 to 10 take groups 5 to 7 as given, and group
+  // 9 takes group 8 as well. No other group rests on them.
 `ifndef HN_FV_CPL_GROUP
 `define HN_FV_CPL_GROUP 0
 `endif
 `define HN_FV_CPL_CHECK(group, name, expr) \
   if ((`HN_FV_CPL_GROUP == 0) || (`HN_FV_CPL_GROUP == (group))) begin : name``_g \
     name: assert property (@(posedge clk_i) (expr)); \
-  end else if ((`HN_FV_CPL_GROUP >= 6) && ((group) == 5)) begin : name``_p \
+  end else if (((`HN_FV_CPL_GROUP >= 6) && ((group) == 5)) || \
+               ((`HN_FV_CPL_GROUP >= 8) && ((group) >= 6) && ((group) <= 7)) || \
+               ((`HN_FV_CPL_GROUP == 9) && ((group) == 8))) begin : name``_p \
     name: assume property (@(posedge clk_i) (expr)); \
-  end else if ((`HN_FV_CPL_GROUP >= 6) && ((group) >= 6)) begin : name``_h \
+  end else if ((`HN_FV_CPL_GROUP >= 6) && (`HN_FV_CPL_GROUP <= 7) && ((group) >= 6) && \
+               ((group) <= 7)) begin : name``_h \
     name: assume property (@(posedge clk_i) (first_q || $past(first_q) || $past(expr, 2))); \
   end
 
   localparam int unsigned DiffW = QCntW + 1;
 
   // ---------------------------------------------------------------------------
-  // BOUNDED PROOF SETTINGS
+  // PROOF SETTINGS
   // ---------------------------------------------------------------------------
-  // The bounded proof fixes the CQ sizes and narrows the entry fields to keep
-  // its solver time down
+  // The proof tasks fix the CQ sizes and narrow the entry fields to keep
+  // their solver time down
   hn_cpl_req_t req;
   logic [NumQueues-1:0][QCntW-1:0] cq_size;
 
@@ -221,6 +225,7 @@ module hn_fv_cpl
   logic [NumTags-1:0] slot_phase_q;
   hn_cpl_req_t watch_req_q;  // last request of the watched tag
   logic [QIdxW-1:0] watch_floor_q;  // SQ head when that request was taken
+  logic [QIdxW-1:0] watch_moved_q;  // SQ head moves since then, held at all ones
   logic [NumTags-1:0] older_q[NumTags];  // completions of its CQ waiting when it was taken
   logic [WaitW-1:0] wait_q[NumTags];
 
@@ -551,6 +556,14 @@ module hn_fv_cpl
     end
   end
 
+  // The SQ head also moves in a clear. At all ones it has been at every index
+  // since the take.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) watch_moved_q <= '0;
+    else if (req_take && (req.tag == watch_tag_i)) watch_moved_q <= QIdxW'(sq_consume_i[req.sqid]);
+    else if (watch_moved_q != '1) watch_moved_q <= watch_moved_q + QIdxW'(sq_consume_i[watch_req_q.sqid]);
+  end
+
   // ---------------------------------------------------------------------------
   // ENVIRONMENT
   // ---------------------------------------------------------------------------
@@ -597,7 +610,7 @@ module hn_fv_cpl
                             (b_valid_i && (b_i == $past(b_i))))
 
 `ifdef HN_FV_DEEP
-  // The deep bounded tasks take completions of the admin tags only, with
+  // The deep cover task takes completions of the admin tags only, with
   // posting on from the second cycle, no controller reset, no error response,
   // doorbells on the admin CQ only and no responses to other clients
   `HN_FV_ASSUME(deep_run_m, first_q || (post_en_i && !data_abort_i && !clear_i))
@@ -625,7 +638,7 @@ module hn_fv_cpl
     for (int t = 0; t < NumTags; t++) taken_mask[t] = (state_q[t] == TagTaken);
   end
 
-  `HN_FV_CPL_CHECK(1, post_order_a, !rst_ni || !grant || ((older_q[grant_tag] & taken_mask) == '0))
+  `HN_FV_CPL_CHECK(9, post_order_a, !rst_ni || !grant || ((older_q[grant_tag] & taken_mask) == '0))
 
   // No CQ holds more than size - 1 entries and reservations
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
@@ -642,9 +655,8 @@ module hn_fv_cpl
   `HN_FV_CPL_CHECK(7, entry_strb_a, !rst_ni || !w_valid ||
                               ((!aw_valid || aw_match) && (w.strb == w_strb) && w.last))
   `HN_FV_CPL_CHECK(7, entry_data_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) || (w.data == w_data))
-  `HN_FV_CPL_CHECK(2, entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
-                              (steps(w_sqhd, watch_floor_q, 17'h10000) <=
-                               steps(sq_head_q[w_req.sqid], watch_floor_q, 17'h10000)))
+  `HN_FV_CPL_CHECK(10, entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
+                              (QIdxW'(w_sqhd - watch_floor_q) <= watch_moved_q))
 
   // After the write response: free, retire and message
   `HN_FV_CPL_CHECK(7, free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
@@ -1240,6 +1252,81 @@ module hn_fv_cpl
   for (genvar q = 0; q < NumQueues; q++) begin : g_model_inv
     `HN_FV_CPL_CHECK(6, inv_cq_model_a, !rst_ni || ((QCntW'(head_q[q]) < cq_size[q]) &&
                                                   (QCntW'(tail_q[q]) < cq_size[q])))
+  end
+
+  // ---------------------------------------------------------------------------
+  // INVARIANTS OF THE POST ORDER
+  // ---------------------------------------------------------------------------
+  // The completions of a CQ that are taken and not yet granted stand in one
+  // order: its wait list by position, then its plain ring entries by age. A
+  // post that is not a repost goes out only while its CQ has no list and every
+  // older ring entry of its CQ is granted, and a repost is the head of its list.
+  logic [RingW-1:0] tag_age[NumTags];  // age of the tag's ring slot
+  logic [PosW-1:0] list_rank[NumTags];  // position in its list, from the head
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      tag_age[t] = '0;
+      list_rank[t] = list_pos_q[t] - pops_q[list_cq_q[t]];
+    end
+    for (int i = 0; i < RingDepth; i++) begin
+      if (u_cpl.valid_q[i]) tag_age[u_cpl.ring_q[i].tag] = tag_age[u_cpl.ring_q[i].tag] | ring_age[i];
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_order_inv
+    `HN_FV_CPL_CHECK(8, inv_taken_home_a, !rst_ni || (state_q[t] != TagTaken) || listed_q[t] || in_ring[t])
+    `HN_FV_CPL_CHECK(8, inv_older_self_a, !rst_ni || !older_q[t][t])
+    for (genvar u = 0; u < NumTags; u++) begin : g_pair
+      if (u != t) begin : g_other
+        `HN_FV_CPL_CHECK(8, inv_older_a, !rst_ni || !older_q[t][u] ||
+                         ((req_q[t].cqid == req_q[u].cqid) &&
+                          ((state_q[t] != TagTaken) || (state_q[u] != TagTaken) ||
+                           (listed_q[u] ? (!listed_q[t] || (list_rank[u] < list_rank[t])) :
+                                          (!listed_q[t] && (tag_age[u] < tag_age[t]))))))
+      end
+    end
+  end
+
+  // the registered wait-list answer for the post issue head
+  `HN_FV_CPL_CHECK(9, inv_query_a, !rst_ni || !u_cpl.cq_pending ||
+                   (u_cpl.cq_waiting == u_cpl.u_wait.waiting_q[u_cpl.cq_slot.cqid]))
+  for (genvar i = 0; i < RingDepth; i++) begin : g_post_alone_inv
+    `HN_FV_CPL_CHECK(9, inv_in_pipe_slot_a, !rst_ni || (u_cpl.in_pipe_q[i] == ring_posting[i]))
+    `HN_FV_CPL_CHECK(9, inv_post_alone_a, !rst_ni || !ring_posting[i] || u_cpl.ring_q[i].repost ||
+                     !u_cpl.u_wait.waiting_q[u_cpl.ring_q[i].cqid])
+    for (genvar j = 0; j < RingDepth; j++) begin : g_pair
+      if (j != i) begin : g_other
+        `HN_FV_CPL_CHECK(9, inv_post_first_a, !rst_ni || !ring_posting[i] || u_cpl.ring_q[i].repost ||
+                         !u_cpl.valid_q[j] || (u_cpl.ring_q[j].cqid != u_cpl.ring_q[i].cqid) ||
+                         (ring_age[j] > ring_age[i]) || (u_cpl.cq_done_q[j] && u_cpl.ok_q[j]))
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INVARIANTS OF THE SQ HEAD
+  // ---------------------------------------------------------------------------
+  // Every SQ head the engine holds for the watched tag was read after its
+  // request was taken, so it lies within the moves of the SQ head since then.
+  logic [QIdxW-1:0] sqhd_at[RingDepth];  // copy, as for post_at
+
+  always_comb begin
+    for (int i = 0; i < RingDepth; i++) sqhd_at[i] = u_cpl.sqhd_q[i];
+  end
+
+  `HN_FV_CPL_CHECK(10, inv_sq_moved_a, !rst_ni || (watch_moved_q == '1) ||
+                   (sq_head_q[watch_req_q.sqid] == QIdxW'(watch_floor_q + watch_moved_q)))
+  for (genvar i = 0; i < RingDepth; i++) begin : g_sqhd_inv
+    `HN_FV_CPL_CHECK(10, inv_sqhd_ring_a, !rst_ni || !u_cpl.valid_q[i] || (u_cpl.ring_q[i].tag != watch_tag_i) ||
+                     !u_cpl.sq_done_q[i] || (QIdxW'(sqhd_at[i] - watch_floor_q) <= watch_moved_q))
+  end
+  // a head read in flight names the SQ of its ring slot
+  for (genvar j = 0; j < TrackDepth; j++) begin : g_sq_qid_inv
+    `HN_FV_CPL_CHECK(10, inv_sq_qid_a, !rst_ni || !sq_current_read[j] ||
+                     ((32'(sq_line_count) > j) ?
+                      (sq_line_old[(j < PipeLatency) ? j : 0].qid == u_cpl.ring_q[sq_at[j].idx].sqid) :
+                      ((32'(sq_line_count) != j) || (u_cpl.sq_op_q.qid == u_cpl.ring_q[sq_at[j].idx].sqid))))
   end
 
   // ---------------------------------------------------------------------------

@@ -8,7 +8,8 @@ root=$(cd "$here/.." && pwd)
 BUILD=${BUILD:-$root/build/formal}
 mkdir -p "$BUILD"
 
-# proof file, task, folder the proof runs in and limit in seconds
+# proof file, task, folder the proof runs in, limit in seconds, and whether CI runs it (ci)
+# or only a release (release)
 proofs=(
   "hn_fv_trk bmc $here 900"
   "hn_fv_trk bmc_inv $here 600"
@@ -51,14 +52,13 @@ proofs=(
   "hn_fv_cq ent_prove_progress $here 600"
   "hn_eq_sgl m09 $BUILD/eq 300"
   "hn_eq_sgl m12 $BUILD/eq 600"
-  "hn_fv_cpl prove_ring $here 480"
-  "hn_fv_cpl prove_tags $here 1200"
-  "hn_fv_cpl prove_write $here 1200"
-  "hn_fv_cpl bmc_post $here 480"
-  "hn_fv_cpl bmc_entry $here 480"
-  "hn_fv_cpl deep_post $here 1200"
-  "hn_fv_cpl deep_entry $here 600"
-  "hn_fv_cpl cover_deep $here 900"
+  "hn_fv_cpl prove_ring $here 480 ci"
+  "hn_fv_cpl prove_tags $here 1200 release"
+  "hn_fv_cpl prove_write $here 1200 release"
+  "hn_fv_cpl prove_older $here 900 ci"
+  "hn_fv_cpl prove_order $here 900 ci"
+  "hn_fv_cpl prove_sqhd $here 600 ci"
+  "hn_fv_cpl cover_deep $here 900 release"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
@@ -87,7 +87,7 @@ fi
 # judged once all have ended. The proofs with the longest limits start first, so the
 # longest ones do not end the run alone.
 while read -r entry; do
-  read -r name task dir limit <<<"$entry"
+  read -r name task dir limit _ <<<"$entry"
   out="$BUILD/${name}_$task"
   rm -f "$out.rc"
   while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
@@ -114,7 +114,7 @@ done
 wait
 
 for entry in "${proofs[@]}"; do
-  read -r name task dir limit <<<"$entry"
+  read -r name task dir limit _ <<<"$entry"
   out="$BUILD/${name}_$task"
   read -r rc secs <"$out.rc" || { rc=255; secs=0; }
   if [[ $rc -eq 0 ]] && grep -q '^PASS' "$out/status" 2>/dev/null; then

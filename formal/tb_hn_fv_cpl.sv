@@ -75,6 +75,7 @@ module tb_hn_fv_cpl;
   // Entry fields are checked here for every tag, and in the harness for the watched one
   hn_cpl_req_t sent[NumTags];
   logic [QIdxW-1:0] sent_floor[NumTags];
+  logic [QIdxW-1:0] sent_moved[NumTags];  // SQ head moves since the take, held at all ones
   logic [127:0] w_entry;
   logic [LineBits-1:0] w_expect;
   logic w_sqhd_ok;
@@ -82,8 +83,7 @@ module tb_hn_fv_cpl;
   always_comb begin
     w_entry = entry_of(sent[u_fv.w_tag], u_fv.slot_phase_q[u_fv.w_tag], u_fv.w_sqhd);
     w_expect = u_fv.w_upper ? {w_entry, 128'h0} : {128'h0, w_entry};
-    w_sqhd_ok = (steps(u_fv.w_sqhd, sent_floor[u_fv.w_tag], 17'h10000) <=
-                 steps(u_fv.sq_head_q[sent[u_fv.w_tag].sqid], sent_floor[u_fv.w_tag], 17'h10000));
+    w_sqhd_ok = (QIdxW'(u_fv.w_sqhd - sent_floor[u_fv.w_tag]) <= sent_moved[u_fv.w_tag]);
   end
 
   logic [NumTags-1:0] offer_ok;
@@ -231,6 +231,11 @@ module tb_hn_fv_cpl;
       cq_start[i] = QIdxW'($urandom_range(0, int'(cq_size[i]) - 1));
       cq_start_phase[i] = 1'($urandom_range(0, 1));
     end
+    for (int t = 0; t < int'(NumTags); t++) begin
+      sent[t] = '0;
+      sent_floor[t] = '0;
+      sent_moved[t] = '0;
+    end
     phase = PhaseOff;
     phase_wait = 5;
     parks = 0;
@@ -266,9 +271,13 @@ module tb_hn_fv_cpl;
       for (int t = 0; t < int'(NumTags); t++) begin
         if (int'(u_fv.wait_q[t]) > wait_max[t >= NumAdminTags]) wait_max[t >= NumAdminTags] = u_fv.wait_q[t];
       end
+      for (int t = 0; t < int'(NumTags); t++) begin
+        if (sent_moved[t] != '1) sent_moved[t] += QIdxW'(sq_consume[sent[t].sqid]);
+      end
       if (req_taken) begin
         sent[req.tag] = req;
         sent_floor[req.tag] = u_fv.sq_head_q[req.sqid];
+        sent_moved[req.tag] = QIdxW'(sq_consume[req.sqid]);
       end
 
       @(negedge clk);

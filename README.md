@@ -45,7 +45,7 @@ make elab      # structural check of both builds in both RAM configurations: no 
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make coverage  # the same list in Verilator: line and branch coverage of rtl/ per unit, and the covergroup bins
 make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
-make formal    # proofs of the CQ pipe, the tracker (unbounded, progress included) and the completion engine (unbounded but for post order and SQ head) at 4 queues and 8 tags, and of two mutants
+make formal    # proofs of the CQ pipe, the tracker (unbounded, progress included) and the completion engine (unbounded, progress bound in simulation only) at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
 make pnr       # layout, equivalence and gate-level runs of the boot build and the enterprise build at 64 queue pairs
@@ -229,7 +229,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - The CQ pipe proof covers contiguous CQs only, in both builds. PRP-list CQs, page ops and the list walk of the enterprise build are not proved, because the harness has no model of the walk and its page answers. The entry address and context fields of the pipe's responses and its bad doorbell event are not checked either, and the enterprise build of the CQ pipe testbench was run by hand only.
 - The tracker proof takes one rule the specification lacks: a tag is freed only once every `be_done` of it has been taken, also the `be_done` of a DATA request with a stale generation. Its other rule, that a controller reset clears the tables only once every `be_done` has been taken, is step 4 of the controller reset. Under these rules every tracker property, progress included, is proved without a bound in five induction groups. The progress bound of 3 cycles leaves out the cycles of a controller reset and of the initializer pass after it, for which the specification gives no bound (see `doc/formal.rst`).
 - An FTL that holds back `be_done` holds the controller reset before its table clear (step 4 in `doc/interface.rst`). The tracker keeps its queued `be_done` results across the clear and matches them by their 4-bit generation alone, so a result left over from before the reset could count down the DATA of a later command of its tag once the generation came round again. The flush-all therefore waits for the tracker's results and the clear also waits for those of the backend interface. `unit_rst` checks both waits. At the top level `top_be_done_reset_boot` and `top_be_done_reset_enterprise` hold a `be_done` for 4,000 cycles after the clearing write and check that CSTS.RDY stays 1 and the PBA is not cleared until it is taken.
-- The completion engine is proved against the CQ pipe's contract by k-induction in three groups (`prove_ring`, `prove_tags`, `prove_write`), with CQ sizes fixed at 2 to 4 entries and entry fields narrowed, except `post_order_a` and `entry_sqhd_a`. These two hold to 12 steps in the full environment and to 22 and 18 steps in a narrowed one (two admin tags, no controller reset, no error response), which covers two wraps of the 2-entry admin CQ but neither a wake-up from the wait list (step 23 since a post waits for the answer to an older post of its CQ) nor a controller reset. That every parked completion is woken and posted, and the engine's progress bound of 48 cycles, are checked in simulation only, and the enterprise build of the engine (PRP-list CQs, page wake-ups and the page-parked count) is not proved. The two larger induction groups took 418 s and 278 s by hand on a loaded machine, near the 8 minutes aimed at (limits 15 minutes).
+- The completion engine is proved against the CQ pipe's contract by k-induction in six groups (`prove_ring`, `prove_tags`, `prove_write`, `prove_older`, `prove_order`, `prove_sqhd`), `post_order_a` and `entry_sqhd_a` included, with CQ sizes fixed at 2 to 4 entries and entry fields narrowed. `entry_sqhd_a` counts the moves of the SQ head since the request was taken, because the modular comparison it made before fails once an SQ has moved a full lap while a completion waits. That every parked completion is woken and posted, and the engine's progress bound of 48 cycles, are checked in simulation only, and the enterprise build of the engine (PRP-list CQs, page wake-ups and the page-parked count) is not proved. `prove_tags` and `prove_write` are marked `release` in `formal/run.sh` because they take several minutes of CPU time each, so a CI run proves the three new groups on invariants of groups 6 and 7 that only a release run proves.
 - A shutdown message waits for every open SQ read to be answered, so a host that never answers an SQ fetch holds back `CtlShutdown` and `CtlShutdownAbrupt`, as it already held back the flush-all of a controller reset.
 - `hn_mport` has the lowest coverage of the units (88.2% of lines, 80.0% of branch arms in `make coverage`).
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
