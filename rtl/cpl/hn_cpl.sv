@@ -777,6 +777,33 @@ module hn_cpl
   end
   `HN_ASSERT(one_post_per_cq_a, !pipe_shared)
   `HN_ASSERT(in_pipe_tracked_a, 32'($countones(in_pipe_q)) <= 32'(cq_track_level))
+
+  // A post goes out only once every older entry of its CQ in the ring was
+  // granted, and a plain post only while its CQ has no wait list.
+  logic [RingW:0] issued_count;
+  logic [RingW-1:0] slot_age[RingDepth];
+  logic [RingDepth-1:0] posting;
+  logic post_out_of_order;
+
+  always_comb begin
+    issued_count = cq_ptr_q - rd_ptr_q;
+    post_out_of_order = 1'b0;
+    for (int i = 0; i < RingDepth; i++) begin
+      slot_age[i] = RingW'(i) - rd_ptr_q[RingW-1:0];
+      posting[i] = valid_q[i] && ((RingW + 1)'(slot_age[i]) < issued_count) && !park_q[i] &&
+          !cq_done_q[i];
+    end
+    for (int i = 0; i < RingDepth; i++) begin
+      for (int j = 0; j < RingDepth; j++) begin
+        post_out_of_order = post_out_of_order | (posting[i] && !ring_q[i].repost && valid_q[j] &&
+            (slot_age[j] < slot_age[i]) && (ring_q[j].cqid == ring_q[i].cqid) &&
+            !(cq_done_q[j] && ok_q[j]));
+      end
+    end
+  end
+
+  `HN_ASSERT(in_pipe_posting_a, in_pipe_q == posting)
+  `HN_ASSERT(post_after_older_a, !post_out_of_order)
   `HN_COVER(post_behind_pipe_c, cq_pending && run && !park_now && ahead_in_pipe)
   `HN_ASSERT(page_unpark_parked_a, page_unpark |-> (page_parked_q != '0))
   `HN_ASSERT(page_parked_in_range_a, page_parked_q <= (TagW + 1)'(NumTags))
