@@ -8,7 +8,8 @@ root=$(cd "$here/.." && pwd)
 BUILD=${BUILD:-$root/build/formal}
 mkdir -p "$BUILD"
 
-# proof file, task, folder the proof runs in, limit in seconds and, where given, ci or release
+# proof file, task, folder the proof runs in, limit in seconds, and whether CI runs it (ci)
+# or only a release (release)
 proofs=(
   "hn_fv_trk bmc $here 900 release"
   "hn_fv_trk bmc_inv $here 600 release"
@@ -51,14 +52,13 @@ proofs=(
   "hn_fv_cq ent_prove_progress $here 600"
   "hn_eq_sgl m09 $BUILD/eq 300"
   "hn_eq_sgl m12 $BUILD/eq 600"
-  "hn_fv_cpl prove_ring $here 480"
-  "hn_fv_cpl prove_tags $here 1200"
-  "hn_fv_cpl prove_write $here 1200"
-  "hn_fv_cpl bmc_post $here 480"
-  "hn_fv_cpl bmc_entry $here 480"
-  "hn_fv_cpl deep_post $here 1200"
-  "hn_fv_cpl deep_entry $here 600"
-  "hn_fv_cpl cover_deep $here 900"
+  "hn_fv_cpl prove_ring $here 480 ci"
+  "hn_fv_cpl prove_tags $here 1200 release"
+  "hn_fv_cpl prove_write $here 1200 release"
+  "hn_fv_cpl prove_older $here 900 ci"
+  "hn_fv_cpl prove_order $here 900 ci"
+  "hn_fv_cpl prove_sqhd $here 600 ci"
+  "hn_fv_cpl cover_deep $here 900 release"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
