@@ -198,6 +198,8 @@ module tb_hn_trk;
   bit ftl_on;
   bit inject_on;
   bit abort_on;
+  int live_limit;  // live and taken tags the tag takers stop at
+  bit none_free_check;  // no tag may be offered while the model has none free
   int abort_eval;
   hn_abort_req_t abort_key;
 
@@ -547,6 +549,8 @@ module tb_hn_trk;
       end
 
       // tag offers
+      if (none_free_check && io_tag_valid && (free_count(0) == 0)) fail("I/O tag offered with none free");
+      if (none_free_check && adm_tag_valid && (free_count(1) == 0)) fail("admin tag offered with none free");
       if (io_tag_valid && io_tag_ready) begin
         if ((int'(io_tag.tag) < NumAdminTags) || (m_state[io_tag.tag] != MFree) ||
             (io_tag.gen != m_gen[io_tag.tag]))
@@ -823,8 +827,8 @@ module tb_hn_trk;
 
   always @(negedge clk) begin
     if (rst_n && drivers_on && !ctrl.clear) begin
-      io_tag_ready  <= take_on && (live.size() + taken.size() < MaxLive) && chance(60);
-      adm_tag_ready <= take_on && (live.size() + taken.size() < MaxLive) && chance(30);
+      io_tag_ready  <= take_on && (live.size() + taken.size() < live_limit) && chance(60);
+      adm_tag_ready <= take_on && (live.size() + taken.size() < live_limit) && chance(30);
       drive_record();
       drive_data();
       drive_ftl_complete();
@@ -919,6 +923,8 @@ module tb_hn_trk;
     ftl_on = 1'b1;
     inject_on = 1'b1;
     abort_on = 1'b1;
+    live_limit = MaxLive;
+    none_free_check = 1'b0;
     for (int q = 0; q < NumQueues; q++) cid_next[q] = $urandom_range(65535);
     for (int t = 0; t < NumTags; t++) begin
       m_rec[t] = '0;
@@ -1013,6 +1019,26 @@ module tb_hn_trk;
     while (data_valid) @(negedge clk);
     check_quiet("after rst_ni");
     run(40000);
+
+    // Every tag of both streams taken and held, then the takers keep asking. No tag may be
+    // offered until one is freed again.
+    ftl_on = 1'b0;
+    inject_on = 1'b0;
+    abort_on = 1'b0;
+    live_limit = NumTags;
+    none_free_check = 1'b1;
+    for (int n = 0; (free_count(0) != 0) || (free_count(1) != 0) || (taken.size() != 0); n++) begin
+      if (n > 8 * NumTags + 2000) begin
+        $fatal(1, "tb_hn_trk: %0d I/O and %0d admin tags still free", free_count(0), free_count(1));
+      end
+      @(negedge clk);
+    end
+    repeat (200) @(negedge clk);
+    if (io_tags_free != '0) fail($sformatf("io_tags_free %0d with every tag taken", io_tags_free));
+    if (adm_tags_free != '0) fail($sformatf("adm_tags_free %0d with every tag taken", adm_tags_free));
+    none_free_check = 1'b0;
+    live_limit = MaxLive;
+    ftl_on = 1'b1;
 
     drain("end of test");
     $display("tb_hn_trk: %0d tags, %0d admin tags, %0d queues", NumTags, NumAdminTags, NumQueues);
