@@ -120,6 +120,7 @@ module tb_hn_rst;
 
   // Flush-all and shutdown answered by the FTL, the reset event by firmware
   bit hold_ack = 1'b0;
+  bit hold_fw_ack = 1'b0;  // firmware alone holds its acknowledgement
   int unsigned flushes = 0;
   int unsigned shutdowns = 0;
   int unsigned ack_wait = 0;
@@ -148,7 +149,7 @@ module tb_hn_rst;
       ack.kind <= RspAck;
       ack.ack_kind <= ack_kind;
     end
-    if (rst_n && fw_rst_event && !fw_rst_ack && !hold_ack) fw_rst_ack <= 1'b1;
+    if (rst_n && fw_rst_event && !fw_rst_ack && !hold_ack && !hold_fw_ack) fw_rst_ack <= 1'b1;
   end
 
   hn_event_t events[$];
@@ -515,6 +516,32 @@ module tb_hn_rst;
       else if (clear_cycle <= release_cycle)
         fail("tables cleared before the backend interface was idle");
       if (csts.rdy !== 1'b0) fail("CSTS.RDY not cleared once every unit is idle");
+    end
+    repeat (4) @(posedge clk);
+
+    // The tables are cleared only once firmware has acknowledged the reset event,
+    // however long after the flush-all ACK that comes
+    enable();
+    flushes = 0;
+    clears  = 0;
+    hold_fw_ack = 1'b1;
+    cc.en = 1'b0;
+    for (int n = 0; (n < 500) && (flushes == 0); n++) @(posedge clk);
+    if (flushes != 1) fail($sformatf("%0d flush-all messages with the firmware ACK held", flushes));
+    repeat (300) @(posedge clk);
+    if (fw_rst_event !== 1'b1) fail("no reset event waits for firmware");
+    if (clears != 0) fail("tables cleared before firmware acknowledged the reset event");
+    if (csts.rdy !== 1'b1) fail("CSTS.RDY cleared before firmware acknowledged the reset event");
+    begin
+      longint unsigned release_cycle;
+      release_cycle = cycle;
+      hold_fw_ack = 1'b0;
+      repeat (40) @(posedge clk);
+      if (clears != 1) fail($sformatf("%0d table clears once firmware acknowledged", clears));
+      else if (clear_cycle <= release_cycle)
+        fail("tables cleared before firmware acknowledged the reset event");
+      if (fw_rst_event !== 1'b0) fail("reset event still raised after its acknowledgement");
+      if (csts.rdy !== 1'b0) fail("CSTS.RDY not cleared once firmware acknowledged");
     end
     repeat (4) @(posedge clk);
 
