@@ -2,7 +2,7 @@
 # Applies each mutant of table.tsv to a copy of the tree and runs its test.
 # Arguments: the units whose rows run. A mutant is killed only when its test fails at run time;
 # a mutant that does not build, a time-out, a test that stops without a
-# run-time failure and a survivor each fail this run.
+# run-time failure, a survivor and a listed equivalence that fails its proof each fail this run.
 set -u
 cd "$(dirname "$0")/../.."
 : "${SIM:?simulator command not set}" "${BUILD:?build folder not set}" "${SIM_RUNTIME_FAIL:?run-time failure pattern not set}"
@@ -59,7 +59,18 @@ PY
     echo "NORUN    $id $file:$line ($test) ended without a run-time failure or a PASS line"
     bad=$((bad + 1))
   elif [[ -f $known ]] && reason=$(awk -F'\t' -v m="$id" '$1 == m { print $2 }' "$known") && [[ -n $reason ]]; then
-    echo "KNOWN    $id $file:$line survives ($test), listed: $reason"
+    # A survivor listed as proved by equiv.sh counts only when the proof passes in this run
+    if [[ $reason == *equiv.sh* ]]; then
+      if dv/mutants/equiv.sh "$id" "$copy/equiv" >"$copy/equiv.log" 2>&1; then
+        echo "EQUIV    $id $file:$line survives ($test), proved equal in both builds"
+        killed=$((killed + 1))
+      else
+        echo "UNPROVED $id $file:$line survives ($test), listed as equivalent but not proved, log $copy/equiv.log"
+        bad=$((bad + 1))
+      fi
+    else
+      echo "KNOWN    $id $file:$line survives ($test), listed: $reason"
+    fi
   else
     echo "SURVIVED $id $file:$line ($test)"
     bad=$((bad + 1))
