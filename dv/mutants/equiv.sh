@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Proves one mutant of table.tsv equal to its unit in both builds: MUTANT WORKDIR.
 # The unit and its mutated copy are read with every RAM wrapper as a black box, and every
-# output, register and RAM pin of the copy must be proved equal to the unit's.
+# output and every net of the same name in both must be proved equal.
 set -u
 cd "$(dirname "$0")/../.."
 id=$1
@@ -34,6 +34,11 @@ lines[line - 1] = text[:len(text) - len(text.lstrip())] + new
 open(out, 'w').write('\n'.join(lines))
 PY
 
+# The net the mutated line assigns, if any, is left unmatched. It need not be equal in
+# both, as long as every output and every other net of the same name is.
+lhs=$(sed -n 's/^\([A-Za-z_][A-Za-z0-9_]*\)\(\[[^]]*\]\)* *<\?=[^=].*/\1/p' <<<"$old")
+printf '%s\n' $lhs >"$work/unmatched.txt"
+
 sources() {
   local side=$1
   echo "$work/$side/hn_pkg.sv $work/$side/hn_fifo.sv $work/$side/hn_rr_pick.sv" \
@@ -43,10 +48,17 @@ sources() {
 
 # PROOF OF EACH BUILD
 # Asynchronous resets become synchronous ones, which the SAT model of the induction needs.
+# The arbiter of the full enterprise build keeps flops for every SQ, and reading it took over
+# 8 minutes, so its proof runs at 64 queue pairs, the size of the enterprise layout.
 status=0
 for build in boot enterprise; do
   define=
+  label=$build
   [[ $build == enterprise ]] && define=-DHN_ENTERPRISE
+  if [[ $build == enterprise && $unit == arb ]]; then
+    define+=" -DHN_NUM_IOQ=64"
+    label+=" at 64 queue pairs"
+  fi
   script="$work/$build.ys"
   {
     for side in gold gate; do
@@ -59,17 +71,18 @@ for build in boot enterprise; do
     done
     echo "design -copy-from gold -as gold gold"
     echo "design -copy-from gate -as gate gate"
-    echo "equiv_make gold gate equiv"
+    echo "equiv_make -blacklist $work/unmatched.txt gold gate equiv"
     echo "hierarchy -top equiv"
+    echo "equiv_struct"
     echo "equiv_simple -seq 2"
     echo "equiv_induct -seq 2"
     echo "equiv_status -assert"
   } >"$script"
   if (cd "$work" && timeout 900 yosys -ql "$work/$build.log" "$script" </dev/null >/dev/null 2>&1) &&
     grep -q 'Equivalence successfully proven' "$work/$build.log"; then
-    echo "PROVED   $id $build: $(grep -o '[0-9]* are proven' "$work/$build.log" | head -n 1) equal"
+    echo "PROVED   $id $label: $(grep -o '[0-9]* are proven' "$work/$build.log" | head -n 1) equal"
   else
-    echo "UNPROVED $id $build, log $work/$build.log"
+    echo "UNPROVED $id $label, log $work/$build.log"
     status=1
   fi
 done
