@@ -1026,6 +1026,207 @@ a time and ran the tests on it (boot build, seed 1).
    * - Command Aborted due to SQ Deletion replaced by Command Abort Requested
      - ``delete_sq_window``
 
+Mutants
+-------
+
+``make mutants`` runs every row of ``dv/mutants/table.tsv``. A row is a
+deliberate test fault: one RTL line, its old and new text and the test that
+must catch it. ``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` to
+``build/mutants/ID``, puts the new text on the line in the copy, checks that
+the mutated unit still elaborates, and runs the row's test from
+``dv/tests.list``. The product tree is never changed.
+
+A row counts as passed when its test fails at run time, which includes a
+design assertion and the testbench's cycle watchdog. A build error, the
+600 s wall-clock limit, a test that stops without a run-time failure and a
+test that passes each fail the run, unless ``dv/mutants/known.tsv`` lists the
+row. A listed row whose reason names ``dv/mutants/equiv.sh`` passes only when
+that proof passes in the same run.
+
+Drawing
+~~~~~~~
+
+``dv/mutants/draw.sh`` shuffles candidate lines with ``shuf`` from a fixed
+random source and gives each line the first operator of a fixed list that
+matches it. Half of each draw comes from control logic, and a unit draw takes
+its odd line from control logic. A unit draw keeps only lines inside the
+ranges it is given and skips lines that already have a row. The draws so far,
+in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Rows
+     - Command
+   * - m00 to m29
+     - ``draw.sh 30``, across all units
+   * - m30 to m33
+     - ``draw.sh --unit trk 4 rtl/trk/hn_trk.sv:86-102 rtl/trk/hn_trk_free.sv:33-69
+       rtl/trk/hn_trk_tag_fifo.sv:115-181 rtl/trk/hn_trk_update.sv:131-175
+       rtl/trk/hn_trk_update.sv:183-183 rtl/trk/hn_trk_update.sv:196-196
+       rtl/trk/hn_trk_update.sv:220-221`` (initializer, free lists, tag generations)
+   * - m34 to m37
+     - ``draw.sh --unit regs 4 rtl/regs/hn_regs.sv:149-173 rtl/regs/hn_regs.sv:240-291
+       rtl/regs/hn_regs.sv:347-353 rtl/regs/hn_regs.sv:376-392
+       rtl/regs/hn_regs.sv:441-454`` (doorbell checks, CC and AQA writes)
+   * - m38 to m41
+     - ``draw.sh --unit rst 4 rtl/rst/hn_rst.sv:192-293 rtl/rst/hn_rst.sv:368-382``
+       (reset steps and the controls decoded from them)
+   * - m42 to m45
+     - ``draw.sh --unit mport 4 rtl/mport/hn_mport.sv:101-123 rtl/mport/hn_mport.sv:206-240
+       rtl/mport/hn_mport.sv:303-351 rtl/mport/hn_mport.sv:387-428`` (ID ranges, W order,
+       R and B routing)
+   * - m46 to m49
+     - ``draw.sh --unit buf 4 rtl/buf/hn_buf.sv:66-129 rtl/buf/hn_buf.sv:145-166``
+       (bank arbitration and read return)
+   * - m50 to m62
+     - ``draw.sh --unit U N`` over all files of the unit: qm 2, cmb 2, beif 2, cpl 1,
+       intr 3, arb 3
+   * - m63 to m66
+     - the buffer draw again with 2 rows, the manager port draw with 1 and the
+       register block draw with 1, because a loop bound drawn in each of them
+       is equivalent
+
+Of the 67 rows, 36 are in control logic. Every unit has at least four.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 40 40
+
+   * - Unit
+     - Rows
+     - Killed by
+     - Survivors
+   * - trk
+     - 4
+     - ``unit_trk_ent``, all 4
+     -
+   * - regs
+     - 5
+     - ``unit_regs_ent``, 4
+     - m37 equivalent
+   * - rst
+     - 4
+     - ``unit_rst_ent``, all 4
+     -
+   * - mport
+     - 5
+     - ``unit_dma_ent``, 3
+     - m44 equivalent, m65 survives
+   * - buf
+     - 6
+     - ``unit_dma_ent``, 4
+     - m48 and m49 equivalent
+   * - dma
+     - 6
+     - ``unit_dma_ent``, all 6
+     -
+   * - qm
+     - 4
+     - ``unit_qm_ent``, all 4
+     -
+   * - qctx
+     - 4
+     - ``unit_qctx_ent``, 3
+     - m23 waived
+   * - cmb
+     - 4
+     - ``unit_cmb``, 2
+     - m02 and m52 equivalent
+   * - fetch
+     - 4
+     - ``unit_fetch_ent``, all 4
+     -
+   * - beif
+     - 4
+     - ``unit_beif_ent`` and ``top_en_clear_enterprise``, all 4
+     -
+   * - prp
+     - 5
+     - ``unit_prp_ent``, 2
+     - m09, m12 and m20 equivalent
+   * - cpl
+     - 4
+     - ``unit_cpl_ent``, 3
+     - m19 waived
+   * - intr
+     - 4
+     - ``unit_intr_ent``, 3
+     - m58 survives
+   * - arb
+     - 4
+     - ``unit_arb_ent``, 2
+     - m21 and m61 equivalent
+
+In all 52 rows are killed, 11 are equivalent, 2 are waived (m19 and m23,
+the limit), and m58 and m65 survive past that limit. The reasons are in
+``dv/mutants/known.tsv``.
+
+Two survivors of the new draws were killed by new checks:
+
+- m30 offered an I/O tag whenever the initializer was not running, also with
+  an empty free list. The tracker testbench never held more than 64 tags. It
+  now takes and holds every tag of both streams before its final drain, and
+  checks that no tag is offered and both free counts read 0 while the model
+  has none free.
+- m40 set the firmware acknowledgement flag instead of clearing it when the
+  flush-all starts, so the tables were cleared without ``ApbRstAck``. The
+  reset controller testbench held both acknowledgements together only. It now
+  holds the firmware acknowledgement alone for 300 cycles after the flush-all
+  ACK and checks that no table clear comes and CSTS.RDY stays 1 until it is
+  given (step 4 of the controller reset).
+
+Five rows turn a loop bound from ``<`` into ``<=`` (m37, m44, m48, m49 and
+m61). The extra pass only writes past the end of fixed-size arrays, which is
+ignored, asks for a client that owns no ID, or reads the urgent slot in a
+branch that runs only when that slot is empty. m52 changes the reset value of
+a flag that is loaded again in every cycle and read only with a push that
+never follows a reset cycle. ``dv/mutants/equiv.sh`` proves each of the six
+equal to its unit in both builds, in every run of ``make mutants``. It reads
+the unit and the mutated copy with every RAM wrapper as a port-only black
+box, turns the asynchronous resets into synchronous ones, leaves the net
+that the mutated line assigns unmatched, and proves every output and every
+other net of the same name in both equal with Yosys
+(``equiv_make``, ``equiv_simple`` and ``equiv_induct``, then ``equiv_status
+-assert``). This is the SAT engine that eqy runs on each of its partitions.
+We did not run eqy itself, because it split ``hn_buf`` into about 4,000
+partitions and had not finished after 10 minutes. The arbiter of the full
+enterprise build took over 8 minutes to read, so m61 is proved there at 64
+queue pairs, the size of the enterprise layout. To show that the proof can
+fail, it was run on m46 (killed by ``unit_dma_ent``), and equalities stayed
+unproved in each build.
+
+Two rows survive that no check written from the specification can catch, and
+neither is equivalent:
+
+- m58 gives the entries of the interrupt engine one turn in four instead of
+  three, and the timer sweep the other three. Entries are only taken later,
+  and the specification gives no rate for them. Note that the specification
+  bounds a late due time by 4/3 x ``NumVectors`` clocks, which holds only if
+  the sweep gets three turns in four. The RTL gives the sweep one turn in four
+  while entries wait, so with an entry offered in every cycle a due time can
+  be seen up to 4 x ``NumVectors`` clocks late. We found this by reading the
+  RTL for m58. No test offers entries that fast, and none was run.
+- m65 changes the reset value of the flag that alternates host and CMB read
+  returns when both wait in the manager port. It only decides which of the
+  two goes first the first time both wait after reset. The specification
+  leaves the order of returns with different IDs free, and
+  ``top_cmb_queues_enterprise`` also passes with the mutant.
+
+Both stand in the known issues, because with m19 and m23 they are four
+survivors against the limit of two waivers.
+
+A full run of ``make mutants`` with all 67 rows ended with 58 passed (52
+killed and 6 proved equal), 0 failed and 9 listed survivors. It took 692 s of
+wall-clock time and 726 s of CPU time (user and system of every process it
+started) on one core of a shared machine. About 265 s of that CPU time are
+the six proofs, most of it the m61 proof at 64 queue pairs (about 165 s when
+run alone).
+
 Seed sweep
 ----------
 

@@ -62,7 +62,7 @@ PY
     # A survivor listed as proved by equiv.sh counts only when the proof passes in this run
     if [[ $reason == *equiv.sh* ]]; then
       if dv/mutants/equiv.sh "$id" "$copy/equiv" >"$copy/equiv.log" 2>&1; then
-        echo "EQUIV    $id $file:$line survives ($test), proved equal in both builds"
+        echo "EQUIV    $id $file:$line survives ($test), proved equal by equiv.sh, log $copy/equiv.log"
         killed=$((killed + 1))
       else
         echo "UNPROVED $id $file:$line survives ($test), listed as equivalent but not proved, log $copy/equiv.log"

@@ -44,7 +44,7 @@ make lint      # Verilator -Wall and slang on both builds, with flop arrays and 
 make elab      # structural check of both builds in both RAM configurations: no latch, loop, undriven or multiply driven net
 make test      # unit tests, top-level tests of both builds and the proof properties in simulation
 make coverage  # the same list in Verilator: line and branch coverage of rtl/ per unit, and the covergroup bins
-make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test
+make mutants   # one-line RTL faults from dv/mutants/table.tsv, each run against its test, and the proofs of listed equivalent ones
 make formal    # proofs of the CQ pipe, the tracker (unbounded, progress included) and the completion engine (unbounded but for post order and SQ head) at 4 queues and 8 tags, and of two mutants
 make model     # model check of the queue protocol (needs the rumur package)
 make synth     # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
@@ -140,7 +140,7 @@ Slacks are before layout, with ideal clocks, wires estimated by fan-out and the 
 
 ### CI run time
 
-The final CI run took 3,034 s on eight cores, against the half hour aimed at. Lint and elaboration run first, side by side. `make test` took 484 s on five cores (169 passed, 0 failed). `make coverage` took 2,527 s, most of it behind the two top-level builds (about 500 s each at `-O0`) and the long top-level runs, which end last. `make mutants` took 392 s beside them on one core, and `make formal` took 1,461 s on the other three cores (55 passed, 0 failed). The run before the present schedule took 5,651 s with the targets one after another and the old proofs. The unit and proof harness builds of `make coverage` are compiled at `-Og`, which ran `unit_arb_ent` 3.5 times as fast as `-O0` for the same compile time, and the top-level builds stay at `-O0`, because `-O1` took over six times as long to compile on one large testbench source. Once the proofs end, their three cores sit idle while the coverage runs finish. In that run the three newest enterprise tests were not yet in `dv/long_tests.txt`, so they started last and ended last (about 700 s each in Verilator). They now start with the other long runs.
+The final CI run took 3,034 s on eight cores, against the half hour aimed at. Lint and elaboration run first, side by side. `make test` took 484 s on five cores (169 passed, 0 failed). `make coverage` took 2,527 s, most of it behind the two top-level builds (about 500 s each at `-O0`) and the long top-level runs, which end last. `make mutants` took 392 s beside them on one core, and `make formal` took 1,461 s on the other three cores (55 passed, 0 failed). The run before the present schedule took 5,651 s with the targets one after another and the old proofs. The unit and proof harness builds of `make coverage` are compiled at `-Og`, which ran `unit_arb_ent` 3.5 times as fast as `-O0` for the same compile time, and the top-level builds stay at `-O0`, because `-O1` took over six times as long to compile on one large testbench source. Once the proofs end, their three cores sit idle while the coverage runs finish. In that run the three newest enterprise tests were not yet in `dv/long_tests.txt`, so they started last and ended last (about 700 s each in Verilator). They now start with the other long runs. With the 67 rows of the present mutant table, `make mutants` alone took 692 s of wall-clock time and 726 s of CPU time on one core of a shared machine, against the 392 s of the CI run above with 30 rows. CI was not run again with them.
 
 ## Layout
 
@@ -237,4 +237,5 @@ Each line is a listed known issue or a part not built, with its reason.
 - The flush-all of a controller reset now waits for every host request already issued to be answered, so a host that never answers stalls the reset before the flush-all rather than after it.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 52,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
 - CI misses the half hour it aims at: the final run of `.ci/run` took 3,034 s on eight cores, with `make coverage` (2,527 s on five cores) as the long pole. Its top-level builds compile at `-O0` for about 500 s each and its top-level runs take up to 15 times as long as in the simulator.
-- Of the 30 mutants of `make mutants`, two survive and are waived (m19, m23), which is the limit of two waivers. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
+- Of the 67 mutants of `make mutants`, m19 and m23 survive and are waived, which is the limit of two waivers, and m58 and m65 survive past that limit. m58 gives the interrupt engine's entries one turn in four instead of three, so they are only taken later, and m65 changes which of a host and a CMB read return goes first the first time both wait after reset in the manager port. The specification sets no rate for the first and leaves the order of the second free, so no test written from it can catch either, and neither is equivalent. The other 63 are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv` and the results in `doc/verification.rst`.
+- The interrupt engine takes an entry in three cycles of four while entries wait and sweeps the timers in the fourth, so with an entry offered in every cycle a due time can be seen up to 4 x `NumVectors` clocks late. `doc/interface.rst` gives 4/3 x `NumVectors`. This was found by reading the RTL, no test offers entries that fast, and none was run.
