@@ -98,13 +98,13 @@ module hn_intr
   // ---------------------------------------------------------------------------
   // AGGREGATION PIPELINE
   // ---------------------------------------------------------------------------
-  // One op a cycle reads a vector's state and writes it back a cycle later.
-  // The sweep visits every vector in turn to end expired timers and to resend
-  // due messages whose vector became unmasked.
+  // One op a cycle reads a vector's state and writes it back a cycle later. The sweep ends
+  // expired timers and resends due messages whose vector became unmasked. An entry is taken
+  // only after three sweeps in a row, so a due time is seen at most 4/3 x NumVectors clocks late.
   logic agg_init_q;
   logic [VecW-1:0] init_idx_q;
   logic [VecW-1:0] sweep_idx_q;
-  logic [1:0] sweep_turn_q;
+  logic [2:0] sweep_history_q;  // which of the last three ops were sweeps
   logic fire_room;
   logic [FireLevelW-1:0] fire_level;
   logic entry_direct;
@@ -134,7 +134,7 @@ module hn_intr
   assign fire_room = (32'(fire_level) + 32'(s1_valid_q)) < (FireDepth - 1);
 
   assign entry_direct = (irq_i.vector == '0) || cd_q[irq_i.vector] || (fw_cfg_i.coal_time == '0);
-  assign irq_ready_o = !agg_init_q && fire_room && !clear && (sweep_turn_q != '0);
+  assign irq_ready_o = !agg_init_q && fire_room && !clear && (&sweep_history_q);
   assign take_entry = irq_valid_i && irq_ready_o;
   assign take_sweep = !agg_init_q && fire_room && !clear && !take_entry;
 
@@ -160,7 +160,7 @@ module hn_intr
       agg_init_q <= 1'b1;
       init_idx_q <= '0;
       sweep_idx_q <= '0;
-      sweep_turn_q <= '0;
+      sweep_history_q <= '0;
       s1_valid_q <= 1'b0;
       s1_op_q <= OpInit;
       s1_vec_q <= '0;
@@ -182,7 +182,7 @@ module hn_intr
       end
       if (take_sweep)
         sweep_idx_q <= (sweep_idx_q == VecW'(NumVectors - 1)) ? '0 : sweep_idx_q + 1'b1;
-      if (irq_valid_i || take_sweep) sweep_turn_q <= sweep_turn_q + 1'b1;
+      if (take_entry || take_sweep) sweep_history_q <= {sweep_history_q[1:0], take_sweep};
       s1_valid_q <= s0_valid;
       s1_op_q <= s0_op;
       s1_vec_q <= s0_vec;

@@ -8,6 +8,13 @@ module tb_hn_intr;
   localparam int MaxCycles = 300000;
   localparam int Prescale = 40;
   localparam int TimerPrescale = 2000;
+  localparam int StreamVector = 6;  // offered in every cycle the port is free
+  localparam int TimedVector = 7;
+  localparam int StreamPrescale = 2;
+  localparam int StreamTime = 20;
+  localparam int StreamTrials = 12;
+  localparam int SweepLate = (4 * NumVectors + 2) / 3;  // ceil(4/3 x NumVectors)
+  localparam int OfferLatency = 8;  // due to offer, as the TIME 0 phase allows
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -87,6 +94,7 @@ module tb_hn_intr;
   bit irq_burst;  // present entries on every cycle
   int max_latency;  // longest entry to message delay seen
   int gap_left;
+  int stream_vector;  // -1, or the vector offered whenever the queue is empty
   bit ready_random;
   bit ready_hold;
 
@@ -234,6 +242,13 @@ module tb_hn_intr;
           ) != 0)) begin
         irq <= irq_queue.pop_front();
         irq_valid <= 1'b1;
+      end else if ((!irq_valid || irq_ready) && irq_queue.size() == 0 && stream_vector >= 0) begin
+        hn_irq_req_t r;
+        r = '0;
+        r.vector = VecW'(stream_vector);
+        r.ien = 1'b1;
+        irq <= r;
+        irq_valid <= 1'b1;
       end
 
       // MESSAGE SINK
@@ -364,6 +379,7 @@ module tb_hn_intr;
     win_busy = 1'b0;
     irq_gap = 0;
     gap_left = 0;
+    stream_vector = -1;
     irq_burst = 1'b0;
     max_latency = 0;
     ctrl = '0;
@@ -575,6 +591,57 @@ module tb_hn_intr;
         fail($sformatf(
              "timer of vector %0d ended after %0d cycles", v, msg_time[v] - last_irq_time[v]));
     end
+
+    // TIMER UNDER AN ENTRY IN EVERY CYCLE
+    // Another vector is offered an entry in every cycle, and the timed vector's message must
+    // still come within TIME ticks of its entry plus the sweep bound and the offer latency.
+    fw_cfg.timer_prescale = 16'(StreamPrescale);
+    fw_cfg.coal_thr = 8'd255;
+    fw_cfg.coal_time = 8'(StreamTime);
+    irq_gap = 0;
+    irq_burst = 1'b1;
+    begin
+      longint latest;
+      longint bound;
+      longint start;
+      longint taken;
+      longint spanned;
+      latest  = 0;
+      taken   = 0;
+      spanned = 0;
+      bound   = longint'(StreamTime * StreamPrescale + SweepLate + OfferLatency);
+      for (int trial = 0; trial < StreamTrials; trial++) begin
+        longint delay;
+        reset_counters();
+        start = cycle;
+        stream_vector = StreamVector;
+        repeat (17 * trial + $urandom_range(1, 16)) @(negedge clk);
+        one_entry(TimedVector);
+        do @(negedge clk); while (last_irq_time[TimedVector] < 0);
+        while (messages[TimedVector] == 0 &&
+               cycle < last_irq_time[TimedVector] + bound + 4 * NumVectors + 100) begin
+          @(negedge clk);
+        end
+        stream_vector = -1;
+        delay = msg_time[TimedVector] - last_irq_time[TimedVector];
+        if (messages[TimedVector] != 1)
+          fail($sformatf("trial %0d: timed vector sent %0d messages", trial, messages[TimedVector]
+               ));
+        else if (delay > bound || delay < (StreamTime - 1) * StreamPrescale)
+          fail($sformatf(
+               "trial %0d: timed message %0d clocks after its entry, bound %0d", trial, delay, bound
+               ));
+        if (messages[TimedVector] == 1 && delay > latest) latest = delay;
+        taken += entries_seen[StreamVector];
+        spanned += cycle - start;
+        settle();
+      end
+      $display("timer under an entry stream: latest message %0d clocks after its entry, bound %0d",
+               latest, bound);
+      $display("stream entries taken: %0d in %0d clocks", taken, spanned);
+    end
+    irq_burst = 1'b0;
+    controller_clear();
 
     // CONTROLLER CLEAR: counts restart, the table stays
     fw_cfg.timer_prescale = '0;
