@@ -26,6 +26,7 @@ module tb_hn_dma;
   int unsigned desc_stall = 10;
   int unsigned ext_stall = 10;
   bit r_in_order = 1'b0;  // oldest due burst first instead of a random one
+  int unsigned cmb_r_pct = 0;  // cycles with a new CMB return offered
 
   // ---------------------------------------------------------------------------
   // CLOCK, RESET AND DUT
@@ -108,7 +109,9 @@ module tb_hn_dma;
 
   logic cmb_ar_valid;
   hn_ax_t cmb_ar;
+  logic cmb_r_valid = 1'b0;
   logic cmb_r_ready;
+  hn_r_t cmb_r = '0;
   logic cmb_aw_valid;
   hn_ax_t cmb_aw;
   logic cmb_w_valid;
@@ -237,9 +240,9 @@ module tb_hn_dma;
       .cmb_ar_valid_o (cmb_ar_valid),
       .cmb_ar_ready_i (1'b0),
       .cmb_ar_o       (cmb_ar),
-      .cmb_r_valid_i  (1'b0),
+      .cmb_r_valid_i  (cmb_r_valid),
       .cmb_r_ready_o  (cmb_r_ready),
-      .cmb_r_i        ('0),
+      .cmb_r_i        (cmb_r),
       .cmb_aw_valid_o (cmb_aw_valid),
       .cmb_aw_ready_i (1'b0),
       .cmb_aw_o       (cmb_aw),
@@ -469,6 +472,96 @@ module tb_hn_dma;
           end
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // CMB RETURNS
+  // ---------------------------------------------------------------------------
+  // Beats for the fetch client, which takes every beat, meet the host returns of the data
+  // mover at the R select. After each reset the first one is offered with the first host beat.
+  bit cmb_r_first = 1'b1;
+  int unsigned cmb_r_beats = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmb_r_valid <= 1'b0;
+      cmb_r_first = 1'b1;
+    end else if (CmbEn) begin
+      if (cmb_r_valid && cmb_r_ready) begin
+        cmb_r_valid <= 1'b0;
+        cmb_r_beats++;
+      end
+      if ((!cmb_r_valid || cmb_r_ready) && (cmb_r_first ? (m_rvalid && m_rready) : ($urandom_range(
+              99, 0
+          ) < cmb_r_pct))) begin
+        hn_r_t beat;
+        beat.id = IdFetchBase + MAxiIdW'($urandom_range(FetchIds - 1, 0));
+        for (int lane = 0; lane < 8; lane++) beat.data[lane*32+:32] = $urandom();
+        beat.resp = AxiOkay;
+        beat.last = 1'($urandom_range(1, 0));
+        cmb_r <= beat;
+        cmb_r_valid <= 1'b1;
+        cmb_r_first = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // R ROUTE MODEL
+  // ---------------------------------------------------------------------------
+  // Host beats pass a two-entry slice to the select, and every selected beat a two-entry slice
+  // to its client. Host and CMB beats that wait together alternate, the host first after reset.
+  typedef struct {
+    hn_r_t r;
+    int unsigned client;
+  } routed_t;
+
+  hn_r_t route_host_q[$];
+  routed_t route_out_q[$];
+  bit route_cmb_turn = 1'b0;
+  bit route_fresh = 1'b1;  // no beat selected since reset
+  int unsigned route_both = 0;
+  int unsigned route_both_fresh = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      route_host_q.delete();
+      route_out_q.delete();
+      route_cmb_turn = 1'b0;
+      route_fresh = 1'b1;
+    end else begin
+      automatic bit host_wait = route_host_q.size() != 0;
+      automatic bit cmb_wait = CmbEn && cmb_r_valid;
+      automatic bit out_room = route_out_q.size() < 2;
+      automatic bit pick_cmb = cmb_wait && (!host_wait || route_cmb_turn);
+      automatic logic [NumArClients-1:0] want_valid = '0;
+
+      if (route_out_q.size() != 0) want_valid[route_out_q[0].client] = 1'b1;
+      if (m_rready !== (route_host_q.size() < 2))
+        fail($sformatf("host R ready %b, model has %0d beats", m_rready, route_host_q.size()));
+      if (cmb_r_ready !== (out_room && pick_cmb))
+        fail($sformatf("CMB R ready %b, model expects %b", cmb_r_ready, out_room && pick_cmb));
+      if (r_valid !== want_valid)
+        fail($sformatf("R valid %b, model expects %b", r_valid, want_valid));
+      else if (route_out_q.size() != 0 && r !== route_out_q[0].r)
+        fail($sformatf("R beat ID %0h, model expects ID %0h", r.id, route_out_q[0].r.id));
+      if (host_wait && cmb_wait) begin
+        route_both++;
+        if (route_fresh) route_both_fresh++;
+      end
+
+      if (route_out_q.size() != 0 && r_ready[route_out_q[0].client]) void'(route_out_q.pop_front());
+      if (out_room && (host_wait || cmb_wait)) begin
+        routed_t beat;
+        beat.r = pick_cmb ? cmb_r : route_host_q[0];
+        beat.client = pick_cmb ? ArFetch : ArDma;
+        route_out_q.push_back(beat);
+        if (!pick_cmb) void'(route_host_q.pop_front());
+        route_cmb_turn = !pick_cmb;
+        route_fresh = 1'b0;
+      end
+      if (m_rvalid && m_rready) route_host_q.push_back('{m_rid, m_rdata, m_rresp, m_rlast});
     end
   end
 
@@ -1199,6 +1292,7 @@ module tb_hn_dma;
     desc_stall = 0;
     ext_stall = 0;
     r_in_order = 1'b1;
+    cmb_r_pct = 0;
   endtask
 
   task automatic set_random_host();
@@ -1215,6 +1309,7 @@ module tb_hn_dma;
     desc_stall = 10;
     ext_stall = 10;
     r_in_order = 1'b0;
+    cmb_r_pct = 10;
   endtask
 
   // Scenario counts, read from inside the design only to show that the stimulus reached
@@ -1359,6 +1454,11 @@ module tb_hn_dma;
     if (cov_spill == 0 || cov_interleave == 0 || cov_prime == 0 || cov_tail == 0 ||
         cov_pool_full == 0 || cov_abort_inflight == 0 || cov_bank_clash == 0)
       fail("a scenario was never reached");
+    $display(
+        "R select: %0d CMB beats, %0d cycles with both waiting, %0d of them before a beat since reset",
+        cmb_r_beats, route_both, route_both_fresh);
+    if (CmbEn && (route_both == 0 || route_both_fresh < 2))
+      fail("host and CMB returns did not wait together, after each reset included");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL with %0d errors", errors);
     $finish;
