@@ -34,10 +34,12 @@ lines[line - 1] = text[:len(text) - len(text.lstrip())] + new
 open(out, 'w').write('\n'.join(lines))
 PY
 
-# The net the mutated line assigns, if any, is left unmatched. It need not be equal in
-# both, as long as every output and every other net of the same name is.
+# The net the mutated line assigns, if any, and a net that only renames it are left
+# unmatched. They need not be equal in both, as long as every output and every other net
+# of the same name is.
 lhs=$(sed -n 's/^\([A-Za-z_][A-Za-z0-9_]*\)\(\[[^]]*\]\)* *<\?=[^=].*/\1/p' <<<"$old")
 printf '%s\n' $lhs >"$work/unmatched.txt"
+[[ -n $lhs ]] && sed -n "s/^ *assign \([A-Za-z_][A-Za-z0-9_]*\) = $lhs;\$/\1/p" "$file" >>"$work/unmatched.txt"
 
 sources() {
   local side=$1
