@@ -1087,8 +1087,14 @@ in order:
      - the buffer draw again with 2 rows, the manager port draw with 1 and the
        register block draw with 1, because a loop bound drawn in each of them
        is equivalent
+   * - m67 and m68
+     - ``draw.sh --unit intr 2 rtl/intr/hn_intr.sv:134-195`` (entry and sweep
+       selection of the aggregation pipeline), after m58 left the table
 
-Of the 67 rows, 36 are in control logic. Every unit has at least four.
+m58 left the table because its line was rewritten when the sweep was given
+three ops in four while entries wait (see below), and a row whose line is
+gone leaves. Of the 68 rows, 36 are in control logic. Every unit has at least
+four.
 
 Results
 ~~~~~~~
@@ -1115,8 +1121,8 @@ Results
      -
    * - mport
      - 5
-     - ``unit_dma_ent``, 3
-     - m44 equivalent, m65 survives
+     - ``unit_dma_ent``, 4
+     - m44 equivalent
    * - buf
      - 6
      - ``unit_dma_ent``, 4
@@ -1154,17 +1160,16 @@ Results
      - ``unit_cpl_ent``, 3
      - m19 waived
    * - intr
-     - 4
-     - ``unit_intr_ent``, 3
-     - m58 survives
+     - 5
+     - ``unit_intr_ent``, 4
+     - m68 equivalent
    * - arb
      - 4
      - ``unit_arb_ent``, 2
      - m21 and m61 equivalent
 
-In all 52 rows are killed, 11 are equivalent, 2 are waived (m19 and m23,
-the limit), and m58 and m65 survive past that limit. The reasons are in
-``dv/mutants/known.tsv``.
+In all 54 rows are killed, 12 are equivalent and 2 are waived (m19 and m23,
+the limit). The reasons are in ``dv/mutants/known.tsv``.
 
 Two survivors of the new draws were killed by new checks:
 
@@ -1200,25 +1205,41 @@ queue pairs, the size of the enterprise layout. To show that the proof can
 fail, it was run on m46 (killed by ``unit_dma_ent``), and equalities stayed
 unproved in each build.
 
-Two rows survive that no check written from the specification can catch, and
-neither is equivalent:
+Two rows survived the earlier table past the limit of two waivers, and
+neither was equivalent:
 
-- m58 gives the entries of the interrupt engine one turn in four instead of
-  three, and the timer sweep the other three. Entries are only taken later,
-  and the specification gives no rate for them. Note that the specification
-  bounds a late due time by 4/3 x ``NumVectors`` clocks, which holds only if
-  the sweep gets three turns in four. The RTL gives the sweep one turn in four
-  while entries wait, so with an entry offered in every cycle a due time can
-  be seen up to 4 x ``NumVectors`` clocks late. We found this by reading the
-  RTL for m58. No test offers entries that fast, and none was run.
-- m65 changes the reset value of the flag that alternates host and CMB read
-  returns when both wait in the manager port. It only decides which of the
-  two goes first the first time both wait after reset. The specification
-  leaves the order of returns with different IDs free, and
-  ``top_cmb_queues_enterprise`` also passes with the mutant.
+- m58 gave the entries of the interrupt engine one turn in four instead of
+  three. Reading the RTL for it showed that the specification's bound of 4/3
+  x ``NumVectors`` clocks on a late due time holds only if the sweep gets
+  three ops in four, while the RTL gave it one in four while entries wait, so
+  a due time could be seen up to 4 x ``NumVectors`` clocks late. The
+  specification decides, so the engine now takes an entry only after three
+  sweep ops in a row. ``unit_intr`` and ``unit_intr_ent`` offer an entry on
+  one vector in every cycle while another vector's timer (TIME 20, prescale
+  2) runs out, in 12 trials, and check that its message comes no later than
+  TIME ticks plus ceil(4/3 x ``NumVectors``) clocks plus 8 clocks of offer
+  latency after its entry, and no earlier than TIME - 1 ticks. On a copy with
+  the old RTL the check failed in both builds: in 6 of 12 trials of the boot
+  build, with messages up to 170 clocks after their entries (bound 92), and
+  in each of the 11 trials of the enterprise build before the testbench
+  stopped at its error limit, up to 1,863 clocks (bound 732). With the fix
+  the latest were 83 and 601 clocks.
+- m65 changed the reset value of the flag that alternates host and CMB read
+  returns in the manager port. The specification leaves the order of returns
+  with different IDs free, but the port's own rule is that host and CMB beats
+  that wait together at its R select alternate beat by beat, the host first
+  after reset. The data mover testbench now offers CMB returns for the fetch
+  client beside the host returns, the first one after each reset together
+  with the first host beat, and checks the host and CMB ready signals and
+  every routed beat in every cycle against its own model of the two slices
+  and the select. ``unit_dma_ent`` kills m65 at the first beat after reset.
 
-Both stand in the known issues, because with m19 and m23 they are four
-survivors against the limit of two waivers.
+m68 changes the reset value of ``s1_due_q``, which is loaded in every cycle
+and read only with ``s1_valid_q``, which reset clears. ``dv/mutants/equiv.sh``
+proves it equal in both builds, with ``s1_due_q`` and ``s1_due``, which only
+renames it, left unmatched. To show that this proof can fail, it was run on
+m67 (killed by ``unit_intr_ent``), and ``irq_ready_o`` stayed unproved in the
+boot build.
 
 A full run of ``make mutants`` with all 67 rows ended with 58 passed (52
 killed and 6 proved equal), 0 failed and 9 listed survivors. It took 692 s of

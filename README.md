@@ -238,5 +238,5 @@ Each line is a listed known issue or a part not built, with its reason.
 - The flush-all of a controller reset now waits for every host request already issued to be answered, so a host that never answers stalls the reset before the flush-all rather than after it.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 52,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
 - CI misses the half hour it aims at: the final run of `.ci/run` took 3,034 s on eight cores, with `make coverage` (2,527 s on five cores) as the long pole. Its top-level builds compile at `-O0` for about 500 s each and its top-level runs take up to 15 times as long as in the simulator.
-- Of the 67 mutants of `make mutants`, m19 and m23 survive and are waived, which is the limit of two waivers, and m58 and m65 survive past that limit. m58 gives the interrupt engine's entries one turn in four instead of three, so they are only taken later, and m65 changes which of a host and a CMB read return goes first the first time both wait after reset in the manager port. The specification sets no rate for the first and leaves the order of the second free, so no test written from it can catch either, and neither is equivalent. The other 63 are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv` and the results in `doc/verification.rst`.
-- The interrupt engine takes an entry in three cycles of four while entries wait and sweeps the timers in the fourth, so with an entry offered in every cycle a due time can be seen up to 4 x `NumVectors` clocks late. `doc/interface.rst` gives 4/3 x `NumVectors`. This was found by reading the RTL, no test offers entries that fast, and none was run.
+- Of the 68 mutants of `make mutants`, m19 and m23 survive and are waived, which is the limit of two waivers. The other 66 are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv` and the results in `doc/verification.rst`.
+- The interrupt engine takes an entry only after three sweep ops in a row, so while entries wait it takes one in four clocks (133 million a second at 533 MHz). The completion engine can write a CQ entry every second clock, so a run of completions without data that comes faster than one in four clocks is held back here. Its write responses then wait in the manager port in front of those of the data mover. No test measures this rate, and the specification sets none.
