@@ -623,6 +623,13 @@ module hn_qctx_cqpipe
   `HN_ASSERT(
       fill_sums_a,
       c_valid_q && c_qvalid_q |-> (c_fill_limit == DiffW'(c_cfg_q.qsize) - DiffW'(c_occupied_q)) && (c_room == c_fill_limit - DiffW'(c_ptr_q.reserved)) && (c_take_all == (!c_fill_limit[DiffW-1] && (c_want_total_q <= c_fill_limit))))
+  // List walk of a PRP-list CQ
+  `HN_ASSERT(list_page_busy_a, c_walk_page |-> c_wflags_q.busy)
+  `HN_ASSERT(list_next_idle_a,
+             c_valid_q && c_qvalid_q && c_list_q |-> !(c_wflags_q.next_ok && c_wflags_q.busy))
+  // Create takes a CQ list on a page boundary, and 65,536 entries of 32 bytes
+  // fill 512 pages of 4 KiB, so no CQ list page ends in a chain entry
+  `HN_ASSERT(list_no_chain_a, c_walk_page |-> !c_view_q.chain)
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
 
