@@ -52,7 +52,7 @@ proofs=(
   "hn_fv_cq ent_prove_progress $here 600 ci"
   "hn_fv_cq list_prove_rsp $here 600 ci"
   "hn_fv_cq list_prove_walk $here 600 ci"
-  "hn_fv_cq list_prove_b $here 900 release"
+  "hn_fv_cq list_prove_b $here 600 ci"
   "hn_fv_cq list_prove_b_model $here 900 release"
   "hn_fv_cq list_prove_c $here 900 release"
   "hn_fv_cq list_prove_count $here 600 ci"
