@@ -49,11 +49,23 @@ module tb_hn_host_mem
   bit reorder = 1;
   logic [1:0] err_resp = AxiSlvErr;  // answer on a line marked with mem.set_err
 
+  // Per channel ready or valid gaps in percent, -1 to follow stall_pct (R and B: half of it)
+  int ar_stall = -1;
+  int aw_stall = -1;
+  int w_stall = -1;
+  int r_stall = -1;
+  int b_stall = -1;
+  bit youngest_first;  // answer the newest ready read and the newest ready write first
+
   // Reads a test holds back, by ID range or by start address range, until it clears the range
   int unsigned hold_id_lo = 1;
   int unsigned hold_id_hi = 0;
   longint unsigned hold_addr_lo = 1;
   longint unsigned hold_addr_hi = 0;
+
+  // Write responses a test holds back by ID range
+  int unsigned hold_b_id_lo = 1;
+  int unsigned hold_b_id_hi = 0;
 
   // ---------------------------------------------------------------------------
   // OUTSTANDING TRANSACTIONS
@@ -113,6 +125,15 @@ module tb_hn_host_mem
   function automatic bit rd_held(rd_t r);
     if (r.next != 0) return 0;
     return (r.id >= hold_id_lo && r.id <= hold_id_hi) || (r.addr >= hold_addr_lo && r.addr <= hold_addr_hi);
+  endfunction
+
+  function automatic bit stall(int setting, int unsigned fallback);
+    return chance((setting < 0) ? fallback : setting);
+  endfunction
+
+  function automatic int pick_of(int ready_ix[$]);
+    if (youngest_first) return ready_ix[ready_ix.size()-1];
+    return reorder ? ready_ix[$urandom%ready_ix.size()] : ready_ix[0];
   endfunction
 
   function automatic int unsigned held_reads();
@@ -283,7 +304,7 @@ module tb_hn_host_mem
         if (arid_i >= IdFetchBase && arid_i < IdPrpBase) note_fetch(arid_i, araddr_i, arlen_i);
         last_progress = cycle;
       end
-      arready_o <= !chance(stall_pct);
+      arready_o <= !stall(ar_stall, stall_pct);
 
       // R
       if (rvalid_o && rready_i) begin
@@ -305,9 +326,9 @@ module tb_hn_host_mem
           int ready_ix[$];
           ready_ix.delete();
           foreach (rd_q[i]) if (rd_q[i].due <= cycle && !rd_held(rd_q[i])) ready_ix.push_back(i);
-          if (ready_ix.size() != 0) pick = reorder ? ready_ix[$urandom%ready_ix.size()] : ready_ix[0];
+          if (ready_ix.size() != 0) pick = pick_of(ready_ix);
         end
-        if (pick >= 0 && !chance(stall_pct / 2)) begin
+        if (pick >= 0 && !stall(r_stall, stall_pct / 2)) begin
           longint unsigned a;
           rd_t r;
           r = rd_q[pick];
@@ -352,7 +373,7 @@ module tb_hn_host_mem
         aw_q.push_back(w);
         last_progress = cycle;
       end
-      awready_o <= !chance(stall_pct);
+      awready_o <= !stall(aw_stall, stall_pct);
 
       // W, only once its AW is in
       if (wvalid_i && wready_o) begin
@@ -408,7 +429,7 @@ module tb_hn_host_mem
         end
         last_progress = cycle;
       end
-      wready_o <= (aw_q.size() != 0) && !chance(stall_pct);
+      wready_o <= (aw_q.size() != 0) && !stall(w_stall, stall_pct);
 
       // B
       if (bvalid_o && bready_i) begin
@@ -433,9 +454,10 @@ module tb_hn_host_mem
       if (!(bvalid_o && !bready_i)) begin
         int ready_ix[$];
         ready_ix.delete();
-        foreach (b_q[i]) if (b_q[i].due <= cycle) ready_ix.push_back(i);
-        if (ready_ix.size() != 0 && !chance(stall_pct / 2)) begin
-          cur_b = reorder ? ready_ix[$urandom%ready_ix.size()] : ready_ix[0];
+        foreach (b_q[i])
+          if (b_q[i].due <= cycle && !(b_q[i].id >= hold_b_id_lo && b_q[i].id <= hold_b_id_hi)) ready_ix.push_back(i);
+        if (ready_ix.size() != 0 && !stall(b_stall, stall_pct / 2)) begin
+          cur_b = pick_of(ready_ix);
           bvalid_o <= 1;
           bid_o <= b_q[cur_b].id;
           bresp_o <= b_q[cur_b].resp;

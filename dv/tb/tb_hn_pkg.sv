@@ -478,7 +478,7 @@ package tb_hn_pkg;
       idx = 0;
       a = list_pages[0];
       while (left > 0) begin
-        if (list_err.exists(a >> 12)) return st(SctGeneric, ScDataXferError);
+        if (list_err.exists(a >> 12) || mem.is_err(a)) return st(SctGeneric, ScDataXferError);
         e = mem.rd64(a);
         if ((a % p) == p - 8 && left > 1) begin
           a = e;

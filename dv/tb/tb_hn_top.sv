@@ -384,6 +384,7 @@ module tb_hn_top;
 `include "tb_hn_tests_cover.svh"
 `include "tb_hn_tests_closure.svh"
 `include "tb_hn_tests_hold.svh"
+`include "tb_hn_tests_limits.svh"
 `include "tb_hn_tests.svh"
 
   // ---------------------------------------------------------------------------
