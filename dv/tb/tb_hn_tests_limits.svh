@@ -13,6 +13,9 @@
   longint unsigned lim_qm_addr[$];  // queue list reads of the admin engine
   int unsigned lim_qm_len[$];
   int unsigned lim_walk_chain_reads;
+  longint unsigned lim_pg_cycle[$];  // page walk ARs
+  longint unsigned lim_pg_addr[$];
+  int lim_next_qid;
 
   function automatic void lim_note_batch(longint unsigned addr, int unsigned len);
     tb_perm_t p;
@@ -42,7 +45,11 @@
     if (id < IdCplBase) begin
       lim_qm_addr.push_back(addr);
       lim_qm_len.push_back(len);
-    end else lim_walk_chain_reads += lim_chain_hits(addr, len);
+    end else begin
+      lim_walk_chain_reads += lim_chain_hits(addr, len);
+      lim_pg_cycle.push_back(cycle);
+      lim_pg_addr.push_back(addr);
+    end
   endfunction
 
   always @(posedge clk_i) begin
@@ -406,6 +413,26 @@
     end
   endtask
 
+  // With 64 KiB pages a PRP-list SQ page holds sixteen 4 KiB blocks. A batch may run to the
+  // page end, and no burst may cross 4 KiB, so a batch that spans a block boundary inside the
+  // page needs an AR on each side. A contiguous SQ beside it stops at the block end.
+  task automatic t_fetch_page_block();
+    tb_cmd c;
+    power_on();
+    if (CapCqr) begin
+      lim_no_lists();
+      return;
+    end
+    ctrl_enable(4, 6, 4, 8);
+    pair(1, 2048);
+    create_sq(2, 2048, 1, 0, 0, 0, c);
+    expect_status(c, StOk, "Create PRP-list SQ 2");
+    step("8 entries 4 slots before a 4 KiB boundary");
+    lim_ring_at(sqs[1], 60, 8);
+    lim_ring_at(sqs[2], 60, 8);
+    wait_idle();
+  endtask
+
   // ---------------------------------------------------------------------------
   // SGL SEGMENT LIMITS
   // ---------------------------------------------------------------------------
@@ -488,6 +515,7 @@
 
   task automatic lim_mport_queues();
     tb_cmd c;
+    lim_next_qid = 8;
     ctrl_enable(0, 6, 4, 16);
     pair(1, 128);
     pair(2, 64);
@@ -503,14 +531,16 @@
     qids = CapCqr ? '{1, 2} : '{1, 2, 3};
   endfunction
 
-  // Create and delete of a PRP-list SQ on CQ 3, for queue list reads among the traffic
-  task automatic lim_list_sq_cycle(int qid);
+  // A new PRP-list SQ on CQ 3, for queue list reads among the traffic. These SQs are never
+  // deleted, because a Delete can complete with a page walk read of the queue still open (see
+  // t_delete_walk_held).
+
+  task automatic lim_list_sq_create();
     tb_cmd c;
     if (CapCqr) return;
-    create_sq(qid, 2048, 3, 0, 0, 0, c);
-    expect_status(c, StOk, $sformatf("Create PRP-list SQ %0d", qid));
-    delete_sq(qid, c);
-    expect_status(c, StOk, $sformatf("Delete SQ %0d", qid));
+    create_sq(lim_next_qid, 2048, 3, 0, 0, 0, c);
+    expect_status(c, StOk, $sformatf("Create PRP-list SQ %0d", lim_next_qid));
+    lim_next_qid++;
   endtask
 
   // Create of a PRP-list queue whose list read answers with an error on the line of one entry
@@ -581,20 +611,19 @@
       u_mem.stall_pct = 0;
       lim_set_stall(ch, 90);
       lim_feed_start(qids);
-      lim_list_sq_cycle(5);
+      lim_list_sq_create();
       while (lim_feed_count < 40 * (ch + 1)) @(posedge clk_i);
       step($sformatf("%s channel held", names[ch]));
       lim_set_stall(ch, 100);
       repeat (3000) @(posedge clk_i);
       lim_set_stall(ch, 90);
-      lim_list_sq_cycle(6);
+      lim_list_sq_create();
       lim_feed_stop();
       wait_idle();
     end
 
     // Answers youngest first, with the reads or write responses of one client held at a time.
-    // Queue list reads are held while a Create waits on them. No queue is deleted while page
-    // walk reads are held, which t_delete_walk_held tries.
+    // Queue list reads are held while a Create waits on them.
     lim_mem_plain();
     u_mem.stall_pct = 30;
     u_mem.youngest_first = 1;
@@ -612,7 +641,7 @@
       if (lim_cycle_busy)
         fork
           begin
-            lim_list_sq_cycle(5);
+            lim_list_sq_create();
             lim_cycle_busy = 0;
           end
         join_none
@@ -731,8 +760,18 @@
   // may be answered after that. Page walk reads are held while a PRP-list SQ is created and
   // deleted (with and without entries submitted) and while a PRP-list CQ is, and released
   // 2,000 cycles later.
+  // Page walk ARs of a list after a Delete's entry was written
+  function automatic void lim_walk_after(longint unsigned list_base[$], tb_cmd del, string what);
+    foreach (lim_pg_addr[i])
+      foreach (list_base[k])
+        if ((lim_pg_addr[i] & ~(page_bytes() - 1)) == list_base[k] && lim_pg_cycle[i] > del.post_cycle)
+          fail($sformatf("%s: page walk AR at %h in cycle %0d, after the Delete entry in cycle %0d", what,
+                         lim_pg_addr[i], lim_pg_cycle[i], del.post_cycle));
+  endfunction
+
   task automatic t_delete_walk_held();
     tb_cmd c;
+    longint unsigned lists[$];
     if (CapCqr) begin
       note("no PRP-list queues in this build");
       return;
@@ -753,12 +792,14 @@
             submit(sqs[2], c, i == 3);
           end
         repeat (100) @(posedge clk_i);
+        lists = sqs.exists(2) ? sqs[2].list_base : '{};
         delete_sq(2, c);
         expect_status(c, StOk, "Delete SQ 2");
       end else begin
         create_cq(3, 2048, 0, -1, 1, c);
         expect_status(c, StOk, "Create PRP-list CQ 3");
         repeat (100) @(posedge clk_i);
+        lists = cqs.exists(3) ? cqs[3].list_base : '{};
         delete_cq(3, c);
         expect_status(c, StOk, "Delete CQ 3");
       end
@@ -767,7 +808,22 @@
       u_mem.hold_id_lo = 1;
       u_mem.hold_id_hi = 0;
       repeat (500) @(posedge clk_i);
+      lim_walk_after(lists, c, k < 2 ? "SQ 2" : "CQ 3");
     end
+
+    // The same with slow reads and no hold
+    step("page walk reads slow");
+    u_mem.r_stall = 95;
+    for (int k = 0; k < 4; k++) begin
+      create_sq(2, 2048, 1, 0, 0, 0, c);
+      expect_status(c, StOk, "Create PRP-list SQ 2");
+      lists = sqs.exists(2) ? sqs[2].list_base : '{};
+      delete_sq(2, c);
+      expect_status(c, StOk, "Delete SQ 2");
+      repeat (1500) @(posedge clk_i);
+      lim_walk_after(lists, c, "SQ 2 with slow reads");
+    end
+    u_mem.r_stall = -1;
     traffic(20, '{1});
     wait_idle();
   endtask
@@ -781,6 +837,7 @@
       "qlist_wrap": fork t_qlist_wrap(); join
       "qlist_chain": fork t_qlist_chain(); join
       "fetch_end": fork t_fetch_end(); join
+      "fetch_page_block": fork t_fetch_page_block(); join
       "sgl_limits": fork t_sgl_limits(); join
       "mport_stress": fork t_mport_stress(); join
       "delete_walk_held": fork t_delete_walk_held(); join
