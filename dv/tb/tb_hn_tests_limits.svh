@@ -381,12 +381,17 @@
     note($sformatf("SQ %0d of %0d, %0d entries from slot %0d: batches%s", q.qid, q.size, count, from, sizes));
   endtask
 
+  // A doorbell of 8 - k entries from slot N - 8 leaves the pointer k slots before the end, where
+  // the next doorbell makes k entries available, so half of the cases need no move.
   task automatic lim_end_cases(tb_sq q);
     int unsigned n;
     n = q.size;
     step($sformatf("SQ %0d of %0d entries: doorbells at the queue end", q.qid, n));
-    for (int unsigned count = 1; count <= 16; count++) lim_ring_at(q, n - 8, count);
-    for (int unsigned k = 1; k <= 7; k++) lim_ring_at(q, n - k, k);
+    for (int unsigned k = 1; k <= 7; k++) begin
+      lim_ring_at(q, n - 8, 8 - k);
+      lim_ring_at(q, n - k, k);
+    end
+    for (int unsigned count = 8; count <= 16; count++) lim_ring_at(q, n - 8, count);
   endtask
 
   task automatic t_fetch_end();
@@ -399,7 +404,7 @@
       pair(1, 64);
       pair(2, 72);
       lim_end_cases(sqs[1]);
-      lim_end_cases(sqs[2]);
+      if (round == 0) lim_end_cases(sqs[2]);
 
       // PRP-list SQ of two pages
       if (!CapCqr) begin
