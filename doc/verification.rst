@@ -38,10 +38,13 @@ Testbench
      - AXI4 manager model, 256-bit, 8-bit IDs, sparse memory in 32-byte lines,
        scattered page allocator above and below 4 GiB, random read and B
        latency (``+RD_LAT_MIN``, ``+RD_LAT_MAX``), reordered and interleaved
-       returns by ID, back-pressure on every channel (``+MEM_STALL``), SLVERR
-       or DECERR injection by line (``err_resp``), reads held back by ID or
-       start address range until the test releases them (``hold_id_lo`` and
-       ``hold_addr_lo`` with their upper bounds), and the address guard
+       returns by ID, back-pressure on every channel (``+MEM_STALL``, or per
+       channel with ``ar_stall`` and the like), answers youngest first
+       (``youngest_first``), SLVERR or DECERR injection by line
+       (``err_resp``), reads held back by ID or start address range and write
+       responses by ID range until the test releases them (``hold_id_lo``,
+       ``hold_addr_lo`` and ``hold_b_id_lo`` with their upper bounds), and
+       the address guard
    * - FTL model (``tb_hn_ftl``)
      - takes ``be_cmd`` with back-pressure, splits each command into DATA
        requests of random size in random order with at most four open, fills
@@ -550,6 +553,78 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        the COMPLETE is taken fails with ``EvtBadDoorbell`` cause 2, either
        outcome in between, and exactly one event per failing doorbell
        (Requests that meet, Doorbells)
+   * - ``fetch_end``
+     - SQs of 64 entries (one 4 KiB block), 72 entries (the last 8 slots in
+       a second block) and, in the enterprise build, 128 entries on a PRP
+       list of two pages. With the fetch pointer 8 slots before the end, one
+       doorbell makes 1 to 16 entries available, and with it *k* slots
+       before the end, *k* entries (*k* 1 to 7). Again after a controller
+       reset with 128-byte entries, on the 64-entry and the PRP-list SQ.
+     - every fetch AR in slot order from the fetch pointer, never past the
+       queue end, a 4 KiB block (contiguous SQ) or a page (PRP-list SQ), at
+       most 8 entries, and exactly the entries the doorbell made available
+       (Arbitration and fetch)
+   * - ``fetch_page_block``
+     - enterprise, a listed known issue. 64 KiB pages, a contiguous SQ and a
+       PRP-list SQ of 2,048 entries, each with the fetch pointer 4 slots
+       before a 4 KiB boundary and one doorbell of 8 entries
+     - as ``fetch_end``, and no AR crossing 4 KiB (Host memory manager)
+   * - ``sgl_limits``
+     - read and write with SGLs of exactly two segments (the second reached
+       by a Last Segment and by a Segment). Runs of 8 and 9 Segment
+       descriptors that add no data bytes from SGL1, again with a
+       zero-length Data Block (or Bit Bucket on reads) in each empty segment
+       and a Last Segment at the end of the run, and runs of 8 and 9 after a
+       1 KiB Data Block. Boot: every such command fails at dispatch.
+     - Success with every byte moved for runs of 8, Invalid SGL Segment
+       Descriptor for runs of 9, and no access to the data blocks behind a
+       failing run (SGL rules, empty segments)
+   * - ``qlist_chain``
+     - enterprise, 4 KiB pages, 128-byte SQ entries: a PRP-list SQ of 16,448
+       entries (514 pages, so its list chains once) and a PRP-list CQ of
+       65,536 32-byte entries (512 pages, a list that fills its one list page
+       to the last entry). 16,648 flush commands, so the fetches pass page
+       511 and the SQ wraps once, with reads and writes on a contiguous pair
+       and a PRP-list pair. Boot: Create I/O CQ with PC 0 only. A CQ list
+       never chains, because the largest CQ (65,536 entries of 32 bytes at
+       4 KiB pages) takes 512 pages, which one list page holds.
+     - the Create reads every chain entry of the lists, every slot fetched
+       once in order, one entry per command, phase on every entry. Boot:
+       Invalid Field in Command (Create I/O Completion Queue, check 6).
+   * - ``qlist_wrap``
+     - enterprise, release list only, a listed known issue in its 64 KiB
+       round (see ``fetch_page_block``). A PRP-list SQ and CQ of 65,536 entries
+       (64-byte and 32-byte entries) and 131,172 flush commands, with reads
+       and writes on a contiguous pair and a PRP-list pair. First with 4 KiB
+       pages (the SQ list chains twice, the CQ list fills one list page),
+       then after a controller reset with 64 KiB pages.
+     - as ``qlist_chain``, and phase 1, 0 and 1 in the three writes of CQ
+       slot 0 and 1 and 0 in the two writes of slot 65,535 in both rounds
+   * - ``mport_stress``
+     - every client of the manager port at once (data reads and writes with
+       PRP lists and, enterprise, SGLs, fetches, CQ entries, PRP-list queues
+       and their Create). Each channel in turn stalled 90% of cycles and
+       then held for 1,500 cycles. Answers youngest first with the reads of
+       each client's ID range held for 1,200 cycles in turn (queue
+       list reads while a Create waits on them), then the write responses of
+       data and of CQ entries. SLVERR, then DECERR, on data reads and writes,
+       data PRP lists, SGL segments and (enterprise) the queue list read at
+       Create, on the first entry and on one behind a chain. Then, with
+       traffic on another SQ, an SQ fetch error on the last entry of an
+       8-entry batch, a CQ entry write error and (enterprise) a page walk
+       error.
+     - all invariants, Data Transfer Error for each command and Create that
+       met an error, with no event, and for the three fatal errors the
+       ``axi_err_kinds`` checks
+   * - ``delete_walk_held``
+     - enterprise, a listed known issue. Page walk reads held while a
+       PRP-list SQ is created and deleted (without entries, and with 4 entries
+       submitted) and while a PRP-list CQ is, released 2,000 cycles after the
+       Delete completed. Then four Create and Delete pairs of a PRP-list SQ
+       with read data held back 95% of cycles and no hold.
+     - no read of the queue's pages or list answered after its Delete
+       completed, because the host may then free them (Create I/O Completion
+       Queue), and no page walk AR of its list after the Delete entry
 
 Cover points
 ------------
@@ -621,6 +696,15 @@ whose bins Verilator counts over the whole list.
        rung after the Delete completed
    * - ``sq_wrapped_twice``, ``cq_wrapped_twice``
      - both 65,536-entry queues on their third pass
+   * - ``fetch_eight_at_queue_end``, ``fetch_short_at_queue_end``
+     - a fetch AR of 8 entries, or of fewer, that ends at the last slot
+   * - ``queue_list_chain_at_create``, ``queue_list_chain_passed_by_fetch``,
+       ``queue_walk_chain_read``
+     - a queue list chained at Create, fetches past page 511 of a PRP-list
+       SQ, a page walk read holding a chain entry
+   * - ``list_sq_wrapped_twice_4k``, ``list_cq_wrapped_twice_4k`` and the
+       same with ``_64k``
+     - both 65,536-entry PRP-list queues on their third pass, by page size
 
 Targets
 -------
@@ -769,6 +853,26 @@ clean clone on eight cores (five of them for the simulation targets), took
 covergroup bins hit with the other four waived. ``mport`` is lowest (88.2% of
 lines, 80.0% of branch arms). The Verilator run of ``top_sq_sleep_enterprise``
 alone took 800 s there.
+
+The four covergroup bins that the final run waived are hit by the limit
+tests, so their waivers are removed: ``eight_x_queue_end`` by
+``fetch_end``, ``queue_create_x_chain_entry`` and
+``queue_walk_x_chain_entry`` by ``qlist_chain``, and ``cp_segments.two`` by
+``sgl_limits``. We checked this in a Verilator coverage build of the
+enterprise top level alone, with ``smoke``, ``axi_err_kinds``,
+``sgl_limits``, ``fetch_end``, ``qlist_chain`` and two seeds of
+``mport_stress``, not in a full ``make coverage`` run. In that build
+``mport`` had 67 of 76 lines and 33 of 45 branch arms hit, with and without
+the two ``mport_stress`` runs, so the per-channel stalls and holds, the
+youngest-first answers with each client held and the error answers per
+client reach none of its holes. The unhit lines are the nine case arms at
+lines 108 to 113 and 119 to 121 of ``hn_mport.sv``, which the final CI run
+leaves unhit as well (its 88.2% is the same 67 of 76 lines). No exclusion is
+written for them, because no reason has been given that the ports cannot
+reach them. The runs took 322 s of CPU time for ``fetch_end`` (before its
+moves were paired), 492 s for ``qlist_chain``, 811 s and 754 s for the two
+``mport_stress`` seeds (before its holds were shortened) and 48 s for
+``sgl_limits``, on a machine shared with other jobs.
 
 An earlier run on the integrated RTL (before the wraps of the 65,536-entry
 queues were left out and the random read run shortened to 500 commands) took

@@ -617,10 +617,10 @@
       lim_set_stall(ch, 90);
       lim_feed_start(qids);
       lim_list_sq_create();
-      while (lim_feed_count < 40 * (ch + 1)) @(posedge clk_i);
+      while (lim_feed_count < 20 * (ch + 1)) @(posedge clk_i);
       step($sformatf("%s channel held", names[ch]));
       lim_set_stall(ch, 100);
-      repeat (3000) @(posedge clk_i);
+      repeat (1500) @(posedge clk_i);
       lim_set_stall(ch, 90);
       lim_list_sq_create();
       lim_feed_stop();
@@ -650,11 +650,11 @@
             lim_cycle_busy = 0;
           end
         join_none
-      repeat (2000) @(posedge clk_i);
+      repeat (1200) @(posedge clk_i);
       lim_mem_plain();
       u_mem.youngest_first = 1;
       while (lim_cycle_busy) @(posedge clk_i);
-      repeat (500) @(posedge clk_i);
+      repeat (300) @(posedge clk_i);
     end
     lim_feed_stop();
     wait_idle();
@@ -797,14 +797,16 @@
             submit(sqs[2], c, i == 3);
           end
         repeat (100) @(posedge clk_i);
-        lists = sqs.exists(2) ? sqs[2].list_base : '{};
+        lists.delete();
+        if (sqs.exists(2)) lists = sqs[2].list_base;
         delete_sq(2, c);
         expect_status(c, StOk, "Delete SQ 2");
       end else begin
         create_cq(3, 2048, 0, -1, 1, c);
         expect_status(c, StOk, "Create PRP-list CQ 3");
         repeat (100) @(posedge clk_i);
-        lists = cqs.exists(3) ? cqs[3].list_base : '{};
+        lists.delete();
+        if (cqs.exists(3)) lists = cqs[3].list_base;
         delete_cq(3, c);
         expect_status(c, StOk, "Delete CQ 3");
       end
@@ -822,7 +824,8 @@
     for (int k = 0; k < 4; k++) begin
       create_sq(2, 2048, 1, 0, 0, 0, c);
       expect_status(c, StOk, "Create PRP-list SQ 2");
-      lists = sqs.exists(2) ? sqs[2].list_base : '{};
+      lists.delete();
+      if (sqs.exists(2)) lists = sqs[2].list_base;
       delete_sq(2, c);
       expect_status(c, StOk, "Delete SQ 2");
       repeat (1500) @(posedge clk_i);
