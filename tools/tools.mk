@@ -6,6 +6,9 @@ SIM_SEED_OPT = --seed
 SIM_TOP_OPT = --top
 SIM_RANDOM_INIT = --two-state=random:$(SIM_INIT_SEED) --two-state-module hn_top
 
+# Compiled images of one file list and option set are kept in a folder and reused
+SIM_CACHE_OPT = --cache
+
 # Structural check of the elaborated design. On the memory macros each macro is a
 # black box, declared by its model.
 ELAB_LINT = gatesyn lint --rules chip --no-latches
