@@ -21,13 +21,15 @@ LINT_WAIVE := -Wno-SYNCASYNCNET
 # Simulator command handed to the test, mutant and formal scripts. The test runner puts the
 # seed of a +RANDOM_INIT=N row in place of @INIT_SEED@.
 SIM_ENV = SIM="$(SIM_RUN)" SIM_SEED_OPT="$(SIM_SEED_OPT)" SIM_TOP_OPT="$(SIM_TOP_OPT)" \
-          SIM_RUNTIME_FAIL="$(SIM_RUNTIME_FAIL)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)"
+          SIM_RUNTIME_FAIL="$(SIM_RUNTIME_FAIL)" SIM_RANDOM_INIT="$(SIM_RANDOM_INIT)" \
+          SIM_CACHE_OPT="$(SIM_CACHE_OPT)"
 
-test: SIM_INIT_SEED = @INIT_SEED@
+test test-release: SIM_INIT_SEED = @INIT_SEED@
 
 OPEN_TOOLS = $(VERILATOR) verilator_coverage $(SLANG) yosys sby eqy python3
 
-.PHONY: all tools-check lint elab test coverage model synth formal mutants pnr clean
+.PHONY: all tools-check lint elab test test-release coverage model synth formal formal-release \
+  mutants release pnr clean
 
 all: lint elab test
 
@@ -77,15 +79,20 @@ include syn/pnr/pnr.mk
 test:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test" dv/run_tests.sh dv/tests.list
 
-# Line, branch and covergroup coverage of the whole list in Verilator, one build per configuration
+# The tests that run before each release only
+test-release:
+	$(SIM_ENV) BUILD="$(abspath $(BUILD))/test-release" dv/run_tests.sh dv/release_tests.list
+
+# Line, branch and covergroup coverage of both lists in Verilator, one build per configuration
 # The rows on the memory macro models are left out, because the macro arrays differ from the
 # flop arrays only inside the RAM wrappers. So are the wraps of the 65,536-entry queues, which
 # take most of an hour in the coverage build (the shorter qwrap test wraps queues there), and
-# the random read measurement runs 500 commands.
+# the full random read measurement, whose shorter row runs 500 commands here.
 coverage:
 	@mkdir -p $(BUILD)/coverage
-	grep -v -e '_macro ' -e '^top_qwrap_max_' dv/tests.list | sed 's/+COUNT=20000/+COUNT=500/' \
-	  > $(BUILD)/coverage/tests.list
+	cat dv/tests.list dv/release_tests.list \
+	  | grep -v -e '_macro ' -e '^top_qwrap_max_' -e '^top_perf_rand_read_full_' \
+	  | sed '/^top_perf_rand_read_/s/+COUNT=[0-9]*/+COUNT=500/' > $(BUILD)/coverage/tests.list
 	VERILATOR="$(VERILATOR)" BUILD="$(abspath $(BUILD))/coverage" dv/vlt_run.sh $(BUILD)/coverage/tests.list
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
@@ -95,7 +102,22 @@ mutants:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/mutants" dv/mutants/run.sh $(MUTANT_UNITS)
 
 formal:
-	$(SIM_ENV) BUILD="$(abspath $(BUILD))/formal" formal/run.sh
+	$(SIM_ENV) FORMAL_SET=ci BUILD="$(abspath $(BUILD))/formal" formal/run.sh
+
+formal-release:
+	$(SIM_ENV) FORMAL_SET=all BUILD="$(abspath $(BUILD))/formal-release" formal/run.sh
+
+# What CI leaves out, run on every release commit. Each target runs even when one before it
+# failed, and the release fails if any did.
+RELEASE_TARGETS := test-release formal-release coverage
+
+release:
+	@failed=""; \
+	for target in $(RELEASE_TARGETS); do \
+	  $(MAKE) --no-print-directory $$target || failed="$$failed $$target"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "release checks failed:$$failed"; exit 1; fi; \
+	echo "release checks passed: $(RELEASE_TARGETS)"
 
 model:
 	model/run.sh $(abspath $(BUILD))/model

@@ -8,6 +8,7 @@
 set -u
 list=$1
 : "${SIM:?simulator command not set}" "${BUILD:?build folder not set}"
+[[ -f $list ]] || { echo "FAIL  test list $list not found"; echo "0 passed, 1 failed"; exit 1; }
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -15,12 +16,22 @@ JOBS=${JOBS:-$(nproc)}
 export SIM SIM_SEED_OPT SIM_TOP_OPT BUILD root
 export SIM_RANDOM_INIT=${SIM_RANDOM_INIT:-}
 
+# Runs of one file list, top and define set share one compiled image when the simulator
+# keeps a cache (SIM_CACHE_OPT). The image is written whole under a new name and then
+# linked into place, so runs that start together at worst compile it twice.
+SIM_CACHE=""
+[[ -n ${SIM_CACHE_OPT:-} ]] && SIM_CACHE="$SIM_CACHE_OPT $BUILD/cache"
+export SIM_CACHE
+
+# Wall time, then user and system time of the whole process tree
+export TIMEFORMAT='%1R %1U %1S'
+
 # ONE TEST
 # Each test runs in a folder of its own and leaves its log and a result file.
 run_one() {
   local name=$1 flist=$2 top=$3 seed=$4
   shift 5
-  local log="$BUILD/$name.log" start=$SECONDS runnable=1 result=fail
+  local log="$BUILD/$name.log" runnable=1 result=fail wall user sys
   local args=()
   for arg in "$@"; do
     if [[ "$arg" == +RANDOM_INIT=* ]]; then
@@ -35,19 +46,21 @@ run_one() {
     fi
   done
   mkdir -p "$BUILD/$name"
-  if [[ $runnable == 1 ]] \
-    && (cd "$BUILD/$name" && timeout 1800 $SIM -F "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" "${args[@]}" </dev/null) >"$log" 2>&1 \
-    && grep -q '^PASS' "$log"; then
-    result=pass
+  if [[ $runnable == 1 ]]; then
+    { time (cd "$BUILD/$name" && timeout 1800 $SIM -F "$root/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" \
+      $SIM_CACHE "${args[@]}" </dev/null >"$log" 2>&1); } 2>"$BUILD/$name.time" && grep -q '^PASS' "$log" && result=pass
   fi
-  echo "$result $((SECONDS - start))" >"$BUILD/$name.result"
+  read -r wall user sys 2>/dev/null <"$BUILD/$name.time" || { wall=0; user=0; sys=0; }
+  echo "$result $wall $(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.1f", u + s }')" >"$BUILD/$name.result"
 }
 export -f run_one
 
 rows=$(grep -v -E '^[[:space:]]*(#|$)' "$list")
-while read -r name _; do rm -f "$BUILD/$name.result"; done <<<"$rows"
+[[ -n $rows ]] || { echo "FAIL  test list $list holds no test"; echo "0 passed, 1 failed"; exit 1; }
+while read -r name _; do rm -f "$BUILD/$name.result" "$BUILD/$name.time"; done <<<"$rows"
 
 # The tests of dv/long_tests.txt start first, longest first, then the rest in list order
+start=$SECONDS
 awk 'NR == FNR { if ($1 !~ /^#/ && NF) rank[$1] = ++n; next }
      { print (($1 in rank) ? rank[$1] : n + 1), FNR, $0 }' "$root/dv/long_tests.txt" - <<<"$rows" |
   sort -n -k1,1 -k2,2 | cut -d' ' -f3- |
@@ -58,21 +71,24 @@ awk 'NR == FNR { if ($1 !~ /^#/ && NF) rank[$1] = ++n; next }
 passed=0
 failed=0
 known_failed=0
+cpu_total=0
 while read -r name flist top seed known plusargs; do
   log="$BUILD/$name.log"
-  read -r result secs 2>/dev/null <"$BUILD/$name.result" || { result=fail; secs=0; }
+  read -r result secs cpu 2>/dev/null <"$BUILD/$name.result" || { result=fail; secs=0; cpu=0; }
+  cpu_total=$(awk -v a="$cpu_total" -v b="$cpu" 'BEGIN { print a + b }')
   if [[ $result == pass ]]; then
     passed=$((passed + 1))
-    echo "PASS  $name (${secs}s)"
+    echo "PASS  $name (${secs}s, cpu ${cpu}s)"
   elif [[ "${known:-}" == known ]]; then
     known_failed=$((known_failed + 1))
-    echo "KNOWN $name (${secs}s) fails, listed as a known issue, log $log"
+    echo "KNOWN $name (${secs}s, cpu ${cpu}s) fails, listed as a known issue, log $log"
   else
     failed=$((failed + 1))
-    echo "FAIL  $name (${secs}s), log $log"
+    echo "FAIL  $name (${secs}s, cpu ${cpu}s), log $log"
     tail -n 20 "$log" 2>/dev/null | sed 's/^/    /'
   fi
 done <<<"$rows"
 echo "known issues failing: $known_failed"
+echo "wall time $((SECONDS - start))s on $JOBS jobs, cpu time of the tests ${cpu_total%.*}s"
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 ]]

@@ -8,21 +8,24 @@ cd "$(dirname "$0")/../.."
 : "${SIM:?simulator command not set}" "${BUILD:?build folder not set}" "${SIM_RUNTIME_FAIL:?run-time failure pattern not set}"
 table=dv/mutants/table.tsv
 known=dv/mutants/known.tsv
-root=$(pwd)
-killed=0
-bad=0
+JOBS=${JOBS:-$(nproc)}
 mkdir -p "$BUILD"
-while IFS=$'\t' read -r id unit file line class old new test; do
-  [[ $id == id || $id == \#* ]] && continue
-  [[ " $* " == *" $unit "* ]] || continue
-  copy="$BUILD/$id"
+BUILD=$(cd "$BUILD" && pwd)
+export SIM SIM_SEED_OPT SIM_TOP_OPT SIM_RUNTIME_FAIL BUILD table known
+export TIMEFORMAT='%1R %1U %1S'
+
+# ONE MUTANT
+# Leaves its report line in BUILD/ID.line, behind its kind: good, known or bad.
+run_mutant() {
+  [[ -n ${1:-} ]] || return
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy="$BUILD/$id" out="$BUILD/$id.line" current spec rc reason flist top seed plusargs
   rm -rf "$copy" && mkdir -p "$copy"
   cp -r rtl dv "$copy"/
   current=$(sed -n "${line}p" "$file" | sed 's/^ *//')
   if [[ $current != "$old" ]]; then
-    echo "GONE     $id $file:$line no longer holds the drawn text"
-    bad=$((bad + 1))
-    continue
+    echo "bad GONE     $id $file:$line no longer holds the drawn text" >"$out"
+    return
   fi
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
@@ -35,35 +38,68 @@ PY
   if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -DHN_ENTERPRISE -I"$copy/rtl/common" \
     "$copy/rtl/hn_pkg.sv" "$copy"/rtl/common/*.sv -F "$copy/rtl/$unit/$unit.f" --top-module "hn_$unit" \
     </dev/null >"$copy/build.log" 2>&1; then
-    echo "NOBUILD  $id $file:$line"
-    bad=$((bad + 1))
-    continue
+    echo "bad NOBUILD  $id $file:$line" >"$out"
+    return
   fi
-  spec=$(awk -v t="$test" '$1 == t' dv/tests.list | head -n 1)
+  spec=$(cat dv/tests.list dv/release_tests.list 2>/dev/null | awk -v t="$test" '$1 == t' | head -n 1)
   if [[ -z $spec ]]; then
-    echo "NOTEST   $id $test is not in dv/tests.list"
-    bad=$((bad + 1))
-    continue
+    echo "bad NOTEST   $id $test is in neither test list" >"$out"
+    return
   fi
   read -r _ flist top seed _ plusargs <<<"$spec"
-  (cd "$copy" && timeout 600 $SIM -F "$copy/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-} </dev/null) \
-    >"$copy/test.log" 2>&1
+  { time (cd "$copy" && timeout 600 $SIM -F "$copy/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" ${plusargs:-} \
+    </dev/null >"$copy/test.log" 2>&1); } 2>"$copy/test.time"
   rc=$?
   if [[ $rc -eq 124 ]]; then
-    echo "TIMEOUT  $id $file:$line ($test)"
-    bad=$((bad + 1))
+    echo "bad TIMEOUT  $id $file:$line ($test)" >"$out"
   elif [[ $rc -ne 0 ]] && grep -qE "$SIM_RUNTIME_FAIL" "$copy/test.log"; then
-    echo "KILLED   $id $file:$line by $test"
-    killed=$((killed + 1))
+    echo "good KILLED   $id $file:$line by $test" >"$out"
   elif [[ $rc -ne 0 ]] || ! grep -q '^PASS' "$copy/test.log"; then
-    echo "NORUN    $id $file:$line ($test) ended without a run-time failure or a PASS line"
-    bad=$((bad + 1))
+    echo "bad NORUN    $id $file:$line ($test) ended without a run-time failure or a PASS line" >"$out"
   elif [[ -f $known ]] && reason=$(awk -F'\t' -v m="$id" '$1 == m { print $2 }' "$known") && [[ -n $reason ]]; then
-    echo "KNOWN    $id $file:$line survives ($test), listed: $reason"
+    echo "known KNOWN    $id $file:$line survives ($test), listed: $reason" >"$out"
   else
-    echo "SURVIVED $id $file:$line ($test)"
-    bad=$((bad + 1))
+    echo "bad SURVIVED $id $file:$line ($test)" >"$out"
   fi
-done <"$table"
+}
+export -f run_mutant
+
+# ROWS OF THE GIVEN UNITS
+rows=()
+while IFS=$'\t' read -r id unit file line class old new test; do
+  [[ $id == id || $id == \#* || -z $id ]] && continue
+  [[ " $* " == *" $unit "* ]] || continue
+  rows+=("$id")
+  rm -f "$BUILD/$id.line"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done <"$table" >"$BUILD/rows.bin"
+
+# JOBS mutants at a time, in table order
+start=$SECONDS
+xargs -0 -r -n 7 -P "$JOBS" bash -c 'run_mutant "$@"' _ <"$BUILD/rows.bin"
+
+# REPORT
+# In table order. A mutant that left no line did not run to its end and fails.
+killed=0
+bad=0
+cpu_total=0
+for id in "${rows[@]}"; do
+  if ! read -r kind text <"$BUILD/$id.line" 2>/dev/null; then
+    kind=bad
+    text="FAILED   $id left no result, log folder $BUILD/$id"
+  fi
+  cpu=0
+  if read -r _ user sys <"$BUILD/$id/test.time" 2>/dev/null; then
+    cpu=$(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.1f", u + s }')
+    cpu_total=$(awk -v a="$cpu_total" -v b="$cpu" 'BEGIN { print a + b }')
+    text="$text (cpu ${cpu}s)"
+  fi
+  echo "$text"
+  case $kind in
+    good) killed=$((killed + 1)) ;;
+    bad) bad=$((bad + 1)) ;;
+  esac
+done
+echo "wall time $((SECONDS - start))s on $JOBS jobs, cpu time of the mutant tests ${cpu_total%.*}s"
 echo "$killed passed, $bad failed"
 [[ $bad -eq 0 ]]
