@@ -56,7 +56,7 @@ included, run in that simulation as well.
      - miter of the SGL walker against a mutated copy, its proof, and the
        script that makes the copies from the mutant table
    * - ``formal/run.sh``
-     - runs every proof and the three testbenches on two seeds
+     - runs the proofs of one set and the three testbenches on two seeds
 
 Running
 -------
@@ -64,9 +64,16 @@ Running
 ``make formal`` calls ``formal/run.sh``, which takes the simulator command
 from ``SIM``, its top and seed options from ``SIM_TOP_OPT`` and
 ``SIM_SEED_OPT`` (the values of the tool include in ``tools/``), and writes
-into ``BUILD`` (``build/formal`` by default). The proof tasks run side by
-side, at most ``FORMAL_JOBS`` at once (8 by default), each under its own
-wall-clock limit, and each is judged only when all have ended.
+into ``BUILD`` (``build/formal`` by default). Each proof row ends with its set.
+``make formal`` (``FORMAL_SET=ci``) runs the rows marked ``ci``, and ``make
+formal-release`` (``FORMAL_SET=all``) runs every row, those marked ``release``
+included. Both run the three testbenches. The rows left to the release are the
+tracker's ``bmc`` and ``bmc_inv`` and the completion engine's ``deep_post``,
+``deep_entry`` and ``cover_deep``, for the reasons given in the README. The
+proof tasks run side by side, at most ``FORMAL_JOBS`` at once (8 by default),
+each under its own wall-clock limit, and each is judged only when all have
+ended. Each line gives the wall time and the processor time of the task's
+whole process tree.
 The script prints one ``PASS`` or ``FAIL`` line per proof and per simulation
 and ends with ``N passed, N failed``. A task passes only when SymbiYosys
 reports PASS. FAIL, UNKNOWN, TIMEOUT, ERROR and a task stopped at its limit are

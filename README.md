@@ -127,12 +127,12 @@ The targets are the requirements' figures.
 |---|---|---|---|
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
-| 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test` (`top_perf_rand_read_enterprise`) |
+| 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test-release` (`top_perf_rand_read_full_enterprise`) |
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.5%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s in the final CI run (see `doc/verification.rst`) | `make coverage` |
-| CI wall time on eight cores | half an hour | 3,034 s, 388 passed and 0 failed (missed, see the CI run time below) | `.ci/run` |
+| Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s on five cores in the last CI run that held it (see `doc/verification.rst`) | `make coverage` |
+| CI wall time on two cores | half an hour | 3,592 s on two loaded cores, 250 passed and 0 failed, about 2,490 s on two idle cores by processor time (missed, see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -74 ps, enterprise at 64 queue pairs -114 ps, enterprise at 512 queue pairs -143 ps (missed) | `make synth` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
@@ -147,7 +147,34 @@ Slacks are before layout, with ideal clocks, wires estimated by fan-out and the 
 
 ### CI run time
 
-The final CI run took 3,034 s on eight cores, against the half hour aimed at. Lint and elaboration run first, side by side. `make test` took 484 s on five cores (169 passed, 0 failed). `make coverage` took 2,527 s, most of it behind the two top-level builds (about 500 s each at `-O0`) and the long top-level runs, which end last. `make mutants` took 392 s beside them on one core, and `make formal` took 1,461 s on the other three cores (55 passed, 0 failed). The run before the present schedule took 5,651 s with the targets one after another and the old proofs. The unit and proof harness builds of `make coverage` are compiled at `-Og`, which ran `unit_arb_ent` 3.5 times as fast as `-O0` for the same compile time, and the top-level builds stay at `-O0`, because `-O1` took over six times as long to compile on one large testbench source. Once the proofs end, their three cores sit idle while the coverage runs finish. In that run the three newest enterprise tests were not yet in `dv/long_tests.txt`, so they started last and ended last (about 700 s each in Verilator). They now start with the other long runs.
+CI must end within an hour on a machine of two cores. `.ci/run` runs its targets one after another, each on every core. Each target has many more entries than cores and starts its longest first, so only its last entry leaves a core idle.
+
+We measured the run in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1 bash .ci/run`, so `nproc` gives 2). Other jobs kept the machine loaded (load average 12 to 30 on eight cores), so the wall times are inflated. The processor time of each target, summed over its whole process tree, does not depend much on the load, and half of it is our estimate of its wall time on two idle cores.
+
+| Target | Entries | Processor time | Wall time, two loaded cores | Estimate, two idle cores |
+|---|---|---|---|---|
+| lint and elaboration | 9 | 78 s | 77 s | 39 s |
+| `make test` | 168 tests | 2,025 s | 1,673 s | 1,013 s |
+| `make mutants` | 30 mutants | 177 s | 122 s | 89 s |
+| `make formal` | 44 proofs, 6 simulations | 2,698 s | 1,718 s | 1,349 s |
+| `.ci/run` | 250 passed, 0 failed | 4,981 s | 3,592 s | 2,490 s |
+
+The estimate leaves about 18 minutes of the hour for tests, mutants and proofs still to come. The longest entries were the completion engine's `prove_tags` (442 s of processor time) and `prove_write` (298 s), which start first, and `top_perf_rand_read_enterprise` (88 s). The run before this schedule took 3,034 s on eight cores, most of it in `make coverage`. We removed this waste:
+
+- Every test compiled its own image of the testbench, although the 114 top-level rows share four file lists. The test runner now keeps the simulator's images in its build folder and reuses one for every run of the same file list, top and defines. A compile takes about 2.5 s of processor time in the boot build and 8 s in the enterprise build, so by that count the shared images save about 550 s of processor time in `make test`.
+- The mutants ran one at a time. They now run `JOBS` at a time.
+- `make formal` and `make mutants` had cores of their own beside the other targets. On two cores that left cores idle whenever one target ended before the others, so each target now takes all cores in turn.
+
+What CI does not run, all of it in `make release`:
+
+- `make coverage`. Its Verilator builds of the two top levels take about 500 s each at `-O0`, and its top-level runs take up to 15 times as long as in the simulator, so it alone would not end within the hour on two cores. It runs on every release commit, and its figures under the measured results come from it.
+- The tracker's `bmc` (116 s of processor time) and `bmc_inv` (97 s). They check to 18 and 12 cycles the properties and invariants that the five induction groups of the tracker prove without a bound in CI.
+- The completion engine's `deep_post` (265 s) and `deep_entry`. They check `post_order_a` and `entry_sqhd_a` to 22 and 18 steps in the narrowed environment, where CI checks both to 12 steps in the full environment (`bmc_post`, `bmc_entry`). Neither depth reaches a wake-up.
+- The completion engine's `cover_deep`, the cover task of that narrowed environment, which shows that the deep checks reach two wraps and a wake-up. It goes with them.
+- `top_perf_rand_read_full_enterprise`, the random read measurement over 20,000 commands (180 s). CI runs the same test on 3,000 commands (`top_perf_rand_read_enterprise`), which checks the same limit of 170 cycles per command.
+- `top_perf_seq_write_enterprise_macro` (47 s), which repeats the sequential write measurement on the memory macro models. Fourteen other top-level rows on the macro models stay in CI.
+
+These figures are from a run of `make formal-release` on two loaded cores that we stopped after seven tasks, so `deep_entry` has no figure of its own. `cover_deep` was stopped there at its 900 s limit, with the machine at a load average of about 25, and `make formal-release` counts that as a failure. Its earlier runs took 251 s and 272 s.
 
 ## Layout
 
@@ -243,5 +270,5 @@ Each line is a listed known issue or a part not built, with its reason.
 - The controller never ends an Abort's target that was fetched and not yet taken by the FTL with Command Abort Requested. It lets the command reach the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
 - The flush-all of a controller reset now waits for every host request already issued to be answered, so a host that never answers stalls the reset before the flush-all rather than after it.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 52,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
-- CI misses the half hour it aims at: the final run of `.ci/run` took 3,034 s on eight cores, with `make coverage` (2,527 s on five cores) as the long pole. Its top-level builds compile at `-O0` for about 500 s each and its top-level runs take up to 15 times as long as in the simulator.
+- CI misses the half hour it aims at. On two cores `.ci/run` needs 4,981 s of processor time, about 42 minutes on two idle cores, and took 3,592 s on two cores of a loaded machine. To end within the hour on two cores, `make coverage`, five bounded proofs and two long tests run in `make release` only (see the CI run time). The proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one, as it stopped `cover_deep` once.
 - Of the 30 mutants of `make mutants`, two survive and are waived (m19, m23), which is the limit of two waivers. The others are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv`.
