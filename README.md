@@ -169,12 +169,12 @@ What CI does not run, all of it in `make release`:
 
 - `make coverage`. Its Verilator builds of the two top levels take about 500 s each at `-O0`, and its top-level runs take up to 15 times as long as in the simulator, so it alone would not end within the hour on two cores. It runs on every release commit, and its figures under the measured results come from it.
 - The tracker's `bmc` (116 s of processor time) and `bmc_inv` (97 s). They check to 18 and 12 cycles the properties and invariants that the five induction groups of the tracker prove without a bound in CI.
-- The completion engine's `deep_post` (265 s) and `deep_entry`. They check `post_order_a` and `entry_sqhd_a` to 22 and 18 steps in the narrowed environment, where CI checks both to 12 steps in the full environment (`bmc_post`, `bmc_entry`). Neither depth reaches a wake-up.
-- The completion engine's `cover_deep`, the cover task of that narrowed environment, which shows that the deep checks reach two wraps and a wake-up. It goes with them.
-- `top_perf_rand_read_full_enterprise`, the random read measurement over 20,000 commands (180 s). CI runs the same test on 3,000 commands (`top_perf_rand_read_enterprise`), which checks the same limit of 170 cycles per command.
-- `top_perf_seq_write_enterprise_macro` (47 s), which repeats the sequential write measurement on the memory macro models. Fourteen other top-level rows on the macro models stay in CI.
+- The completion engine's `deep_post` (265 s) and `deep_entry` (128 s). They check `post_order_a` and `entry_sqhd_a` to 22 and 18 steps in the narrowed environment, where CI checks both to 12 steps in the full environment (`bmc_post`, `bmc_entry`). Neither depth reaches a wake-up.
+- The completion engine's `cover_deep` (274 s), the cover task of that narrowed environment, which shows that the deep checks reach two wraps and a wake-up. It goes with them.
+- `top_perf_rand_read_full_enterprise`, the random read measurement over 20,000 commands (132 s). CI runs the same test on 3,000 commands (`top_perf_rand_read_enterprise`), which checks the same limit of 170 cycles per command.
+- `top_perf_seq_write_enterprise_macro` (35 s), which repeats the sequential write measurement on the memory macro models. Fourteen other top-level rows on the macro models stay in CI.
 
-These figures are from a run of `make formal-release` on two loaded cores that we stopped after seven tasks, so `deep_entry` has no figure of its own. `cover_deep` was stopped there at its 900 s limit, with the machine at a load average of about 25, and `make formal-release` counts that as a failure. Its earlier runs took 251 s and 272 s.
+The processor times of the release entries come from runs on the same two loaded cores. The tracker tasks and `deep_post` ran in a `make formal-release` that we stopped after seven tasks. In that run `cover_deep` was stopped at its 900 s limit, with the machine at a load average of about 25, which `make formal-release` counts as a failure. Run again by the same command and limit outside that run, beside `deep_entry`, it passed in 305 s of wall time. The two tests ran in `make test-release` (2 passed, 0 failed, 122 s of wall time), where the 20,000-command run gave 129.0 cycles per command.
 
 ## Layout
 
