@@ -82,6 +82,27 @@ pnr-equiv_layout-%:
 	@$(PNR_EQUIV_GATES_ENV) $(EQUIV_RUN) gates $(PNR_EQUIV_UNITS) $(PNR_EQUIV_NETLIST) \
 	  $(PNR_DIR)/equiv_$*/layout
 
+# A difference that the check of hn_fetch reports is replayed in the simulator,
+# on the RTL and on the unit's module of hn_top_units.v side by side, with the
+# inputs of its trace (PNR_EQUIV_TRACE). The module is renamed so that both can
+# be elaborated together. A trace may break the unit's own assertions, so the
+# run passes on the testbench's PASS line, and its assertion errors are counted.
+PNR_EQUIV_TRACE ?= $(PNR_DIR)/equiv_$*/units/hn_fetch/difference.vcd
+PNR_REPLAY_DIR = $(PNR_DIR)/equiv_$*/replay
+
+pnr-equiv_replay-%:
+	@rm -rf $(PNR_REPLAY_DIR) && mkdir -p $(PNR_REPLAY_DIR)
+	python3 dv/gate/replay_stimulus.py $(PNR_EQUIV_TRACE) $(PNR_REPLAY_DIR)/stimulus
+	awk '$$1 == "module" { name = $$2; sub(/\(.*/, "", name); keep = (name == "hn_fetch") } \
+	  keep { print } /^endmodule/ { keep = 0 }' $(PNR_EQUIV_UNITS) | \
+	  sed '1s/^module hn_fetch(/module hn_fetch_gates(/' >$(PNR_REPLAY_DIR)/hn_fetch_gates.v
+	cd $(PNR_REPLAY_DIR) && $(SIM_RUN) $(SIM_GATE_OPT) -F $(abspath dv/gate/replay_fetch_$*.f) \
+	  hn_fetch_gates.v $(PNR_CELL_MODELS) $(SIM_SEED_OPT) 1 $(SIM_TOP_OPT) tb_hn_fetch_replay \
+	  +STIMULUS=stimulus +CYCLES=$$(cat stimulus/cycles) </dev/null >replay.log 2>&1; \
+	  grep -E '^(differs|unknown in|open in|[0-9]+ cycles replayed)' replay.log; \
+	  echo "$$(grep -cE "$(SIM_RUNTIME_FAIL)" replay.log) assertion or run-time errors in replay.log"; \
+	  grep '^PASS' replay.log
+
 # GATE LEVEL
 # The synthesis netlist with the platform's cell models and the macro models,
 # from unknown state: the smoke test on the top-level testbench, then the reset

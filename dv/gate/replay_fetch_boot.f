@@ -1,0 +1,1 @@
+-F replay_fetch.f

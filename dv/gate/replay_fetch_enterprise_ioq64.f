@@ -1,0 +1,3 @@
++define+HN_ENTERPRISE
++define+HN_NUM_IOQ=64
+-F replay_fetch.f
