@@ -79,6 +79,7 @@ threads: $threads
 budget_wall_s: $wall
 report_json: 'report.json'
 log_file: 'eqcheck.log'
+trace_vcd: 'difference.vcd'
 JOB
   local line
   for line in "$@"; do echo "$line" >>"$work/job.yaml"; done
@@ -132,8 +133,23 @@ case $mode in
           gatesyn "$(dirname "$0")/synth.tcl" "$filelist" "$work/in/alone" "$@" \
           >"$work/alone.log" 2>&1 || { tail -n 20 "$work/alone.log"; exit 1; }
         cp "$work/in/alone/${module%%\$*}.v" "$work/in/net.v"
+
+        # The second job asks the module to equal the build alone, so the
+        # first must prove that build equal to the RTL under golden_x: free.
+        # Under dont_care each build may settle an x of the RTL its own way,
+        # and the second job then fails on two netlists that are both right.
+        # A unit whose RTL leaves a value open that reaches a port therefore
+        # cannot be proved in two steps and fails here.
+        golden_x=free
         write_rtl_job "${module%%\$*}" "${module%%\$*}" "hints: ['in/alone/stages']"
-        run_job "unit ${module%%\$*} built alone, against its RTL" || exit $?
+        run_job "unit ${module%%\$*} built alone, against its RTL (every x of the RTL free)" || {
+          status=$?
+          if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$work/in/ref.findings"; then
+            echo "eqcheck: the RTL of ${module%%\$*} leaves values open (in/ref.findings)," \
+              "which the two steps cannot carry, so it is not proved"
+          fi
+          exit $status
+        }
 
         cat >"$work/job.yaml" <<JOB
 input_paths:
@@ -150,6 +166,7 @@ threads: $threads
 budget_wall_s: $wall
 report_json: 'report.json'
 log_file: 'eqcheck.log'
+trace_vcd: 'difference.vcd'
 JOB
         run_job "unit $module against the unit built alone"
         exit $?
@@ -222,6 +239,7 @@ threads: $threads
 budget_wall_s: $wall
 report_json: 'report.json'
 log_file: 'eqcheck.log'
+trace_vcd: 'difference.vcd'
 JOB
     run_job "gates $(basename "$candidate") against $(basename "$golden")"
     ;;
