@@ -138,15 +138,15 @@ case $mode in
         # first must prove that build equal to the RTL under golden_x: free.
         # Under dont_care each build may settle an x of the RTL its own way,
         # and the second job then fails on two netlists that are both right.
-        # A unit whose RTL leaves a value open that reaches a port therefore
-        # cannot be proved in two steps and fails here.
+        # A unit whose RTL leaves open a value that reaches a port therefore
+        # cannot be proved in two steps, and fails here.
         golden_x=free
         write_rtl_job "${module%%\$*}" "${module%%\$*}" "hints: ['in/alone/stages']"
         run_job "unit ${module%%\$*} built alone, against its RTL (every x of the RTL free)" || {
           status=$?
           if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$work/in/ref.findings"; then
-            echo "eqcheck: the RTL of ${module%%\$*} leaves values open (in/ref.findings)," \
-              "which the two steps cannot carry, so it is not proved"
+            echo "eqcheck: the reference of ${module%%\$*} names open values (in/ref.findings);" \
+              "where one reaches a port, the unit cannot be proved in two steps"
           fi
           exit $status
         }
