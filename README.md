@@ -175,6 +175,8 @@ The whole design is too large for the equivalence checker. It cannot read the in
 
 The unit proofs start after four clocks of reset, and the memory macros are compared at their pins. Where the RTL leaves a value open (a read past the end of a table whose depth is not a power of two), the netlist may hold any value there. Only a proof that ends with an answer counts as passed, and `make pnr-equiv-NAME` fails if any part does. How the checker is run is described in `tools/README.rst`.
 
+The first step of `hn_fetch` is the exception. It must find the build alone equal to the RTL whatever the RTL leaves open, because the module and the build alone may settle an open value in two different ways, each allowed, and the second step would then report a difference between two correct netlists. An earlier difference of the boot build was of this kind. A pick of an SQ number that the boot build does not have read the CQ binding table past its end, and the two builds gave different values there. Replayed in the simulator, no output bit that both the RTL and the module gave differed, and the module's unknown bits came from that read and from ROB words never written (`tools/README.rst` has the case). The RTL now reads a defined word there. `make pnr-equiv_replay-NAME` replays the trace of a difference of `hn_fetch` on its RTL and its module side by side (`dv/gate/tb_hn_fetch_replay.sv`).
+
 ### Layout results
 
 Neither layout meets the pass criteria yet. Timing of the boot build closes at both corners after the clock tree and after global routing, and that of the enterprise build after the clock tree. Detailed routing leaves thousands of spacing violations at the pins of the register file macros, so no layout has reached GDS.
@@ -198,7 +200,7 @@ The boot build was laid out twice with the constraints above. Run A has the sett
 | Unrouted nets, timing after routing, GDS | | not reached | not reached | not reached | `make pnr-report-NAME` |
 | Equivalence of the routed netlist | proved | not run (no routed netlist) | not run | not run | `make pnr-equiv-NAME` |
 | Equivalence of the netlist after global routing (with the clock tree and hold buffers, written from `5_1_grt.odb`) with the netlist of units | proved | proved register by register in 79 s (run B) | not run | not run | `make pnr-equiv_layout-NAME PNR_EQUIV_NETLIST=...` |
-| Equivalence of the synthesis netlist with the RTL, unit by unit | proved | 13 of 14 units and the top level proved (20 to 214 s each); `hn_fetch` not proved, the checker finds a difference (see the known issues) | the same netlist | 14 of 15 units and the top level proved (15 to 192 s each); `hn_fetch` not proved | `make pnr-equiv_units-NAME` |
+| Equivalence of the synthesis netlist with the RTL, unit by unit | proved | 13 of 14 units and the top level proved (20 to 214 s each); `hn_fetch` not proved, through a fault of the check (see Equivalence above). On a netlist of the final RTL, all 14 units and the top level proved, one at a time with the settings of the target: 13 units in 6 to 76 s each, the top level in 2 s and `hn_fetch` in two steps (84 s and 1,220 s) | the same netlist | 14 of 15 units and the top level proved (15 to 192 s each); `hn_fetch` not proved, its second step gave no answer in 2,564 s on a netlist of the final RTL (see the known issues) | `make pnr-equiv_units-NAME` |
 | Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 55 s | the same netlist | proved in 85 s | `make pnr-equiv_synth-NAME` |
 | Top-level `smoke` test on the synthesis netlist | PASS | PASS | the same netlist | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same netlist | the same | `make pnr-gate_xcheck-NAME` |
@@ -224,7 +226,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - The synthesis tool's own estimate of the layout meets the clock in its final runs by a few picoseconds, and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
 - Neither layout has reached GDS, after two attempts at the boot build and one at the enterprise build at 64 queue pairs (see the layout results). Detailed routing leaves thousands of spacing violations at the pins of the `fakeregfile_128x64` macros (4,659 at best in the boot build), so timing after routing and the unrouted net count are not measured, there is no routed netlist to check for equivalence, and no release is named. Setup and hold meet at both corners after global routing in the boot build. In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, at the inputs of the tracker's register file macros. The layouts ran on the RTL at the start of the last round of RTL fixes, so they do not have its timing, reset and Abort changes.
-- `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset). In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and a lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. A merge that relies on what the rest of the design drives into the unit would also show as such a difference. Whether the netlist or the check is at fault is not known. The top-level `smoke` test passes on the same netlist.
+- `hn_fetch` of the enterprise build at 64 queue pairs is not proved equal to its RTL. On a netlist of the final RTL its build alone was proved equal to the RTL in 96 s, with every value that the RTL leaves open taken as free, but the second step, the module against that build, gave no answer. Run by hand with 3,600 s, it used up its search time after 2,564 s without finding a difference, and `make pnr-equiv_units-enterprise_ioq64` gives it 1,800 s. The `hn_fetch` of the boot build is proved in both steps. The difference that the checker had found there was a fault of the check (see Equivalence above).
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
 - The CQ pipe proof covers contiguous CQs only, in both builds. PRP-list CQs, page ops and the list walk of the enterprise build are not proved, because the harness has no model of the walk and its page answers. The entry address and context fields of the pipe's responses and its bad doorbell event are not checked either, and the enterprise build of the CQ pipe testbench was run by hand only.
 - The tracker proof takes one rule the specification lacks: a tag is freed only once every `be_done` of it has been taken, also the `be_done` of a DATA request with a stale generation. Its other rule, that a controller reset clears the tables only once every `be_done` has been taken, is step 4 of the controller reset. Under these rules every tracker property, progress included, is proved without a bound in five induction groups. The progress bound of 3 cycles leaves out the cycles of a controller reset and of the initializer pass after it, for which the specification gives no bound (see `doc/formal.rst`).
