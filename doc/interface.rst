@@ -1218,8 +1218,16 @@ Field: QID (CDW10 15:0).
      - an SQ (being deleted included) is bound to the CQ
      - Invalid Queue Deletion (1h/0Ch)
 
-On Success the CQ is removed at once. No entry can be waiting for it, because
-every SQ bound to it is gone.
+On Success the CQ is removed and the command completes. No entry can be
+waiting for it, because every SQ bound to it is gone.
+
+A CQ built from a PRP list (PC 0) has at most one read of its list in flight.
+While that read is unanswered the Delete waits, and the CQ is removed only
+after the host has answered it. The queue management engine takes no other
+command in the meantime, so a host that never answers a list read of the CQ
+holds back the Delete and every later Create, Delete, Number of Queues and
+Abort command. The wait keeps the answer to a read of an old list from being
+taken for the list of a CQ created later with the same QID.
 
 Number of Queues (Feature 07h)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

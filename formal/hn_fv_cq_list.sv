@@ -195,7 +195,10 @@ module hn_fv_cq_list
         x.read_addr = list_entry(w.base, after(w.walk, last));
         x.read_gen = w.gen;
       end
-      CqOpDelete: e.ok = s.valid;
+      CqOpDelete: begin
+        e.ok = s.valid;
+        e.count = QCntW'(listed && w.busy);
+      end
       CqOpBind: begin
         e.ok = s.valid;
         e.count = s.valid ? QCntW'(s.bound + 1'b1) : '0;
@@ -244,7 +247,7 @@ module hn_fv_cq_list
         n.reserved = '0;
         n.bound = '0;
       end
-      CqOpDelete: n.valid = 1'b0;
+      CqOpDelete: if (e.count == '0) n.valid = 1'b0;
       CqOpBind: if (s.valid) n.bound = s.bound + 1'b1;
       CqOpUnbind: if (s.valid) n.bound = s.bound - 1'b1;
       default: ;
@@ -544,27 +547,6 @@ module hn_fv_cq_list
   `HN_FV_ASSUME(old_reads_m, !take || (op.kind != CqOpCreate) || op.create.pc ||
                              (old_reads == '0))
 
-  // The create count of a queue has 2 bits, so a read held over four creates
-  // of its queue would be taken as the answer of the last one. This is a
-  // known fault, and the proof keeps such reads out.
-  logic [NumQueues-1:0] alias_read;
-  always_comb begin
-    for (int q = 0; q < NumQueues; q++) begin
-      alias_read[q] = u_cq.g_walk.u_walk.req_valid_q && (walk_o.qid == QidW'(q)) &&
-          (walk_o.tag.epoch == epoch_q) && (walk_o.tag.gen == mwalk_q[q].gen + 1'b1);
-      for (int r = 0; r < NumReads; r++) begin
-        if (reads_q[r].valid && (reads_q[r].qid == QidW'(q)) && (reads_q[r].tag.epoch == epoch_q) &&
-            (reads_q[r].tag.gen == mwalk_q[q].gen + 1'b1)) begin
-          alias_read[q] = 1'b1;
-        end
-      end
-    end
-  end
-`ifndef HN_FV_ALIAS
-  `HN_FV_ASSUME(no_alias_m, !take || (op.kind != CqOpCreate) || op.create.pc ||
-                            !alias_read[op.qid])
-`endif
-
   // Each client sends its own kinds of op
   `HN_FV_ASSUME(fetch_ops_m, !op_valid_i[CqClFetch] || ((op_i[CqClFetch].src == SrcFetch) &&
                              (op_i[CqClFetch].qid != '0) &&
@@ -633,6 +615,10 @@ module hn_fv_cq_list
                                     !rsp_o.ok || !at_rsp.walk.list || !at_rsp.cq.qvalid ||
                                     (rsp_o.addr == at_rsp.addr))
 
+  // A Delete is refused, and the CQ kept, while its list read is out
+  `HN_FV_PROVE(1, delete_wait_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpDelete) ||
+                                 ((rsp_o.ok == at_rsp.cq.ok) && (rsp_o.count == at_rsp.cq.count)))
+
   // A page answer wakes posts exactly when it fills a page of its own walk
   `HN_FV_PROVE(1, page_wake_a, !rst_ni || !rsp_valid_o || (rsp_o.kind != CqOpPage) ||
                                (rsp_o.ok == at_rsp.cq.ok))
@@ -695,6 +681,22 @@ module hn_fv_cq_list
                                     (walks == '0) && !b_page_new && !c_page_new &&
                                     !b_starts && !c_starts && (list_valid == '0)))
   `HN_FV_PROVE(2, inv_old_pending_a, !rst_ni || !u_cq.init_waiting || (old_reads == '0))
+  // Every list read of the current epoch belongs to the walk of its queue as
+  // it stands, so no create of a list CQ meets a read that is still held
+  logic [NumQueues-1:0] stray_read;
+  always_comb begin
+    for (int q = 0; q < NumQueues; q++) begin
+      stray_read[q] = u_cq.g_walk.u_walk.req_valid_q && (walk_o.qid == QidW'(q)) &&
+          (walk_o.tag.epoch == epoch_q) && !(list_valid[q] && (walk_o.tag.gen == mwalk_q[q].gen));
+      for (int r = 0; r < NumReads; r++) begin
+        if (reads_q[r].valid && (reads_q[r].qid == QidW'(q)) && (reads_q[r].tag.epoch == epoch_q) &&
+            !(list_valid[q] && (reads_q[r].tag.gen == mwalk_q[q].gen))) begin
+          stray_read[q] = 1'b1;
+        end
+      end
+    end
+  end
+  `HN_FV_PROVE(2, inv_no_stray_a, !rst_ni || u_cq.init_waiting || (stray_read == '0))
   `HN_FV_PROVE(2, inv_no_err_a, !rst_ni || !u_cq.g_walk.u_walk.req_valid_q ||
                                 !u_cq.g_walk.u_walk.req_q.tag.err)
 
@@ -930,20 +932,14 @@ module hn_fv_cq_list
   // ---------------------------------------------------------------------------
   // REACHABILITY
   // ---------------------------------------------------------------------------
-`ifndef HN_FV_ALIAS
   `HN_FV_COVER(page_fill_c, rst_ni && rsp_valid_o && (rsp_o.kind == CqOpPage) && rsp_o.ok)
   `HN_FV_COVER(list_post_c, rst_ni && rsp_valid_o && (rsp_o.kind == CqOpPost) && rsp_o.ok &&
                             at_rsp.walk.list)
   `HN_FV_COVER(page_wait_c, rst_ni && rsp_valid_o && (rsp_o.kind == CqOpPost) && !rsp_o.ok &&
                             at_rsp.walk.list && at_rsp.cq.qvalid && (at_rsp.cq.reserved != '0))
   `HN_FV_COVER(stale_page_c, rst_ni && rsp_valid_o && (rsp_o.kind == CqOpPage) && !at_rsp.live)
-`endif
-
-  // A read held over four creates of its queue fills the walk of the last
-`ifdef HN_FV_ALIAS
-  `HN_FV_COVER(alias_post_c, rst_ni && rsp_valid_o && (rsp_o.kind == CqOpPost) && rsp_o.ok &&
-                             at_rsp.walk.list && at_rsp.cq.qvalid && (rsp_o.addr != at_rsp.addr))
-`endif
+  `HN_FV_COVER(delete_wait_c, rst_ni && rsp_valid_o && (rsp_o.kind == CqOpDelete) &&
+                              (rsp_o.count != '0))
 
   logic unused_bits;
   assign unused_bits = ^{evt_valid, evt, op_valid_i[InPage], op_i[InPage]};

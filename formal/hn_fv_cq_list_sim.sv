@@ -50,7 +50,8 @@ module hn_fv_cq_list_sim
              ##Latency (rsp_i.ok == $past(expect_i.cq.ok, Latency)))
   `HN_ASSERT(cql_count_a, take_i && ((expect_i.cq.kind == CqOpReserve) ||
              (expect_i.cq.kind == CqOpUnreserve) || (expect_i.cq.kind == CqOpBind) ||
-             (expect_i.cq.kind == CqOpUnbind) || (expect_i.cq.kind == CqOpQuery)) |->
+             (expect_i.cq.kind == CqOpUnbind) || (expect_i.cq.kind == CqOpQuery) ||
+             (expect_i.cq.kind == CqOpDelete)) |->
              ##Latency (rsp_i.ok == $past(expect_i.cq.ok, Latency)) &&
              (rsp_i.count == $past(expect_i.cq.count, Latency)))
 

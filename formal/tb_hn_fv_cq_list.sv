@@ -88,6 +88,7 @@ module tb_hn_fv_cq_list;
   logic [NumQueues-1:0] busy;  // a queue with an op on offer that needs its state
   logic [QidW-1:0] busy_qid[Inputs];
   logic quiesce;
+  int unsigned hold_cycles;  // ops go on until the host holds a read
   logic mps_due;
   logic slow_host;  // the host holds its reads for a while
   int unsigned list_posts;
@@ -154,7 +155,7 @@ module tb_hn_fv_cq_list;
           new_op.create.pc = ($urandom_range(0, 3) == 0);
           new_op.create.base = {$urandom, $urandom};
           if (!new_op.create.pc) begin
-            if ((u_fv.old_reads != '0) || u_fv.alias_read[q]) return;
+            if (u_fv.old_reads != '0) return;
             new_op.create.base &= ~page_mask(mps);
           end
         end else if ((roll < 10) && (u_fv.model_q[q].bound == '0) &&
@@ -193,13 +194,16 @@ module tb_hn_fv_cq_list;
     made = 1'b1;
   endtask
 
-  // The host answers any read it holds, after any delay
+  // The host answers any read it holds, after any delay. Before a controller
+  // reset it holds the reads of the current epoch, so that their answers
+  // arrive stale after it.
   task automatic host_answer();
     int unsigned pick;
     if ($urandom_range(0, 499) == 0) slow_host = !slow_host;
     if (answer_valid || ($urandom_range(0, slow_host ? 199 : 3) != 0)) return;
     pick = $urandom_range(0, NumReads - 1);
     for (int r = 0; r < int'(NumReads); r++) begin
+      if (quiesce && (u_fv.reads_q[(pick+r)%NumReads].tag.epoch == u_fv.epoch_q)) continue;
       if (u_fv.reads_q[(pick+r)%NumReads].valid) begin
         answer = ReadIdxW'((pick + r) % NumReads);
         answer_err = ($urandom_range(0, 3999) == 0);
@@ -234,9 +238,22 @@ module tb_hn_fv_cq_list;
     answer_valid = 1'b0;
   endtask
 
-  // A read of the first list is held while CQ 1 is deleted and created four
-  // more times, then answered before the read of the last list. The CQ's
-  // first entry must go to the page that the last list names.
+  task automatic delete_cq(input logic held);
+    hn_cq_op_t new_op;
+    new_op = '0;
+    new_op.src = SrcQm;
+    new_op.qid = QidW'(1);
+    new_op.kind = CqOpDelete;
+    send(CqClQm, new_op);
+    do @(posedge clk); while (!(rsp_valid && (rsp.kind == CqOpDelete)));
+    if (!rsp.ok || (rsp.count != QCntW'(held)) || (u_fv.model_q[1].valid != held)) begin
+      $error("Delete of CQ 1: ok %0d count %0d, expected count %0d", rsp.ok, rsp.count, held);
+    end
+  endtask
+
+  // CQ 1 is created from five lists in turn, and the host holds the read of
+  // each list while the CQ is deleted. Every Delete is refused until the
+  // host answers, so the first entry goes to the page that the last list names.
   task automatic alias_case();
     hn_cq_op_t new_op;
     logic [HostAddrW-1:0] base[5];
@@ -260,11 +277,13 @@ module tb_hn_fv_cq_list;
       new_op.create.base = base[n];
       send(CqClQm, new_op);
       if (n == 4) break;
-      new_op.kind = CqOpDelete;
-      send(CqClQm, new_op);
+      repeat (4) @(negedge clk);
+      repeat (4) delete_cq(1'b1);
+      answer_read(base[n]);
+      repeat (4) @(negedge clk);
+      delete_cq(1'b0);
     end
     repeat (4) @(negedge clk);
-    answer_read(base[0]);
     answer_read(base[4]);
     new_op = '0;
     new_op.src = SrcFetch;
@@ -296,6 +315,7 @@ module tb_hn_fv_cq_list;
     hn_cq_op_t new_op;
     busy = '0;
     quiesce = 1'b0;
+    hold_cycles = 0;
     mps_due = 1'b0;
     slow_host = 1'b0;
     list_posts = 0;
@@ -358,16 +378,19 @@ module tb_hn_fv_cq_list;
       // reads of the reset before
       if (!quiesce && ($urandom_range(0, 9999) == 0)) begin
         quiesce = 1'b1;
+        hold_cycles = 4000;
         slow_host = 1'b1;
       end
-      if (quiesce && (op_valid == '0) && !answer_valid && idle && (u_fv.old_reads == '0)) begin
+      if (hold_cycles != 0) hold_cycles = (u_fv.new_reads != '0) ? 0 : hold_cycles - 1;
+      if (quiesce && (hold_cycles == 0) && (op_valid == '0) && !answer_valid && idle &&
+          (u_fv.old_reads == '0)) begin
         clear = 1'b1;
         quiesce = 1'b0;
         busy = '0;
         resets++;
         continue;
       end
-      if (quiesce || mps_due || u_fv.pending) continue;
+      if ((quiesce && (hold_cycles == 0)) || mps_due || u_fv.pending) continue;
 
       for (int i = 0; i < int'(Inputs); i++) begin
         if ((i == int'(InPage)) || op_valid[i] || ($urandom_range(0, 2) != 0)) continue;

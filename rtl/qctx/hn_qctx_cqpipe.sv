@@ -303,6 +303,7 @@ module hn_qctx_cqpipe
   logic c_walk_page;
   logic c_page_stale;
   logic c_walk_fill;
+  logic c_delete_wait;
 
   assign c_page_tag = hn_walk_tag_t'(c_op_q.value[$bits(hn_walk_tag_t)-1:0]);
   assign c_page_live = c_qvalid_q && c_list_q && (c_page_tag.epoch == epoch) &&
@@ -314,6 +315,11 @@ module hn_qctx_cqpipe
 
   // A pointer for a deleted, recreated or reset queue is dropped
   assign c_page_stale = (c_op_q.kind == CqOpPage) && !c_page_live && (c_page_tag.epoch == epoch);
+
+  // A Delete is refused while a list read of the CQ is out, and the queue
+  // management engine sends it again. The create count in the read tag wraps,
+  // so an answer held over several creates would otherwise match a later one.
+  assign c_delete_wait = c_qvalid_q && c_list_q && c_wflags_q.busy;
 
   // Room is size - 1 - occupied - reserved
   assign c_fill_limit = c_fill_limit_q;
@@ -424,8 +430,9 @@ module hn_qctx_cqpipe
       end
 
       CqOpDelete: begin
-        c_clr_valid = 1'b1;
+        c_clr_valid = !c_delete_wait;
         c_rsp.ok = c_qvalid_q;
+        c_rsp.count = QCntW'(c_delete_wait);
       end
 
       CqOpBind, CqOpUnbind: begin
@@ -630,6 +637,10 @@ module hn_qctx_cqpipe
   // Create takes a CQ list on a page boundary, and 65,536 entries of 32 bytes
   // fill 512 pages of 4 KiB, so no CQ list page ends in a chain entry
   `HN_ASSERT(list_no_chain_a, c_walk_page |-> !c_view_q.chain)
+  // Delete waits for the list reads of its CQ, so within one epoch every
+  // pointer reaches the incarnation that asked for it
+  `HN_ASSERT(list_page_current_a, !(c_valid_q && c_page_stale))
+  `HN_COVER(delete_wait_c, c_valid_q && (c_op_q.kind == CqOpDelete) && c_delete_wait)
   `HN_ASSERT_KNOWN(rsp_valid_known_a, rsp_valid_o)
   `HN_ASSERT(rsp_known_a, rsp_valid_o |-> !$isunknown(rsp_o))
 

@@ -79,6 +79,7 @@ module hn_qm
     StDeleteSq,
     StUnbind,
     StDeleteCq,
+    StDeleteCqGap,
     StAbortReq,
     StAbortWait,
     StCpl,
@@ -536,7 +537,20 @@ module hn_qm
 
       StUnbind: if (!cq_busy) state_d = StCpl;
 
-      StDeleteCq: if (!cq_busy) state_d = StCpl;
+      // The CQ pipe refuses a Delete while a list read of the CQ is out
+      StDeleteCq: begin
+        if (!cq_busy) state_d = (cq_res_q.count != '0) ? StDeleteCqGap : StCpl;
+      end
+
+      StDeleteCqGap: begin
+        if (stop) begin
+          state_d = StHalt;
+        end else if (gap_q == '0) begin
+          cq_launch = 1'b1;
+          cq_kind   = CqOpDelete;
+          state_d   = StDeleteCq;
+        end
+      end
 
       StAbortReq: begin
         if (abort_ready_i) state_d = StAbortWait;
@@ -620,7 +634,7 @@ module hn_qm
                (ack_i.ack_sqid == QidW'(f_qid)) && (state_q == StAckWait)) begin
         ack_seen_q <= 1'b1;
       end
-      if (state_q != StPollGap) gap_q <= PollGapW'(PollGap);
+      if ((state_q != StPollGap) && (state_q != StDeleteCqGap)) gap_q <= PollGapW'(PollGap);
       else if (gap_q != '0) gap_q <= gap_q - 1'b1;
 
       // abort lookup and control message
@@ -664,5 +678,6 @@ module hn_qm
   `HN_COVER(delete_claim_wait_c,
             (state_q == StPoll) && !sq_busy && (sq_res_q.outstanding == '0) && claim_busy_i)
   `HN_COVER(delete_poll_cover_c, (state_q == StPoll) && !sq_busy && (sq_res_q.outstanding != '0))
+  `HN_COVER(delete_cq_wait_c, (state_q == StDeleteCq) && !cq_busy && (cq_res_q.count != '0))
 
 endmodule

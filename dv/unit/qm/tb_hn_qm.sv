@@ -157,6 +157,7 @@ module tb_hn_qm;
   int limit_hits = 0;
   int polls_waited = 0;
   int claim_waits = 0;
+  int delete_waits = 0;  // Delete I/O CQ refused while a list read is out
   int busy_resets = 0;  // resets that found commands in the engine
   int seen_status[int];  // completions by {SCT, SC}
   bit in_reset = 0;  // controller reset window, completions may be dropped
@@ -605,11 +606,13 @@ module tb_hn_qm;
     hn_cq_rsp_t x;
     int q;
     eff_t g;
+    logic refused;
     x = '0;
     x.kind = op.kind;
     x.src = op.src;
     x.qid = op.qid;
     q = int'(op.qid);
+    refused = 1'b0;
     if (op.src != SrcQm) fail("CQ op source");
     if (q >= NumQueues) begin
       fail($sformatf("CQ op on queue %0d out of range", q));
@@ -628,15 +631,23 @@ module tb_hn_qm;
         m_cq_bound[q] = 0;
         x.ok = 1;
       end
+      // A list CQ refuses its Delete while a list read is out, and the same
+      // Delete is expected again
       CqOpDelete: begin
         if (m_cq_bound[q] != 0) fail($sformatf("CQ %0d deleted with SQs bound", q));
-        m_cq_valid[q] = 0;
+        refused = !CapCqr && ($urandom_range(0, 2) == 0);
+        if (refused) begin
+          eff_q.push_front(g);
+          delete_waits++;
+        end else begin
+          m_cq_valid[q] = 0;
+        end
       end
       CqOpBind: m_cq_bound[q]++;
       CqOpUnbind: m_cq_bound[q]--;
       default: fail($sformatf("unexpected CQ op kind %0d", op.kind));
     endcase
-    x.count = QCntW'(m_cq_bound[q]);
+    x.count = refused ? QCntW'(1) : QCntW'(m_cq_bound[q]);
     return x;
   endfunction
 
@@ -1484,6 +1495,7 @@ module tb_hn_qm;
              limit_hits, polls_waited);
     $display("tb_hn_qm: %0d resets with commands in flight", busy_resets);
     $display("tb_hn_qm: %0d polls with only a claim open", claim_waits);
+    $display("tb_hn_qm: %0d Delete I/O CQ refusals", delete_waits);
     check_seen(SctCmdSpecific, ScInvalidQSize, 1);
     check_seen(SctCmdSpecific, ScInvalidQid, 1);
     check_seen(SctCmdSpecific, ScCqInvalid, 1);
@@ -1501,6 +1513,7 @@ module tb_hn_qm;
     if (busy_resets < 2) fail("resets did not meet traffic");
     if (polls_waited == 0) fail("no Delete I/O SQ waited for outstanding commands");
     if (claim_waits == 0) fail("no Delete I/O SQ waited for an open claim");
+    if (!CapCqr && (delete_waits == 0)) fail("no Delete I/O CQ was sent again");
     if (!CapCqr && (walks_ok == 0 || walks_bad == 0)) fail("list walks not covered");
     if (errors != 0) $fatal(1, "tb_hn_qm: %0d errors", errors);
     $display("PASS");

@@ -226,7 +226,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - Neither layout has reached GDS, after two attempts at the boot build and one at the enterprise build at 64 queue pairs (see the layout results). Detailed routing leaves thousands of spacing violations at the pins of the `fakeregfile_128x64` macros (4,659 at best in the boot build), so timing after routing and the unrouted net count are not measured, there is no routed netlist to check for equivalence, and no release is named. Setup and hold meet at both corners after global routing in the boot build. In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, at the inputs of the tracker's register file macros. The layouts ran on the RTL at the start of the last round of RTL fixes, so they do not have its timing, reset and Abort changes.
 - `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset). In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and a lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. A merge that relies on what the rest of the design drives into the unit would also show as such a difference. Whether the netlist or the check is at fault is not known. The top-level `smoke` test passes on the same netlist.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
-- A list read of a PRP-list CQ carries a 2-bit count of the creates of its CQ. If the host holds the read of a CQ's first list while the CQ is deleted and created four more times, the answer matches the count of the fifth create and is taken as page 0 of the current list, so the CQ's entries are written to a page of the old list. `fv_cq_list_alias` in `dv/tests.list` runs this case and fails (listed as known), and the PRP-list CQ pipe proof assumes that no create of a list CQ meets a held read with the count it would take.
+- Delete I/O CQ of a PRP-list CQ waits while a read of the CQ's list is unanswered, so a host that never answers that read holds back the Delete and every later command of the queue management engine, as it already held back the flush-all of a controller reset. `top_list_cq_delete_enterprise` checks that the Delete completes only after that read is answered.
 - The PRP-list CQ pipe proof (`list_prove_*`) replaces the page walker by a host model that holds up to 8 list reads and answers them in any order, so the walker's AXI slots and FIFOs are not in it, and it leaves out the pick's progress bound, because a full walker holds other ops until the host answers. In both CQ pipe harnesses the entry size, vector and interrupt fields of the responses and the bad doorbell event are not checked. The contiguous CQ pipe testbench runs in the boot build only. The completion engine's page park and wake are not proved.
 - The tracker proof takes one rule of its environment, that a controller reset clears the tables only once every `be_done` has been taken (step 4 of the controller reset). Under it every tracker property, progress included, is proved without a bound in five induction groups, among them that a tag is freed only once every `be_done` of it has been taken, a stale one included. The progress bound of 3 cycles leaves out the cycles of a controller reset and of the initializer pass after it, for which the specification gives no bound (see `doc/formal.rst`).
 - A queued `be_done` that holds no data count (of a stale, rejected or aborted DATA request) holds back every tag free until the FTL takes it, not only the free of its own tag, so an FTL that holds `be_done` stops the return of tags.
