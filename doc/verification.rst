@@ -365,6 +365,15 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        reservation, Queue protocol rules). Admin entries past the third wait
        for head doorbells, and I/O keeps completing while the admin CQ is
        full.
+   * - ``list_cq_delete``
+     - enterprise, five rounds of Create I/O CQ from a new PRP list and
+       Delete I/O CQ of the same QID fetched together, with every host read
+       taking 3,000 cycles, then a PRP-list CQ 1 of 300 entries with an SQ
+       and 400 reads
+     - both commands of each round complete with Success, the first list
+       entry is read twice (the Create's check and the CQ's own read) and the
+       Delete completes only after the second read is answered (Delete I/O
+       Completion Queue), and the last CQ takes an entry for every command
    * - ``intr_coalesce``
      - Set Features 08h with the timer stopped (THR 3, entries one at a time
        and four at once), THR 255 with TIME 3 (one entry, then five inside one

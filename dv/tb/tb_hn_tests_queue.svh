@@ -60,21 +60,24 @@
   endfunction
 
   // Create I/O CQ built as create_cq does, for queuing behind other admin commands
-  function automatic tb_cmd cq_create_cmd(int qid, int unsigned size, output tb_cq q);
+  function automatic tb_cmd cq_create_cmd(int qid, int unsigned size, output tb_cq q, input bit pc = 1);
     tb_cmd c, h;
     longint unsigned prp1;
     q = new();
     q.qid = qid;
     q.size = size;
     q.es = 1 << ((cc_iocqes == 5) ? 5 : 4);
-    q.pc = 1;
+    q.pc = pc;
     q.vector = qid % NumVectors;
     q.ien = 1;
     q.phase = 1;
     h = new();
-    prp1 = place_queue(size * q.es, 1, RgnCq, qid, h);
-    q.base = h.seg_addr[0];
-    c = admin_cmd(AdmCreateIoCq, {16'(size - 1), 16'(qid)}, {16'(q.vector), 14'h0, 1'b1, 1'b1}, 0, prp1);
+    prp1 = place_queue(size * q.es, pc, RgnCq, qid, h);
+    if (pc) q.base = h.seg_addr[0];
+    else q.pages = h.seg_addr;
+    q.list_base = h.alloc_base;
+    c = admin_cmd(AdmCreateIoCq, {16'(size - 1), 16'(qid)}, {16'(q.vector), 14'h0, 1'b1, pc}, 0, prp1);
+    c.qlist = q.list_base;
     return c;
   endfunction
 
@@ -1315,6 +1318,95 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // DELETE OF A PRP-LIST CQ WITH ITS LIST READ OUT
+  // ---------------------------------------------------------------------------
+  longint unsigned list_read_ids[int];  // address by AXI ID, at module scope for the forked watcher
+  longint unsigned list_read_addr, list_answer_at;
+  int unsigned list_answers;
+
+  // Create I/O CQ from a PRP list and Delete I/O CQ are fetched together while
+  // every host read takes a fixed latency. The Delete must complete only after
+  // the controller's read of the first list entry has been answered. Five rounds
+  // wrap any small create count, and the last CQ must then take its entries.
+  task automatic t_list_cq_delete();
+    int unsigned lat, n, rounds;
+    tb_cmd c, ccq, dcq;
+    tb_cq q;
+    longint unsigned delete_seen;
+    bit watch;
+    if (!Enterprise) begin
+      fail("list_cq_delete needs the enterprise build (CAP.CQR 0)");
+      return;
+    end
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    cq_poll_gap = 1;
+    lat = 3000;
+    rounds = 5;
+    watch = 1;
+    fork
+      while (watch) begin
+        @(posedge clk_i);
+        if (m_arvalid && m_arready && m_araddr == list_read_addr) list_read_ids[int'(m_arid)] = m_araddr;
+        if (m_rvalid && m_rready && m_rlast && list_read_ids.exists(int'(m_rid))) begin
+          if (list_read_ids[int'(m_rid)] == list_read_addr) begin
+            list_answer_at = cycle;
+            list_answers++;
+          end
+          list_read_ids.delete(int'(m_rid));
+        end
+      end
+    join_none
+
+    for (int round = 0; round < int'(rounds); round++) begin
+      step($sformatf("round %0d: Create and Delete of PRP-list CQ 1 fetched together", round));
+      u_mem.rd_lat_min = lat;
+      u_mem.rd_lat_max = lat;
+      ccq = cq_create_cmd(1, 64 + 32 * round, q, 0);
+      list_read_addr = ccq.sqe[32*6+:64];
+      list_answers = 0;
+      list_answer_at = 0;
+      admin_queue(ccq);
+      dcq = admin_cmd(AdmDeleteIoCq, 1);
+      admin_queue(dcq);
+      ring_sq(sqs[0]);
+      wait_cmd(ccq, 40000);
+      wait_cmd(dcq, 40000);
+      delete_seen = cycle;
+      expect_status(ccq, StOk, "Create PRP-list CQ 1");
+      expect_status(dcq, StOk, "Delete PRP-list CQ 1");
+      // The list is read by the Create's check and again by the CQ pipe
+      if (list_answers < 2)
+        fail($sformatf("%0d reads of the first list entry answered, expected the check and the CQ's own", list_answers));
+      else if (delete_seen <= list_answer_at)
+        fail($sformatf("Delete completed at %0d, before the list read answered at %0d", delete_seen, list_answer_at));
+      else note($sformatf("Delete seen at %0d, list read answered at %0d", delete_seen, list_answer_at));
+    end
+    watch = 0;
+
+    u_mem.rd_lat_min = 4;
+    u_mem.rd_lat_max = 40;
+    step("PRP-list CQ 1 created again takes its entries");
+    create_cq(1, 300, 0, -1, 1, c);
+    expect_status(c, StOk, "Create PRP-list CQ 1 after the rounds");
+    create_sq(1, 128, 1, 1, 0, 0, c);
+    expect_status(c, StOk, "Create SQ 1");
+    n = 400;
+    for (int unsigned i = 0; i < n; i++) begin
+      tb_shape_t s;
+      tb_cmd o;
+      while (sqs[1].space() == 0) @(posedge clk_i);
+      s = shape_random();
+      s.err = 0;
+      s.media_err = 0;
+      submit_io(sqs[1], 1, 0, s, i % 16 == 15, o);
+    end
+    ring_sq(sqs[1]);
+    wait_idle(200000);
+    if (cqs[1].consumed != n) fail($sformatf("CQ 1 consumed %0d entries for %0d commands", cqs[1].consumed, n));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_queue(string name, output bit found);
@@ -1327,6 +1419,7 @@
       "delete_sq_window": t_delete_sq_window();
       "sq_sleep": t_sq_sleep();
       "cq_recreate": t_cq_recreate();
+      "list_cq_delete": t_list_cq_delete();
       default: found = 1'b0;
     endcase
   endtask
