@@ -1313,8 +1313,9 @@ of these:
 
 - the entries available, and the entries up to the end of the queue (the
   fetch pointer then wraps to 0)
-- the entries up to the end of the queue page (PRP-list queue) or of the
-  4 KiB block (contiguous queue)
+- the entries up to the end of the 4 KiB block that holds the first entry
+  (queue pages are aligned to the memory page size, so in a PRP-list queue
+  this block lies inside its queue page)
 - 2^AB from ``ApbArb`` (AB 111b sets no limit)
 - in weighted round robin, the class weight still unspent in this round
 - free tags of the right stream (admin tags for the admin SQ, I/O tags

@@ -565,7 +565,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        most 8 entries, and exactly the entries the doorbell made available
        (Arbitration and fetch)
    * - ``fetch_page_block``
-     - enterprise, a listed known issue. 64 KiB pages, a contiguous SQ and a
+     - enterprise. 64 KiB pages, a contiguous SQ and a
        PRP-list SQ of 2,048 entries, each with the fetch pointer 4 slots
        before a 4 KiB boundary and one doorbell of 8 entries
      - as ``fetch_end``, and no AR crossing 4 KiB (Host memory manager)
@@ -592,8 +592,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        once in order, one entry per command, phase on every entry. Boot:
        Invalid Field in Command (Create I/O Completion Queue, check 6).
    * - ``qlist_wrap``
-     - enterprise, release list only, a listed known issue in its 64 KiB
-       round (see ``fetch_page_block``). A PRP-list SQ and CQ of 65,536 entries
+     - enterprise, release list only. A PRP-list SQ and CQ of 65,536 entries
        (64-byte and 32-byte entries) and 131,172 flush commands, with reads
        and writes on a contiguous pair and a PRP-list pair. First with 4 KiB
        pages (the SQ list chains twice, the CQ list fills one list page),

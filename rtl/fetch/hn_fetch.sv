@@ -548,6 +548,7 @@ module hn_fetch
   `HN_ASSERT(ar_quiet_holds_a,
              ar_quiet_o && !ctrl_i.fetch_en |-> !alloc_valid && !ar_valid_o && (id_busy_q == '0))
   `HN_ASSERT(ar_burst_limit_a, ar_valid_o |-> (ar_o.len < AxiLenW'(16)))
+  `HN_ASSERT(ar_in_block_a, ar_valid_o |-> (8'(ar_o.addr[11:5]) + 8'(ar_o.len)) < 8'd128)
   `HN_ASSERT(
       ar_id_range_a,
       ar_valid_o |-> (ar_o.id >= IdFetchBase) && (ar_o.id < IdFetchBase + MAxiIdW'(FetchIds)))

@@ -177,6 +177,7 @@ module hn_qctx_sqpipe
   logic [BatchW-1:0] b_to_end8;
   logic [QIdxW-1:0] b_page_mask;
   logic b_page_last8;
+  logic b_block_last8;
   logic [BatchW-1:0] b_to_page;
   logic [22:0] b_offset;
   logic [32:0] b_addr_lo;
@@ -228,8 +229,10 @@ module hn_qctx_sqpipe
     b_page_mask = QIdxW'((32'd1 << shift) - 32'd1);
   end
 
+  // Every batch stops at its 4 KiB block, which lies inside a list queue page
   assign b_page_last8 = &(b_ptr.fetch[QIdxW-1:3] | ~b_page_mask[QIdxW-1:3]);
-  assign b_to_page = b_page_last8 ? (BatchW'(MaxBatch) - BatchW'(b_ptr.fetch[2:0])) :
+  assign b_block_last8 = &b_ptr.fetch[4:3] && (b_cfg.wide || b_ptr.fetch[5]);
+  assign b_to_page = b_block_last8 ? (BatchW'(MaxBatch) - BatchW'(b_ptr.fetch[2:0])) :
       BatchW'(MaxBatch);
 
   assign b_offset = b_cfg.wide ? {b_ptr.fetch, 7'd0} : {1'b0, b_ptr.fetch, 6'd0};

@@ -205,13 +205,12 @@ module tb_hn_qctx;
           avail  = wrap_sub(sqm[q].tail, sqm[q].fetch, sqm[q].size);
           to_end = sqm[q].size - sqm[q].fetch;
           if (sqm[q].pc) begin
-            addr  = sqm[q].base + longint'(sqm[q].fetch) * sqm[q].entry;
-            to_4k = (4096 - int'(addr % 4096)) / sqm[q].entry;
+            addr = sqm[q].base + longint'(sqm[q].fetch) * sqm[q].entry;
           end else begin
             addr = sq_pages[q][sqm[q].fetch / sqm[q].per_page] +
                 longint'(sqm[q].fetch % sqm[q].per_page) * sqm[q].entry;
-            to_4k = sqm[q].per_page - sqm[q].fetch % sqm[q].per_page;
           end
+          to_4k = (4096 - int'(addr % 4096)) / sqm[q].entry;
           k = imin(imin(imin(int'(op.value), avail), imin(to_end, to_4k)), 8);
           rsp.index = QIdxW'(sqm[q].fetch);
           rsp.addr = addr;
