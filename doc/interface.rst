@@ -1191,10 +1191,14 @@ whose entry data returns after ``CtlFlushSq`` is offered on ``be_ctl`` always
 completes with 0h/08h and never reaches ``be_cmd``. Delete I/O SQ completes
 with Success once the FTL's ACK for that SQ has arrived, every command
 fetched from the SQ has had its CQ entry written (write response returned),
-and every CQ slot reserved for a claim of the SQ has been used or given back
-to the CQ (see CQ slot reservation).
+every CQ slot reserved for a claim of the SQ has been used or given back
+to the CQ (see CQ slot reservation), and no page walk read of the SQ (a read
+of its PRP list on the queue page walk IDs) is open. The host may free the
+queue pages and the list once the Delete has completed.
 The SQ is then removed and its CQ counts one bound SQ less. The admin engine
-waits for this before it starts its next command.
+waits for this before it starts its next command. A host that never answers a
+page walk read of the SQ therefore holds back the Delete and every admin
+command behind it.
 
 Delete I/O Completion Queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -616,12 +616,15 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        met an error, with no event, and for the three fatal errors the
        ``axi_err_kinds`` checks
    * - ``delete_walk_held``
-     - enterprise, a listed known issue. Page walk reads held while a
-       PRP-list SQ is created and deleted (without entries, and with 4 entries
-       submitted) and while a PRP-list CQ is, released 2,000 cycles after the
-       Delete completed. Then four Create and Delete pairs of a PRP-list SQ
-       with read data held back 95% of cycles and no hold.
-     - no read of the queue's pages or list answered after its Delete
+     - enterprise, a listed known issue in its CQ round. Page walk reads
+       held while a PRP-list SQ is created and deleted (without entries, and
+       with 4 entries submitted) and while a PRP-list CQ is, released 2,000
+       cycles after the Delete was submitted. Then four Create and Delete
+       pairs of a PRP-list SQ with read data held back 95% of cycles and no
+       hold.
+     - the Delete still open while a page walk read of its queue is held
+       (Delete I/O Submission Queue), Success once the reads are released,
+       no read of the queue's pages or list answered after its Delete
        completed, because the host may then free them (Create I/O Completion
        Queue), and no page walk AR of its list after the Delete entry
 

@@ -496,6 +496,7 @@ package hn_pkg;
     logic [NvmSetW-1:0]   nvmset;
     logic                 deleting;
     logic [QCntW-1:0]     outstanding;
+    logic                 walk_open;  // a page walk read of the queue is open
   } hn_sq_rsp_t;
 
   typedef struct packed {

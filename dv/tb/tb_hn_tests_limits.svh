@@ -763,8 +763,8 @@
   // ---------------------------------------------------------------------------
   // The host frees a queue's pages and list once its Delete has completed, so no read of them
   // may be answered after that. Page walk reads are held while a PRP-list SQ is created and
-  // deleted (with and without entries submitted) and while a PRP-list CQ is, and released
-  // 2,000 cycles later.
+  // deleted (with and without entries submitted) and while a PRP-list CQ is. The Delete must
+  // still be open 2,000 cycles later, and completes once the reads are released.
   // Page walk ARs of a list after a Delete's entry was written
   function automatic void lim_walk_after(longint unsigned list_base[$], tb_cmd del, string what);
     foreach (lim_pg_addr[i])
@@ -777,6 +777,8 @@
   task automatic t_delete_walk_held();
     tb_cmd c;
     longint unsigned lists[$];
+    int unsigned held;
+    string what;
     if (CapCqr) begin
       note("no PRP-list queues in this build");
       return;
@@ -799,21 +801,26 @@
         repeat (100) @(posedge clk_i);
         lists.delete();
         if (sqs.exists(2)) lists = sqs[2].list_base;
-        delete_sq(2, c);
-        expect_status(c, StOk, "Delete SQ 2");
+        delete_sq(2, c, 0);
+        what = "Delete SQ 2";
       end else begin
         create_cq(3, 2048, 0, -1, 1, c);
         expect_status(c, StOk, "Create PRP-list CQ 3");
         repeat (100) @(posedge clk_i);
         lists.delete();
         if (cqs.exists(3)) lists = cqs[3].list_base;
-        delete_cq(3, c);
-        expect_status(c, StOk, "Delete CQ 3");
+        c = admin_cmd(AdmDeleteIoCq, 3);
+        run_admin(c, 0);
+        what = "Delete CQ 3";
       end
-      note($sformatf("%0d page walk reads held after the Delete", u_mem.held_reads()));
+      held = u_mem.held_reads();
+      note($sformatf("%0d page walk reads held at the Delete", held));
       repeat (2000) @(posedge clk_i);
+      if (held > 0 && c.done) fail($sformatf("%s completed with a page walk read of its queue held", what));
       u_mem.hold_id_lo = 1;
       u_mem.hold_id_hi = 0;
+      wait_cmd(c);
+      expect_status(c, StOk, what);
       repeat (500) @(posedge clk_i);
       lim_walk_after(lists, c, k < 2 ? "SQ 2" : "CQ 3");
     end

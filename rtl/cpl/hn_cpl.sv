@@ -728,8 +728,8 @@ module hn_cpl
   assign unused = ^{cq_rsp_i.index, cq_rsp_i.count, cq_rsp_i.tag, cq_rsp_i.cqes[1], cq_out_level,
                     sq_rsp_i.ok, sq_rsp_i.count, sq_rsp_i.addr, sq_rsp_i.cmb, sq_rsp_i.cqid,
                     sq_rsp_i.qprio, sq_rsp_i.nvmset, sq_rsp_i.deleting, sq_rsp_i.outstanding,
-                    sq_rsp_i.qid, b_i.id[MAxiIdW-1:WrIdW], ctrl_i, cq_track.retire,
-                    cq_track_level, sq_track_level, act_level, cq_slot.sqid};
+                    sq_rsp_i.walk_open, sq_rsp_i.qid, b_i.id[MAxiIdW-1:WrIdW], ctrl_i,
+                    cq_track.retire, cq_track_level, sq_track_level, act_level, cq_slot.sqid};
 
   `HN_ASSERT_STABLE(cq_op_stable_a, cq_op_valid_o, cq_op_ready_i, cq_op_o)
   `HN_ASSERT_STABLE(sq_op_stable_a, sq_op_valid_o, sq_op_ready_i, sq_op_o)

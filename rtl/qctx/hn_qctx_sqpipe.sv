@@ -609,6 +609,7 @@ module hn_qctx_sqpipe
 
       SqOpQuery: begin
         c_rsp.ok = c_qvalid_q;
+        c_rsp.walk_open = c_qvalid_q && c_list_q && c_wflags_q.busy;
       end
 
       SqOpCreate: begin

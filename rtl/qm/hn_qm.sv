@@ -515,7 +515,7 @@ module hn_qm
         if (!sq_busy) begin
           if (stop) begin
             state_d = StHalt;
-          end else if ((sq_res_q.outstanding == '0) && !claim_busy_i) begin
+          end else if ((sq_res_q.outstanding == '0) && !claim_busy_i && !sq_res_q.walk_open) begin
             sq_launch = 1'b1;
             sq_kind   = SqOpDelete;
             state_d   = StDeleteSq;
@@ -661,6 +661,7 @@ module hn_qm
       (state_q == StVerdict) |-> (is_create_cq || is_create_sq || is_delete_sq || is_delete_cq || is_set || is_get || is_abort))
   `HN_ASSERT(delete_without_claims_a,
              (state_q == StPoll) && (state_d == StDeleteSq) |-> !claim_busy_i)
+  `HN_COVER(delete_walk_wait_c, (state_q == StPoll) && !sq_busy && sq_res_q.walk_open)
   `HN_COVER(delete_claim_wait_c,
             (state_q == StPoll) && !sq_busy && (sq_res_q.outstanding == '0) && claim_busy_i)
   `HN_COVER(delete_poll_cover_c, (state_q == StPoll) && !sq_busy && (sq_res_q.outstanding != '0))
