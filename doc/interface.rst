@@ -1191,10 +1191,14 @@ whose entry data returns after ``CtlFlushSq`` is offered on ``be_ctl`` always
 completes with 0h/08h and never reaches ``be_cmd``. Delete I/O SQ completes
 with Success once the FTL's ACK for that SQ has arrived, every command
 fetched from the SQ has had its CQ entry written (write response returned),
-and every CQ slot reserved for a claim of the SQ has been used or given back
-to the CQ (see CQ slot reservation).
+every CQ slot reserved for a claim of the SQ has been used or given back
+to the CQ (see CQ slot reservation), and no page walk read of the SQ (a read
+of its PRP list on the queue page walk IDs) is open. The host may free the
+queue pages and the list once the Delete has completed.
 The SQ is then removed and its CQ counts one bound SQ less. The admin engine
-waits for this before it starts its next command.
+waits for this before it starts its next command. A host that never answers a
+page walk read of the SQ therefore holds back the Delete and every admin
+command behind it.
 
 Delete I/O Completion Queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1321,8 +1325,9 @@ of these:
 
 - the entries available, and the entries up to the end of the queue (the
   fetch pointer then wraps to 0)
-- the entries up to the end of the queue page (PRP-list queue) or of the
-  4 KiB block (contiguous queue)
+- the entries up to the end of the 4 KiB block that holds the first entry
+  (queue pages are aligned to the memory page size, so in a PRP-list queue
+  this block lies inside its queue page)
 - 2^AB from ``ApbArb`` (AB 111b sets no limit)
 - in weighted round robin, the class weight still unspent in this round
 - free tags of the right stream (admin tags for the admin SQ, I/O tags
