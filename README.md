@@ -272,7 +272,6 @@ Each line is a listed known issue or a part not built, with its reason.
 - The completion engine is proved against the CQ pipe's contract by k-induction in six groups (`prove_ring`, `prove_tags`, `prove_write`, `prove_older`, `prove_order`, `prove_sqhd`), `post_order_a` and `entry_sqhd_a` included, with CQ sizes fixed at 2 to 4 entries and entry fields narrowed. `entry_sqhd_a` counts the moves of the SQ head since the request was taken, because the modular comparison it made before fails once an SQ has moved a full lap while a completion waits. That every parked completion is woken and posted, and the engine's progress bound of 48 cycles, are checked in simulation only, and the enterprise build of the engine (PRP-list CQs, page wake-ups and the page-parked count) is not proved. `prove_tags` and `prove_write` are marked `release` in `formal/run.sh` because they take several minutes of CPU time each, so a CI run proves the three new groups on invariants of groups 6 and 7 that only a release run proves.
 - A shutdown message waits for every open SQ read to be answered, so a host that never answers an SQ fetch holds back `CtlShutdown` and `CtlShutdownAbrupt`, as it already held back the flush-all of a controller reset.
 - `hn_mport` has the lowest coverage of the units in the last full `make coverage` (88.2% of lines, 80.0% of branch arms). `top_mport_stress_*` stalls and holds each channel, answers youngest first with each client's reads or write responses held, and gives error answers to every client, but in a Verilator run of the enterprise build it reached none of the unhit lines, nine case arms at lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv`. No exclusion is written for them, because no reason has been given that the ports cannot reach them. No full coverage run has been made with the new tests (see `doc/verification.rst`).
-- `top_delete_walk_held_enterprise` fails in its CQ round. Delete I/O CQ of a PRP-list CQ completes while a page walk read of that CQ is still open, and the read is answered after the host may have freed the page. Its two SQ rounds and the rounds with slow reads pass.
 - Delete I/O SQ of a PRP-list SQ waits while a page walk read of the SQ is open, so a host that never answers that read holds back the Delete and every later command of the queue management engine, as it already held back the flush-all of a controller reset.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - The controller never ends an Abort's target that was fetched and not yet taken by the FTL with Command Abort Requested. It lets the command reach the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
