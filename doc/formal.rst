@@ -6,9 +6,9 @@ pipe of the queue context store (``hn_qctx_cqpipe``) and the completion engine
 (``hn_cpl`` with ``hn_cpl_wait``). Every proof runs at 4 queues and 8 tags,
 built with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``. That is the admin pair and
 three I/O queue pairs, admin tags 0 and 1, and I/O tags 2 to 7. The proofs
-build the boot configuration, and the CQ pipe proof runs in the enterprise
-build as well. Two mutants of the SGL walker are proved equivalent to the unit
-with the same flow.
+build the boot configuration. The CQ pipe is also proved in the enterprise
+build, with contiguous CQs and, in a second harness, with PRP-list CQs. Two
+mutants of the SGL walker are proved equivalent to the unit with the same flow.
 
 Each harness instantiates one unit, drives every input through assumptions
 that follow the interface rules, keeps a shadow of what the unit's users can
@@ -31,21 +31,26 @@ Each unit has, in ``formal/``, a harness (``hn_fv_trk.sv``, ``hn_fv_cq.sv``,
 ``hn_fv_cpl.sv``), its proof tasks in the ``.sby`` file of the same name, a
 checker module with the concurrent assertions (``hn_fv_trk_sim.sv`` and so
 on), a testbench (``tb_hn_fv_trk.sv`` and so on) and a file list (``.f``).
-``hn_fv_pkg.sv``, ``hn_fv_cpl_pkg.sv`` and ``hn_fv_assert.svh`` hold the
-shadow types and the check and group macros, and ``formal/run.sh`` runs it
-all.
+The PRP-list harness ``hn_fv_cq_list.sv`` has its own package, checker,
+testbench and file list (``hn_fv_cq_list_pkg.sv`` and so on), and its tasks
+are the ``list_`` tasks of ``hn_fv_cq.sby``. ``hn_fv_pkg.sv``,
+``hn_fv_cpl_pkg.sv`` and ``hn_fv_assert.svh`` hold the shadow types and the
+check and group macros, and ``formal/run.sh`` runs it all.
 
 Running
 -------
 
 ``make formal`` runs the rows of ``formal/run.sh`` marked ``ci``, and ``make
-formal-release`` runs every row. Both also run the three testbenches on seeds
-1 and 2. The tasks run side by side, at most ``FORMAL_JOBS`` at once, each
-under its own wall-clock limit. A task passes only when SymbiYosys reports
-PASS. FAIL, UNKNOWN, TIMEOUT, ERROR and a task stopped at its limit are
-failures, and so is a simulation that exits non-zero or prints no ``PASS``
-line. The cover tasks remove every assertion before they search, because
-assertions play no part in reaching a cover.
+formal-release`` runs every row. The rows marked ``release`` are the tracker's
+``bmc`` and ``bmc_inv``, the completion engine's ``prove_tags``,
+``prove_write`` and ``cover_deep``, and the PRP-list CQ pipe's
+``list_prove_b_model`` and ``list_prove_c``. Both targets also run the four
+testbenches on seeds 1 and 2. The tasks run side by side, at most
+``FORMAL_JOBS`` at once, each under its own wall-clock limit. A task passes
+only when SymbiYosys reports PASS. FAIL, UNKNOWN, TIMEOUT, ERROR and a task
+stopped at its limit are failures, and so is a simulation that exits non-zero
+or prints no ``PASS`` line. The cover tasks remove every assertion before they
+search, because assertions play no part in reaching a cover.
 
 Tracker proof
 -------------
@@ -182,7 +187,7 @@ Environment
   Unreserve on I/O CQs, the completion engine sends Post, the admin engine
   Create, Delete, Bind, Unbind and Query, the reset controller creates CQ 0,
   and doorbells send Head with any 16-bit value. No page op arrives, because
-  only contiguous CQs are proved.
+  every CQ of this harness is contiguous.
 - An op is legal for the model's state when it enters. Create names a missing
   CQ with a QSIZE of 1 or more and Delete an unbound CQ with nothing
   reserved, because the admin engine ends the other cases with an error
@@ -245,6 +250,90 @@ first step and hold every op off. ``inv_c_sums_a`` allows a list flag in stage
 C for a missing CQ there, because the initializer clears the contiguous bit of
 every CQ.
 
+CQ pipe proof with PRP-list CQs
+-------------------------------
+
+The harness ``hn_fv_cq_list`` builds the enterprise pipe with contiguous and
+PRP-list CQs. For each list CQ its model adds the walk that the specification
+describes, which holds the pointers of the tail's page and of the page after
+it, owes one list read while it is busy, and reads the first list entry again
+after the last page. A host stands in for the page walker. It holds up to 8
+list reads and answers any of them after any delay, with an error or with the
+pointer stored at that entry. Every entry holds a pointer made from its own
+address and a free key (``key_i``), so a read of a wrong entry returns a
+pointer that the model does not expect. The page size (4 KiB to 64 KiB), QSIZE
+and the list addresses are free.
+
+Environment
+~~~~~~~~~~~
+
+The rules of the contiguous harness hold, with page ops coming from the host,
+and these are added:
+
+- An answer is offered only for a read the host holds, and it stays on offer
+  and unchanged until taken, because the walker keeps its offer.
+- CC.MPS changes only while no CQ exists and the pipe is empty, because it is
+  written while the controller is disabled.
+- A list CQ is an I/O CQ whose list starts on a page boundary, because Create
+  checks the offset of PRP1.
+- A controller reset comes only while the initializer is neither due nor
+  running and once every list read from before the previous reset has been
+  answered, and no list CQ is created while such a read is open. The reset
+  controller clears an idle pipe and waits for host reads.
+- No Create of a list CQ meets a read of that CQ, held by the host or on offer
+  from the walker, that carries the create count the new walk will take
+  (``no_alias_m``). The count has 2 bits, so such a read would be taken as an
+  answer of the new walk. This is a listed known issue, and
+  ``fv_cq_list_alias`` in ``dv/tests.list`` runs the case and fails.
+
+Properties
+~~~~~~~~~~
+
+.. csv-table::
+   :header: "Property", "Meaning", "How proved", "Result", "Target"
+   :widths: 22, 42, 18, 8, 10
+
+   "``one_rsp_a``, ``rsp_order_a``, ``post_room_a``, ``post_phase_a``", "As in the contiguous harness.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``post_grant_a``", "As in the contiguous harness, and a post to a list CQ is granted only while the page of its tail is held.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``list_post_addr_a``", "A granted post to a list CQ carries the pointer of its page plus the offset of its slot in that page.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``page_wake_a``", "The response to an answer is ok exactly when the answer fills a page of its own walk.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``list_read_a``, ``list_read_addr_a``", "Exactly the ops that need a list read send one, three cycles after they entered, to the list base + 8 x page, with the create count and reset epoch of the walk.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``read_room_a``", "At most 8 list reads are in flight.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``head_check_a``, ``reserve_grant_a``, ``unreserve_a``, ``bound_count_a``", "As in the contiguous harness.", "``list_prove_count``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``reserve_rule_a``", "As in the contiguous harness.", "``list_prove_ram0`` to ``list_prove_ram3``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``list_read_owed_a``", "The page of a list CQ's tail is held or being read unless a list read failed, so a post refused for its page is woken by an answer.", "``list_prove_walk0`` to ``list_prove_walk3``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``list_no_chain_a``", "An answer that fills a page never reads the chain entry at the end of a list page. A list that starts on a page holds the 512 pages of the largest CQ (65,536 entries of 32 bytes at 4 KiB).", "``list_prove_step``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``page_fill_c``, ``list_post_c``, ``page_wait_c``, ``stale_page_c``", "An answer that fills a page, a granted post to a list CQ, a post refused for its page, and a stale answer.", "``list_cover``, bound 24, Yices", "all 4 reached, steps 14 to 16", "``make formal``"
+
+The cover task keeps every client but the reset controller to CQ 1 with a
+QSIZE of 1 to 3 and zero tag and page pointer. The pipe also asserts
+``list_page_busy_a`` (a live answer finds its walk busy), ``list_next_idle_a``
+(a held next page is never being read) and ``list_no_chain_a`` in its own
+code, which only the testbench runs.
+
+Invariants
+~~~~~~~~~~
+
+.. csv-table::
+   :header: "Group", "Task", "Invariants"
+   :widths: 10, 26, 64
+
+   "1", "``list_prove_rsp``", "the response and post properties above"
+   "2", "``list_prove_walk``", "the list read properties above, ``inv_epoch_a``, ``inv_walks_a``, ``inv_walks_room_a``, ``inv_req_a``, ``inv_old_reads_a``, ``inv_old_pending_a``, ``inv_no_err_a``"
+   "3", "``list_prove_b``", "``inv_b_read_a``, ``inv_b_walk_a``, ``inv_b_c_apart_a``, ``inv_b_valid_a``, ``inv_init_a``, ``inv_last_a``"
+   "4", "``list_prove_c``", "``inv_c_read_a``, ``inv_c_expect_a``, ``inv_c_legal_a``, ``inv_c_model_a``, ``inv_c_valid_a``, ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``"
+   "5", "``list_prove_b_model``", "``inv_b_expect_a``, ``inv_b_legal_a``, ``inv_b_model_a``"
+   "6", "``list_prove_count``", "the doorbell, reservation and binding properties above"
+   "7", "``list_prove_step``", "``inv_c_walk_write_a``, ``inv_c_walk_read_a``, ``list_no_chain_a``"
+   "8", "``list_prove_write_count``", "``inv_c_write_count_a``"
+   "9", "``list_prove_write``", "``inv_c_write_a``"
+   "10 to 13", "``list_prove_ram0`` to ``list_prove_ram3``", "``reserve_rule_a`` and ``inv_ram_a``, one CQ a group"
+   "20 to 23", "``list_prove_model0`` to ``list_prove_model3``", "``inv_valid_a``, ``inv_pending_a`` and ``inv_model_sane_a``, one CQ a group"
+   "30 to 33", "``list_prove_walk0`` to ``list_prove_walk3``", "``inv_walk_ram_a``, ``inv_walk_init_a``, ``inv_live_a`` and ``list_read_owed_a``, one CQ a group"
+
+Groups 4 and 5 are the longest and run in ``make formal-release`` only, so a
+CI run proves the other groups on invariants that only a release run proves.
+
 Completion engine proof
 -----------------------
 
@@ -252,7 +341,8 @@ The harness ``hn_fv_cpl`` instantiates the engine alone, answers its CQ ops
 with a model of the CQ pipe and keeps a shadow of every tag as the engine's
 ports show it: free, taken, posted (slot granted), written (entry AW taken),
 done (write response taken) and dropped (taken while a controller reset
-discards completions).
+discards completions). Every property of the engine but ``progress_a`` is
+proved without a bound by k-induction.
 
 The modelled CQ pipe answers as the CQ pipe proof shows for this client
 (``one_rsp_a``, ``rsp_order_a``, ``post_grant_a``, ``post_room_a``,
@@ -291,7 +381,7 @@ Environment
   which leaves out Create and Delete of a CQ.
 - After ``rst_ni`` and after every clear each CQ is empty at a slot and phase
   that are free but fixed for the run. A created CQ starts at slot 0 with
-  phase 1, and the other starts let the first posts of a bounded run wrap.
+  phase 1, and the other starts let the first posts of the cover task wrap.
 
 Properties
 ~~~~~~~~~~
@@ -300,17 +390,15 @@ Properties
    :header: "Property", "Meaning", "How proved", "Result", "Target"
    :widths: 22, 42, 18, 8, 10
 
-   "``post_offer_a``", "Every post is a CqOpPost for a completion taken and neither posted nor in the pipe, on the CQ its request named, so each completion is posted at most once and an I/O post has its reservation.", "``prove_tags``, k-induction 4, Bitwuzla", "PASS", "``make formal``"
+   "``post_offer_a``", "Every post is a CqOpPost for a completion taken and neither posted nor in the pipe, on the CQ its request named, so each completion is posted at most once and an I/O post has its reservation.", "``prove_tags``, k-induction 4, Bitwuzla", "PASS", "``make formal-release``"
    "``post_stable_a``, ``clear_quiet_a``", "A post offer stays unchanged until taken, and none is on offer in the cycle of a clear.", "``prove_ring``, k-induction 3, Bitwuzla", "PASS", "``make formal``"
-   "``no_overrun_a``", "For every CQ, occupied + reserved stays below the size.", "``prove_tags``, k-induction 4, Bitwuzla", "PASS", "``make formal``"
-   "``entry_slot_a``", "An entry AW has one beat, an ID of the engine's range with no response due, and the address of a posted completion's granted slot.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal``"
-   "``entry_strb_a``, ``entry_data_a``", "W carries the entry in the half the slot selects (16-byte entries) or in the low half with every strobe (32-byte). For the watched tag it holds the request's DW0, DW1, CID, SQ ID, status and the granted phase.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal``"
-   "``free_after_b_a``, ``irq_after_b_a``, ``sq_op_a``", "The tag is freed, an MSI-X request offered and the SQ's count retired only after the entry's write response (the message only after OKAY, on its CQ's vector and IEN). Every SQ op is a head read or a retire.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal``"
-   "``fatal_a``", "An error write response raises ``fatal_o`` until the next clear.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal``"
-   "``post_order_a``", "A completion is granted only after every completion of its CQ that the engine took before it.", "``bmc_post``, bound 12, ABC ``bmc3``", "PASS", "``make formal``"
-   "``post_order_a``", "The same, narrowed.", "``deep_post``, bound 22, ABC ``bmc3``", "PASS", "``make formal-release``"
-   "``entry_sqhd_a``", "The SQHD of the watched tag's entry is a head of its SQ read no earlier than when the request was taken.", "``bmc_entry``, bound 12, ABC ``bmc3``", "PASS", "``make formal``"
-   "``entry_sqhd_a``", "The same, narrowed.", "``deep_entry``, bound 18, ABC ``bmc3``", "PASS", "``make formal-release``"
+   "``no_overrun_a``", "For every CQ, occupied + reserved stays below the size.", "``prove_tags``, k-induction 4, Bitwuzla", "PASS", "``make formal-release``"
+   "``entry_slot_a``", "An entry AW has one beat, an ID of the engine's range with no response due, and the address of a posted completion's granted slot.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal-release``"
+   "``entry_strb_a``, ``entry_data_a``", "W carries the entry in the half the slot selects (16-byte entries) or in the low half with every strobe (32-byte). For the watched tag it holds the request's DW0, DW1, CID, SQ ID, status and the granted phase.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal-release``"
+   "``free_after_b_a``, ``irq_after_b_a``, ``sq_op_a``", "The tag is freed, an MSI-X request offered and the SQ's count retired only after the entry's write response (the message only after OKAY, on its CQ's vector and IEN). Every SQ op is a head read or a retire.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal-release``"
+   "``fatal_a``", "An error write response raises ``fatal_o`` until the next clear.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal-release``"
+   "``post_order_a``", "A completion is granted only after every completion of its CQ that the engine took before it.", "``prove_order``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``entry_sqhd_a``", "The SQHD of the watched tag's entry is an index that the head of its SQ has held since the request was taken.", "``prove_sqhd``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``progress_a``", "A completion reaches its entry AW within ``ProgressBound`` (48) prompt cycles, counted while posting runs, every ready is high and the admin CQ has room, with no error response since the last clear.", "simulation only", "PASS", "``make formal``"
    "``park_c``, ``entry_c``, ``wrap_c``, ``wrap_twice_c``, ``wake_c``", "A refused post, an entry write, a wrap to phase 0, a second wrap of the 2-entry admin CQ, and a completion granted from its wait list.", "``cover_deep``, bound 25 (narrowed), Yices", "all 5 reached", "``make formal-release``"
 
@@ -320,11 +408,19 @@ a completion only after every ``be_done`` of its DATA requests
 (``cpl_data_done_a``), and ``entry_slot_a`` allows an entry AW only for a
 completion the engine has taken and posted.
 
+For ``entry_sqhd_a`` the harness counts the moves of the watched SQ's head
+since the request was taken (``watch_moved_q``) and holds the count at all
+ones once the head has been at every index. A modular comparison with the head
+at the take would fail once an SQ moves a full lap while a completion waits.
+
 Induction groups
 ~~~~~~~~~~~~~~~~
 
 Groups 6 and 7 take the checks of group 5 as given, because ``prove_ring``
-proves them alone, and each takes the other's checks two cycles back.
+proves them alone, and each takes the other's checks two cycles back. Groups 8
+to 10 take groups 5 to 7 as given, group 9 takes group 8 as well, and no group
+rests on them. They run at depth 2, as depth 1 cannot work when an assertion is
+checked one step late.
 
 .. csv-table::
    :header: "Group", "Task", "Invariants"
@@ -333,28 +429,24 @@ proves them alone, and each takes the other's checks two cycles back.
    "5", "``prove_ring``", "Ring pointers and valid bits, ring slot outcomes and copies, the CQ track FIFO, the modelled pipe and the post FIFO, and the SQ track FIFO: ``inv_ring_ptrs_a``, ``inv_ring_valid_a``, ``inv_ring_fresh_a``, ``inv_ring_unread_a``, ``inv_ring_outcome_a``, ``inv_issue_copy_a``, ``inv_fifo_ptrs_a``, ``inv_track_count_a``, ``inv_track_entry_a``, ``inv_line_entry_a``, ``inv_out_entry_a``, ``inv_sq_fifo_a``, ``inv_sq_entry_a``, ``inv_sq_order_a``. They name no tag state."
    "6", "``prove_tags``", "A ghost of the wait lists compared entry by entry with the list, link and SQ ID RAMs, the wait engine, the drain and repost, and the tags in the ring and pipe: ``inv_list_len_a``, ``inv_listed_a``, ``inv_list_pos_a``, ``inv_list_word_a``, ``inv_list_next_a``, ``inv_wait_state_a``, ``inv_wait_pop_a``, ``inv_wait_peek_a``, ``inv_wait_maps_a``, ``inv_drain_a``, ``inv_drain_busy_a``, ``inv_repost_a``, ``inv_before_run_a``, ``inv_ring_unique_a``, ``inv_ring_tag_a``, ``inv_ring_shadow_a``, ``inv_in_pipe_a``, ``inv_line_unique_a``, ``inv_cq_model_a``."
    "7", "``prove_write``", "Post responses kept in the ring, the AW, W and write IDs, the work FIFO after the responses, ``fatal_o`` and the retire and message credits, and the watched tag's payload: ``inv_ring_post_a``, ``inv_aw_a``, ``inv_w_a``, ``inv_tag_where_a``, ``inv_wr_a``, ``inv_act_fifo_a``, ``inv_act_entry_a``, ``inv_act_unique_a``, ``inv_credit_a``, ``inv_watch_a``, ``inv_payload_read_a``."
+   "8", "``prove_older``", "Every taken tag is listed or in the ring, and of two taken tags of one CQ the one taken first comes first (a lower list position, listed while the other is not, or neither listed and a lower ring age): ``inv_taken_home_a``, ``inv_older_self_a``, ``inv_older_a``."
+   "9", "``prove_order``", "The registered wait answer is the waiting bit of the issue head's CQ, and a slot's in-pipe bit is set exactly while its post is out. While a plain post is out, its CQ has no wait list and every older ring entry of its CQ is granted: ``inv_query_a``, ``inv_in_pipe_slot_a``, ``inv_post_alone_a``, ``inv_post_first_a``. ``post_order_a`` then follows in the same step, because a repost is the head of its list."
+   "10", "``prove_sqhd``", "The watched SQ's head is its head at the take plus the counted moves, unless the count stands at all ones. An SQ head held in a ring slot of the watched tag lies within those moves, and a head read in flight names the SQ of its slot: ``inv_sq_moved_a``, ``inv_sqhd_ring_a``, ``inv_sq_qid_a``."
 
-Bounded part
-~~~~~~~~~~~~
+Settings
+~~~~~~~~
 
-- ``post_order_a`` is bounded because the invariants that would tie the order
-  of each wait list and of the ring to the harness's record of older
-  completions are not written.
-- ``entry_sqhd_a`` is not an invariant of the engine. The SQ head index wraps
-  at 65,536, so the harness's modular comparison fails once an SQ moves a
-  full lap while a completion waits, which the engine cannot see.
-
-The narrowed environment (``HN_FV_DEEP``) completes only the two admin tags,
-runs posting from the second cycle, and has no controller reset, no error
-response, no head doorbell on another CQ and no response to another client, so
-every trace it finds is one of the full environment too. Both deep bounds
-cover a second wrap of a 2-entry CQ (step 17) but not a wake-up from the wait
-list (step 23).
+The cover task runs in a narrowed environment (``HN_FV_DEEP``), which
+completes only the two admin tags, runs posting from the second cycle, and has
+no controller reset, no error response, no head doorbell on another CQ and no
+response to another client, so every trace it finds is one of the full
+environment too. It reaches ``wrap_c`` at step 7, ``entry_c`` at 9,
+``park_c`` at 12, ``wrap_twice_c`` at 17 and ``wake_c`` at 23.
 
 Every proof task fixes the CQ sizes at 2, 2, 3 and 4 entries and keeps two
 bits of CID, DW0, DW1 and SC, with the other entry fields zero
-(``HN_FV_SMALL``). The bounded tasks start every memory and FIFO word at zero,
-and the induction does not depend on the start state. The engine's own
+(``HN_FV_SMALL``). Every task starts each memory and FIFO word at zero, and
+the induction step does not depend on the start state. The engine's own
 assertions run in the simulation only.
 
 Simulation
@@ -374,6 +466,12 @@ unless it reached every case listed.
   with random holds and controller resets, in the boot build, and also checks
   ``cq_state_match_a`` in the write stage. It must reach phase 0 posts,
   granted admin posts, refused reservations and refused doorbells.
+- ``tb_hn_fv_cq_list`` runs 200,000 cycles in the enterprise build, with a
+  quarter of the I/O CQs contiguous, queue sizes of 2 to 65,536 entries,
+  random holds and entry sizes, answers after random delays with one error in
+  4,000, and about one controller reset in 10,000 cycles, half of them
+  followed by a new page size. It must reach posts that move to a new page,
+  wraps of list CQs, posts refused for their page and stale answers.
 - ``tb_hn_fv_cpl`` runs 100,000 cycles without ``HN_FV_SMALL``, with random
   start slots and phases, full entry fields, memories starting unknown and
   the engine's assertions on. It checks the entry of every tag, gives write
@@ -409,7 +507,8 @@ Because each group assumes the others, the failing group need not be the one
 of the broken property. The tracker steps come from ``bmc`` before
 ``cpl_ids_a`` was added. The CQ pipe steps come from an earlier bounded CQ
 proof (bound 17), except the last, which is a bounded run of the present
-harness to depth 14 with every assertion asserted.
+harness to depth 14 with every assertion asserted. The completion engine steps
+come from bounded runs to 12 steps that are no longer kept.
 
 .. csv-table::
    :header: "Unit", "Fault", "Bounded proof", "Induction proof"
@@ -431,8 +530,8 @@ harness to depth 14 with every assertion asserted.
    "CQ pipe", "An admin post no longer needs room", "``post_room_a``, ``post_grant_a``, step 14", "``inv_c_write_a`` in ``prove_write``"
    "CQ pipe", "The response of a Query op is dropped", "``one_rsp_a``, step 10", "not run"
    "CQ pipe", "A reservation is granted in full beyond the room", "``inv_c_write_count_a``, step 11", "``inv_c_write_count_a`` in ``prove_write_count``"
-   "completion", "Entry written with the phase inverted", "``entry_data_a`` in ``bmc_entry``, step 9", "not run"
-   "completion", "A post names the SQ instead of the CQ", "``post_offer_a`` in ``bmc_post``, step 4", "``inv_out_entry_a`` in ``prove_tags``"
+   "completion", "Entry written with the phase inverted", "``entry_data_a``, step 9", "not run"
+   "completion", "A post names the SQ instead of the CQ", "``post_offer_a``, step 4", "``inv_out_entry_a`` in ``prove_tags``"
    "completion", "CID bit 0, the kept phase or SQHD wrong in the entry, a retire repeated, a tag also freed at its entry AW", "not run", "not run"
    "completion", "Head doorbells no longer unblock a CQ, a parked completion posted as well, no parking behind an older refused completion of the CQ", "beyond the depth", "not run"
 
@@ -443,26 +542,35 @@ Each completion engine fault failed its testbench on seed 1 (``entry_data_a``,
 run as a bounded check of depth 20 against mutant m06, fails ``same_state_a``
 at step 11.
 
+In the completion engine testbench, ``ahead_in_pipe`` of ``hn_cpl`` tied to 0
+fails the order invariants of the harness and ``post_after_older_a``, though
+``post_order_a`` itself did not fail within 100,000 cycles. An SQ head stored
+off by one fails ``entry_sqhd_a``, ``inv_sqhd_ring_a`` and the entry check. In
+the list model of the PRP-list harness, a slot address always taken from the
+current page fails ``cql_post_addr_a``, and a walk that never wraps fails
+``inv_c_walk_write_a`` and ``cql_read_follows_op_a``.
+
 What the proofs leave out
 -------------------------
 
 - The tracker's progress bound does not count the cycles of a controller
   reset and of the initializer pass after it.
 - The completion engine proofs run at CQ sizes of 2 to 4 entries with narrow
-  entry fields. The deep bounded tasks reach neither a wake-up from the wait
-  list nor a controller reset, so that a parked completion is woken and
-  posted, like the progress bound, is checked in simulation only. The SQ
-  pipe's latency and answers are assumed, and the entry address carries the
-  tag, which a real CQ pipe does not. The enterprise build of the engine
-  (PRP-list CQs and their page wake-ups) is not checked.
-- The CQ pipe is proved with contiguous CQs only, in both builds. PRP-list
-  CQs, page ops, the list walk and its requests and the wake-up responses of
-  page ops are not proved, because the harness has no model of the walk and
-  its page answers.
-- Of a CQ pipe response the proof checks kind, source, queue, tag, the ok bit
-  and count, and the slot and phase of a granted post. The entry address,
-  ``cmb``, ``cqes``, ``vector``, ``ien``, the bad doorbell event and the walk
-  outputs are not checked, and ``iocqes_i`` is free.
+  entry fields. That every parked completion is woken and posted, like the
+  progress bound, is checked in simulation only. The SQ pipe's latency and
+  answers are assumed, and the entry address carries the tag, which a real CQ
+  pipe does not. The enterprise build of the engine (PRP-list CQs, their page
+  park and wake-up) is not checked. A CI run proves groups 8 to 10 on
+  invariants of groups 6 and 7 that only a release run proves.
+- The PRP-list harness replaces the page walker by its host, so the walker's
+  AXI slots and FIFOs are not proved, and it leaves out the pick's progress
+  bound for list CQs. A bounded run of the aliasing case (``HN_FV_ALIAS``)
+  reached only step 19 in 9 minutes, so the directed test stands for it.
+- Of a CQ pipe response the contiguous proof checks kind, source, queue, tag,
+  the ok bit and count, and the slot and phase of a granted post. The list
+  proof also checks the entry address of a post to a list CQ and the list
+  reads. Neither checks ``cmb``, ``cqes``, ``vector``, ``ien`` or the bad
+  doorbell event, and ``iocqes_i`` is free.
 - Abort lookups are driven in the tracker proof but their answers are not
   checked, and neither are the event queue, ``fatal_o`` and
   ``active_cmds_o``.
@@ -481,11 +589,11 @@ Results
 
 The tracker figures come from one run of its tasks, 2 at a time at a load of
 16 to 27 on 8 cores, and the tracker testbench was run alone with the command
-of ``make formal``. The CQ pipe figures come from its entries of
-``formal/run.sh`` alone, 2 at a time at a load of 15 to 41. The completion
-engine tasks were run by hand with the commands of ``make formal``, 3 at a
-time at a load of about 20. The times vary with the load and are a guide only.
-Every task passed.
+of ``make formal``. The contiguous CQ pipe figures come from its entries of
+``formal/run.sh`` alone, 2 at a time at a load of 15 to 41. The PRP-list
+figures are wall times on a loaded machine. The completion engine figures give
+the wall time and, in parentheses, the processor time. The times vary with the
+load and are a guide only. Every task passed.
 
 .. csv-table::
    :header: "Unit", "Task", "Time"
@@ -505,10 +613,16 @@ Every task passed.
    "CQ pipe", "``ent_prove_ram0`` to ``ent_prove_ram3``", "17 s, 25 s, 26 s, 51 s"
    "CQ pipe", "``ent_prove_model0`` to ``ent_prove_model3``", "16 s, 60 s, 63 s, 65 s"
    "CQ pipe", "testbench, seeds 1 and 2", "1 s and 2 s"
-   "completion", "``prove_ring``, ``prove_tags``, ``prove_write``", "131 s, 956 s, 738 s"
-   "completion", "``bmc_post``, ``bmc_entry``", "90 s, 34 s"
-   "completion", "``deep_post``, ``deep_entry``, ``cover_deep``", "652 s, 272 s, 272 s"
-   "completion", "testbench, seeds 1 and 2", "1 to 2 s each"
+   "PRP-list CQs", "``list_prove_rsp``, ``list_prove_walk``, ``list_prove_b``, ``list_prove_step``", "25 s, 25 s, 71 s, 84 s"
+   "PRP-list CQs", "``list_prove_b_model``, ``list_prove_c``, ``list_cover``", "406 s, 271 s, 170 s"
+   "PRP-list CQs", "``list_prove_count``, ``list_prove_write_count``, ``list_prove_write``", "29 s, 177 s, 97 s"
+   "PRP-list CQs", "``list_prove_ram0`` to ``list_prove_ram3``", "71 s, 83 s, 52 s, 55 s"
+   "PRP-list CQs", "``list_prove_model0`` to ``list_prove_model3``", "49 s, 183 s, 122 s, 175 s"
+   "PRP-list CQs", "``list_prove_walk0`` to ``list_prove_walk3``", "24 s, 55 s, 40 s, 61 s"
+   "PRP-list CQs", "testbench, seeds 1 and 2", "about 6 s each"
+   "completion", "``prove_ring``, ``prove_tags``, ``prove_write``", "74 s (43 s), 961 s (479 s), 781 s (387 s)"
+   "completion", "``prove_older``, ``prove_order``, ``prove_sqhd``, ``cover_deep``", "302 s (169 s), 322 s (187 s), 206 s (122 s), 481 s (276 s)"
+   "completion", "testbench, seeds 1 and 2", "9 s and 8 s"
    "miter", "``m09``, ``m12``", "14 s to 61 s each, with the load"
 
 The testbenches reached their cases as follows.
@@ -519,4 +633,5 @@ The testbenches reached their cases as follows.
 
    "tracker", "14,985 tags reused, 5,141 completions after DATA, 2,057 stale requests, 49 controller resets, 29 held frees", "14,904, 5,167, 2,171, 50 and 31"
    "CQ pipe", "12,306 granted posts, 4,546 with phase 0, 4,290 admin posts, 4,050 full refusals, 10,319 refused doorbells", "11,584, 4,665, 4,341, 4,824 and 10,573"
-   "completion", "8,612 entries, 576 refused posts, 433 posts after a wake-up, 1,415 wraps of 2-entry CQs, 19 controller resets, longest prompt wait 27 cycles (admin) and 9 (I/O)", "9,389, 985, 676, 1,372, 20, 26 and 10"
+   "PRP-list CQs", "75 list creates, 15,197 list posts, 9 page moves, 268 wraps of list CQs, 540 posts waiting on a page, 6 stale answers, 14 page size changes", "51, 11,968, 19, 296, 307, 2 and 7"
+   "completion", "8,150 entries, 400 refused posts, 314 posts after a wake-up, 1,445 wraps of 2-entry CQs, 16 controller resets, longest prompt wait 28 cycles (admin) and 12 (I/O)", "11,266, 1,073, 776, 1,531, 13, 28 and 17"
