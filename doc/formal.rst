@@ -280,11 +280,12 @@ and these are added:
   running and once every list read from before the previous reset has been
   answered, and no list CQ is created while such a read is open. The reset
   controller clears an idle pipe and waits for host reads.
-- No Create of a list CQ meets a read of that CQ, held by the host or on offer
-  from the walker, that carries the create count the new walk will take
-  (``no_alias_m``). The count has 2 bits, so such a read would be taken as an
-  answer of the new walk. This is a listed known issue, and
-  ``fv_cq_list_alias`` in ``dv/tests.list`` runs the case and fails.
+- Nothing is assumed about Creates that meet held reads. Delete I/O CQ of a
+  list CQ is refused while a read of its list is out, so every list read of
+  the current epoch belongs to the current walk of its queue
+  (``inv_no_stray_a``, group 2), and ``delete_wait_a`` checks the refusal.
+  ``fv_cq_list_alias`` in ``dv/tests.list`` runs five creates with the read
+  held and passes.
 
 Properties
 ~~~~~~~~~~
@@ -564,8 +565,7 @@ What the proofs leave out
   invariants of groups 6 and 7 that only a release run proves.
 - The PRP-list harness replaces the page walker by its host, so the walker's
   AXI slots and FIFOs are not proved, and it leaves out the pick's progress
-  bound for list CQs. A bounded run of the aliasing case (``HN_FV_ALIAS``)
-  reached only step 19 in 9 minutes, so the directed test stands for it.
+  bound for list CQs.
 - Of a CQ pipe response the contiguous proof checks kind, source, queue, tag,
   the ok bit and count, and the slot and phase of a granted post. The list
   proof also checks the entry address of a post to a list CQ and the list
