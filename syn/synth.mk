@@ -15,7 +15,7 @@ SYN_DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # after the cells that set the units, and have a typical corner only.
 SYN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
              fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
-             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+             fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64
 SYN_MACRO_LIBS = $(foreach macro,$(SYN_MACROS),$(SYN_LIB_DIR)/$(macro).lib)
 SYN_MACRO_LEFS = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 SYN_NUM_CORES ?= $(shell nproc)

@@ -2,7 +2,7 @@
 module hn_ram_macro
   import hn_ram_pkg::*;
 #(
-    parameter hn_macro_e Shape = Regfile128x64,
+    parameter hn_macro_e Shape = Regfile64x64,
     localparam int unsigned Words = macro_words(Shape),
     localparam int unsigned Width = macro_width(Shape),
     localparam int unsigned AddrW = $clog2(Words)
@@ -37,19 +37,6 @@ module hn_ram_macro
       end
       Regfile64x64: begin : g_regfile64x64
         fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (re_i),
-            .raddr_in (raddr_i),
-            .rdata_out(rdata_o),
-            .wen_in   (we_i),
-            .waddr_in (waddr_i),
-            .wdata_in (wdata_i),
-            .wmask_in (wmask_i)
-        );
-      end
-      Regfile128x64: begin : g_regfile128x64
-        fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
             .wclk     (clk_i),
             .ren_in   (re_i),

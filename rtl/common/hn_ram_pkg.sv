@@ -13,11 +13,10 @@ package hn_ram_pkg;
     Ram256x256,
     Ram2048x39,
     Regfile32x46,
-    Regfile64x64,
-    Regfile128x64
+    Regfile64x64
   } hn_macro_e;
 
-  localparam int unsigned NumShapes = 13;  // MacroNone included
+  localparam int unsigned NumShapes = 12;  // MacroNone included
 
   // Arrays of this many bits or fewer stay in flops
   localparam int unsigned FlopMaxBits = 4096;
@@ -35,11 +34,14 @@ package hn_ram_pkg;
   } hn_ram_plan_t;
 
   // SHAPES
-  // Footprints are from the LEF views.
+  // Footprints are from the LEF views. The platform's fakeregfile_128x64 is left out,
+  // because 131 of its 210 M4 signal pins lie closer to its own M4 power straps than the
+  // 0.072 um that M4 spacing asks, and the router leaves violations at them that it does
+  // not clear. Two stacked fakeregfile_64x64 take its place.
   function automatic int unsigned macro_words(hn_macro_e shape);
     unique case (shape)
       Ram64x21, Ram64x25, Ram64x28, Ram64x256, Regfile64x64: return 64;
-      Ram128x64, Regfile128x64: return 128;
+      Ram128x64: return 128;
       Ram256x32, Ram256x34, Ram256x256: return 256;
       Ram2048x39: return 2048;
       Regfile32x46: return 32;
@@ -53,7 +55,7 @@ package hn_ram_pkg;
       Ram64x25: return 25;
       Ram64x28: return 28;
       Ram64x256, Ram256x256: return 256;
-      Ram128x64, Regfile64x64, Regfile128x64: return 64;
+      Ram128x64, Regfile64x64: return 64;
       Ram256x32: return 32;
       Ram256x34: return 34;
       Ram2048x39: return 39;
@@ -65,7 +67,7 @@ package hn_ram_pkg;
   // Register files have one read and one write port and a bit write mask. The others
   // have one port and no mask.
   function automatic bit macro_two_port(hn_macro_e shape);
-    return shape inside {Regfile32x46, Regfile64x64, Regfile128x64};
+    return shape inside {Regfile32x46, Regfile64x64};
   endfunction
 
   // Width and height in units of 10 nm
@@ -76,7 +78,7 @@ package hn_ram_pkg;
       Ram64x28: return 1463;
       Ram64x256, Ram256x256: return 3325;
       Ram128x64: return 1672;
-      Ram256x32, Regfile64x64, Regfile128x64: return 836;
+      Ram256x32, Regfile64x64: return 836;
       Ram256x34: return 893;
       Ram2048x39: return 2033;
       Regfile32x46: return 608;
@@ -95,7 +97,6 @@ package hn_ram_pkg;
       Ram2048x39: return 16660;
       Regfile32x46: return 1680;
       Regfile64x64: return 2800;
-      Regfile128x64: return 3360;
       default: return 0;
     endcase
   endfunction
