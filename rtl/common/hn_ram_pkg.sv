@@ -21,6 +21,11 @@ package hn_ram_pkg;
   // Arrays of this many bits or fewer stay in flops
   localparam int unsigned FlopMaxBits = 4096;
 
+  // A deeper array is not built whole in flops, even where flops take less area, because
+  // its write enables and read mux take about four cells a bit. Two such tables of 2,048
+  // words in flops took the enterprise build from 389,217 to 541,135 cells.
+  localparam int unsigned FlopMaxWords = 512;
+
   // Areas are in units of 0.01 um2. A macro counts with its placement halo of 2 um on
   // every side. A flop bit counts with its write enable and its share of the read mux,
   // as synthesis gave it for a 64 x 64 array.
@@ -128,7 +133,8 @@ package hn_ram_pkg;
   endfunction
 
   // Lowest area of flops, of whole macro rows, or of whole rows with the last partial
-  // row in flops. Arrays up to FlopMaxBits always stay in flops.
+  // row in flops. Arrays up to FlopMaxBits always stay in flops, and arrays deeper than
+  // FlopMaxWords go to macros where a shape fits.
   function automatic hn_ram_plan_t ram_plan(int unsigned words, int unsigned width,
                                             int unsigned lanes, bit two_port);
     hn_ram_plan_t best;
@@ -139,6 +145,7 @@ package hn_ram_pkg;
     best = '{shape: MacroNone, banks: 0, columns: 0};
     best_area = longint'(words) * width * FlopBitArea;
     if (words * width <= FlopMaxBits) return best;
+    if (words > FlopMaxWords) best_area = '1;
 
     for (int shape = 1; shape < NumShapes; shape++) begin
       plan.shape = hn_macro_e'(shape);

@@ -62,42 +62,42 @@ Every RAM sits behind one of two wrappers, `hn_ram_1p` (one port) and `hn_ram_1r
 
 Each wrapper picks its macros from its own parameters (`hn_ram_pkg::ram_plan`), so no instance names a macro. Of the shapes that fit its kind, it takes the arrangement of least area, counting each macro with its 2 um placement halo and each flop bit at 0.55 um2 (synthesis of a 64 x 64 flop array):
 
-- One-port wrappers use the fakeram7 macros, two-port wrappers the fakeregfile macros.
+- One-port wrappers use the fakeram7 macros, two-port wrappers fakeregfile_64x64 and fakeregfile_32x46.
 - Macros are stacked for depth. The words past the last full row of macros may go to flops instead of another row, which serves the 65- and 513-entry tables of the enterprise build.
 - Each write lane gets columns of its own and is written through their write enables. The fakeram7 macros have no write mask, and the bit mask of the register files is tied high because synthesis builds no buffer trees to macro pins.
 - The row read is selected by a one-hot register set with the read. Rows, held data and the bypass below meet in one AND-OR after the macros.
 - The macro models leave undefined a read of a register file word at the edge that writes it, because the two clocks of a register file are independent, and any macro output after a cycle without a read. A two-port array therefore writes its macros one cycle late from a pending-write register, and the lanes that land with a read replace the macro data when the addresses match. Every array holds the word read in a register of its own.
 
-These pending-write, landed and held words take 6,248 registers in the boot build, 9,724 at 64 queue pairs and 10,262 in the full enterprise build (counted in the netlists of a `make synth` run before the completion payload grew by one bit).
+These pending-write, landed and held words take 6,248 registers in the boot build, 9,724 at 64 queue pairs and 10,262 in the full enterprise build (counted in the netlists of a `make synth` run before the completion payload grew by one bit and before fakeregfile_128x64 was dropped).
 
 In simulation the flop array of each macro-mapped wrapper runs beside the macros, and an assertion (`macros_match_flops_a`) checks that both give the same word in every lane written since reset. The macro models are in `dv/macros`, written from the macros' LEF and Liberty views and the platform's behavioural description.
 
-All twelve shapes that the wrappers choose from have a LEF and a Liberty view on the platform: fakeram7_64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256 and 2048x39, and fakeregfile_32x46, 64x64 and 128x64. Two shapes of the design have no macro. The PRP entry banks (256 x 64 bits, two-port) are two stacked fakeregfile_128x64, because the platform's one-port fakeram_256x64 cannot serve a read and a write in one cycle. The firmware mailbox (8 x 527 bits) stays in flops, because twelve fakeregfile_32x46 would take more area.
+All eleven shapes that the wrappers choose from have a LEF and a Liberty view on the platform: fakeram7_64x21, 64x25, 64x28, 64x256, 128x64, 256x32, 256x34, 256x256 and 2048x39, and fakeregfile_32x46 and 64x64. Two shapes of the design have no macro. The PRP entry banks (256 x 64 bits, two-port) are four stacked fakeregfile_64x64, because the platform's one-port fakeram_256x64 cannot serve a read and a write in one cycle. The firmware mailbox (8 x 527 bits) stays in flops, because twelve fakeregfile_32x46 would take more area.
 
 | Wrapper instance | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs |
 |---|---|---|---|
 | `u_buf.g_bank[0..7].u_ram` (one-port, 8 lanes) | 256 x 256: 8 fakeram7_256x32 each | same | same |
 | `g_cmb.u_cmb.u_ram` (one-port, 8 lanes) | not built | 1,024 x 256: 32 fakeram7_256x32 (4 rows) | same |
 | `u_intr.u_table_ram` (one-port) | 33 x 128: 5 fakeram7_64x28 | 65 x 128: 5 fakeram7_64x28, 1 word in flops | 513 x 128: 8 fakeram7_128x64 (4 rows), 1 word in flops |
-| `u_cpl.u_payload_ram` | 512 x 96: 8 fakeregfile_128x64 (4 rows) | 2,048 x 96: 32 fakeregfile_128x64 (16 rows) | same |
-| `u_cpl.u_wait.u_next_ram` | 512 x 9: 4 fakeregfile_128x64 | 2,048 x 11: 16 fakeregfile_128x64 | same |
-| `u_cpl.u_wait.u_sqid_ram` | 512 x 6: flops | 2,048 x 7: 16 fakeregfile_128x64 | 2,048 x 10: 16 fakeregfile_128x64 |
-| `u_cpl.u_wait.u_list_ram` | 33 x 18: flops | 65 x 22: flops | 513 x 22: 4 fakeregfile_128x64, 1 word in flops |
+| `u_cpl.u_payload_ram` | 512 x 96: 16 fakeregfile_64x64 (8 rows) | 2,048 x 96: 64 fakeregfile_64x64 (32 rows) | same |
+| `u_cpl.u_wait.u_next_ram` | 512 x 9: flops | 2,048 x 11: 32 fakeregfile_64x64 | same |
+| `u_cpl.u_wait.u_sqid_ram` | 512 x 6: flops | 2,048 x 7: 32 fakeregfile_64x64 | 2,048 x 10: 32 fakeregfile_64x64 |
+| `u_cpl.u_wait.u_list_ram` | 33 x 18: flops | 65 x 22: flops | 513 x 22: 8 fakeregfile_64x64, 1 word in flops |
 | `u_dma.u_rd.u_carry` | 64 x 264: 5 fakeregfile_64x64 | same | same |
 | `u_fetch.u_io_rob.u_ram` (2 lanes) | 64 x 512: 8 fakeregfile_64x64 | same | same |
-| `u_fetch.u_claim.u_cqid_table` | 33 x 7: flops | 65 x 8: flops | 513 x 11: 4 fakeregfile_128x64, 1 word in flops |
-| `u_intr.u_agg_ram` | 33 x 25: flops | 65 x 25: flops | 513 x 25: 4 fakeregfile_128x64, 1 word in flops |
-| `u_prp.g_bank[0..3].u_entry_ram` | 256 x 64: 2 fakeregfile_128x64 each | same | same |
+| `u_fetch.u_claim.u_cqid_table` | 33 x 7: flops | 65 x 8: flops | 513 x 11: 8 fakeregfile_64x64, 1 word in flops |
+| `u_intr.u_agg_ram` | 33 x 25: flops | 65 x 25: flops | 513 x 25: 8 fakeregfile_64x64, 1 word in flops |
+| `u_prp.g_bank[0..3].u_entry_ram` | 256 x 64: 4 fakeregfile_64x64 each | same | same |
 | `u_prp.g_sgl.u_sgl.u_walk_ram` | not built | 16 x 274: 6 fakeregfile_32x46 | same |
-| `u_qctx.u_sqpipe.u_cfg_ram` | 33 x 97: flops | 65 x 98: 2 fakeregfile_64x64, 1 word in flops | 513 x 101: 8 fakeregfile_128x64, 1 word in flops |
-| `u_qctx.u_sqpipe.u_ptr_ram` | 33 x 65: flops | 65 x 65: 2 fakeregfile_64x64, 1 word in flops | 513 x 65: 8 fakeregfile_128x64, 1 word in flops |
-| `u_qctx.u_cqpipe.u_cfg_ram` | 33 x 90: flops | 65 x 91: 2 fakeregfile_64x64, 1 word in flops | 513 x 94: 8 fakeregfile_128x64, 1 word in flops |
-| `u_qctx.u_cqpipe.u_ptr_ram` | 33 x 57: flops | 65 x 58: flops | 513 x 61: 4 fakeregfile_128x64, 1 word in flops |
-| `u_qctx.u_sqpipe.g_walk.u_walk.u_walk_ram`, and the same in `u_cqpipe` | not built | 65 x 229: 4 fakeregfile_64x64 each, 1 word in flops | 513 x 229: 16 fakeregfile_128x64 each, 1 word in flops |
-| `u_trk.u_free.u_io_free.u_ram` | 496 x 13: 4 fakeregfile_128x64 | 2,032 x 15: 16 fakeregfile_128x64 | same |
-| `u_trk.u_index.u_ram` (4 lanes) | 256 x 128: 8 fakeregfile_128x64 | 1,024 x 140: 32 fakeregfile_128x64 | 1,024 x 152: 32 fakeregfile_128x64 |
-| `u_trk.u_rec_ram` | 512 x 168: 12 fakeregfile_128x64 | 2,048 x 170: 48 fakeregfile_128x64 | 2,048 x 176: 48 fakeregfile_128x64 |
-| `u_trk.u_state_ram` | 512 x 132: 12 fakeregfile_128x64 | 2,048 x 132: 48 fakeregfile_128x64 | same |
+| `u_qctx.u_sqpipe.u_cfg_ram` | 33 x 97: flops | 65 x 98: 2 fakeregfile_64x64, 1 word in flops | 513 x 101: 16 fakeregfile_64x64, 1 word in flops |
+| `u_qctx.u_sqpipe.u_ptr_ram` | 33 x 65: flops | 65 x 65: 2 fakeregfile_64x64, 1 word in flops | 513 x 65: 16 fakeregfile_64x64, 1 word in flops |
+| `u_qctx.u_cqpipe.u_cfg_ram` | 33 x 90: flops | 65 x 91: 2 fakeregfile_64x64, 1 word in flops | 513 x 94: 16 fakeregfile_64x64, 1 word in flops |
+| `u_qctx.u_cqpipe.u_ptr_ram` | 33 x 57: flops | 65 x 58: flops | 513 x 61: 8 fakeregfile_64x64, 1 word in flops |
+| `u_qctx.u_sqpipe.g_walk.u_walk.u_walk_ram`, and the same in `u_cqpipe` | not built | 65 x 229: 4 fakeregfile_64x64 each, 1 word in flops | 513 x 229: 32 fakeregfile_64x64 each, 1 word in flops |
+| `u_trk.u_free.u_io_free.u_ram` | 496 x 13: 7 fakeregfile_64x64, 48 words in flops | 2,032 x 15: 32 fakeregfile_64x64 | same |
+| `u_trk.u_index.u_ram` (4 lanes) | 256 x 128: 16 fakeregfile_64x64 | 1,024 x 140: 64 fakeregfile_64x64 | 1,024 x 152: 64 fakeregfile_64x64 |
+| `u_trk.u_rec_ram` | 512 x 168: 24 fakeregfile_64x64 | 2,048 x 170: 96 fakeregfile_64x64 | 2,048 x 176: 96 fakeregfile_64x64 |
+| `u_trk.u_state_ram` | 512 x 132: 24 fakeregfile_64x64 | 2,048 x 132: 96 fakeregfile_64x64 | same |
 | `u_beif.u_apb.u_mbx_ram` | 8 x 525: flops | 8 x 527: flops | same |
 
 Every other wrapper instance holds 4,096 bits or fewer and stays in flops. The count of each macro, from the netlists of `make synth`:
@@ -107,10 +107,12 @@ Every other wrapper instance holds 4,096 bits or fewer and stays in flops. The c
 | fakeram7_256x32 | 64 | 96 | 96 |
 | fakeram7_128x64 | 0 | 0 | 8 |
 | fakeram7_64x28 | 5 | 5 | 0 |
-| fakeregfile_128x64 | 56 | 216 | 288 |
-| fakeregfile_64x64 | 13 | 27 | 13 |
+| fakeregfile_64x64 | 116 | 459 | 589 |
 | fakeregfile_32x46 | 0 | 6 | 6 |
-| Total | 138 | 350 | 411 |
+| Total | 185 | 566 | 699 |
+| Macro area, without halos | 50,064 um2 | 142,202 um2 | 175,083 um2 |
+
+The platform also has a fakeregfile_128x64, which the plan leaves out. Most of its M4 signal pins lie closer to its own M4 power straps than the 0.072 um that M4 spacing asks, and the router could not clear the violations there (see the layout section). Every 128 words of a two-port array are therefore two stacked fakeregfile_64x64, which take 468.2 um2 where one fakeregfile_128x64 took 280.9 um2, so a two-port array on macros takes 67% more macro area than before. The macro area of the builds grew from 41,684 um2 to 50,064 um2 (boot), from 101,753 um2 to 142,202 um2 (enterprise at 64 queue pairs) and from 121,151 um2 to 175,083 um2 (enterprise at 512 queue pairs), without halos. In the boot build the next-pointer table of the completion wait list (`u_cpl.u_wait.u_next_ram`, 512 x 9) went to flops, because four stacked fakeregfile_64x64 would take more area, which with the 48 words of the free tag list past its last macro row adds about 5,000 registers. An array deeper than 512 words is never built whole in flops (`FlopMaxWords`), even where flops would take less area. Its write enables and read mux take about four cells a bit, and the two 2,048-word tables of the completion wait list in flops took the enterprise build at 64 queue pairs from 389,217 to 541,135 cells in a first synthesis run. The synthesis area of the boot build, macros included, went from 90,055 um2 to 101,538 um2.
 
 ## Measured results
 
