@@ -45,6 +45,16 @@ pnr-layout-%:
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 	test -f $(PNR_RESULTS)/6_final.gds
 
+# The full enterprise build is taken through global routing alone, for its
+# slack at both corners (grt_corners.rpt).
+pnr-grt-%:
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_RESULTS)
+	cp $(BUILD)/syn/$*/hn_top.v $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/hn_top.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc grt
+	cat $(PNR_REPORTS)/grt_corners.rpt
+
 pnr-report-%:
 	python3 syn/pnr/report.py $(PNR_REPORTS)
 
@@ -83,12 +93,13 @@ pnr-equiv_layout-%:
 	  $(PNR_DIR)/equiv_$*/layout
 
 # GATE LEVEL
-# The synthesis netlist with the platform's cell models and the macro models,
-# from unknown state: the smoke test on the top-level testbench, then the reset
-# check of the control outputs.
+# The routed netlist with the platform's cell models and the macro models, from
+# unknown state: the smoke test on the top-level testbench, then the reset check
+# of the control outputs. PNR_GATE_NETLIST can name the synthesis netlist instead.
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+PNR_GATE_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_GATE_SIM = cd $(PNR_DIR)/gate_$* && $(SIM_RUN) $(SIM_GATE_OPT) -F $(abspath dv/gate/gate_$*.f) \
-  $(abspath $(BUILD))/syn/$*/hn_top.v $(PNR_CELL_MODELS) $(SIM_SEED_OPT) 1
+  $(PNR_GATE_NETLIST) $(PNR_CELL_MODELS) $(SIM_SEED_OPT) 1
 
 pnr-gate_smoke-%:
 	@mkdir -p $(PNR_DIR)/gate_$*
