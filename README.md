@@ -146,7 +146,7 @@ The final CI run took 3,034 s on eight cores, against the half hour aimed at. Li
 
 ## Layout
 
-The boot build and the enterprise build at 64 queue pairs are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist of `make synth` (how far each got is listed under the layout results). One config (`syn/pnr/config.mk`, the design chosen by `PNR_DESIGN`) and the SDC of synthesis (`syn/hn_top.sdc`) serve both. The flow times the slow (WC) and the fast (BC) corner, and the memory macros, which have a typical model only, are read at both. `make pnr` runs these steps for each design and prints a PASS or FAIL line for each, then `N passed, N failed`:
+The boot build and the enterprise build at 64 queue pairs are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist of `make synth`. The full enterprise build at 512 queue pairs is taken through global routing alone, with the same config (`make pnr-grt-enterprise`). One config (`syn/pnr/config.mk`, the design chosen by `PNR_DESIGN`) and the SDC of synthesis (`syn/hn_top.sdc`) serve both. The flow times the slow (WC) and the fast (BC) corner, and the memory macros, which have a typical model only, are read at both. `make pnr` runs these steps for each design and prints a PASS or FAIL line for each, then `N passed, N failed`:
 
 | Step | What passes |
 |---|---|
@@ -154,8 +154,8 @@ The boot build and the enterprise build at 64 queue pairs are placed and routed 
 | layout | the flow reaches GDS |
 | report | `syn/pnr/report.py` reads the flow's reports: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC. It also prints the worst slacks of each corner after the clock tree and after global routing |
 | equiv | the equivalence checker proves every unit and the top level of `hn_top_units.v` equal to their RTL, and `hn_top.v` and the routed netlist equal to `hn_top_units.v` (`make pnr-equiv-NAME`) |
-| gate_smoke | the synthesis netlist with the platform's cell models and the macro models passes the top-level `smoke` test |
-| gate_xcheck | started from X, the synthesis netlist leaves reset with every valid, ready and `fw_irq_o` known (`dv/gate/tb_hn_xcheck.sv`) |
+| gate_smoke | the routed netlist with the platform's cell models and the macro models passes the top-level `smoke` test |
+| gate_xcheck | started from X, the routed netlist leaves reset with every valid, ready and `fw_irq_o` known (`dv/gate/tb_hn_xcheck.sv`) |
 
 `make pnr` runs outside CI, one layout at a time on four cores (`PNR_NUM_CORES`). `make pnr-resume-NAME` goes on from the last finished flow step.
 
@@ -179,42 +179,47 @@ The unit proofs start after four clocks of reset, and the memory macros are comp
 
 ### Layout results
 
-Neither layout meets the pass criteria yet. Timing of the boot build closes at both corners after the clock tree and after global routing, and that of the enterprise build after the clock tree. Detailed routing leaves thousands of spacing violations at the pins of the register file macros, so no layout has reached GDS.
+The boot build meets every pass criterion of the layout: every net is routed, the router reports no DRC violation, setup and hold slack after routing are positive at WC and BC, and the flow writes a GDS. So does the enterprise build at 64 queue pairs, placed and routed whole. Both layouts are of the current RTL, on the RAM plan without fakeregfile_128x64 (see the memories). They ran one after the other on four cores of a machine shared with other jobs (a load of about 25 on eight cores). No run on two cores was made.
 
-Synthesis builds for the given clock. Its own estimate of the layout meets 1,876 ps by 2 ps (boot) and 4 ps (enterprise at 64 queue pairs), and it reports no relaxed clock. The -826 ps and -906 ps of its result summary are timed with ideal clocks and wires by fan-out, before any buffering, so the virtual clock of the port delays needs no change for synthesis.
+| Figure | Target | Boot | Enterprise, 64 queue pairs | Make target |
+|---|---|---|---|---|
+| Cells in the synthesis netlist | | 357,028 (89,977 registers), 185 macros | 393,136 (97,199 registers), 566 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | -5 ps | -188 ps | `make pnr-synth-NAME` |
+| Die | | 454.2 x 454.2 um | 635.4 x 635.4 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 471 to 496 ps, 24.5 ps | 561 to 620 ps, 58.5 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 1,784 and 2,110 | 4,623 and 4,575 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 243.0 / 24.0 ps, BC 811.1 / 1.2 ps | WC 182.6 / 24.5 ps, BC 748.4 / 3.7 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 303.0 / 21.7 ps, BC 817.8 / 8.3 ps | WC 230.7 / 40.1 ps, BC 749.8 / 13.7 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 212 tracks on 210 edges, all with free tracks | 702 tracks on 690 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 27,112 after the first pass, 0 after the sixth | 36,972 after the first pass, 0 after the eighth | `make pnr-report-NAME` |
+| Unrouted nets | 0 | 0 | 0 | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 344.0 / 33.8 ps, BC 819.4 / 11.1 ps, no failing endpoint | WC 238.1 / 14.9 ps, BC 757.6 / 8.6 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 392,456 and 185 macros | 487,838 and 566 macros | `make pnr-report-NAME` |
+| GDS | written | written | written | `make pnr-layout-NAME` |
+| Layout run time on four cores, and its peak memory | | 3,387 s (detailed routing 416 s), 5.2 GB | 2,653 s (detailed routing 151 s), 6.7 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, unit by unit | proved | 13 of 14 units and the top level proved (4 to 186 s each); `hn_fetch` not proved, no answer in 1,564 s (see the known issues) | 14 of 15 units and the top level proved (5 to 55 s each); `hn_fetch` not proved, no answer in 1,255 s | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 13 s | proved register by register in 21 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 25 s | proved register by register in 31 s | `make pnr-equiv_layout-NAME` |
+| Top-level `smoke` test on the routed netlist | PASS | PASS (14 s) | PASS (21 s) | `make pnr-gate_smoke-NAME` |
+| Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
 
-The boot build was laid out twice with the constraints above. Run A has the settings above (2 um macro halo, 50% utilization). Run B had a 5 um halo at the sides of each macro and 42% utilization, to widen the channels between the macros on their pin side from 2.1 um to 5.1 um. Both runs were stopped during detailed routing, with thousands of violations left after five or six passes. The enterprise build at 64 queue pairs has run A's settings, and its detailed routing ended on its own after four passes, because the router found that the layout would not close.
+On the synthesis netlist of the boot build the `smoke` test passed in 41 s and all 20 control outputs were known for 2,000 cycles after reset (18 of 20 unknown before it), with `PNR_GATE_NETLIST` set to that netlist.
 
-| Figure | Target | Boot, run A | Boot, run B | Enterprise at 64 queue pairs | Make target |
-|---|---|---|---|---|---|
-| Cells in the synthesis netlist | | 331,488 (84,435 registers), 138 macros | the same | 385,397 (96,669 registers), 350 macros | `make pnr-synth-NAME` |
-| Die | | 426.8 x 426.8 um | 465.3 x 465.3 um | 565.7 x 565.7 um | `make pnr-layout-NAME` |
-| Clock tree insertion delay and skew, as the clock tree step reports them | | 489 to 519 ps, 30 ps | 449 to 496 ps, 47 ps | 625 to 715 ps, 90 ps | `make pnr-layout-NAME` |
-| Cells after the clock tree step, with taps, tree and hold buffers | | 376,848 and 138 macros (1,869 hold buffers) | 400,772 and 138 macros (1,770 hold buffers) | 480,867 and 350 macros (2,929 hold buffers) | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | 323.3 ps (WC) / 0.1 ps (BC), worst of both corners | WC 354.2 / 31.3 ps, BC 821.1 / 0.5 ps | WC 172.7 / 45.4 ps, BC 733.9 / 1.0 ps | `make pnr-layout-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | 323.1 ps (WC) / 1.2 ps (BC), worst of both corners, after 4,184 more hold buffers | WC 353.2 / 30.8 ps, BC 818.7 / 14.2 ps, after 1,479 more hold buffers | WC 80.4 / 26.7 ps, BC 669.6 / -5.2 ps (2 endpoints), after 3,457 more hold buffers | `make pnr-layout-NAME` |
-| Shortest clock period of register to register paths after global routing | 1,876 ps | 1,552.9 ps | 1,522.8 ps | 1,795.6 ps | `make pnr-layout-NAME` |
-| Global routing overflow | | 146 tracks on 145 edges, within the layers' reserve | 36 tracks on 36 edges, within the reserve | 14,757 tracks on 11,461 edges, within the reserve, with 1% of the die above what detailed routing can fill | `make pnr-layout-NAME` |
-| Router DRC violations in detailed routing | 0 | 31,425 after the first pass, 4,659 after the sixth | 33,571 after the first pass, 7,076 after the fifth | 77,377 after the first pass, 29,842 (2,536 shorts, 181 opens) when the router gave up after its fourth, with nets left unrouted | `make pnr-layout-NAME` |
-| Run time to the end of global routing (4 cores, shared machine) | | 31 minutes | 22 minutes | 40 minutes | `make pnr-layout-NAME` |
-| Unrouted nets, timing after routing, GDS | | not reached | not reached | not reached | `make pnr-report-NAME` |
-| Equivalence of the routed netlist | proved | not run (no routed netlist) | not run | not run | `make pnr-equiv-NAME` |
-| Equivalence of the netlist after global routing (with the clock tree and hold buffers, written from `5_1_grt.odb`) with the netlist of units | proved | proved register by register in 79 s (run B) | not run | not run | `make pnr-equiv_layout-NAME PNR_EQUIV_NETLIST=...` |
-| Equivalence of the synthesis netlist with the RTL, unit by unit | proved | 13 of 14 units and the top level proved (20 to 214 s each); `hn_fetch` not proved, the checker finds a difference (see the known issues) | the same netlist | 14 of 15 units and the top level proved (15 to 192 s each); `hn_fetch` not proved | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 55 s | the same netlist | proved in 85 s | `make pnr-equiv_synth-NAME` |
-| Top-level `smoke` test on the synthesis netlist | PASS | PASS | the same netlist | PASS | `make pnr-gate_smoke-NAME` |
-| Control outputs known after reset from X | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | the same netlist | the same | `make pnr-gate_xcheck-NAME` |
+The full enterprise build at 512 queue pairs (459,915 cells with 104,084 registers and 699 macros, -75 ps before layout) was taken once through global routing with the same config (`make pnr-grt-enterprise`, 1,254 s on four cores). The die is 698.5 x 698.5 um. After the clock tree step the worst setup / hold slack is WC 158.4 / 12.9 ps and BC 757.3 / 0.2 ps, with a clock tree latency of 562 to 857 ps (295 ps of skew). Global routing then stops with congestion, leaving 33,163 tracks of overflow on 20,730 edges, 735 of them short of tracks. Run again from the clock tree with `-allow_congestion` added to `GLOBAL_ROUTE_ARGS` (619 s), so that the flow times the congested routes, it gives WC -25.0 / 28.4 ps and BC 559.4 / -2.6 ps after its repair, with 5,271 hold buffers. This build is therefore not routable with the config of the other two as it stands.
 
-The registered APB response removed the worst setup and hold paths of the first layout, and the separate hold uncertainty and the port delays on the tree brought the hold buffers at the clock tree step from 74,156 to 1,869. No path from or to a port misses after the clock tree.
+The slack before layout comes from the timing script of synthesis, with the estimates that `tools/README.rst` gives, and the layout repairs the paths it finds short.
 
-In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, from `u_trk.u_out.u_sent_fifo.mem_q` to the inputs of the `u_trk.u_rec_ram` register file macros, whose typical model asks 50 ps of hold at both corners. Global routing of this build is also far more crowded than that of the boot build, with 350 macros (101,753 um2, a third of the core) against 138 in the boot build.
+#### Pin access at the register file macros
 
-Most of the routing violations are spacing violations on M4 against fixed shapes at the pins of the `fakeregfile_128x64` macros (5,904 of 7,076 in run B after its fifth pass, 5,900 of them at these macros). They fall mostly on the signal pins that lie within 0.024 um of the macro's own M4 power pins, which begin 0.048 um inside the pin edge, at about one violation per such pin and macro. We have not solved this:
+The earlier layouts ran on a RAM plan with fakeregfile_128x64 and stopped in detailed routing, the boot build with 4,659 violations at best after six passes and the enterprise build at 64 queue pairs with 29,842 when the router gave up after four. Most of them were M4 spacing violations at the pins of these macros. Wider channels between the macros, pin vias kept inside the pins and wires off the tracks left as many.
 
-- Wider channels between the macros did not help (run B against run A).
-- Two trials of detailed routing on run B's global route left as many violations. With the pin vias kept inside the pins (`VIA_IN_PIN_MIN_LAYER` and `VIA_IN_PIN_MAX_LAYER` at M4) the first three passes gave the same counts, and with wires allowed off the tracks the fifth pass left 7,098.
-- A single register file macro with every pin connected routes clean in a small trial, also with a 5 um halo and its loads far away, so the cause is in how the router reaches these pins in the full design.
-- In the enterprise build the router names pins and wires hemmed in by obstructions or supply wires as the cause, at places beside these macros, and asks for room at the pins or for the fixed shapes there to move. The macro grid of the power network, which ties the macros' M4 power pins to the M5 straps, is the next thing to try.
+We found the cause on a trial block, built in the build folder only, with 30 macros of the five shapes the plan then used (6 fakeregfile_128x64, 5 fakeregfile_64x64, 6 fakeregfile_32x46, 8 fakeram7_256x32 and 5 fakeram7_64x28). Each array sits behind the project's own RAM wrappers, with every address, data and enable driven from registers, and each read word goes into registers that feed the write data of the next array and a folded output. With the config and SDC of the designs, the whole flow took about five minutes on two cores.
+
+- On the old plan, detailed routing left 1,289 violations after the first pass and 210 after the ninth, when we stopped it. Every violation left was at a fakeregfile_128x64 signal pin less than 0.072 um from one of the macro's M4 straps. There was none at a pin farther from a strap, and none at any other macro.
+- With fakeregfile_128x64 left out of the plan, so that 17 fakeregfile_64x64 took the place of the 6 and the 5, detailed routing was clean after the sixth pass.
+- The fakeram7 macros had no violation in either run, although 47 of the 75 signal pins of fakeram7_256x32 and 36 of the 65 of fakeram7_64x28 lie as close to a strap. Their M4 obstruction covers the whole macro, pins and straps included, while that of fakeregfile_128x64 begins 0.1 um inside the pin edge and leaves the ends of the straps uncovered. With a copy of the fakeregfile_128x64 view whose M4 obstruction covered the whole macro, the old plan also routed clean after the sixth pass. The router does not check a wire at a pin against the shapes under the macro's own obstruction, so the fakeram7 pins fare better only because their views hide the straps. That copy served the diagnosis alone. The designs use the platform's views as they are, and whether the wires at the fakeram7 pins keep the spacing of the real macros cannot be checked without a layout of the macros.
+
+Leaving fakeregfile_128x64 out of the plan was the first candidate we tried. It routed clean in the trial block and in both designs, so placing the macros in columns facing channels, a macro grid of the power network and other pin access settings were not tried.
 
 ## Known issues
 
@@ -225,7 +230,9 @@ Each line is a listed known issue or a part not built, with its reason.
 - The completion engine keeps at most one post of each CQ in the CQ pipe, and posts leave the ring in order, so a post waiting for the answer to an older post of its CQ also holds back posts of other CQs behind it. The sequential write run went from 99.6% to 99.5% of the read port and the random read run stayed at 129.0 cycles per command, and no other measured target moved.
 - The synthesis tool's own estimate of the layout meets the clock in its final runs by a few picoseconds, and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
-- Neither layout has reached GDS, after two attempts at the boot build and one at the enterprise build at 64 queue pairs (see the layout results). Detailed routing leaves thousands of spacing violations at the pins of the `fakeregfile_128x64` macros (4,659 at best in the boot build), so timing after routing and the unrouted net count are not measured, there is no routed netlist to check for equivalence, and no release is named. Setup and hold meet at both corners after global routing in the boot build. In the enterprise build two hold checks at BC miss by up to 5.2 ps after global routing, at the inputs of the tracker's register file macros. The layouts ran on the RTL at the start of the last round of RTL fixes, so they do not have its timing, reset and Abort changes.
+- Both layouts pass, but the chain from the RTL to the routed netlist is not closed for `hn_fetch` (see the next item), and the full enterprise build at 512 queue pairs is not laid out. On the netlists of these layouts the second step of the `hn_fetch` proof gave no answer in 1,564 s (boot) and 1,255 s (enterprise at 64 queue pairs). The 512 queue pair build, taken through global routing once, ends with 33,163 tracks of overflow, and on its congested routes misses setup at WC by 25.0 ps and hold at BC by 2.6 ps (see the layout results). Hardening its units as blocks of the flow, or macro columns facing routing channels, were not tried.
+- The layout runs took 56 minutes (boot) and 44 minutes (enterprise at 64 queue pairs) on four cores. No run on two cores was made, so whether a layout ends within a session on such a machine is not known.
+- The fakeram7 views cover their pins and their M4 power straps with one M4 obstruction, so the router does not check the wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. Whether these connections keep the spacing of the real macros cannot be checked without a layout of the macros.
 - `hn_fetch` is not proved equal to its RTL in either synthesis netlist. Proved directly, it gave no answer in 1,500 s. In two steps, a build of the unit alone was proved equal to the RTL, but the checker finds a difference between that build and the module of `hn_top_units.v` in the boot build (exit status 1, at `cq_op_o[103]` 84 clocks after reset). In the enterprise build the second step ran out of its 1,800 s. It points at the write pins of the upper lane's macros in the fetch ROB (`u_io_rob.u_ram`), where synthesis in place merged the upper lane's pending and landed words and a lane mask bit into those of the lower lane, because the ROB writes the same data to both lanes. A merge that relies on what the rest of the design drives into the unit would also show as such a difference. Whether the netlist or the check is at fault is not known. The top-level `smoke` test passes on the same netlist.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset without writing it again.
 - The CQ pipe proof covers contiguous CQs only, in both builds. PRP-list CQs, page ops and the list walk of the enterprise build are not proved, because the harness has no model of the walk and its page answers. The entry address and context fields of the pipe's responses and its bad doorbell event are not checked either, and the enterprise build of the CQ pipe testbench was run by hand only.
