@@ -135,7 +135,7 @@ The targets are the requirements' figures.
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.5%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s on five cores in the last CI run that held it (see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s on five cores in the last CI run that held it, on the RTL before the latest changes (not run again, see `doc/verification.rst`) | `make coverage` |
 | CI wall time on two cores | half an hour | 3,592 s on two loaded cores, 250 passed and 0 failed, about 2,490 s on two idle cores by processor time (missed, see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -74 ps, enterprise at 64 queue pairs -114 ps, enterprise at 512 queue pairs -143 ps (missed) | `make synth` |
 
@@ -280,7 +280,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - An FTL that holds back `be_done` holds the controller reset before its table clear (step 4 in `doc/interface.rst`). The tracker keeps its queued `be_done` results across the clear and matches them by their 4-bit generation alone, so a result left over from before the reset could count down the DATA of a later command of its tag once the generation came round again. The flush-all therefore waits for the tracker's results and the clear also waits for those of the backend interface. `unit_rst` checks both waits. At the top level `top_be_done_reset_boot` and `top_be_done_reset_enterprise` hold a `be_done` for 4,000 cycles after the clearing write and check that CSTS.RDY stays 1 and the PBA is not cleared until it is taken.
 - The completion engine is proved against the CQ pipe's contract by k-induction in six groups (`prove_ring`, `prove_tags`, `prove_write`, `prove_older`, `prove_order`, `prove_sqhd`), `post_order_a` and `entry_sqhd_a` included, with CQ sizes fixed at 2 to 4 entries and entry fields narrowed. `entry_sqhd_a` counts the moves of the SQ head since the request was taken, because the modular comparison it made before fails once an SQ has moved a full lap while a completion waits. That every parked completion is woken and posted, and the engine's progress bound of 48 cycles, are checked in simulation only, and the enterprise build of the engine (PRP-list CQs, page wake-ups and the page-parked count) is not proved. `prove_tags` and `prove_write` are marked `release` in `formal/run.sh` because they take several minutes of CPU time each, so a CI run proves the three new groups on invariants of groups 6 and 7 that only a release run proves.
 - A shutdown message waits for every open SQ read to be answered, so a host that never answers an SQ fetch holds back `CtlShutdown` and `CtlShutdownAbrupt`, as it already held back the flush-all of a controller reset.
-- `hn_mport` has the lowest coverage of the units in the last full `make coverage` (88.2% of lines, 80.0% of branch arms). `top_mport_stress_*` stalls and holds each channel, answers youngest first with each client's reads or write responses held, and gives error answers to every client, but in a Verilator run of the enterprise build it reached none of the unhit lines, nine case arms at lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv`. No exclusion is written for them, because no reason has been given that the ports cannot reach them. No full coverage run has been made with the new tests (see `doc/verification.rst`).
+- `hn_mport` has the lowest coverage of the units in the last full `make coverage` (88.2% of lines, 80.0% of branch arms). The lines never counted are the nine case arms of the two ID ownership functions (`ar_client_owns`, `aw_client_owns`, lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv`). These functions are called only from loops over the clients and from assertions, so every call has a constant client, and `top_mport_stress_*` routes R and B beats of every client, with stalls on each channel, youngest-first answers and error answers per client, without raising the count. We take this as the way the coverage tool counts functions inlined with constant arguments, which was not confirmed, so no exclusion is written. No full coverage run has been made with the new tests (see `doc/verification.rst`).
 - Delete I/O SQ of a PRP-list SQ waits while a page walk read of the SQ is open, so a host that never answers that read holds back the Delete and every later command of the queue management engine, as it already held back the flush-all of a controller reset.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal and the controller reset clears both.
 - The controller never ends an Abort's target that was fetched and not yet taken by the FTL with Command Abort Requested. It lets the command reach the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
