@@ -857,9 +857,10 @@ before the handshake, so the models have not yet updated their state for it.
 Figures
 ~~~~~~~
 
-The last run of ``make coverage`` on the final RTL, in the final CI run in a
+The last full run of ``make coverage``, in a CI run of an earlier RTL in a
 clean clone on eight cores (five of them for the simulation targets), took
-2,527 s. Every run ended, with 132 passed and 0 failed. It gave 99.0% of lines
+2,527 s. ``make coverage`` has since left CI for ``make release`` and was not
+run on the present RTL. Every run ended, with 132 passed and 0 failed. It gave 99.0% of lines
 (5,280 of 5,331) and 97.3% of branch arms (2,343 of 2,407), and 87 of the 91
 covergroup bins hit with the other four waived. ``mport`` is lowest (88.2% of
 lines, 80.0% of branch arms). The Verilator run of ``top_sq_sleep_enterprise``
@@ -877,7 +878,7 @@ enterprise top level alone, with ``smoke``, ``axi_err_kinds``,
 the two ``mport_stress`` runs, so the per-channel stalls and holds, the
 youngest-first answers with each client held and the error answers per
 client reach none of its holes. The unhit lines are the nine case arms at
-lines 108 to 113 and 119 to 121 of ``hn_mport.sv``, which the final CI run
+lines 108 to 113 and 119 to 121 of ``hn_mport.sv``, which the last full run
 leaves unhit as well (its 88.2% is the same 67 of 76 lines). No exclusion is
 written for them, because no reason has been given that the ports cannot
 reach them. The runs took 322 s of CPU time for ``fetch_end`` (before its

@@ -136,16 +136,17 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.005 (0.777, 0.200, 0.024 against 0.780, 0.195, 0.024) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s on five cores in the last CI run that held it, on the RTL before the latest changes (not run again, see `doc/verification.rst`) | `make coverage` |
-| CI wall time on two cores | half an hour | 3,592 s on two loaded cores, 250 passed and 0 failed, about 2,490 s on two idle cores by processor time (missed, see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -74 ps, enterprise at 64 queue pairs -114 ps, enterprise at 512 queue pairs -143 ps (missed) | `make synth` |
+| CI wall time on two cores | half an hour | 2,580 s on two cores (`taskset -c 0,1`) of a machine with other jobs on its other cores, 307 passed and 0 failed, 5,055 s of processor time, so about 2,530 s on two idle cores (missed, see the CI run time below) | `.ci/run` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -64 ps, enterprise at 64 queue pairs -78 ps, enterprise at 512 queue pairs -87 ps (missed) | `make synth` |
+| Layout of the boot build and the enterprise build at 64 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by both, on the RTL before the latest changes (see the layout results) | `make pnr` |
 
-`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL. The macros count as cells, and their Liberty area is included.
+`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the final RTL, two cores each. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst path |
 |---|---|---|---|---|---|---|
-| Boot | 330,922 | 84,732 | 90,055 | 138 | -74 ps | SQ pipe availability cap in stage C to the head field of the SQ pointer flop array (`u_qctx.u_sqpipe`), then the firmware event FIFO of `u_beif.u_apb` (-55 ps) |
-| Enterprise, 64 queue pairs | 389,217 | 97,078 | 157,152 | 350 | -114 ps | SQ pointer RAM read through the stage B forward select to the availability cap (`u_qctx.u_sqpipe.c_avail8_q`), then `u_fetch` (-105 ps), `u_beif` (-84 ps) and `u_cpl` (-38 ps) |
-| Enterprise, 512 queue pairs | 453,237 | 103,943 | 184,788 | 411 | -143 ps | CQ pointer RAM read through stage B to the shortfall of a reservation (`u_qctx.u_cqpipe.c_short_q`), then `u_intr` (-32 ps) and `u_fetch` (-2 ps) |
+| Boot | 357,518 | 89,946 | 101,453 | 185 | -64 ps | forward count of SQ pipe stage B to the owed give-back of stage C (`u_qctx.u_sqpipe.c_owed_back_q`), then the firmware event FIFO level of `u_beif.u_apb` (-28 ps) and the stage C availability cap (-19 ps) |
+| Enterprise, 64 queue pairs | 393,171 | 97,205 | 197,448 | 566 | -78 ps | SQ pointer RAM read through stage B to the head overrun and availability cap of stage C (`u_qctx.u_sqpipe.c_head_over_q`, `c_avail8_q`), then `u_cpl.page_parked_q` (-11 ps) and the arbiter's pick (-7 ps) |
+| Enterprise, 512 queue pairs | 461,203 | 104,090 | 238,709 | 699 | -87 ps | read pool slot select of the data mover (`u_dma.u_rd.b_id_q` to `pool_slot_q`), then the SQ configuration RAM bypass into stage C (`u_qctx.u_sqpipe.c_view_q`, -66 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says. The same paths moved by up to about 170 ps between runs during this work. In the runs before the memory macros were mapped, with the RAM wrappers as black boxes, the three builds met 533 MHz by 23, 53 and 7 ps.
 
@@ -153,32 +154,34 @@ Slacks are before layout, with ideal clocks, wires estimated by fan-out and the 
 
 CI must end within an hour on a machine of two cores. `.ci/run` runs its targets one after another, each on every core. Each target has many more entries than cores and starts its longest first, so only its last entry leaves a core idle.
 
-We measured the run in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1 bash .ci/run`, so `nproc` gives 2). Other jobs kept the machine loaded (load average 12 to 30 on eight cores), so the wall times are inflated. The processor time of each target, summed over its whole process tree, does not depend much on the load, and half of it is our estimate of its wall time on two idle cores.
+We measured the final run in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1 bash .ci/run`, so `nproc` gives 2). Layout, equivalence and synthesis jobs ran on the machine's other cores at the same time. The processor time of each target, summed over its whole process tree, depends little on that load, and half of it is our estimate of its wall time on two idle cores.
 
-| Target | Entries | Processor time | Wall time, two loaded cores | Estimate, two idle cores |
+| Target | Entries | Processor time | Wall time, two cores | Estimate, two idle cores |
 |---|---|---|---|---|
-| lint and elaboration | 9 | 78 s | 77 s | 39 s |
-| `make test` | 168 tests | 2,025 s | 1,673 s | 1,013 s |
-| `make mutants` | 30 mutants | 177 s | 122 s | 89 s |
-| `make formal` | 44 proofs, 6 simulations | 2,698 s | 1,718 s | 1,349 s |
-| `.ci/run` | 250 passed, 0 failed | 4,981 s | 3,592 s | 2,490 s |
+| lint and elaboration | 9 | 78 s | 46 s | 39 s |
+| `make test` | 180 tests | 2,066 s | 1,039 s | 1,033 s |
+| `make mutants` | 61 mutant rows and equivalence proofs | 607 s | 336 s | 304 s |
+| `make formal` | 49 proofs, 8 simulations | 2,304 s | 1,156 s | 1,152 s |
+| `.ci/run` | 307 passed, 0 failed | 5,055 s | 2,580 s | 2,528 s |
 
-The estimate leaves about 18 minutes of the hour for tests, mutants and proofs still to come. The longest entries were the completion engine's `prove_tags` (442 s of processor time) and `prove_write` (298 s), which start first, and `top_perf_rand_read_enterprise` (88 s). The run before this schedule took 3,034 s on eight cores, most of it in `make coverage`. We removed this waste:
+That leaves about 18 minutes of the hour. The run before this schedule took 3,034 s on eight cores, most of it in `make coverage`. We removed this waste:
 
-- Every test compiled its own image of the testbench, although the 114 top-level rows share four file lists. The test runner now keeps the simulator's images in its build folder and reuses one for every run of the same file list, top and defines. A compile takes about 2.5 s of processor time in the boot build and 8 s in the enterprise build, so by that count the shared images save about 550 s of processor time in `make test`.
+- Every test compiled its own image of the testbench, although the top-level rows share four file lists. The test runner now keeps the simulator's images in its build folder and reuses one for every run of the same file list, top and defines.
 - The mutants ran one at a time. They now run `JOBS` at a time.
 - `make formal` and `make mutants` had cores of their own beside the other targets. On two cores that left cores idle whenever one target ended before the others, so each target now takes all cores in turn.
 
 What CI does not run, all of it in `make release`:
 
-- `make coverage`. Its Verilator builds of the two top levels take about 500 s each at `-O0`, and its top-level runs take up to 15 times as long as in the simulator, so it alone would not end within the hour on two cores. It runs on every release commit, and its figures under the measured results come from it.
-- The tracker's `bmc` (116 s of processor time) and `bmc_inv` (97 s). They check to 18 and 12 cycles the properties and invariants that the five induction groups of the tracker prove without a bound in CI.
-- The completion engine's `deep_post` (265 s) and `deep_entry` (128 s). They check `post_order_a` and `entry_sqhd_a` to 22 and 18 steps in the narrowed environment, where CI checks both to 12 steps in the full environment (`bmc_post`, `bmc_entry`). Neither depth reaches a wake-up.
-- The completion engine's `cover_deep` (274 s), the cover task of that narrowed environment, which shows that the deep checks reach two wraps and a wake-up. It goes with them.
+- `make coverage`. Its Verilator builds of the two top levels take about 500 s each at `-O0`, and its top-level runs take up to 15 times as long as in the simulator, so it alone would not end within the hour on two cores. It runs on every release commit.
+- The tracker's `bmc` and `bmc_inv` (116 s and 97 s of processor time in an earlier run). They check to 18 and 12 cycles what the five induction groups of the tracker prove without a bound in CI.
+- The completion engine's `prove_tags` and `prove_write` (479 s and 387 s), which prove its groups 6 and 7, and its `cover_deep` (276 s). CI proves groups 8 to 10 on invariants of groups 6 and 7 that only these release runs prove.
+- The PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s of wall time on a loaded machine).
+- The 14 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`). The PRP-list harness builds the same enterprise pipe with contiguous CQs beside list CQs and keeps every contiguous property, so CI proves those properties there. `ent_prove_progress` stays in CI, because the list harness leaves out the pick's progress bound.
+- `top_qlist_wrap_enterprise`, two wraps of 65,536-entry PRP-list queues at 4 KiB and 64 KiB pages (about 120 s).
 - `top_perf_rand_read_full_enterprise`, the random read measurement over 20,000 commands (132 s). CI runs the same test on 3,000 commands (`top_perf_rand_read_enterprise`), which checks the same limit of 170 cycles per command.
-- `top_perf_seq_write_enterprise_macro` (35 s), which repeats the sequential write measurement on the memory macro models. Fourteen other top-level rows on the macro models stay in CI.
+- `top_perf_seq_write_enterprise_macro` (35 s), which repeats the sequential write measurement on the memory macro models. The other top-level rows on the macro models stay in CI.
 
-The processor times of the release entries come from runs on the same two loaded cores. The tracker tasks and `deep_post` ran in a `make formal-release` that we stopped after seven tasks. In that run `cover_deep` was stopped at its 900 s limit, with the machine at a load average of about 25, which `make formal-release` counts as a failure. Run again by the same command and limit outside that run, beside `deep_entry`, it passed in 305 s of wall time. The two tests ran in `make test-release` (2 passed, 0 failed, 122 s of wall time), where the 20,000-command run gave 129.0 cycles per command.
+`make release` was not run as one target on the final RTL. Its parts ran on the way to it (the release proofs by their own rows, the release tests by `make test-release`), and `make coverage` last ran on the RTL before the latest changes.
 
 ## Layout
 
@@ -263,8 +266,7 @@ Leaving fakeregfile_128x64 out of the plan was the first candidate we tried. It 
 
 Each line is a listed known issue or a part not built, with its reason.
 
-- Timing misses 533 MHz before layout. `make synth` on the final RTL gives -74 ps (boot), -114 ps (enterprise at 64 queue pairs) and -143 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The misses left are mostly in stage B and C of the two queue context pipes, where the RAM word, the forward select and the pointer sums share one cycle, and in the fetch, backend interface, interrupt and completion units by up to 105 ps. This is after three rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either.
-- `make synth` was not run on the last RTL changes: a post of the completion engine waits while an older post of its CQ is in the CQ pipe (one AND-OR of ring flops into the post advance), the fetch unit's quiet flag, the shutdown order in the reset controller and the tracker's hold of tag frees behind a `be_done` without a data count. The timing figures above are from the RTL before them.
+- Timing misses 533 MHz before layout. `make synth` on the final RTL gives -64 ps (boot), -78 ps (enterprise at 64 queue pairs) and -87 ps (enterprise at 512 queue pairs), with the worst paths named under the measured results. The misses left are mostly in stages B and C of the SQ pipe, where the RAM word, the forward select and the pointer sums share one cycle, and in the read pool of the data mover in the full enterprise build. This is after three rounds of RTL fixes, so the miss is listed with these figures. The 100 ps margin that routing needs is not reached either. Both layouts nevertheless meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
 - The completion engine keeps at most one post of each CQ in the CQ pipe, and posts leave the ring in order, so a post waiting for the answer to an older post of its CQ also holds back posts of other CQs behind it. The sequential write run went from 99.6% to 99.5% of the read port and the random read run stayed at 129.0 cycles per command, and no other measured target moved.
 - The synthesis tool's own estimate of the layout meets the clock in its final runs by a few picoseconds, and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
@@ -286,6 +288,6 @@ Each line is a listed known issue or a part not built, with its reason.
 - The controller never ends an Abort's target that was fetched and not yet taken by the FTL with Command Abort Requested. It lets the command reach the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
 - The flush-all of a controller reset now waits for every host request already issued to be answered, so a host that never answers stalls the reset before the flush-all rather than after it.
 - The SQ sleep keeps a sleep bit and the bound CQ number of every SQ in flops, so the arbiter of the full enterprise build grew from about 22,000 to about 52,000 cells. A wake list in RAM, walked one entry a cycle, would be smaller and is not built.
-- CI misses the half hour it aims at. On two cores `.ci/run` needs 4,981 s of processor time, about 42 minutes on two idle cores, and took 3,592 s on two cores of a loaded machine. To end within the hour on two cores, `make coverage`, five bounded proofs and two long tests run in `make release` only (see the CI run time). The proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one, as it stopped `cover_deep` once.
+- CI misses the half hour it aims at. The final `.ci/run`, pinned to two cores, took 2,580 s and 5,055 s of processor time, so about 42 minutes on two idle cores. To end within the hour on two cores, `make coverage`, nine proofs and three long tests run in `make release` only (see the CI run time). The proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one, as it stopped `cover_deep` once.
 - Of the 68 mutants of `make mutants`, m19 and m23 survive and are waived, which is the limit of two waivers. The other 66 are killed or proved equivalent. Reasons are in `dv/mutants/known.tsv` and the results in `doc/verification.rst`.
 - The interrupt engine takes an entry only after three sweep ops in a row, so while entries wait it takes one in four clocks (133 million a second at 533 MHz). The completion engine can write a CQ entry every second clock, so a run of completions without data that comes faster than one in four clocks is held back here. Its write responses then wait in the manager port in front of those of the data mover. No test measures this rate, and the specification sets none.
