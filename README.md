@@ -220,7 +220,7 @@ The first step of `hn_fetch` is the exception. It must find the build alone equa
 
 ### Layout results
 
-The boot build meets every pass criterion of the layout: every net is routed, the router reports no DRC violation, setup and hold slack after routing are positive at WC and BC, and the flow writes a GDS. So does the enterprise build at 64 queue pairs, placed and routed whole. Both layouts are of the current RTL, on the RAM plan without fakeregfile_128x64 (see the memories). They ran one after the other on four cores of a machine shared with other jobs (a load of about 25 on eight cores). No run on two cores was made.
+The boot build meets every pass criterion of the layout: every net is routed, the router reports no DRC violation, setup and hold slack after routing are positive at WC and BC, and the flow writes a GDS. So does the enterprise build at 64 queue pairs, placed and routed whole. Both layouts are of the RTL before the latest changes (the tracker's hold of tag frees, the interrupt sweep share, the waits of Delete I/O SQ and CQ for list reads and the 4 KiB cap of SQ fetch batches), on the RAM plan without fakeregfile_128x64 (see the memories). The final RTL was synthesized (see the measured results) but not laid out. They ran one after the other on four cores of a machine shared with other jobs (a load of about 25 on eight cores). No run on two cores was made.
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Make target |
 |---|---|---|---|---|
