@@ -270,7 +270,7 @@ Each line is a listed known issue or a part not built, with its reason.
 - The completion engine keeps at most one post of each CQ in the CQ pipe, and posts leave the ring in order, so a post waiting for the answer to an older post of its CQ also holds back posts of other CQs behind it. The sequential write run went from 99.6% to 99.5% of the read port and the random read run stayed at 129.0 cycles per command, and no other measured target moved.
 - The synthesis tool's own estimate of the layout meets the clock in its final runs by a few picoseconds, and it spends the time it sees to spare on area, so it builds sums as ripple chains and shares logic behind forward selects. Paths it takes as near the limit come out of the timing script of `make synth` between about -190 ps and +60 ps, and the same path moved by up to 170 ps between runs as unrelated logic changed. Slack under 100 ps is not a safe margin.
 - The memory macros' Liberty views have a typical corner only, so `make synth` times the macros at typical and the cells at the slow corner. Synthesis builds no buffer trees to macro pins, so nets into them are timed as buffered by layout with an estimated 40 ps a stage (`tools/README.rst`).
-- Both layouts pass, but the chain from the RTL to the routed netlist is not closed for `hn_fetch` (see the next item), and the full enterprise build at 512 queue pairs is not laid out. On the netlists of these layouts the second step of the `hn_fetch` proof gave no answer in 1,564 s (boot) and 1,255 s (enterprise at 64 queue pairs). The 512 queue pair build, taken through global routing once, ends with 33,163 tracks of overflow, and on its congested routes misses setup at WC by 25.0 ps and hold at BC by 2.6 ps (see the layout results). Hardening its units as blocks of the flow, or macro columns facing routing channels, were not tried.
+- Both layouts pass, but the chain from the RTL to the routed netlist is not closed for `hn_fetch` (see the next item), and the full enterprise build at 512 queue pairs is not laid out. On the netlists of these layouts the second step of the `hn_fetch` proof gave no answer in 1,564 s (boot) and 1,255 s (enterprise at 64 queue pairs). The 512 queue pair build, taken through global routing once, ends with 33,163 tracks of overflow, and on its congested routes misses setup at WC by 25.0 ps and hold at BC by 2.6 ps (see the layout results). Hardening its units as blocks of the flow, or macro columns facing routing channels, were not tried. The layouts are of the RTL before the latest changes, so the final RTL is not laid out and no release is named.
 - `hn_fetch` is not proved equal to its RTL on the netlists of the present layouts. The second step of its proof, the module of `hn_top_units.v` against the build of the unit alone, gave no answer in 1,564 s (boot) and 1,255 s (enterprise at 64 queue pairs). On the netlists of the RTL before the RAM plan without fakeregfile_128x64, the boot build was proved in both steps (84 s and 1,220 s), and the second step of the enterprise build at 64 queue pairs used up its search time after 2,564 s without finding a difference. The difference that the checker had once found in the boot build was a fault of the check (see Equivalence above).
 - The layout runs took 56 minutes (boot) and 44 minutes (enterprise at 64 queue pairs) on four cores. No run on two cores was made, so whether a layout ends within a session on such a machine is not known.
 - The fakeram7 views cover their pins and their M4 power straps with one M4 obstruction, so the router does not check the wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. Whether these connections keep the spacing of the real macros cannot be checked without a layout of the macros.
