@@ -181,7 +181,7 @@ What CI does not run, all of it in `make release`:
 - `top_perf_rand_read_full_enterprise`, the random read measurement over 20,000 commands (132 s). CI runs the same test on 3,000 commands (`top_perf_rand_read_enterprise`), which checks the same limit of 170 cycles per command.
 - `top_perf_seq_write_enterprise_macro` (35 s), which repeats the sequential write measurement on the memory macro models. The other top-level rows on the macro models stay in CI.
 
-`make release` was not run as one target on the final RTL. Its parts ran on the way to it (the release proofs by their own rows, the release tests by `make test-release`), and `make coverage` last ran on the RTL before the latest changes.
+On the final RTL `make formal-release` passed every proof and simulation (78 passed, 0 failed, on five cores) and `make test-release` its three tests (3 passed, 0 failed, with 129.0 cycles per command over 20,000 random reads). `make coverage`, the third part of `make release`, was not run on the final RTL. It last ran on the RTL before the latest changes.
 
 ## Layout
 
