@@ -223,6 +223,33 @@ module tb_hn_fv_trk;
     return c;
   endfunction
 
+  // Admin tag 0 is taken, recorded, completed and its completion taken. The
+  // offer stays open for the given number of cycles after tag 0 is seen.
+  task automatic post_admin_tag0(input int hold, output hn_tag_t next);
+    adm_tag_ready = 1'b1;
+    while (!(adm_tag_valid && (adm_tag.tag == '0))) @(negedge clk);
+    next = adm_tag;
+    repeat (hold) @(negedge clk);
+    adm_tag_ready = 1'b0;
+    rec = '0;
+    rec.tag = next.tag;
+    rec.gen = next.gen;
+    rec.rec.dest = DestNone;
+    rec_valid = 1'b1;
+    do @(posedge clk); while (!rec_ready);
+    @(negedge clk);
+    rec_valid = 1'b0;
+    disp = make_cpl(next.tag, next.gen);
+    disp_valid = 1'b1;
+    do @(posedge clk); while (!disp_ready);
+    @(negedge clk);
+    disp_valid = 1'b0;
+    cpl_ready = 1'b1;
+    do @(posedge clk); while (!cpl_valid);
+    @(negedge clk);
+    cpl_ready = 1'b0;
+  endtask
+
   initial begin
     logic [TagW-1:0] tag;
     logic took_io, took_adm, took_rec, took_data, took_xfer, took_ddone;
@@ -256,28 +283,7 @@ module tb_hn_fv_trk;
     // the initializer pass, and an admin tag must be offered within the bound
     // once the pass has ended.
     if ($test$plusargs("OFFER_RESET")) begin
-      adm_tag_ready = 1'b1;
-      while (!(adm_tag_valid && (adm_tag.tag == '0))) @(negedge clk);
-      next = adm_tag;
-      repeat (2) @(negedge clk);
-      adm_tag_ready = 1'b0;
-      rec = '0;
-      rec.tag = next.tag;
-      rec.gen = next.gen;
-      rec.rec.dest = DestNone;
-      rec_valid = 1'b1;
-      do @(posedge clk); while (!rec_ready);
-      @(negedge clk);
-      rec_valid = 1'b0;
-      disp = make_cpl(next.tag, next.gen);
-      disp_valid = 1'b1;
-      do @(posedge clk); while (!disp_ready);
-      @(negedge clk);
-      disp_valid = 1'b0;
-      cpl_ready = 1'b1;
-      do @(posedge clk); while (!cpl_valid);
-      @(negedge clk);
-      cpl_ready = 1'b0;
+      post_admin_tag0(2, next);
       free_tag = next.tag;
       free_valid = 1'b1;
       data_abort = 1'b1;
@@ -313,28 +319,7 @@ module tb_hn_fv_trk;
     // Admin tag 0 is completed and posted, and a DATA request with an older
     // generation of it is taken while be_done is held. The free offered next
     // must wait until that be_done has been taken.
-    adm_tag_ready = 1'b1;
-    while (!(adm_tag_valid && (adm_tag.tag == '0))) @(negedge clk);
-    next = adm_tag;
-    @(negedge clk);
-    adm_tag_ready = 1'b0;
-    rec = '0;
-    rec.tag = next.tag;
-    rec.gen = next.gen;
-    rec.rec.dest = DestNone;
-    rec_valid = 1'b1;
-    do @(posedge clk); while (!rec_ready);
-    @(negedge clk);
-    rec_valid = 1'b0;
-    disp = make_cpl(next.tag, next.gen);
-    disp_valid = 1'b1;
-    do @(posedge clk); while (!disp_ready);
-    @(negedge clk);
-    disp_valid = 1'b0;
-    cpl_ready = 1'b1;
-    do @(posedge clk); while (!cpl_valid);
-    @(negedge clk);
-    cpl_ready = 1'b0;
+    post_admin_tag0(1, next);
     data = '0;
     data.tag = next.tag;
     data.gen = next.gen - 1'b1;
