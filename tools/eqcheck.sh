@@ -3,8 +3,7 @@
 #        eqcheck.sh unit FILELIST NETLIST MODULE WORKDIR [DEFINE ..]
 #        eqcheck.sh top FILELIST NETLIST WORKDIR [DEFINE ..]
 #        eqcheck.sh gates GOLDEN CANDIDATE WORKDIR
-# with LIB_FILES, EQUIV_THREADS, EQUIV_JOBS, EQUIV_WALL_S and EQUIV_ALONE_UNITS
-# from the caller
+# with LIB_FILES, EQUIV_THREADS, EQUIV_JOBS and EQUIV_WALL_S from the caller
 set -euo pipefail
 threads=${EQUIV_THREADS:-1}
 jobs=${EQUIV_JOBS:-3}
@@ -38,6 +37,24 @@ setup_work() {
 # Module names of a netlist, in the order written
 modules_of() {
   sed -n 's/^module \([^ (]*\).*/\1/p' "$1"
+}
+
+# Modules of a netlist that one of its modules instantiates
+children_of() {
+  awk -v name="$2" '
+    NR == FNR { if ($1 == "module") { n = $2; sub(/\(.*/, "", n); known[n] = 1 }; next }
+    $1 == "module" { n = $2; sub(/\(.*/, "", n); inside = (n == name); next }
+    /^endmodule/ { inside = 0 }
+    inside && ($1 in known) && !($1 in seen) { seen[$1] = 1; print $1 }' "$1" "$1"
+}
+
+# A copy of a netlist without the named modules, which the job takes as boxes
+cut_modules() {
+  awk -v drop="$3" '
+    BEGIN { n = split(drop, names, " "); for (i = 1; i <= n; i++) boxed[names[i]] = 1 }
+    /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in boxed) }
+    !skip { print }
+    /^endmodule/ { skip = 0 }' "$1" >"$2"
 }
 
 # REFERENCE
@@ -110,68 +127,18 @@ case $mode in
     defines=()
     for define in "$@"; do defines+=(-D "$define"); done
     setup_work "$dir"
+    # Modules that synthesis kept inside the unit are proved on their own, so
+    # they are boxes on both sides here.
+    boxes=()
+    drop=
+    for child in $(children_of "$netlist" "$module"); do
+      boxes+=(--blackbox "${child%%\$*}")
+      drop="$drop $child"
+    done
     # A unit placed twice may be written in variants (hn_fifo, hn_fifo$1), each
     # of which holds the whole of its RTL.
-    write_reference "$filelist" "${module%%\$*}" "${defines[@]}"
-    cp "$netlist" "$work/in/net.v"
-
-    # UNITS BUILT ALONE
-    # The stages of the whole design are packed, and this checker reads none.
-    # A unit of EQUIV_ALONE_UNITS is built alone once more, with the settings
-    # of syn/synth.mk in the environment, so that its stages can be read, and
-    # with the registers of its module in the netlist kept (SYNTH_LIKE). That
-    # netlist is proved against the RTL with its own stages as hints, and the
-    # module against that netlist. The second job then finds a partner for
-    # every register of the module, by name.
-    case " ${EQUIV_ALONE_UNITS:-} " in
-      *" ${module%%\$*} "*)
-        awk -v name="$module" '
-          $1 == "module" { n = $2; sub(/\(.*/, "", n); keep = (n == name) }
-          keep { print }
-          /^endmodule/ { keep = 0 }' "$netlist" >"$work/in/unit.v"
-        SYNTH_TOP=${module%%\$*} SYNTH_LIKE=$work/in/unit.v SYNTH_STAGES=1 NUM_CORES=1 \
-          gatesyn "$(dirname "$0")/synth.tcl" "$filelist" "$work/in/alone" "$@" \
-          >"$work/alone.log" 2>&1 || { tail -n 20 "$work/alone.log"; exit 1; }
-        cp "$work/in/alone/${module%%\$*}.v" "$work/in/net.v"
-
-        # The second job asks the module to equal the build alone, so the
-        # first must prove that build equal to the RTL under golden_x: free.
-        # Under dont_care each build may settle an x of the RTL its own way,
-        # and the second job then fails on two netlists that are both right.
-        # A unit whose RTL leaves open a value that reaches a port therefore
-        # cannot be proved in two steps, and fails here.
-        golden_x=free
-        write_rtl_job "${module%%\$*}" "${module%%\$*}" "hints: ['in/alone/stages']"
-        run_job "unit ${module%%\$*} built alone, against its RTL (every x of the RTL free)" || {
-          status=$?
-          if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$work/in/ref.findings"; then
-            echo "eqcheck: the reference of ${module%%\$*} names open values (in/ref.findings);" \
-              "where one reaches a port, the unit cannot be proved in two steps"
-          fi
-          exit $status
-        }
-
-        cat >"$work/job.yaml" <<JOB
-input_paths:
-  - ['in/net.v']
-  - ['in/unit.v']
-verilog_design1_top: '${module%%\$*}'
-verilog_design2_top: '$module'
-liberty_files: [$lib_list]
-mode: replace
-clock: ['clk_i']
-reset: {rst_ni: 0}
-reset_cycles: 4
-threads: $threads
-budget_wall_s: $wall
-report_json: 'report.json'
-log_file: 'eqcheck.log'
-trace_vcd: 'difference.vcd'
-JOB
-        run_job "unit $module against the unit built alone"
-        exit $?
-        ;;
-    esac
+    write_reference "$filelist" "${module%%\$*}" "${defines[@]}" "${boxes[@]}"
+    cut_modules "$netlist" "$work/in/net.v" "$drop"
 
     write_rtl_job "${module%%\$*}" "$module"
     run_job "unit $module"
@@ -184,17 +151,12 @@ JOB
     options=()
     for define in "$@"; do options+=(-D "$define"); done
     drop=
-    for module in $(modules_of "$netlist"); do
-      [ "$module" = $top ] && continue
+    for module in $(children_of "$netlist" $top); do
       options+=(--blackbox "${module%%\$*}")
       drop="$drop $module"
     done
     write_reference "$filelist" $top "${options[@]}"
-    awk -v drop="$drop" '
-      BEGIN { n = split(drop, names, " "); for (i = 1; i <= n; i++) boxed[names[i]] = 1 }
-      /^module / { name = $2; sub(/\(.*/, "", name); skip = (name in boxed) }
-      !skip { print }
-      /^endmodule/ { skip = 0 }' "$netlist" >"$work/in/net.v"
+    cut_modules "$netlist" "$work/in/net.v" "$drop"
     # The reset synchronizer is the one register here that drives clears, and
     # the golden names it by a made-up word, so the control rule finds no
     # partner for it. The rule is turned off, and plain controls are asked

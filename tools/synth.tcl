@@ -3,14 +3,13 @@ lassign $argv filelist outdir
 set defines [lrange $argv 2 end]
 
 set top hn_top
-set design_top $top
 set unit_modules {hn_regs hn_rst hn_qctx hn_arb hn_fetch hn_trk hn_qm hn_prp hn_dma hn_buf
                   hn_mport hn_cmb hn_cpl hn_intr hn_beif}
 
-# A unit built alone, for the stages that guide the equivalence checker
-if {[info exists env(SYNTH_TOP)] && $env(SYNTH_TOP) ne ""} {
-  set top $env(SYNTH_TOP)
-}
+# The claim and dispatch stages of hn_fetch are kept as modules of their own, so
+# the equivalence check can prove each apart and the rest of the unit with both as
+# black boxes. The unit as a whole gave the checker no answer.
+set split_modules {hn_fetch_claim hn_fetch_disp}
 
 file mkdir $outdir
 
@@ -76,11 +75,7 @@ read_rtl {*}$rtl_options {*}$sources
 if {"HN_ENTERPRISE" ni $defines} {
   set unit_modules [lsearch -all -inline -not $unit_modules hn_cmb]
 }
-if {$top eq $design_top} {
-  set_keep_hierarchy -in_place {*}$unit_modules
-} elseif {[info exists env(SYNTH_LIKE)] && $env(SYNTH_LIKE) ne ""} {
-  set_register_policy -like $env(SYNTH_LIKE) keep
-}
+set_keep_hierarchy -in_place {*}$unit_modules {*}$split_modules
 set_reset_inputs rst_ni
 set_design_rules -same_polarity
 set_thread_count [expr {[info exists env(NUM_CORES)] ? $env(NUM_CORES) : 4}]
@@ -88,12 +83,7 @@ set_thread_count [expr {[info exists env(NUM_CORES)] ? $env(NUM_CORES) : 4}]
 read_sdc $env(SDC_FILE)
 
 # SYNTHESIS
-# The inner stages guide the equivalence checker and leave the netlist as it is.
-set synth_options [list -effort medium]
-if {[info exists env(SYNTH_STAGES)] && $env(SYNTH_STAGES) ne ""} {
-  lappend synth_options -stages $outdir/stages
-}
-synthesize {*}$synth_options
+synthesize -effort medium
 
 # RESULTS
 # The netlist is flat, with the unit in each name, so the timing run can read it
@@ -102,9 +92,7 @@ write_netlist -flat -paths $outdir/$top.v
 
 # The same netlist with the units as modules, for the equivalence checks of
 # each unit against its RTL
-if {$top eq $design_top} {
-  write_netlist $outdir/${top}_units.v
-}
+write_netlist $outdir/${top}_units.v
 report_results > $outdir/results.txt
 report_cell_usage > $outdir/cells.txt
 report_estimate -path_count 4 > $outdir/estimate.txt
