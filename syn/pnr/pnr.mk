@@ -1,7 +1,7 @@
 # LAYOUT
-# Each placed design runs synthesis with its inner stages, the flow from the
-# synthesis netlist to GDS, the report, the equivalence check of the routed
-# netlist and two gate-level runs of the synthesis netlist.
+# Each placed design runs synthesis, the flow from the synthesis netlist to GDS,
+# the report, the equivalence checks and two gate-level runs of the routed
+# netlist.
 PNR_DESIGNS = boot enterprise_ioq64
 PNR_STEPS = synth layout report equiv gate_smoke gate_xcheck
 PNR_NUM_CORES ?= 4
@@ -33,7 +33,7 @@ pnr:
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 pnr-synth-%:
-	SYNTH_STAGES=1 SYN_NUM_CORES=$(PNR_NUM_CORES) $(MAKE) --no-print-directory synth-$*
+	SYN_NUM_CORES=$(PNR_NUM_CORES) $(MAKE) --no-print-directory synth-$*
 
 # The netlist and constraints go in as the flow's synthesis results, and -o
 # keeps the flow from making them again.
@@ -62,14 +62,11 @@ pnr-report-%:
 # The design is too large to prove whole, so the RTL is proved unit by unit
 # against the synthesis netlist written with the units as modules, and the flat
 # netlists (the one the layout reads and the routed one) against that netlist,
-# gate by gate with registers paired by name. The units of PNR_EQUIV_ALONE_UNITS
-# are proved in two steps, through a build of the unit alone.
+# gate by gate with registers paired by name.
 PNR_EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_EQUIV_UNITS = $(BUILD)/syn/$*/hn_top_units.v
 PNR_EQUIV_JOBS ?= 3
-PNR_EQUIV_ALONE_UNITS ?= hn_fetch
-PNR_EQUIV_ENV = $(SYN_ENV) EQUIV_JOBS=$(PNR_EQUIV_JOBS) EQUIV_THREADS=1 EQUIV_WALL_S=1800 \
-  EQUIV_ALONE_UNITS="$(PNR_EQUIV_ALONE_UNITS)"
+PNR_EQUIV_ENV = $(SYN_ENV) EQUIV_JOBS=$(PNR_EQUIV_JOBS) EQUIV_THREADS=1 EQUIV_WALL_S=1800
 PNR_EQUIV_GATES_ENV = LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" \
   EQUIV_THREADS=$(PNR_EQUIV_JOBS) EQUIV_WALL_S=3600
 
@@ -91,27 +88,6 @@ pnr-equiv_synth-%:
 pnr-equiv_layout-%:
 	@$(PNR_EQUIV_GATES_ENV) $(EQUIV_RUN) gates $(PNR_EQUIV_UNITS) $(PNR_EQUIV_NETLIST) \
 	  $(PNR_DIR)/equiv_$*/layout
-
-# A difference that the check of hn_fetch reports is replayed in the simulator,
-# on the RTL and on the unit's module of hn_top_units.v side by side, with the
-# inputs of its trace (PNR_EQUIV_TRACE). The module is renamed so that both can
-# be elaborated together. A trace may break the unit's own assertions, so the
-# run passes on the testbench's PASS line, and its assertion errors are counted.
-PNR_EQUIV_TRACE ?= $(PNR_DIR)/equiv_$*/units/hn_fetch/difference.vcd
-PNR_REPLAY_DIR = $(PNR_DIR)/equiv_$*/replay
-
-pnr-equiv_replay-%:
-	@rm -rf $(PNR_REPLAY_DIR) && mkdir -p $(PNR_REPLAY_DIR)
-	python3 dv/gate/replay_stimulus.py $(PNR_EQUIV_TRACE) $(PNR_REPLAY_DIR)/stimulus
-	awk '$$1 == "module" { name = $$2; sub(/\(.*/, "", name); keep = (name == "hn_fetch") } \
-	  keep { print } /^endmodule/ { keep = 0 }' $(PNR_EQUIV_UNITS) | \
-	  sed '1s/^module hn_fetch(/module hn_fetch_gates(/' >$(PNR_REPLAY_DIR)/hn_fetch_gates.v
-	cd $(PNR_REPLAY_DIR) && $(SIM_RUN) $(SIM_GATE_OPT) -F $(abspath dv/gate/replay_fetch_$*.f) \
-	  hn_fetch_gates.v $(PNR_CELL_MODELS) $(SIM_SEED_OPT) 1 $(SIM_TOP_OPT) tb_hn_fetch_replay \
-	  +STIMULUS=stimulus +CYCLES=$$(cat stimulus/cycles) </dev/null >replay.log 2>&1; \
-	  grep -E '^(differs|unknown in|open in|[0-9]+ cycles replayed)' replay.log; \
-	  echo "$$(grep -cE "$(SIM_RUNTIME_FAIL)" replay.log) assertion or run-time errors in replay.log"; \
-	  grep '^PASS' replay.log
 
 # GATE LEVEL
 # The routed netlist with the platform's cell models and the macro models, from

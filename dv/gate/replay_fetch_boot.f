@@ -1,1 +1,0 @@
--F replay_fetch.f
