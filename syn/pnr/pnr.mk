@@ -4,7 +4,7 @@
 # netlist.
 PNR_DESIGNS = boot enterprise_ioq64
 PNR_STEPS = synth layout report equiv gate_smoke gate_xcheck
-PNR_NUM_CORES ?= 4
+PNR_NUM_CORES ?= $(shell nproc)
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/$*/base
 PNR_REPORTS = $(PNR_DIR)/$*/reports/asap7/$*/base
