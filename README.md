@@ -92,16 +92,16 @@ The targets are the requirements' figures.
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s on five cores in the last CI run that held it, on the RTL before the latest changes (not run again, see `doc/verification.rst`) | `make coverage` |
 | CI wall time on two cores | half an hour | 2,580 s on two cores (`taskset -c 0,1`) of a machine with other jobs on its other cores, 307 passed and 0 failed, 5,055 s of processor time, so about 2,530 s on two idle cores (missed, see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -64 ps, enterprise at 64 queue pairs -78 ps, enterprise at 512 queue pairs -87 ps (missed) | `make synth` |
-| Layout of the boot build and the enterprise build at 64 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by both, on the RTL before the latest changes (see the layout results) | `make pnr` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -10 ps, enterprise at 64 queue pairs -123 ps, enterprise at 512 queue pairs -100 ps (missed) | `make synth` |
+| Layout of the boot build and the enterprise build at 64 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by both (see the layout results) | `make pnr` |
 
-`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The figures below are from one run of all three builds on the present RTL, two cores each. The macros count as cells, and their Liberty area is included.
+`make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
-| Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst path |
+| Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst paths |
 |---|---|---|---|---|---|---|
-| Boot | 357,518 | 89,946 | 101,453 | 185 | -64 ps | forward count of SQ pipe stage B to the owed give-back of stage C (`u_qctx.u_sqpipe.c_owed_back_q`), then the firmware event FIFO level of `u_beif.u_apb` (-28 ps) and the stage C availability cap (-19 ps) |
-| Enterprise, 64 queue pairs | 393,171 | 97,205 | 197,448 | 566 | -78 ps | SQ pointer RAM read through stage B to the head overrun and availability cap of stage C (`u_qctx.u_sqpipe.c_head_over_q`, `c_avail8_q`), then `u_cpl.page_parked_q` (-11 ps) and the arbiter's pick (-7 ps) |
-| Enterprise, 512 queue pairs | 461,203 | 104,090 | 238,709 | 699 | -87 ps | read pool slot select of the data mover (`u_dma.u_rd.b_id_q` to `pool_slot_q`), then the SQ configuration RAM bypass into stage C (`u_qctx.u_sqpipe.c_view_q`, -66 ps) |
+| Boot | 357,088 | 90,423 | 101,801 | 185 | -10 ps | SQ pipe stage C valid to the SQ pointer flop array (`u_qctx.u_sqpipe.c_qvalid_q` to `u_ptr_ram`), then the data mover's drain line to its read pool (+10 ps) |
+| Enterprise, 64 queue pairs | 396,477 | 97,462 | 197,792 | 566 | -123 ps | SQ pointer RAM read through stage B to the owed give-back and availability cap of stage C (`u_qctx.u_sqpipe.c_owed_back_q`, `c_avail8_q` at -13 ps) |
+| Enterprise, 512 queue pairs | 460,975 | 104,347 | 238,849 | 699 | -100 ps | CQ pointer RAM read to the short flag of CQ pipe stage C (`u_qctx.u_cqpipe.c_short_q`), then the firmware event FIFO level of `u_beif.u_apb` (-92 ps) and CC.AMS of the reset controller into the arbiter's first stage (`u_rst.ams_q` to `u_arb.s1_above_second_q`, -63 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says.
 
@@ -133,7 +133,7 @@ On the present RTL `make formal-release` passed every proof and simulation (78 p
 
 ## Layout
 
-The boot build and the enterprise build at 64 queue pairs (`NAME` is `boot` or `enterprise_ioq64`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. The full enterprise build at 512 queue pairs is taken through global routing only (`make pnr-grt-enterprise`). All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on four cores (`PNR_NUM_CORES`). For each design it runs synthesis, the layout, the report, the equivalence checks and two gate-level runs, with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step.
+The boot build and the enterprise build at 64 queue pairs (`NAME` is `boot` or `enterprise_ioq64`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. The full enterprise build at 512 queue pairs is taken through global routing only (`make pnr-grt-enterprise`). All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and two gate-level runs, with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step.
 
 These settings differ from the flow's defaults:
 
@@ -145,41 +145,38 @@ These settings differ from the flow's defaults:
 
 ### Equivalence
 
-The equivalence checker cannot take the whole design at once, because it has no guide to the registers that synthesis merged or removed. We prove the netlists in parts:
+The equivalence checker cannot take the whole design at once, so the netlists are proved in parts:
 
-- Synthesis keeps each unit as a module with no logic across its ports. Each module of `hn_top_units.v` is proved equal to the RTL of its unit alone, and the glue of `hn_top` with every unit a black box on both sides (`make pnr-equiv_units-NAME`).
+- Synthesis keeps each unit as a module with no logic across its ports, and inside `hn_fetch` its claim and dispatch stages (`hn_fetch_claim`, `hn_fetch_disp`) as well. Each module of `hn_top_units.v` is proved equal to the RTL of that module alone, with the modules it holds as black boxes on both sides. The glue of `hn_top` is proved with every unit a black box (`make pnr-equiv_units-NAME`).
 - The flat synthesis netlist (`make pnr-equiv_synth-NAME`) and the routed netlist (`make pnr-equiv_layout-NAME`) are proved equal to `hn_top_units.v` gate by gate, with registers paired by instance name.
-- `hn_fetch` gave no answer in one step (1,500 s in the boot build). It is proved instead through a second build of the unit alone that keeps the registers of its module: that build against the RTL with every value the RTL leaves open free, then the module against that build.
 
-The unit proofs start after four clocks of reset, and the memory macros are compared at their pins. Only a proof that ends with an answer passes. `make pnr-equiv_replay-NAME` replays the trace of a difference of `hn_fetch` on its RTL and its module.
+The module proofs start after four clocks of reset, and the memory macros are compared at their pins. Only a proof that ends with an answer passes. `tools/README.rst` describes how the checker is run.
 
 ### Layout results
 
-Both layouts meet every pass criterion of `make pnr`. They are of the RTL before the latest changes (the tracker's hold of tag frees, the interrupt sweep share, the waits of Delete I/O SQ and CQ for list reads and the 4 KiB cap of SQ fetch batches). The present RTL was synthesized but not laid out. Each ran on four cores of a machine shared with other jobs.
+Both layouts are of the present RTL and meet every pass criterion of `make pnr`. The boot build ran on two cores and the enterprise build on three, side by side on a machine of eight cores that was running other jobs on the rest.
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Make target |
 |---|---|---|---|---|
-| Cells in the synthesis netlist | | 357,028 (89,977 registers), 185 macros | 393,136 (97,199 registers), 566 macros | `make pnr-synth-NAME` |
-| Worst setup slack of the synthesis netlist, before layout | | -5 ps | -188 ps | `make pnr-synth-NAME` |
-| Die | | 454.2 x 454.2 um | 635.4 x 635.4 um | `make pnr-layout-NAME` |
-| Clock tree latency and skew, as the clock tree step reports them | | 471 to 496 ps, 24.5 ps | 561 to 620 ps, 58.5 ps | `make pnr-layout-NAME` |
-| Hold buffers at the clock tree step and after global routing | | 1,784 and 2,110 | 4,623 and 4,575 | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 243.0 / 24.0 ps, BC 811.1 / 1.2 ps | WC 182.6 / 24.5 ps, BC 748.4 / 3.7 ps | `make pnr-report-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | WC 303.0 / 21.7 ps, BC 817.8 / 8.3 ps | WC 230.7 / 40.1 ps, BC 749.8 / 13.7 ps | `make pnr-report-NAME` |
-| Global routing overflow after repair | | 212 tracks on 210 edges, all with free tracks | 702 tracks on 690 edges, all with free tracks | `make pnr-layout-NAME` |
-| Router DRC violations | 0 | 27,112 after the first pass, 0 after the sixth | 36,972 after the first pass, 0 after the eighth | `make pnr-report-NAME` |
+| Cells in the synthesis netlist | | 357,088 (90,423 registers), 185 macros | 396,477 (97,462 registers), 566 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | -10 ps | -123 ps | `make pnr-synth-NAME` |
+| Die | | 454.4 x 454.4 um | 636.1 x 636.1 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 442 to 481 ps, 38.5 ps | 728 to 782 ps, 54.6 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 1,548 and 921 | 4,377 and 2,737 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 386.7 / 21.8 ps, BC 822.6 / 0.1 ps | WC 188.3 / 30.7 ps, BC 742.9 / 2.3 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 400.6 / 31.3 ps, BC 821.8 / 1.3 ps | WC 199.4 / 43.0 ps, BC 781.8 / 13.8 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 1,385 tracks on 1,331 edges, all with free tracks | 8,778 tracks on 7,153 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 28,071 after the first pass, 0 at the end | 42,876 after the first pass, 0 at the end | `make pnr-report-NAME` |
 | Unrouted nets | 0 | 0 | 0 | `make pnr-report-NAME` |
-| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 344.0 / 33.8 ps, BC 819.4 / 11.1 ps, no failing endpoint | WC 238.1 / 14.9 ps, BC 757.6 / 8.6 ps, no failing endpoint | `make pnr-report-NAME` |
-| Cells after routing, without fill and taps | | 392,456 and 185 macros | 487,838 and 566 macros | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 419.4 / 27.5 ps, BC 823.6 / 6.8 ps, no failing endpoint | WC 216.0 / 41.4 ps, BC 809.5 / 9.6 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 386,054 and 185 macros | 494,240 and 566 macros | `make pnr-report-NAME` |
 | GDS | written | written | written | `make pnr-layout-NAME` |
-| Layout run time on four cores, and its peak memory | | 3,387 s (detailed routing 416 s), 5.2 GB | 2,653 s (detailed routing 151 s), 6.7 GB | `make pnr-layout-NAME` |
-| Equivalence of the synthesis netlist with the RTL, unit by unit | proved | 13 of 14 units and the top level proved (4 to 186 s each); `hn_fetch` not proved, no answer in 1,564 s (see the known issues) | 14 of 15 units and the top level proved (5 to 55 s each); `hn_fetch` not proved, no answer in 1,255 s | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 13 s | proved register by register in 21 s | `make pnr-equiv_synth-NAME` |
-| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 25 s | proved register by register in 31 s | `make pnr-equiv_layout-NAME` |
-| Top-level `smoke` test on the routed netlist | PASS | PASS (14 s) | PASS (21 s) | `make pnr-gate_smoke-NAME` |
+| Layout run time, cores and peak memory | | 1,068 s on two cores (detailed routing 138 s), 5.0 GB | 1,334 s on three cores (detailed routing 211 s), 7.1 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (4 to 126 s each) | 17 modules and the top level proved (5 to 40 s each) | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 16 s | proved register by register in 21 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 20 s | proved register by register in 34 s | `make pnr-equiv_layout-NAME` |
+| Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
-
-On the synthesis netlist of the boot build (`PNR_GATE_NETLIST`) the `smoke` test passed in 41 s, and all 20 control outputs were known for 2,000 cycles after reset (18 of 20 unknown before it).
 
 The full enterprise build at 512 queue pairs (459,915 cells with 104,084 registers and 699 macros, -75 ps before layout) was taken through global routing (`make pnr-grt-enterprise`, 1,254 s on four cores) on a die of 698.5 x 698.5 um. After the clock tree step the worst setup / hold slack is WC 158.4 / 12.9 ps and BC 757.3 / 0.2 ps, with a clock tree latency of 562 to 857 ps (295 ps of skew). Global routing stops with 33,163 tracks of overflow on 20,730 edges, 735 of them short of tracks. With `-allow_congestion` in `GLOBAL_ROUTE_ARGS` (619 s from the clock tree), the congested routes give WC -25.0 / 28.4 ps and BC 559.4 / -2.6 ps after repair, with 5,271 hold buffers. This build is not routable with this config.
 
@@ -187,12 +184,10 @@ The full enterprise build at 512 queue pairs (459,915 cells with 104,084 registe
 
 No row of the test lists is marked as known to fail. Each line below is a missed target, a part not built or a weakness, with its reason.
 
-- `make synth` misses 533 MHz on the present RTL by 64 ps (boot), 78 ps (enterprise at 64 queue pairs) and 87 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. In the SQ pipe the RAM word, the forward select and the pointer sums share one cycle. Both layouts meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
+- `make synth` misses 533 MHz on the present RTL by 10 ps (boot), 123 ps (enterprise at 64 queue pairs) and 100 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. In stage C of the SQ and CQ pipes the RAM word, the forward select and the pointer sums share one cycle. Both layouts meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
-- The layouts are of the RTL before the latest changes. The present RTL is not laid out and no release is named. The enterprise build at 512 queue pairs is not laid out, because its global routing ends with 33,163 tracks of overflow and misses setup at WC by 25.0 ps and hold at BC by 2.6 ps.
-- `hn_fetch` is not proved equal to its RTL on the netlists of the present layouts, because the second step of its proof gave no answer in 1,564 s (boot) and 1,255 s (enterprise at 64 queue pairs).
-- A layout takes 56 minutes (boot) or 44 minutes (enterprise at 64 queue pairs) on four cores, and none has been run on two.
+- The enterprise build at 512 queue pairs is not laid out, because its global routing ends with 33,163 tracks of overflow and misses setup at WC by 25.0 ps and hold at BC by 2.6 ps.
 - Because the fakeram7 views cover their pins and M4 power straps with one obstruction, the router does not check wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. This cannot be checked without a layout of the macros.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset.
 - A host that never answers a read holds back what waits for it: the flush-all of a controller reset (any request), a shutdown message (an open SQ read), and Delete I/O CQ or SQ of a PRP-list queue (its list or page walk read), with every later command of the queue management engine.
