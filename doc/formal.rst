@@ -342,8 +342,9 @@ The harness ``hn_fv_cpl`` instantiates the engine alone, answers its CQ ops
 with a model of the CQ pipe and keeps a shadow of every tag as the engine's
 ports show it: free, taken, posted (slot granted), written (entry AW taken),
 done (write response taken) and dropped (taken while a controller reset
-discards completions). Every property of the engine but ``progress_a`` is
-proved without a bound by k-induction.
+discards completions). Every property of the engine but ``progress_a`` and
+``wake_wait_a`` is proved without a bound by k-induction, in the boot build and
+in the enterprise build (`Enterprise build`_).
 
 The modelled CQ pipe answers as the CQ pipe proof shows for this client
 (``one_rsp_a``, ``rsp_order_a``, ``post_grant_a``, ``post_room_a``,
@@ -400,7 +401,7 @@ Properties
    "``fatal_a``", "An error write response raises ``fatal_o`` until the next clear.", "``prove_write``, k-induction 4, Bitwuzla", "PASS", "``make formal-release``"
    "``post_order_a``", "A completion is granted only after every completion of its CQ that the engine took before it.", "``prove_order``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``entry_sqhd_a``", "The SQHD of the watched tag's entry is an index that the head of its SQ has held since the request was taken.", "``prove_sqhd``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
-   "``progress_a``", "A completion reaches its entry AW within ``ProgressBound`` (48) prompt cycles, counted while posting runs, every ready is high and the admin CQ has room, with no error response since the last clear.", "simulation only", "PASS", "``make formal``"
+   "``progress_a``", "A completion reaches its entry AW within ``ProgressBound`` (48) prompt cycles, counted while posting runs, every ready is high and the admin CQ has room, with no error response since the last clear. In the enterprise build a cycle counts only while every I/O CQ holds its page and no I/O completion is refused or listed.", "simulation only", "PASS", "``make formal``"
    "``park_c``, ``entry_c``, ``wrap_c``, ``wrap_twice_c``, ``wake_c``", "A refused post, an entry write, a wrap to phase 0, a second wrap of the 2-entry admin CQ, and a completion granted from its wait list.", "``cover_deep``, bound 25 (narrowed), Yices", "all 5 reached", "``make formal-release``"
 
 The engine's ports carry nothing of the data writes, so the rule that an entry
@@ -449,6 +450,86 @@ bits of CID, DW0, DW1 and SC, with the other entry fields zero
 (``HN_FV_SMALL``). Every task starts each memory and FIFO word at zero, and
 the induction step does not depend on the start state. The engine's own
 assertions run in the simulation only.
+
+Enterprise build
+~~~~~~~~~~~~~~~~
+
+In the enterprise build the CQ pipe refuses a post to a PRP-list CQ while the
+page of its tail is not known, and the engine parks it in the CQ's wait list.
+Every list read is answered later with a ``CqOpPage`` response, which the
+engine takes as a wake-up of that list, and the engine counts the parked
+completions that the tracker counts for shutdown (``page_parked_o``). The
+``ent_`` tasks build the harness and the engine with ``HN_ENTERPRISE`` and
+take every I/O CQ to be a PRP-list CQ. The CQ model gains one bit per I/O CQ,
+set while the page of its tail is held. Everything else, the six groups and
+their depths included, is as in the boot build.
+
+These assumptions are added:
+
+- An I/O post is granted only while its CQ has a reservation and the page of
+  its tail is held, because ``post_grant_a`` of the PRP-list CQ pipe proof
+  shows that rule. The admin CQ is contiguous and keeps its rule.
+- Any grant to an I/O CQ may move the tail off the pages held
+  (``page_cross_i``). This covers every page size and entry size, the wrap
+  back to the first list page and a tail that reaches a page already read.
+- A page answer may come in any cycle without a post or head doorbell
+  response, for any I/O CQ, in any order and after any delay, because the page
+  walker holds up to 8 reads and answers them out of order. An answer that
+  fills a page (``page_fill_i``) makes the page held, as ``page_wake_a`` shows
+  for an ok answer. Any other answer is stale, failed or for the next page,
+  and changes nothing. No answer is ever forced, because a failed list read
+  leaves its CQ without a page until the next controller reset.
+- After ``rst_ni`` and after every clear the page of each I/O CQ is held or
+  not, freely, because the walk starts again with the first list read.
+
+.. csv-table::
+   :header: "Property", "Meaning", "How proved", "Result", "Target"
+   :widths: 22, 42, 18, 8, 10
+
+   "every property of the table above that is proved by induction", "As in the boot build. ``post_offer_a`` means a parked completion is never posted twice, ``inv_taken_home_a`` (group 8) that a taken completion is always in the ring or in a wait list, so none is lost, and ``post_order_a`` that a woken completion keeps its CQ's order.", "``ent_prove_ring`` (k-induction 3), ``ent_prove_tags`` and ``ent_prove_write`` (4), ``ent_prove_older``, ``ent_prove_order`` and ``ent_prove_sqhd`` (2), Bitwuzla", "PASS", "``make formal``, and ``make formal-release`` for ``ent_prove_tags`` and ``ent_prove_write``"
+   "``page_count_a``", "``page_parked_o`` equals the number of completions in the wait lists of I/O CQs whose request had ``counted`` set.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``page_wake_kept_a``", "The wait list of an I/O CQ is never held blocked while the page of its tail is held, so a page answer that fills the page always reaches the list and no wake-up is lost.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``wake_wait_a``", "A completion refused or listed on an I/O CQ is granted within ``WakeBound`` (384) cycles, counted while posting runs, every ready is high and its CQ holds its page, with no error response since the last clear. The lists drain one repost at a time, so the bound allows one ``ProgressBound`` for each tag.", "simulation only", "PASS", "``make formal``"
+   "``page_park_c``, ``page_wake_c``", "A page park, and a grant of a completion refused for its page.", "``ent_cover``, bound 20 (narrowed), Yices", "both reached", "``make formal``"
+
+Group 11 (``ent_prove_page``) takes groups 5 to 7 as given, as groups 8 to
+10 do. Its invariants tie the counted bit that the append reads from the ring
+slot and that the pop reads from the payload RAM to the request
+(``inv_ring_counted_a``, ``inv_payload_counted_a``), and state that in the
+first cycle after ``rst_ni`` no list is blocked and no post is in the pipe
+(``inv_start_quiet_a``). We ran ``ent_prove_page`` on three faulty copies
+outside the repository, and each ended UNKNOWN: the count check counting
+every listed completion, the RTL's decrement not reading the counted bit, and
+the RTL not taking a page answer as a wake-up. The testbench also fails
+``cpl_page_wake_kept_a`` on the last of these.
+
+The cover task (``HN_FV_PAGE_DEEP``) completes on CQ 1 only, with posting on
+from the second cycle, doorbells and page answers on CQ 1 only, and no
+controller reset, error response or response to another client. It reaches
+``page_park_c`` at step 8 and ``page_wake_c`` at 18. A cover of a second wrap
+of the 2-entry CQ 1 after a page change and a page wake was searched to step
+26 in 15 minutes without an answer and was dropped, so that case is reached in
+simulation only.
+
+That a woken completion is then posted is not proved, because it rests on the
+drain's round-robin scan and the induction holds safety properties only. The enterprise
+testbench checks it (``tb_hn_fv_cpl_ent``, below). The model does not tie a
+page answer to a list read owed, and the CQs are never created or deleted, so
+a list CQ that is deleted and created again with answers still out is not
+covered here.
+
+``tb_hn_fv_cpl_ent`` (file list ``hn_fv_cpl_ent.f``) runs ``tb_hn_fv_cpl``
+in the enterprise build, on seeds 1 and 2 in ``formal/run.sh``. A grant
+moves the tail off its page 1 time in 3, a missing page is answered after 0 to
+30 cycles (1 time in 20 after 100 to 600), a stale or next-page answer comes
+about once in 30 cycles, the page at each reset and the counted bit are
+random, and the drain answers every missing page. It also checks
+``page_count_a`` and ``wake_wait_a`` as concurrent assertions, and must reach
+page parks, page wakes and two wraps of a 2-entry I/O CQ after a page wake of
+that CQ. The progress count of the enterprise build leaves out cycles with a
+page missing or waited for, because with only the missing pages left out seed
+2 gave 63 prompt cycles from request to entry AW while the lists of two I/O
+CQs drained one repost at a time.
 
 Simulation
 ----------

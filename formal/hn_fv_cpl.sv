@@ -24,6 +24,11 @@ module hn_fv_cpl
     input logic [     QIdxW-1:0] db_value_i,
     input logic                  other_valid_i,  // response to the fetch engine
     input logic [      QidW-1:0] other_qid_i,
+    input logic                  page_valid_i,   // answer to a list read, enterprise only
+    input logic [      QidW-1:0] page_qid_i,
+    input logic                  page_fill_i,    // the answer fills a page of its walk
+    input logic [ NumQueues-1:0] page_cross_i,   // a grant moves the tail off the pages held
+    input logic [ NumQueues-1:0] page_start_i,   // page of the tail held after a reset
 
     // CQ settings, fixed for the run
     input logic [NumQueues-1:0][QCntW-1:0] cq_size_i,
@@ -120,6 +125,7 @@ module hn_fv_cpl
   hn_irq_req_t irq;
   logic fatal;
   logic [1:0] fatal_resp;
+  logic [TagW:0] page_parked;
   logic idle;
 
   always_comb begin
@@ -164,6 +170,7 @@ module hn_fv_cpl
       .irq_o         (irq),
       .fatal_o       (fatal),
       .fatal_resp_o  (fatal_resp),
+      .page_parked_o (page_parked),
       .idle_o        (idle)
   );
 
@@ -257,19 +264,34 @@ module hn_fv_cpl
 
   assign at_post = cq_line_q[PipeLatency-1];
 
+  // In the enterprise build every I/O CQ is taken to be a PRP-list CQ. The
+  // page of its tail is held from an answer that fills a page until a grant
+  // that the environment chooses moves the tail off the pages held, so any
+  // page size and any answer order or delay fits (post_grant_a,
+  // page_wake_a, list_read_owed_a of the PRP-list CQ pipe proof). Answers
+  // that fill no page are stale or failed reads, and come at any time.
+  logic [NumQueues-1:0] page_known_q;
+  logic [NumQueues-1:0] page_known;
+  logic page_rsp;
+
+  assign page_known = Enterprise ? (page_known_q | NumQueues'(1)) : '1;
+
   // A post is granted at the tail with its phase when an admin CQ has room
-  // or an I/O CQ has a reservation (post_grant_a, post_phase_a, post_room_a)
+  // or an I/O CQ has a reservation and its tail's page (post_grant_a,
+  // post_phase_a, post_room_a)
   logic post_ok;
   logic [QidW-1:0] post_q;
   logic head_ok;
   logic db_rsp;
 
   assign post_q = at_post.qid;
-  assign post_ok = (post_q == '0) ? (occupied[0] + 1'b1 < cq_size[0]) : (reserved[post_q] != '0);
+  assign post_ok = (post_q == '0) ? (occupied[0] + 1'b1 < cq_size[0]) :
+      ((reserved[post_q] != '0) && page_known[post_q]);
   // A head doorbell is refused past the size or the posted tail (head_check_a)
   assign head_ok = (QCntW'(db_value_i) < cq_size[db_qid_i]) &&
       (steps(db_value_i, head_q[db_qid_i], cq_size[db_qid_i]) <= occupied[db_qid_i]);
   assign db_rsp = !at_post.valid && db_valid_i;
+  assign page_rsp = Enterprise && !at_post.valid && !db_valid_i && page_valid_i;
 
   always_comb begin
     cq_rsp_valid = 1'b0;
@@ -293,6 +315,12 @@ module hn_fv_cpl
       cq_rsp.src = SrcRegs;
       cq_rsp.qid = db_qid_i;
       cq_rsp.ok = head_ok;
+    end else if (page_rsp) begin
+      cq_rsp_valid = 1'b1;
+      cq_rsp.kind = CqOpPage;
+      cq_rsp.src = SrcRegs;
+      cq_rsp.qid = page_qid_i;
+      cq_rsp.ok = page_fill_i;
     end else if (other_valid_i) begin
       cq_rsp_valid = 1'b1;
       cq_rsp.kind = CqOpReserve;
@@ -334,6 +362,17 @@ module hn_fv_cpl
         if (tail_next == '0) phase_q[post_q] <= !phase_q[post_q];
       end
       if (db_rsp && head_ok) head_q[db_qid_i] <= db_value_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      page_known_q <= '1;
+    end else if (start_q || clear_i) begin
+      page_known_q <= page_start_i;
+    end else begin
+      if (grant && page_cross_i[post_q]) page_known_q[post_q] <= 1'b0;
+      if (page_rsp && page_fill_i) page_known_q[page_qid_i] <= 1'b1;
     end
   end
 
@@ -437,12 +476,18 @@ module hn_fv_cpl
   // ---------------------------------------------------------------------------
   // SHADOW UPDATE
   // ---------------------------------------------------------------------------
-  logic prompt;  // every ready high and posting on
+  logic ready_all;  // every ready high and posting on
+  logic prompt;  // and no page missing or waited for
+  logic page_wait;  // an I/O completion refused or listed and not yet posted
   logic [TagW-1:0] b_tag;
 
+  // The wait lists drain one repost at a time, shared by every CQ, so a CQ
+  // whose list grew while its page was missing holds up the others for
+  // several reposts. Such cycles are left out of the progress count.
   assign b_tag = wr_tag_q[b_id];
-  assign prompt = post_en_i && !data_abort_i && !clear_i && !fatal && cq_op_ready_i &&
+  assign ready_all = post_en_i && !data_abort_i && !clear_i && !fatal && cq_op_ready_i &&
       sq_op_ready_i && aw_ready_i && w_ready_i && free_ready_i && irq_ready_i;
+  assign prompt = ready_all && (&page_known) && !page_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -492,6 +537,7 @@ module hn_fv_cpl
         state_q[req.tag] <= discard ? TagDropped : TagTaken;
         req_q[req.tag].cqid <= req.cqid;
         req_q[req.tag].sqid <= req.sqid;
+        req_q[req.tag].counted <= req.counted;
         if (req.tag == watch_tag_i) begin
           watch_req_q <= req;
           watch_floor_q <= sq_head_q[req.sqid];
@@ -546,7 +592,8 @@ module hn_fv_cpl
       // prompt and its CQ has room
       for (int t = 0; t < NumTags; t++) begin
         if ((state_q[t] != TagTaken) && (state_q[t] != TagPosted)) wait_q[t] <= '0;
-        else if (prompt && ((req_q[t].cqid != '0) || (occupied[0] + 1'b1 < cq_size[0])) &&
+        else if (prompt && ((req_q[t].cqid != '0) ? page_known[req_q[t].cqid] :
+                             (occupied[0] + 1'b1 < cq_size[0])) &&
                  (wait_q[t] != '1)) begin
           wait_q[t] <= wait_q[t] + 1'b1;
         end
@@ -588,6 +635,9 @@ module hn_fv_cpl
                 (occupied[req.cqid] + reserved[req.cqid] + QCntW'(2) <= cq_size[req.cqid]))
   `HN_FV_ASSUME(req_stable_m, first_q || !$past(rst_ni && req_valid_i && !req_ready_o && !clear_i) ||
                               (req_valid_i && (req_i == $past(req_i))))
+
+  // Page answers come for list CQs only, which the admin CQ never is
+  `HN_FV_ASSUME(page_qid_m, !page_rsp || ((page_qid_i != '0) && (32'(page_qid_i) < NumQueues)))
 
   // CQ settings
   for (genvar q = 0; q < NumQueues; q++) begin : g_cq_env
@@ -891,6 +941,42 @@ module hn_fv_cpl
         pops_q[u_cpl.hd_slot.cqid] <= pops_q[u_cpl.hd_slot.cqid] + 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    page_wait = 1'b0;
+    for (int t = 0; t < NumTags; t++) begin
+      if (((state_q[t] == TagTaken) && refused_q[t] && (req_q[t].cqid != '0)) ||
+          (listed_q[t] && (list_cq_q[t] != '0))) begin
+        page_wait = Enterprise;
+      end
+    end
+  end
+
+  // Cycles an I/O completion refused or listed waits for its grant while the
+  // environment is prompt and its page is held
+  logic [WakeW-1:0] wake_q[NumTags];
+  logic [NumTags-1:0] parked;
+
+  always_comb begin
+    for (int t = 0; t < NumTags; t++) begin
+      parked[t] = (state_q[t] == TagTaken) && (refused_q[t] || listed_q[t]) && (req_q[t].cqid != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumTags; t++) wake_q[t] <= '0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (clear_i || !parked[t]) wake_q[t] <= '0;
+        else if (ready_all && page_known[req_q[t].cqid] && (wake_q[t] != '1)) wake_q[t] <= wake_q[t] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_wake
+    `HN_FV_CPL_CHECK(4, wake_wait_a, !rst_ni || error_q || (32'(wake_q[t]) < WakeBound))
   end
 
   logic [2:0] wait_state;
@@ -1330,6 +1416,46 @@ module hn_fv_cpl
   end
 
   // ---------------------------------------------------------------------------
+  // PAGE PARK COUNT
+  // ---------------------------------------------------------------------------
+  // An I/O completion waits in its CQ's list only for the page of the tail,
+  // so the page-parked count is the number of counted completions listed on
+  // I/O CQs. Append and pop read the counted bit from the ring slot and from
+  // the payload RAM, which these invariants tie to the request.
+  logic [TagW:0] page_listed;
+  logic [NumTags-1:0] payload_counted;
+  logic [NumQueues-1:0] lost_wake;  // list held blocked while the model holds the page
+
+  always_comb begin
+    page_listed = '0;
+    for (int t = 0; t < NumTags; t++) begin
+      payload_counted[t] = u_cpl.u_payload_ram.g_flops.g_memory.mem_q[t][0];
+      if (listed_q[t] && req_q[t].counted && (list_cq_q[t] != '0)) page_listed = page_listed + 1'b1;
+    end
+    for (int q = 0; q < NumQueues; q++) begin
+      lost_wake[q] = (q != 0) && u_cpl.u_wait.blocked_q[q] && page_known[q];
+    end
+  end
+
+  if (Enterprise) begin : g_page
+    `HN_FV_CPL_CHECK(11, page_count_a, !rst_ni || (page_parked == page_listed))
+    // An I/O CQ's list is blocked only by a refusal, and only a page answer
+    // that fills the page ends that, so no wake-up is lost
+    `HN_FV_CPL_CHECK(11, page_wake_kept_a, !rst_ni || (lost_wake == '0))
+    `HN_FV_CPL_CHECK(11, inv_start_quiet_a, !rst_ni || !start_q ||
+                     ((u_cpl.u_wait.blocked_q == '0) && (line_count == '0)))
+    for (genvar t = 0; t < NumTags; t++) begin : g_tag
+      `HN_FV_CPL_CHECK(11, inv_payload_counted_a, !rst_ni ||
+                       ((state_q[t] != TagTaken) && (state_q[t] != TagPosted)) ||
+                       (payload_counted[t] == req_q[t].counted))
+    end
+    for (genvar i = 0; i < RingDepth; i++) begin : g_slot
+      `HN_FV_CPL_CHECK(11, inv_ring_counted_a, !rst_ni || !u_cpl.valid_q[i] || u_cpl.ring_q[i].repost ||
+                       (u_cpl.counted_q[i] == req_q[u_cpl.ring_q[i].tag].counted))
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // REACHABILITY
   // ---------------------------------------------------------------------------
   `HN_FV_COVER(park_c, rst_ni && at_post.valid && !post_ok)
@@ -1350,6 +1476,19 @@ module hn_fv_cpl
                              (cq_size[post_q] == QCntW'(2)))
   // a refused completion granted from its wait list
   `HN_FV_COVER(wake_c, rst_ni && grant && refused_q[grant_tag])
+`endif
+
+`ifdef HN_FV_PAGE_DEEP
+  // The page cover task takes I/O completions on CQ 1 only, with posting on
+  // from the second cycle, no controller reset, no error response and no
+  // response to another client
+  `HN_FV_ASSUME(page_run_m, first_q || (post_en_i && !data_abort_i && !clear_i))
+  `HN_FV_ASSUME(page_quiet_m, !other_valid_i && (db_qid_i == QidW'(1)) && (!page_valid_i || (page_qid_i == QidW'(1))) &&
+                              (!b_valid_i || (b_i.resp == AxiOkay)))
+  `HN_FV_ASSUME(page_tags_m, !req_valid_i || (req.cqid == QidW'(1)))
+
+  `HN_FV_COVER(page_park_c, rst_ni && u_cpl.page_park)
+  `HN_FV_COVER(page_wake_c, rst_ni && grant && refused_q[grant_tag] && (post_q != '0))
 `endif
 
   logic unused_bits;

@@ -7,6 +7,10 @@ package hn_fv_cpl_pkg;
   localparam int unsigned WaitW = 6;
   localparam int unsigned CreditW = 4;
   localparam int unsigned ProgressBound = 48;  // prompt cycles from request to entry AW
+  // Prompt cycles with its page held from a page park to the grant. The wait
+  // lists drain one repost at a time, so every tag may be ahead of it once.
+  localparam int unsigned WakeBound = NumTags * ProgressBound;
+  localparam int unsigned WakeW = $clog2(WakeBound + 1);
   localparam int unsigned AddrTagLsb = 27;
 
   // Where a completion stands, as the engine's ports show it

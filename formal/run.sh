@@ -83,6 +83,14 @@ proofs=(
   "hn_fv_cpl prove_order $here 900 ci"
   "hn_fv_cpl prove_sqhd $here 600 ci"
   "hn_fv_cpl cover_deep $here 900 release"
+  "hn_fv_cpl ent_prove_ring $here 480 ci"
+  "hn_fv_cpl ent_prove_tags $here 1200 release"
+  "hn_fv_cpl ent_prove_write $here 1200 release"
+  "hn_fv_cpl ent_prove_older $here 900 ci"
+  "hn_fv_cpl ent_prove_order $here 900 ci"
+  "hn_fv_cpl ent_prove_sqhd $here 600 ci"
+  "hn_fv_cpl ent_prove_page $here 600 ci"
+  "hn_fv_cpl ent_cover $here 900 release"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
@@ -96,6 +104,8 @@ sims=(
   "hn_fv_cq_list.f tb_hn_fv_cq_list 2"
   "hn_fv_cpl.f tb_hn_fv_cpl 1"
   "hn_fv_cpl.f tb_hn_fv_cpl 2"
+  "hn_fv_cpl_ent.f tb_hn_fv_cpl_ent 1"
+  "hn_fv_cpl_ent.f tb_hn_fv_cpl_ent 2"
 )
 
 passed=0

@@ -21,6 +21,11 @@ module tb_hn_fv_cpl;
   logic [QIdxW-1:0] db_value = '0;
   logic other_valid = 1'b0;
   logic [QidW-1:0] other_qid = '0;
+  logic page_valid = 1'b0;
+  logic [QidW-1:0] page_qid = '0;
+  logic page_fill = 1'b0;
+  logic [NumQueues-1:0] page_cross = '0;
+  logic [NumQueues-1:0] page_start = '0;
   logic [NumQueues-1:0][QCntW-1:0] cq_size;
   logic [NumQueues-1:0] cq_wide;
   logic [NumQueues-1:0][VecW-1:0] cq_vector;
@@ -54,6 +59,11 @@ module tb_hn_fv_cpl;
       .db_value_i   (db_value),
       .other_valid_i(other_valid),
       .other_qid_i  (other_qid),
+      .page_valid_i (page_valid),
+      .page_qid_i   (page_qid),
+      .page_fill_i  (page_fill),
+      .page_cross_i (page_cross),
+      .page_start_i (page_start),
       .cq_size_i    (cq_size),
       .cq_wide_i    (cq_wide),
       .cq_vector_i  (cq_vector),
@@ -88,6 +98,7 @@ module tb_hn_fv_cpl;
 
   logic [NumTags-1:0] offer_ok;
   logic [NumTags-1:0] waiting;
+  logic [NumTags-1:0] woken;
   logic [NumQueues-1:0] room_ok;
   logic [QidW-1:0] tag_cqid[NumTags];
 
@@ -96,8 +107,11 @@ module tb_hn_fv_cpl;
       offer_ok[t] = (u_fv.state_q[t] == TagTaken) && !u_fv.in_pipe_q[t];
       tag_cqid[t] = u_fv.req_q[t].cqid;
       waiting[t] = ((u_fv.state_q[t] == TagTaken) || (u_fv.state_q[t] == TagPosted)) &&
-          u_fv.prompt && ((u_fv.req_q[t].cqid != '0) ||
+          u_fv.prompt && ((u_fv.req_q[t].cqid != '0) ? u_fv.page_known[u_fv.req_q[t].cqid] :
                           (u_fv.occupied[0] + 1'b1 < u_fv.cq_size_i[0]));
+    end
+    for (int t = 0; t < NumTags; t++) begin
+      woken[t] = u_fv.parked[t] && u_fv.ready_all && u_fv.page_known[u_fv.req_q[t].cqid];
     end
     for (int q = 0; q < NumQueues; q++) begin
       room_ok[q] = (18'(u_fv.occupied[q]) + 18'(u_fv.reserved[q]) < 18'(u_fv.cq_size_i[q]));
@@ -141,7 +155,12 @@ module tb_hn_fv_cpl;
       .retire_owed_i  (u_fv.retire_credit_q[u_fv.sq_op.qid] != '0),
       .fatal_i        (u_fv.fatal),
       .error_seen_i   (u_fv.error_q),
-      .waiting_i      (waiting)
+      .waiting_i      (waiting),
+      .page_parked_i  (u_fv.page_parked),
+      .page_listed_i  (u_fv.page_listed),
+      .parked_i       (u_fv.parked),
+      .woken_i        (woken),
+      .lost_wake_i    (u_fv.lost_wake)
   );
 
   // STIMULUS
@@ -165,6 +184,12 @@ module tb_hn_fv_cpl;
   int unsigned after_reset;  // entries written after a controller reset
   int unsigned prompt_left;  // cycles left with every ready high
   int unsigned wait_max[2];  // longest wait counted, admin and I/O
+  int unsigned wake_max;  // longest wait counted after a page park
+  int unsigned page_parks;
+  int unsigned page_wakes;
+  int unsigned page_left[NumQueues];  // cycles until the page of the tail is answered
+  int unsigned page_wraps;  // wraps of 2-entry I/O CQs after a page wake of the same CQ
+  logic [NumQueues-1:0] page_woken;  // a page wake since the last reset
   logic drain;  // last cycles: no new requests, every entry must get out
 
   function automatic int unsigned pick_size();
@@ -207,6 +232,7 @@ module tb_hn_fv_cpl;
     req.status = hn_status_t'($urandom);
     req.dw0 = $urandom;
     req.dw1 = $urandom;
+    req.counted = 1'($urandom);
     req_valid = 1'b1;
   endtask
 
@@ -249,6 +275,13 @@ module tb_hn_fv_cpl;
     prompt_left = 0;
     drain = 1'b0;
     wait_max = '{0, 0};
+    wake_max = 0;
+    page_parks = 0;
+    page_wakes = 0;
+    page_wraps = 0;
+    page_woken = '0;
+    for (int i = 0; i < int'(NumQueues); i++) page_left[i] = 0;
+    page_start = NumQueues'($urandom);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -259,9 +292,16 @@ module tb_hn_fv_cpl;
       b_taken = b_valid && u_fv.b_ready;
       if (u_fv.cq_line_q[PipeLatency-1].valid && !u_fv.post_ok) parks++;
       if (u_fv.grant && u_fv.refused_q[u_fv.grant_tag]) wakes++;
+      if (u_fv.u_cpl.page_park) page_parks++;
+      if (u_fv.grant && u_fv.refused_q[u_fv.grant_tag] && (u_fv.post_q != '0)) begin
+        page_wakes++;
+        page_woken[u_fv.post_q] = 1'b1;
+      end
+      if (clear) page_woken = '0;
       if (u_fv.grant && (u_fv.tail_next == '0)) begin
         wraps++;
         if (u_fv.cq_size_i[u_fv.post_q] == QCntW'(2)) small_wraps++;
+        if ((u_fv.cq_size_i[u_fv.post_q] == QCntW'(2)) && page_woken[u_fv.post_q]) page_wraps++;
       end
       if (u_fv.aw_take) begin
         entries++;
@@ -270,6 +310,7 @@ module tb_hn_fv_cpl;
       if (b_taken && (b.resp != AxiOkay)) errors++;
       for (int t = 0; t < int'(NumTags); t++) begin
         if (int'(u_fv.wait_q[t]) > wait_max[t >= NumAdminTags]) wait_max[t >= NumAdminTags] = u_fv.wait_q[t];
+        if (int'(u_fv.wake_q[t]) > wake_max) wake_max = u_fv.wake_q[t];
       end
       for (int t = 0; t < int'(NumTags); t++) begin
         if (sent_moved[t] != '1) sent_moved[t] += QIdxW'(sq_consume[sent[t].sqid]);
@@ -305,6 +346,7 @@ module tb_hn_fv_cpl;
         end
         PhaseClear: begin
           clear = 1'b1;
+          page_start = NumQueues'($urandom);
           resets++;
           phase = PhaseOff;
           phase_wait = $urandom_range(1, 20);
@@ -348,6 +390,32 @@ module tb_hn_fv_cpl;
         db_valid = 1'b1;
       end
 
+      // page answers, in the enterprise build only, mostly after a short
+      // delay and sometimes after hundreds of cycles
+      page_valid = 1'b0;
+      page_fill = 1'b0;
+      for (int i = 0; i < int'(NumQueues); i++) page_cross[i] = ($urandom_range(0, 2) == 0);
+      if (Enterprise) begin
+        for (int i = 1; i < int'(NumQueues); i++) begin
+          if (u_fv.page_known[i]) begin
+            page_left[i] = ($urandom_range(0, 19) == 0) ? $urandom_range(100, 600) : $urandom_range(0, 30);
+          end else if (page_left[i] != 0) begin
+            page_left[i]--;
+          end
+        end
+        q = $urandom_range(1, NumQueues - 1);
+        if (!u_fv.page_known[q] && ((page_left[q] == 0) || drain)) begin
+          page_valid = 1'b1;
+          page_qid = QidW'(q);
+          page_fill = 1'b1;
+        end else if ($urandom_range(0, 29) == 0) begin
+          // stale answer, or one that fills the next page
+          page_valid = 1'b1;
+          page_qid = QidW'(q);
+          page_fill = u_fv.page_known[q] && ($urandom_range(0, 1) == 0);
+        end
+      end
+
       // SQ pipe
       sq_op_ready = ($urandom_range(0, 3) != 0);
       for (int i = 0; i < int'(NumQueues); i++) sq_consume[i] = ($urandom_range(0, 7) == 0);
@@ -374,7 +442,7 @@ module tb_hn_fv_cpl;
         free_ready = 1'b1;
         irq_ready = 1'b1;
       end
-      if (drain && !db_valid) begin
+      if (drain && !db_valid && !page_valid) begin
         q = $urandom_range(0, NumQueues - 1);
         db_qid = QidW'(q);
         db_value = u_fv.tail_q[q];
@@ -391,7 +459,12 @@ module tb_hn_fv_cpl;
 
     $display("entries %0d, parks %0d, wakes %0d, wraps %0d, wraps of 2-entry CQs %0d, resets %0d, entries after a reset %0d, error responses %0d, longest prompt wait %0d (admin) and %0d (I/O) cycles",
              entries, parks, wakes, wraps, small_wraps, resets, after_reset, errors, wait_max[0], wait_max[1]);
-    if ((parks == 0) || (wakes == 0) || (small_wraps < 2) || (resets == 0) || (after_reset == 0)) begin
+    if (Enterprise) begin
+      $display("page parks %0d, page wakes %0d, wraps of a 2-entry CQ after a page wake %0d, longest prompt wait with the page held %0d cycles",
+               page_parks, page_wakes, page_wraps, wake_max);
+    end
+    if ((parks == 0) || (wakes == 0) || (small_wraps < 2) || (resets == 0) || (after_reset == 0) ||
+        (Enterprise && ((page_parks == 0) || (page_wakes == 0) || (page_wraps < 2)))) begin
       $error("stimulus missed a case");
     end else begin
       $display("PASS");
