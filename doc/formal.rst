@@ -43,8 +43,10 @@ Running
 ``make formal`` runs the rows of ``formal/run.sh`` marked ``ci``, and ``make
 formal-release`` runs every row. The rows marked ``release`` are the tracker's
 ``bmc`` and ``bmc_inv``, the completion engine's ``prove_tags``,
-``prove_write`` and ``cover_deep``, and the PRP-list CQ pipe's
-``list_prove_b_model`` and ``list_prove_c``. Both targets also run the four
+``prove_write``, ``cover_deep``, ``ent_prove_tags``, ``ent_prove_write`` and
+``ent_cover``, the PRP-list CQ pipe's ``list_prove_b_model`` and ``list_prove_c``, and the
+contiguous CQ pipe groups of the enterprise build (``ent_prove_*`` of
+``hn_fv_cq`` but ``ent_prove_progress``). Both targets also run the five
 testbenches on seeds 1 and 2. The tasks run side by side, at most
 ``FORMAL_JOBS`` at once, each under its own wall-clock limit. A task passes
 only when SymbiYosys reports PASS. FAIL, UNKNOWN, TIMEOUT, ERROR and a task
@@ -490,7 +492,7 @@ These assumptions are added:
    "``page_count_a``", "``page_parked_o`` equals the number of completions in the wait lists of I/O CQs whose request had ``counted`` set.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``page_wake_kept_a``", "The wait list of an I/O CQ is never held blocked while the page of its tail is held, so a page answer that fills the page always reaches the list and no wake-up is lost.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``wake_wait_a``", "A completion refused or listed on an I/O CQ is granted within ``WakeBound`` (384) cycles, counted while posting runs, every ready is high and its CQ holds its page, with no error response since the last clear. The lists drain one repost at a time, so the bound allows one ``ProgressBound`` for each tag.", "simulation only", "PASS", "``make formal``"
-   "``page_park_c``, ``page_wake_c``", "A page park, and a grant of a completion refused for its page.", "``ent_cover``, bound 20 (narrowed), Yices", "both reached", "``make formal``"
+   "``page_park_c``, ``page_wake_c``", "A page park, and a grant of a completion refused for its page.", "``ent_cover``, bound 20 (narrowed), Yices", "both reached", "``make formal-release``"
 
 Group 11 (``ent_prove_page``) takes groups 5 to 7 as given, as groups 8 to
 10 do. Its invariants tie the counted bit that the append reads from the ring

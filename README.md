@@ -199,7 +199,7 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - While entries wait, the interrupt engine takes one in four clocks (133 million a second), because it takes an entry only after three sweep ops in a row. Completions without data that come faster are held back there, and their write responses wait in the manager port ahead of the data mover's. No test measures this rate, and the specification sets none.
 - The SQ sleep keeps a sleep bit and bound CQ per SQ in flops. The arbiter of the full enterprise build therefore takes about 52,000 cells against about 22,000 without it. A wake list in RAM would be smaller and is not built.
 - The tracker proof assumes that a controller reset clears the tables only once every `be_done` is taken. Its progress bound of 3 cycles leaves out a controller reset and the initializer pass after it, for which the specification gives no bound.
-- The completion engine is proved by k-induction in six groups, with CQs of 2 to 4 entries and narrowed entry fields. The wake-up of parked completions and the progress bound of 48 cycles are checked in simulation only, and its enterprise build is not proved. CI proves groups 8 to 10 on invariants of groups 6 and 7 that only a release run proves.
+- The completion engine is proved by k-induction in both builds, with CQs of 2 to 4 entries and narrowed entry fields, and in the enterprise build with every I/O CQ a PRP-list CQ whose page answers come in any order. That a woken completion is then posted, and the progress bound of 48 cycles, are checked in simulation only. The proof model never creates or deletes a CQ, so a list CQ deleted and created again with page answers still out is not in it. CI proves groups 8 to 11 on invariants of groups 6 and 7 that only a release run proves.
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - `hn_mport` has the lowest coverage in the last full `make coverage` (88.2% of lines, 80.0% of branch arms). The uncounted lines are the nine case arms of `ar_client_owns` and `aw_client_owns` (lines 108 to 113 and 119 to 121), called only with constant clients. We take this as the way the coverage tool counts inlined functions, which is not confirmed, and no exclusion is written.
 - CI misses its half hour. The last `.ci/run` took 2,580 s on two cores with `make coverage`, 21 proofs and three long tests left to `make release`. Proof limits are wall-clock limits, so a loaded machine can stop a proof that passes on an idle one.
