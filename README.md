@@ -125,7 +125,7 @@ What CI does not run is in `make release`, which every commit to be released pas
 
 - `make coverage`, because its Verilator builds of the two top levels take about 500 s each and its top-level runs up to 15 times as long as in the simulator.
 - The tracker's `bmc` and `bmc_inv`, which check to 18 and 12 cycles what its induction groups prove without a bound in CI.
-- The completion engine's `prove_tags` and `prove_write` (479 s and 387 s of processor time) and `cover_deep` (276 s), and the PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s).
+- The completion engine's `prove_tags`, `prove_write` and `cover_deep` in both builds (the enterprise rows `ent_prove_tags`, `ent_prove_write` and `ent_cover`), each a few minutes, and the PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s).
 - The 14 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`), whose properties the PRP-list harness proves in CI on the same pipe.
 - The three tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (about 120 s), `top_perf_rand_read_full_enterprise` (132 s, which CI runs on 3,000 commands against the same limit) and `top_perf_seq_write_enterprise_macro` (35 s).
 
