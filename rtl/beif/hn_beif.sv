@@ -258,9 +258,20 @@ module hn_beif
   logic data_take_fw;
   logic data_fw_first_q;
 
+  // Each source's DATA requests and COMPLETEs reach the tracker in the order it sent
+  // them. The tracker admits a COMPLETE ahead of a DATA request, so either waits
+  // while the other of its source is still on offer.
+  logic data_wait_ftl;
+  logic data_wait_fw;
+  logic cpl_wait_ftl;
+  logic cpl_wait_fw;
+
   assign data_free = !data_q || data_ready_i;
-  assign data_take_fw = fw_data && !abort && data_free && (data_fw_first_q || !head_data);
-  assign data_take_ftl = head_data && !abort && data_free && !data_take_fw;
+  assign data_take_fw = fw_data && !abort && data_free && !cpl_wait_fw &&
+      (data_fw_first_q || !head_data);
+  assign data_take_ftl = head_data && !abort && data_free && !cpl_wait_ftl && !data_take_fw;
+  assign data_wait_ftl = data_q && !data_req_q.fw && !data_ready_i;
+  assign data_wait_fw = data_q && data_req_q.fw && !data_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,8 +321,11 @@ module hn_beif
   logic cpl_fw_first_q;
 
   assign cpl_free = !cpl_q || complete_ready_i;
-  assign cpl_take_fw = fw_cpl && !abort && cpl_free && (cpl_fw_first_q || !head_cpl);
-  assign cpl_take_ftl = head_cpl && !abort && cpl_free && !cpl_take_fw;
+  assign cpl_take_fw = fw_cpl && !abort && cpl_free && !data_wait_fw &&
+      (cpl_fw_first_q || !head_cpl);
+  assign cpl_take_ftl = head_cpl && !abort && cpl_free && !data_wait_ftl && !cpl_take_fw;
+  assign cpl_wait_ftl = cpl_q && !cpl_fw_q && !complete_ready_i;
+  assign cpl_wait_fw = cpl_q && cpl_fw_q && !complete_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -599,6 +613,7 @@ module hn_beif
   `HN_ASSERT_STABLE(cpl_stable_a, complete_valid_o, complete_ready_i, {complete_o, complete_fw_o})
   `HN_ASSERT(one_data_source_a, !(data_take_ftl && data_take_fw))
   `HN_ASSERT(one_cpl_source_a, !(cpl_take_ftl && cpl_take_fw))
+  `HN_ASSERT(source_order_a, !(data_q && cpl_q && (data_req_q.fw == cpl_fw_q)))
   `HN_ASSERT(
       done_taken_by_ftl_a,
       trk_offer && done_ready_o |-> be_done_valid_o && be_done_ready_i && (be_done_o == done_i))
