@@ -1432,6 +1432,26 @@ A failing run is a row of ``dv/tests.list`` with its seed and status
   allows it for every SQ 1 command submitted until the Delete completes,
   and both rows pass with status ``-``.
 
+A second sweep ran 13 tests that draw their commands or timing at random
+(``rand_mix``, ``random_init``, ``reset_traffic``, ``admin_races``,
+``cq_db_race``, ``delete_sq_load``, ``shutdown_abrupt``, ``en_clear``,
+``abort_states``, ``mport_stress``, ``sgl``, ``prp_shapes`` and
+``be_done_cycle``) in both builds on seeds 1001 to 1015, 390 runs on three
+cores. 389 passed.
+
+- ``top_be_done_cycle_enterprise_s1014``: the FTL sent two DATA requests of a
+  write and its COMPLETE in three consecutive cycles. The second DATA request
+  waited on offer to the tracker while the COMPLETE was taken from the
+  response queue, and the tracker, which admits a COMPLETE ahead of a DATA
+  request, took the COMPLETE first. It raised
+  ``EvtProtocol`` with cause 2 (DATA after COMPLETE) and entered the fatal
+  state, where no CQ entry is written. The specification orders the FTL's
+  messages as sent. The RTL was fixed: the backend interface now holds a
+  COMPLETE while a DATA request of the same source is on offer to the
+  tracker, and the other way round, and asserts that order
+  (``source_order_a``, which fails on this seed without the fix). The row
+  passes with status ``-``. The sweep was not run again on the fixed RTL.
+
 Known limits
 ------------
 
