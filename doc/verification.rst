@@ -857,79 +857,22 @@ before the handshake, so the models have not yet updated their state for it.
 Figures
 ~~~~~~~
 
-The last full run of ``make coverage``, in a CI run of an earlier RTL in a
-clean clone on eight cores (five of them for the simulation targets), took
-2,527 s. ``make coverage`` has since left CI for ``make release`` and was not
-run on the present RTL. Every run ended, with 132 passed and 0 failed. It gave 99.0% of lines
-(5,280 of 5,331) and 97.3% of branch arms (2,343 of 2,407), and 87 of the 91
-covergroup bins hit with the other four waived. ``mport`` is lowest (88.2% of
-lines, 80.0% of branch arms). The Verilator run of ``top_sq_sleep_enterprise``
-alone took 800 s there.
+The figures below are from ``make coverage`` on the release RTL as it stood at
+commit ``c12f9ef``, run with ``JOBS=2`` on two cores of an eight-core machine
+shared with other jobs. The later change to ``rtl/beif/hn_beif.sv`` in commit
+``9d8c59d``, which keeps each source's DATA requests and COMPLETEs in order,
+came after every build of the run and is not in these figures, and neither is
+the ``be_done_cycle`` seed that it added to the list. All 142 runs passed and
+the three coverage checks passed, so the run ended with ``145 passed, 0
+failed``. The run took 6,761 s of wall clock and about 11,000 s of processor
+time. The two top-level builds took 524 s (enterprise) and 365 s (boot), and
+the longest runs were ``top_qlist_wrap_enterprise`` (2,383 s),
+``top_sq_sleep_enterprise`` (506 s) and ``top_list_cq_order_enterprise``
+(485 s).
 
-The four covergroup bins that the final run waived are hit by the limit
-tests, so their waivers are removed: ``eight_x_queue_end`` by
-``fetch_end``, ``queue_create_x_chain_entry`` and
-``queue_walk_x_chain_entry`` by ``qlist_chain``, and ``cp_segments.two`` by
-``sgl_limits``. We checked this in a Verilator coverage build of the
-enterprise top level alone, with ``smoke``, ``axi_err_kinds``,
-``sgl_limits``, ``fetch_end``, ``qlist_chain`` and two seeds of
-``mport_stress``, not in a full ``make coverage`` run. In that build
-``mport`` had 67 of 76 lines and 33 of 45 branch arms hit, with and without
-the two ``mport_stress`` runs, so the per-channel stalls and holds, the
-youngest-first answers with each client held and the error answers per
-client reach none of its holes. The unhit lines are the nine case arms at
-lines 108 to 113 and 119 to 121 of ``hn_mport.sv``, which the last full run
-leaves unhit as well (its 88.2% is the same 67 of 76 lines). No exclusion is
-written for them, because no reason has been given that the ports cannot
-reach them. The runs took 322 s of CPU time for ``fetch_end`` (before its
-moves were paired), 492 s for ``qlist_chain``, 811 s and 754 s for the two
-``mport_stress`` seeds (before its holds were shortened) and 48 s for
-``sgl_limits``, on a machine shared with other jobs.
-
-An earlier run on the integrated RTL (before the wraps of the 65,536-entry
-queues were left out and the random read run shortened to 500 commands) took
-106 runs. We merged the coverage of the 103 that had ended
-(``top_qwrap_max_enterprise`` and the two random read runs of 2,000 commands
-were still running) and reported it with ``dv/cov_report.py``. It gave 98.9%
-of lines (5,083 of 5,138) and 97.1% of branch arms (2,276 of 2,345), and 87 of
-the 91 covergroup bins hit with the other four waived. The lowest units were
-``mport`` (88.6% of lines, 80.9% of branch arms) and ``beif`` (91.2% of branch
-arms). The two ``unit_beif`` runs failed in that build (listed as a known
-issue). The design cover property ``hn_trk.data_gate_cover_c`` was never hit.
-
-The figures below come from an earlier run of ``make coverage`` (``JOBS=6``) on a
-machine shared with other jobs, with a load average of 40 to 60 on eight
-cores. The run took 4,193 s of wall clock, of which the two top-level builds
-took 1,204 s and 1,263 s. Its compile jobs and simulations got about a sixth of
-a core each, so the CPU times are the better guide (about 4 minutes of compiler
-time per top-level build, 114 s for the longest top-level test that finished,
-``rand_mix`` in the enterprise build). The twelve-minute budget on eight idle
-cores was therefore not measured.
-
-70 of the 76 runs passed, and the three coverage checks passed. Six runs did
-not pass:
-
-- ``top_perf_rand_read_enterprise`` (20,000 commands),
-  ``top_perf_seq_write_enterprise``, ``top_list_cq_wake_enterprise`` and
-  ``unit_arb_ent`` were stopped by the wall-clock limit of 900 s that the
-  script had then. The limit is now 3,600 s, and the testbenches' own cycle
-  watchdogs decide failures. Their coverage is not in the figures, because
-  Verilator writes coverage only at the end of a run. Run again alone on the
-  same build without the limit, ``unit_arb_ent`` passed after 250 s of CPU
-  time (2,060 s of wall clock). ``top_perf_rand_read_enterprise`` run again
-  alone was stopped after 18 minutes of CPU time without finishing, so at
-  ``-O0`` with coverage this one test is longer than the whole run's budget.
-  It needs either a shorter command count in the coverage run or a faster
-  build, and neither has been tried.
-- ``top_rst_pulse_boot`` and ``top_rst_pulse_enterprise`` hung in the first
-  cycle after ``rst_ni``, because the firmware model cleared its APB queue at
-  every clock edge of the reset and so lost the APB read that the test queues
-  in the release cycle. The model now clears it once as ``rst_ni`` falls.
-  With the fix both tests pass in the simulator and in a separate Verilator
-  run of the two tests (37 s and 62 s).
-
-``top_be_done_hold_boot``, a known issue in the simulator, passed in
-Verilator, whose random sequence differs.
+It gave 99.1% of lines (5,306 of 5,356) and 97.4% of branch arms (2,352 of
+2,415), and every one of the 91 covergroup bins was hit. Nothing is excluded,
+because ``dv/coverage_waivers.txt`` holds no waiver.
 
 .. list-table::
    :header-rows: 1
@@ -939,86 +882,100 @@ Verilator, whose random sequence differs.
      - Lines hit
      - Branch arms hit
    * - ``arb``
-     - 157 of 163 (96.3%)
-     - 61 of 63 (96.8%)
+     - 239 of 239 (100.0%)
+     - 96 of 96 (100.0%)
    * - ``beif``
-     - 279 of 301 (92.7%)
-     - 132 of 147 (89.8%)
+     - 325 of 327 (99.4%)
+     - 151 of 156 (96.8%)
    * - ``buf``
      - 44 of 44 (100.0%)
      - 15 of 15 (100.0%)
    * - ``cmb``
-     - 134 of 134 (100.0%)
-     - 38 of 40 (95.0%)
+     - 167 of 167 (100.0%)
+     - 55 of 57 (96.5%)
    * - ``common``
-     - 43 of 43 (100.0%)
-     - 36 of 36 (100.0%)
+     - 60 of 60 (100.0%)
+     - 42 of 42 (100.0%)
    * - ``cpl``
-     - 303 of 304 (99.7%)
-     - 160 of 161 (99.4%)
+     - 345 of 347 (99.4%)
+     - 174 of 177 (98.3%)
    * - ``dma``
-     - 391 of 391 (100.0%)
-     - 168 of 169 (99.4%)
+     - 439 of 439 (100.0%)
+     - 173 of 174 (99.4%)
    * - ``fetch``
-     - 466 of 468 (99.6%)
-     - 192 of 194 (99.0%)
+     - 515 of 517 (99.6%)
+     - 217 of 219 (99.1%)
    * - ``intr``
-     - 175 of 176 (99.4%)
-     - 87 of 88 (98.9%)
+     - 203 of 204 (99.5%)
+     - 91 of 92 (98.9%)
    * - ``mport``
-     - 79 of 88 (89.8%)
-     - 43 of 52 (82.7%)
+     - 67 of 76 (88.2%)
+     - 36 of 45 (80.0%)
    * - ``prp``
-     - 736 of 739 (99.6%)
-     - 332 of 337 (98.5%)
+     - 800 of 803 (99.6%)
+     - 358 of 363 (98.6%)
    * - ``qctx``
-     - 702 of 717 (97.9%)
-     - 255 of 270 (94.4%)
+     - 724 of 735 (98.5%)
+     - 261 of 272 (96.0%)
    * - ``qm``
-     - 534 of 548 (97.4%)
-     - 256 of 265 (96.6%)
+     - 539 of 554 (97.3%)
+     - 261 of 271 (96.3%)
    * - ``regs``
      - 203 of 204 (99.5%)
      - 129 of 130 (99.2%)
    * - ``rst``
-     - 134 of 145 (92.4%)
-     - 97 of 110 (88.2%)
+     - 179 of 182 (98.4%)
+     - 118 of 127 (92.9%)
+   * - ``top``
+     - 4 of 4 (100.0%)
+     - 4 of 4 (100.0%)
    * - ``trk``
-     - 445 of 446 (99.8%)
-     - 167 of 171 (97.7%)
+     - 453 of 454 (99.8%)
+     - 171 of 175 (97.7%)
    * - overall
-     - 4,825 of 4,911 (98.2%)
-     - 2,168 of 2,248 (96.4%)
+     - 5,306 of 5,356 (99.1%)
+     - 2,352 of 2,415 (97.4%)
 
+``mport`` is lowest only because of the nine case arms at lines 108 to 113 and
+119 to 121 of ``hn_mport.sv``, in ``ar_client_owns`` and ``aw_client_owns``,
+which every R and B beat passes through. Each arm ends in ``return``, and
+Verilator places the arm's count after the jump that the ``return`` becomes,
+so the count is never reached. The two ``if`` arms at lines 79 and 80 of
+``hn_fetch_room.sv`` end in ``return`` and are never counted for the same
+reason. We saw this in a separate Verilator build with the options of
+``dv/vlt_run.sh``. A function whose case arms end in ``return`` had none of
+its arms counted, whether its argument was a constant loop index or a signal,
+and the same function with each arm assigning a result had every arm counted
+with both kinds of argument. The constant arguments are therefore not the
+cause. No exclusion is written for these lines. Arms that assign the result
+instead of returning it would be counted.
 
-The line and branch holes, for tests still to be written, are in these
-files (line numbers of this revision):
+The line and branch holes of the run are in these files (line numbers of the
+measured RTL, which are also those of the present RTL because
+``hn_beif.sv`` has none), and the full list is written to ``holes.txt`` in
+the build folder:
 
-- ``rtl/beif/hn_beif_apb.sv`` 192, 193, 216 to 218, 371 to 373, 380 to 383,
-  444, 447, 462, 463, and ``rtl/beif/hn_beif.sv`` 325 to 330
-- ``rtl/rst/hn_rst.sv`` 206, 226, 234 to 236, 283, 286, 368 to 371
-- ``rtl/mport/hn_mport.sv`` 107 to 112, 118 to 120
-- ``rtl/qm/hn_qm.sv`` 471, 472, 506, 507, 545, 546, 564, 565, 575, 576, 625,
-  ``rtl/qm/hn_qm_check.sv`` 247, 248, ``rtl/qm/hn_qm_walk.sv`` 264
-- ``rtl/qctx/hn_qctx_cqpipe.sv`` 61 to 63, 233, 364 to 366, 482, 483, and
-  ``rtl/qctx/hn_qctx_sqpipe.sv`` 68 to 70, 237, 563, 564
-- ``rtl/arb/hn_arb.sv`` 256 to 261
-- single lines in ``hn_cpl_wait.sv`` (231), ``hn_fetch_claim.sv`` (180, 181),
-  ``hn_intr.sv`` (486), ``hn_prp_fill.sv`` (146), ``hn_prp_sgl.sv`` (307,
-  499), ``hn_regs.sv`` (494) and ``hn_trk.sv`` (702)
-
-The full list of lines and branch arms is written to ``holes.txt`` in the
-build folder. No line or branch is excluded. These covergroup bins are
-excluded, each with its reason in ``dv/coverage_waivers.txt``:
-
-- ``cg_fetch.x_count_end.eight_x_queue_end``: no test rings eight entries at
-  once while the fetch pointer is eight slots before the end of the queue. A
-  directed test is still to be written.
-- ``cg_list.x_client_chain.queue_create_x_chain_entry`` and
-  ``queue_walk_x_chain_entry``: a queue list chains only past 511 pages, and
-  no test creates a PRP-list queue that large.
-- ``cg_sgl.cp_segments.two``: the ``sgl`` test builds chains of one and of
-  three segments and a segment that points to itself, none of exactly two.
+- ``rtl/beif/hn_beif_apb.sv`` 378, 383, 452, 464, 465
+- ``rtl/cmb/hn_cmb.sv`` 268, 376
+- ``rtl/cpl/hn_cpl.sv`` 593, 774
+- ``rtl/cpl/hn_cpl_wait.sv`` 258
+- ``rtl/dma/hn_dma.sv`` 140
+- ``rtl/fetch/hn_fetch_room.sv`` 79, 80
+- ``rtl/intr/hn_intr.sv`` 545
+- ``rtl/mport/hn_mport.sv`` 108 to 113, 119 to 121
+- ``rtl/prp/hn_prp_fill.sv`` 152, 224
+- ``rtl/prp/hn_prp_sgl.sv`` 272, 315, 533
+- ``rtl/qctx/hn_qctx_cqpipe.sv`` 333 to 335, 390, 452, 453
+- ``rtl/qctx/hn_qctx_pagewalk.sv`` 241
+- ``rtl/qctx/hn_qctx_pick.sv`` 43 to 45
+- ``rtl/qctx/hn_qctx_sqpipe.sv`` 242, 570, 656, 657
+- ``rtl/qctx/hn_qctx_walk_step.sv`` 58
+- ``rtl/qm/hn_qm.sv`` 441, 448, 449, 487, 488, 506, 507, 517, 518, 546, 547, 580
+- ``rtl/qm/hn_qm_check.sv`` 271, 272
+- ``rtl/qm/hn_qm_walk.sv`` 253, 264
+- ``rtl/regs/hn_regs.sv`` 494
+- ``rtl/rst/hn_rst.sv`` 214, 216, 217, 228, 323, 326, 329, 349, 474
+- ``rtl/trk/hn_trk_update.sv`` 166, 183, 229, 306
 
 Covergroup bins of the same run:
 
@@ -1029,66 +986,63 @@ Covergroup bins of the same run:
    * - Coverpoint or cross
      - Bins and their counts
    * - ``cg_cmd.cp_dir``
-     - from_host 2,336, to_host 2,369
+     - from_host 9,048, to_host 10,782
    * - ``cg_cmd.cp_offset``
-     - offset 1,848, page 2,857
+     - offset 7,616, page 12,214
    * - ``cg_cmd.cp_shape``
-     - chained_list 235, list 774, prp1 2,663, prp2 1,026, sgl 7
+     - chained_list 845, list 3,070, prp1 11,881, prp2 3,961, sgl 73
    * - ``cg_cmd.x_dir_shape``
-     - from_host_x_chained_list 116, from_host_x_list 398, from_host_x_prp1 1,332, from_host_x_prp2 486, from_host_x_sgl 4, to_host_x_chained_list 119, to_host_x_list 376, to_host_x_prp1 1,331, to_host_x_prp2 540, to_host_x_sgl 3
+     - from_host_x_chained_list 431, from_host_x_list 1,563, from_host_x_prp1 5,020, from_host_x_prp2 1,995, from_host_x_sgl 39, to_host_x_chained_list 414, to_host_x_list 1,507, to_host_x_prp1 6,861, to_host_x_prp2 1,966, to_host_x_sgl 34
    * - ``cg_cq_entry.cp_bytes``
-     - bytes16 5,214, bytes32 800
+     - bytes16 134,070, bytes32 281,553
    * - ``cg_cq_entry.cp_full``
-     - full 97, room 5,917
+     - full 3,917, room 411,706
    * - ``cg_cq_entry.cp_phase``
-     - one 4,790, zero 1,224
+     - one 226,309, zero 189,314
    * - ``cg_cq_entry.cp_queue``
-     - admin 403, io 5,611
+     - admin 2,601, io 413,022
    * - ``cg_cq_entry.cp_status``
-     - abort_requested 40, abort_sq_deleted 0 (waived), data_xfer_error 39, invalid_field 19, other_error 265, success 5,651
+     - abort_requested 40, abort_sq_deleted 365, data_xfer_error 123, invalid_field 35, other_error 630, success 414,430
    * - ``cg_cq_entry.x_full_queue``
-     - full_x_admin 28, full_x_io 69, room_x_admin 375, room_x_io 5,542
+     - full_x_admin 34, full_x_io 3,883, room_x_admin 2,567, room_x_io 409,139
    * - ``cg_cq_entry.x_phase_bytes``
-     - one_x_bytes16 4,208, one_x_bytes32 582, zero_x_bytes16 1,006, zero_x_bytes32 218
+     - one_x_bytes16 76,411, one_x_bytes32 149,898, zero_x_bytes16 57,659, zero_x_bytes32 131,655
    * - ``cg_ctl.cp_kind``
-     - abort 42, flush_all 74, flush_sq 26, shutdown 2, shutdown_abrupt 2
+     - abort 40, flush_all 218, flush_sq 97, shutdown 5, shutdown_abrupt 4
    * - ``cg_done.cp_status``
-     - aborted 27, ok 32,563, xfer_err 406
+     - aborted 1,742, ok 85,032, xfer_err 1,042
    * - ``cg_fetch.cp_at_end``
-     - inside_queue 4,308, queue_end 139
+     - inside_queue 187,169, queue_end 898
    * - ``cg_fetch.cp_count``
-     - eight 18, one 3,252, some 1,177
+     - eight 7,413, one 81,275, some 99,379
    * - ``cg_fetch.cp_queue``
-     - admin 403, io 4,044
+     - admin 2,567, io 185,500
    * - ``cg_fetch.cp_wrap``
-     - after_wrap 110, first_lap 4,337
+     - after_wrap 852, first_lap 187,215
    * - ``cg_fetch.x_count_end``
-     - eight_x_inside_queue 18, eight_x_queue_end 0 (waived), one_x_inside_queue 3,122, one_x_queue_end 130, some_x_inside_queue 1,168, some_x_queue_end 9
+     - eight_x_inside_queue 7,367, eight_x_queue_end 46, one_x_inside_queue 80,713, one_x_queue_end 562, some_x_inside_queue 99,089, some_x_queue_end 290
    * - ``cg_list.cp_chain``
-     - chain_entry 3,350, entries 12,401
+     - chain_entry 7,482, entries 33,290
    * - ``cg_list.cp_client``
-     - data_list 15,746, queue_create 3, queue_walk 2
+     - data_list 36,512, queue_create 123, queue_walk 4,137
    * - ``cg_list.x_client_chain``
-     - data_list_x_chain_entry 3,350, data_list_x_entries 12,396, queue_create_x_chain_entry 0 (waived), queue_create_x_entries 3, queue_walk_x_chain_entry 0 (waived), queue_walk_x_entries 2
+     - data_list_x_chain_entry 7,447, data_list_x_entries 29,065, queue_create_x_chain_entry 7, queue_create_x_entries 116, queue_walk_x_chain_entry 28, queue_walk_x_entries 4,109
    * - ``cg_msix.cp_held``
-     - held 1,613, taken_at_once 3,599
+     - held 124,770, taken_at_once 290,024
    * - ``cg_pba.cp_set``
-     - clear 2, set 2
+     - clear 10, set 12
    * - ``cg_read.cp_error``
-     - okay 606,110, slverr 21
+     - okay 2,442,186, slverr 96
    * - ``cg_read.cp_interleaved``
-     - in_burst 514,891, interleaved 91,240
+     - in_burst 2,142,034, interleaved 300,248
    * - ``cg_read.x_error_interleaved``
-     - okay_x_in_burst 514,876, okay_x_interleaved 91,234, slverr_x_in_burst 15, slverr_x_interleaved 6
+     - okay_x_in_burst 2,141,968, okay_x_interleaved 300,218, slverr_x_in_burst 66, slverr_x_interleaved 30
    * - ``cg_sgl.cp_segments``
-     - data_block 2, one 1, three_or_more 4, two 0 (waived)
-
+     - data_block 2, one 11, three_or_more 16, two 44
 
 The report also lists the design's own cover properties, which are not a
-check. Seven were never hit in this run: ``hn_beif.abort_data_c``,
-``hn_beif.bad_kind_c``, ``hn_beif_apb.evt_overflow_c``,
-``hn_beif_apb.mbx_full_c``, ``hn_dma.ring_full_c``,
-``hn_rst.reset_from_fatal_c`` and ``hn_trk.data_gate_cover_c``.
+check. Two were never hit in this run: ``hn_dma.ring_full_c`` and
+``hn_trk.data_gate_cover_c``.
 
 
 Verilator notes
