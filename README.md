@@ -137,7 +137,7 @@ The boot build and the enterprise build at 64 queue pairs (`NAME` is `boot` or `
 
 These settings differ from the flow's defaults:
 
-- `CORE_UTILIZATION` 50 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave half the core to routing and buffers around the macros.
+- `CORE_UTILIZATION` 45 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave over half the core to routing and buffers around the macros. At 50% the enterprise build at 64 queue pairs stopped in global routing beside the completion engine's payload macros in a corner of the die.
 - `MACRO_PLACE_HALO` 2 2, the halo that the RAM plan counts, and `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
 - Recovery and removal checks are off in the floorplan and global placement steps (`syn/pnr/data_pins_only.tcl`), because the reset net stays unbuffered until repair_design after global placement.
 - The port delays, given against a virtual clock `clk_io` with separate minimum and maximum values on every port, are moved onto `clk` before the clock tree is built (`syn/pnr/ports_on_tree.tcl`), measured from the register nearest the middle of the core. Each corner then times the ports with its own insertion delay, which a virtual clock cannot do.
@@ -178,7 +178,7 @@ Both layouts are of the present RTL and meet every pass criterion of `make pnr`.
 | Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
 
-The full enterprise build at 512 queue pairs does not route with the config of the other two (`make pnr-grt-enterprise`). On the RTL before the latest changes (459,915 cells, -75 ps before layout), at the utilization of 50% the die is 698.5 x 698.5 um and global routing stops with 33,163 tracks of overflow on 20,730 edges, 735 of them short of tracks. With `-allow_congestion` in `GLOBAL_ROUTE_ARGS` the congested routes give WC -25.0 / 28.4 ps and BC 559.4 / -2.6 ps after repair. On the present RTL at a utilization of 40% (`CORE_UTILIZATION=40`, 1,065 s on three cores) the die is 781.0 x 781.0 um, the worst setup / hold slack after the clock tree step is WC 173.1 / 13.1 ps and BC 749.8 / 2.3 ps with a clock tree latency of 541 to 838 ps (296 ps of skew), and global routing stops with 6,235 tracks of overflow on 4,169 edges, 561 of them short of tracks. The tightest edge lies beside the macros of the tracker's state table (`u_trk.u_state`), where 2,088 nets must cross 1,397 tracks.
+The full enterprise build at 512 queue pairs does not route with the config of the other two (`make pnr-grt-enterprise`). On the RTL before the latest changes (459,915 cells, -75 ps before layout), at a utilization of 50% the die is 698.5 x 698.5 um and global routing stops with 33,163 tracks of overflow on 20,730 edges, 735 of them short of tracks. With `-allow_congestion` in `GLOBAL_ROUTE_ARGS` the congested routes give WC -25.0 / 28.4 ps and BC 559.4 / -2.6 ps after repair. On the RTL before the latest change (the order of DATA requests and COMPLETEs in the backend interface), at a utilization of 40% (`CORE_UTILIZATION=40`, 1,065 s on three cores) the die is 781.0 x 781.0 um, the worst setup / hold slack after the clock tree step is WC 173.1 / 13.1 ps and BC 749.8 / 2.3 ps with a clock tree latency of 541 to 838 ps (296 ps of skew), and global routing stops with 6,235 tracks of overflow on 4,169 edges, 561 of them short of tracks. The tightest edge lies beside the macros of the tracker's state table (`u_trk.u_state`), where 2,088 nets must cross 1,397 tracks.
 
 ## Known issues
 
