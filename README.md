@@ -87,21 +87,21 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.4%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.3%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s on five cores in the last CI run that held it, on the RTL before the latest changes (not run again, see `doc/verification.rst`) | `make coverage` |
-| CI wall time on two cores | half an hour | 2,580 s on two cores (`taskset -c 0,1`) of a machine with other jobs on its other cores, 307 passed and 0 failed, 5,055 s of processor time, so about 2,530 s on two idle cores (missed, see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -10 ps, enterprise at 64 queue pairs -123 ps, enterprise at 512 queue pairs -100 ps (missed) | `make synth` |
+| CI wall time on two cores | half an hour | 1,670 s on two cores (`taskset -c 0,1`) shared with another job, 315 passed and 0 failed, 2,241 s of processor time (see the CI run time below) | `.ci/run` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -71 ps, enterprise at 64 queue pairs -112 ps, enterprise at 512 queue pairs -98 ps (missed) | `make synth` |
 | Layout of the boot build and the enterprise build at 64 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by both (see the layout results) | `make pnr` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst paths |
 |---|---|---|---|---|---|---|
-| Boot | 357,088 | 90,423 | 101,801 | 185 | -10 ps | SQ pipe stage C valid to the SQ pointer flop array (`u_qctx.u_sqpipe.c_qvalid_q` to `u_ptr_ram`), then the data mover's drain line to its read pool (+10 ps) |
-| Enterprise, 64 queue pairs | 396,477 | 97,462 | 197,792 | 566 | -123 ps | SQ pointer RAM read through stage B to the owed give-back and availability cap of stage C (`u_qctx.u_sqpipe.c_owed_back_q`, `c_avail8_q` at -13 ps) |
-| Enterprise, 512 queue pairs | 460,975 | 104,347 | 238,849 | 699 | -100 ps | CQ pointer RAM read to the short flag of CQ pipe stage C (`u_qctx.u_cqpipe.c_short_q`), then the firmware event FIFO level of `u_beif.u_apb` (-92 ps) and CC.AMS of the reset controller into the arbiter's first stage (`u_rst.ams_q` to `u_arb.s1_above_second_q`, -63 ps) |
+| Boot | 357,920 | 90,423 | 101,849 | 185 | -71 ps | read pointer of the fetch unit's claim order FIFO to its deleting-ID flags (`u_fetch.u_claim.u_order.rd_ptr_q` to `u_fetch.id_deleting_q`) |
+| Enterprise, 64 queue pairs | 395,731 | 97,462 | 197,643 | 566 | -112 ps | level of the firmware event FIFO of `u_beif.u_apb` to itself, then to the FIFO words (-69 ps) |
+| Enterprise, 512 queue pairs | 460,235 | 104,347 | 238,664 | 699 | -98 ps | bypass select of the CQ pointer RAM to the short flag, released count and room of CQ pipe stage C (`u_qctx.u_cqpipe.c_short_q`, `c_released_q` at -87 ps, `c_room_q` at -81 ps), then the owed give-back of SQ pipe stage C (-42 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says.
 
@@ -111,15 +111,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run in a clean clone pinned to two cores (`taskset -c 0,1`), with other jobs on the other cores. Processor time depends little on that load, and half of it is taken as the wall time on two idle cores.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) that a coverage run shared for its first 20 minutes, with layout jobs on the other cores. Processor time depends little on that load, and half of it is taken as the wall time on two idle cores.
 
 | Target | Entries | Processor time | Wall time, two cores | Estimate, two idle cores |
 |---|---|---|---|---|
-| lint and elaboration | 9 | 78 s | 46 s | 39 s |
-| `make test` | 180 tests | 2,066 s | 1,039 s | 1,033 s |
-| `make mutants` | 61 mutant rows and equivalence proofs | 607 s | 336 s | 304 s |
-| `make formal` | 49 proofs, 8 simulations | 2,304 s | 1,156 s | 1,152 s |
-| `.ci/run` | 307 passed, 0 failed | 5,055 s | 2,580 s | 2,528 s |
+| lint and elaboration | 9 | 64 s | 97 s | 32 s |
+| `make test` | 181 tests | 949 s | 925 s | 475 s |
+| `make mutants` | 61 mutant rows and equivalence proofs | 215 s | 126 s | 108 s |
+| `make formal` | 54 proofs, 10 simulations | 1,013 s | 518 s | 507 s |
+| `.ci/run` | 315 passed, 0 failed | 2,241 s | 1,670 s | 1,121 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
@@ -184,7 +184,7 @@ The full enterprise build at 512 queue pairs does not route with the config of t
 
 No row of the test lists is marked as known to fail. Each line below is a missed target, a part not built or a weakness, with its reason.
 
-- `make synth` misses 533 MHz on the present RTL by 10 ps (boot), 123 ps (enterprise at 64 queue pairs) and 100 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. In stage C of the SQ and CQ pipes the RAM word, the forward select and the pointer sums share one cycle. Both layouts meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
+- `make synth` misses 533 MHz on the present RTL by 71 ps (boot), 112 ps (enterprise at 64 queue pairs) and 98 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the fetch unit's deleting-ID flags, the level of the firmware event FIFO and stage C of the SQ and CQ pipes, where the RAM word, the forward select and the pointer sums share one cycle. Both layouts meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
 - The enterprise build at 512 queue pairs is not laid out. Its global routing ends with overflow at a utilization of 50% (33,163 tracks) and of 40% (6,235 tracks, most of it beside the tracker's state macros). Macro columns facing routing channels, wider halos at the tracker's macros, and hardening its units as blocks of the flow were not tried.
@@ -202,5 +202,5 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - The completion engine is proved by k-induction in both builds, with CQs of 2 to 4 entries and narrowed entry fields, and in the enterprise build with every I/O CQ a PRP-list CQ whose page answers come in any order. That a woken completion is then posted, and the progress bound of 48 cycles, are checked in simulation only. The proof model never creates or deletes a CQ, so a list CQ deleted and created again with page answers still out is not in it. CI proves groups 8 to 11 on invariants of groups 6 and 7 that only a release run proves.
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - `hn_mport` has the lowest coverage in the last full `make coverage` (88.2% of lines, 80.0% of branch arms). The uncounted lines are the nine case arms of `ar_client_owns` and `aw_client_owns` (lines 108 to 113 and 119 to 121), called only with constant clients. We take this as the way the coverage tool counts inlined functions, which is not confirmed, and no exclusion is written.
-- CI misses its half hour. The last `.ci/run` took 2,580 s on two cores with `make coverage`, 21 proofs and three long tests left to `make release`. Proof limits are wall-clock limits, so a loaded machine can stop a proof that passes on an idle one.
+- Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
 - Of the 68 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`).
