@@ -154,27 +154,27 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-Both layouts are of the present RTL and meet every pass criterion of `make pnr`. The boot build ran on two cores and the enterprise build on three, side by side on a machine of eight cores that was running other jobs on the rest.
+Both layouts are of the present RTL and meet every pass criterion of `make pnr`. The boot build ran on two cores and the enterprise build on three, side by side on a machine of eight cores that was running `make coverage` on the rest.
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Make target |
 |---|---|---|---|---|
-| Cells in the synthesis netlist | | 357,088 (90,423 registers), 185 macros | 396,477 (97,462 registers), 566 macros | `make pnr-synth-NAME` |
-| Worst setup slack of the synthesis netlist, before layout | | -10 ps | -123 ps | `make pnr-synth-NAME` |
-| Die | | 454.4 x 454.4 um | 636.1 x 636.1 um | `make pnr-layout-NAME` |
-| Clock tree latency and skew, as the clock tree step reports them | | 442 to 481 ps, 38.5 ps | 728 to 782 ps, 54.6 ps | `make pnr-layout-NAME` |
-| Hold buffers at the clock tree step and after global routing | | 1,548 and 921 | 4,377 and 2,737 | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 386.7 / 21.8 ps, BC 822.6 / 0.1 ps | WC 188.3 / 30.7 ps, BC 742.9 / 2.3 ps | `make pnr-report-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | WC 400.6 / 31.3 ps, BC 821.8 / 1.3 ps | WC 199.4 / 43.0 ps, BC 781.8 / 13.8 ps | `make pnr-report-NAME` |
-| Global routing overflow after repair | | 1,385 tracks on 1,331 edges, all with free tracks | 8,778 tracks on 7,153 edges, all with free tracks | `make pnr-layout-NAME` |
-| Router DRC violations | 0 | 28,071 after the first pass, 0 at the end | 42,876 after the first pass, 0 at the end | `make pnr-report-NAME` |
+| Cells in the synthesis netlist | | 357,920 (90,423 registers), 185 macros | 395,731 (97,462 registers), 566 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | -71 ps | -112 ps | `make pnr-synth-NAME` |
+| Die | | 478.9 x 478.9 um | 670.0 x 670.0 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 505 to 539 ps, 34.0 ps | 768 to 818 ps, 49.6 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 2,548 and 1,890 | 4,775 and 2,324 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 370.4 / 19.6 ps, BC 810.3 / 2.1 ps | WC 200.5 / 22.2 ps, BC 784.9 / 9.5 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 373.7 / 31.3 ps, BC 809.7 / 6.8 ps | WC 227.3 / 34.7 ps, BC 810.8 / 8.0 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 516 tracks on 505 edges, all with free tracks | 1,308 tracks on 1,294 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 28,066 after the first pass, 0 at the end | 39,356 after the first pass, 0 at the end | `make pnr-report-NAME` |
 | Unrouted nets | 0 | 0 | 0 | `make pnr-report-NAME` |
-| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 419.4 / 27.5 ps, BC 823.6 / 6.8 ps, no failing endpoint | WC 216.0 / 41.4 ps, BC 809.5 / 9.6 ps, no failing endpoint | `make pnr-report-NAME` |
-| Cells after routing, without fill and taps | | 386,054 and 185 macros | 494,240 and 566 macros | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 384.0 / 23.5 ps, BC 814.8 / 7.9 ps, no failing endpoint | WC 237.2 / 29.7 ps, BC 814.1 / 14.6 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 392,856 and 185 macros | 488,355 and 566 macros | `make pnr-report-NAME` |
 | GDS | written | written | written | `make pnr-layout-NAME` |
-| Layout run time, cores and peak memory | | 1,068 s on two cores (detailed routing 138 s), 5.0 GB | 1,334 s on three cores (detailed routing 211 s), 7.1 GB | `make pnr-layout-NAME` |
-| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (4 to 126 s each) | 17 modules and the top level proved (5 to 40 s each) | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 16 s | proved register by register in 21 s | `make pnr-equiv_synth-NAME` |
-| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 20 s | proved register by register in 34 s | `make pnr-equiv_layout-NAME` |
+| Layout run time, cores and peak memory | | 926 s on two cores (detailed routing 143 s), 5.2 GB | 1,046 s on three cores (detailed routing 150 s), 6.9 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 136 s each) | 17 modules and the top level proved (1 to 32 s each) | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 21 s | proved register by register in 22 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 26 s | proved register by register in 29 s | `make pnr-equiv_layout-NAME` |
 | Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
 
