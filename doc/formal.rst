@@ -1,7 +1,7 @@
 Formal verification
 ===================
 
-We prove three units in SymbiYosys: the command tracker (``hn_trk``), the CQ
+Three units are proved in SymbiYosys: the command tracker (``hn_trk``), the CQ
 pipe of the queue context store (``hn_qctx_cqpipe``) and the completion engine
 (``hn_cpl`` with ``hn_cpl_wait``). Every proof runs at 4 queues and 8 tags,
 built with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``. That is the admin pair and
@@ -19,7 +19,7 @@ is written again as a concurrent assertion in a checker module, and a random
 testbench per unit runs it together with the harness checks and the unit's own
 assertions.
 
-We split each induction proof into groups that run as separate tasks. A group
+Each induction proof is split into groups that run as separate tasks. A group
 asserts its own checks and assumes the checks of the other groups two cycles
 back (``$past(expr, 2)`` in ``HN_FV_INV``, ``HN_FV_PROVE`` and
 ``HN_FV_CPL_CHECK``). The proof flow checks a clocked assertion one step late,
@@ -499,7 +499,7 @@ Group 11 (``ent_prove_page``) takes groups 5 to 7 as given, as groups 8 to
 slot and that the pop reads from the payload RAM to the request
 (``inv_ring_counted_a``, ``inv_payload_counted_a``), and state that in the
 first cycle after ``rst_ni`` no list is blocked and no post is in the pipe
-(``inv_start_quiet_a``). We ran ``ent_prove_page`` on three faulty copies
+(``inv_start_quiet_a``). ``ent_prove_page`` was run on three faulty copies
 outside the repository, and each ended UNKNOWN: the count check counting
 every listed completion, the RTL's decrement not reading the counted bit, and
 the RTL not taking a page answer as a wake-up. The testbench also fails
@@ -584,8 +584,8 @@ in the states where they are not read (for m12 this rests on
 Checks that the proofs can fail
 -------------------------------
 
-To show that the proofs can fail, we put each fault below into a copy of the
-source outside the repository and ran the proof unchanged against it. In an
+To show that the proofs can fail, each fault below was put into a copy of the
+source outside the repository and the proof was run unchanged against it. In an
 induction task the step fails, which ends as UNKNOWN and so as a failure.
 Because each group assumes the others, the failing group need not be the one
 of the broken property. The tracker steps come from ``bmc`` before

@@ -2,7 +2,7 @@ Model check of the queue protocol
 =================================
 
 The queue protocol is checked in Murphi before the completion engine's
-hold-back and wake-up logic is written. We keep two models in ``model/``:
+hold-back and wake-up logic is written. ``model/`` holds two models:
 
 - ``hn_queue.m`` follows the messages between the host, the controller
   units and the FTL, one atomic step per message.
@@ -152,7 +152,7 @@ What the models leave out
 -------------------------
 
 The first complete message model had about 125 million states, and with a
-rumur liveness property it did not finish in 10 minutes. We cut it down as follows, and these parts are covered
+rumur liveness property it did not finish in 10 minutes. It was cut down as follows, and these parts are covered
 by tests, not by the model:
 
 - Claims take one entry. With SQs of 2 entries a batch cannot straddle the
@@ -271,14 +271,14 @@ The third case came from the message model, where a successful re-post took
 its slot ahead of a refusal still queued. The pipe model with in-order
 results does not reach it (the old drain rule passes there with 115,362
 states), so the case matters only if successes and refusals reach the
-completion engine by different paths. We keep the parked-count rule and the
-test either way.
+completion engine by different paths. The parked-count rule and the
+test are kept either way.
 
 Deliberate test bugs
 --------------------
 
-To show that each check can fail, we planted one bug at a time in a copy of
-a model and ran it. Each bug was reported.
+To show that each check can fail, one bug at a time was planted in a copy of
+a model and the model was run. Each bug was reported.
 
 .. list-table:: Planted bugs
    :header-rows: 1

@@ -148,8 +148,8 @@ Other checks:
 - SQHD lies between the slot after the command and the tail, and along one
   CQ it never moves back for one SQ. The host reuses a slot as soon as an
   SQHD has passed it, so the tail may lap a command's slot before its entry
-  is read. We therefore count slots from the creation of the SQ without
-  wrapping, and place each SQHD at the first position with its value that is
+  is read. The model therefore counts slots from the creation of the SQ without
+  wrapping, and places each SQHD at the first position with its value that is
   past both the command's slot and the last SQHD seen. Commands completed at
   dispatch are checked the same way.
 - ``be_cmd`` carries the host's 64 entry bytes, the SQ ID, NVM Set and an I/O

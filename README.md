@@ -201,6 +201,6 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - The tracker proof assumes that a controller reset clears the tables only once every `be_done` is taken. Its progress bound of 3 cycles leaves out a controller reset and the initializer pass after it, for which the specification gives no bound.
 - The completion engine is proved by k-induction in both builds, with CQs of 2 to 4 entries and narrowed entry fields, and in the enterprise build with every I/O CQ a PRP-list CQ whose page answers come in any order. That a woken completion is then posted, and the progress bound of 48 cycles, are checked in simulation only. The proof model never creates or deletes a CQ, so a list CQ deleted and created again with page answers still out is not in it. CI proves groups 8 to 11 on invariants of groups 6 and 7 that only a release run proves.
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
-- `hn_mport` has the lowest coverage in the last full `make coverage` (88.2% of lines, 80.0% of branch arms). The uncounted lines are the nine case arms of `ar_client_owns` and `aw_client_owns` (lines 108 to 113 and 119 to 121), called only with constant clients. We take this as the way the coverage tool counts inlined functions, which is not confirmed, and no exclusion is written.
+- Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
 - Of the 68 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`).
