@@ -178,7 +178,7 @@ Both layouts are of the present RTL and meet every pass criterion of `make pnr`.
 | Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
 
-The full enterprise build at 512 queue pairs does not route with the config of the other two (`make pnr-grt-enterprise`). On the RTL before the latest changes (459,915 cells, -75 ps before layout), at a utilization of 50% the die is 698.5 x 698.5 um and global routing stops with 33,163 tracks of overflow on 20,730 edges, 735 of them short of tracks. With `-allow_congestion` in `GLOBAL_ROUTE_ARGS` the congested routes give WC -25.0 / 28.4 ps and BC 559.4 / -2.6 ps after repair. On the RTL before the latest change (the order of DATA requests and COMPLETEs in the backend interface), at a utilization of 40% (`CORE_UTILIZATION=40`, 1,065 s on three cores) the die is 781.0 x 781.0 um, the worst setup / hold slack after the clock tree step is WC 173.1 / 13.1 ps and BC 749.8 / 2.3 ps with a clock tree latency of 541 to 838 ps (296 ps of skew), and global routing stops with 6,235 tracks of overflow on 4,169 edges, 561 of them short of tracks. The tightest edge lies beside the macros of the tracker's state table (`u_trk.u_state`), where 2,088 nets must cross 1,397 tracks.
+The full enterprise build at 512 queue pairs does not route with the config of the other two (`make pnr-grt-enterprise`, 1,008 s on three cores). On the present RTL (460,235 cells, -98 ps before layout) at a utilization of 45% the die is 736.3 x 736.3 um, the worst setup / hold slack after the clock tree step is WC 112.0 / 12.6 ps and BC 729.1 / 1.2 ps with a clock tree latency of 490 to 788 ps (298 ps of skew), and global routing stops with 48,948 tracks of overflow on 35,839 edges, 2,276 of them short of tracks. The tightest place, at 156% of what detailed routing can fill, lies among the macros of the tracker's state table (`u_trk.u_state_ram`). Taken on from the same clock tree with `-allow_congestion` added to `GLOBAL_ROUTE_ARGS` (1,140 s on three cores), the congested routes give WC -640.0 / 5.0 ps and BC 94.8 / -56.0 ps after repair, which are figures of detoured estimated wires, not of a layout. On earlier RTL, global routing overflowed by 33,163 tracks at 50% and by 6,235 tracks at 40% (781.0 x 781.0 um), most of it beside the same macros.
 
 ## Known issues
 
@@ -187,7 +187,7 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - `make synth` misses 533 MHz on the present RTL by 71 ps (boot), 112 ps (enterprise at 64 queue pairs) and 98 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the fetch unit's deleting-ID flags, the level of the firmware event FIFO and stage C of the SQ and CQ pipes, where the RAM word, the forward select and the pointer sums share one cycle. Both layouts meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
-- The enterprise build at 512 queue pairs is not laid out. Its global routing ends with overflow at a utilization of 50% (33,163 tracks) and of 40% (6,235 tracks, most of it beside the tracker's state macros). Macro columns facing routing channels, wider halos at the tracker's macros, and hardening its units as blocks of the flow were not tried.
+- The enterprise build at 512 queue pairs is not laid out. Its global routing ends with overflow at a utilization of 45% on the present RTL (48,948 tracks), and on earlier RTL at 50% (33,163 tracks) and 40% (6,235 tracks), most of it among the tracker's state macros. Macro columns facing routing channels, wider halos at the tracker's macros, and hardening its units as blocks of the flow were not tried.
 - Because the fakeram7 views cover their pins and M4 power straps with one obstruction, the router does not check wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. This cannot be checked without a layout of the macros.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset.
 - A host that never answers a read holds back what waits for it: the flush-all of a controller reset (any request), a shutdown message (an open SQ read), and Delete I/O CQ or SQ of a PRP-list queue (its list or page walk read), with every later command of the queue management engine.
