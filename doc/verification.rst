@@ -857,118 +857,128 @@ before the handshake, so the models have not yet updated their state for it.
 Figures
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the release RTL as it stood at
-commit ``c12f9ef``, run with ``JOBS=2`` on two cores of an eight-core machine
-shared with other jobs. The later change to ``rtl/beif/hn_beif.sv`` in commit
-``9d8c59d``, which keeps each source's DATA requests and COMPLETEs in order,
-came after every build of the run and is not in these figures, and neither is
-the ``be_done_cycle`` seed that it added to the list. All 142 runs passed and
-the three coverage checks passed, so the run ended with ``145 passed, 0
-failed``. The run took 6,761 s of wall clock and about 11,000 s of processor
-time. The two top-level builds took 524 s (enterprise) and 365 s (boot), and
-the longest runs were ``top_qlist_wrap_enterprise`` (2,383 s),
-``top_sq_sleep_enterprise`` (506 s) and ``top_list_cq_order_enterprise``
-(485 s).
+The figures below are from ``make coverage`` on the release RTL (the RTL of
+commit ``9d8c59d``, which later commits leave unchanged), run with ``JOBS=3``
+on an eight-core machine that was running two layouts and ``make
+formal-release`` beside it. All 143 runs passed and the three coverage checks
+passed, so the run ended with ``146 passed, 0 failed``. The run took 5,855 s
+of wall clock. The two top-level builds took 333 s (enterprise) and 345 s
+(boot), and the longest runs were ``top_qlist_wrap_enterprise`` (2,651 s),
+``top_list_cq_order_enterprise`` (505 s) and ``top_sq_sleep_enterprise``
+(494 s).
 
-It gave 99.1% of lines (5,306 of 5,356) and 97.4% of branch arms (2,352 of
-2,415), and every one of the 91 covergroup bins was hit. Nothing is excluded,
-because ``dv/coverage_waivers.txt`` holds no waiver.
+It gave 99.3% of lines (5,307 of 5,345) and 97.8% of branch arms
+(2,352 of 2,404), and every one of the 91 covergroup bins was hit. Eleven lines and
+eleven branch arms are waived in ``dv/coverage_waivers.txt`` and left out of
+these counts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 28
+   :widths: 16 28 28 12
 
    * - Unit
      - Lines hit
      - Branch arms hit
+     - Waived lines / arms
    * - ``arb``
      - 239 of 239 (100.0%)
      - 96 of 96 (100.0%)
+     - 0 / 0
    * - ``beif``
      - 325 of 327 (99.4%)
      - 151 of 156 (96.8%)
+     - 0 / 0
    * - ``buf``
      - 44 of 44 (100.0%)
      - 15 of 15 (100.0%)
+     - 0 / 0
    * - ``cmb``
      - 167 of 167 (100.0%)
-     - 55 of 57 (96.5%)
+     - 54 of 57 (94.7%)
+     - 0 / 0
    * - ``common``
      - 60 of 60 (100.0%)
      - 42 of 42 (100.0%)
+     - 0 / 0
    * - ``cpl``
      - 345 of 347 (99.4%)
      - 174 of 177 (98.3%)
+     - 0 / 0
    * - ``dma``
      - 439 of 439 (100.0%)
      - 173 of 174 (99.4%)
+     - 0 / 0
    * - ``fetch``
-     - 515 of 517 (99.6%)
-     - 217 of 219 (99.1%)
+     - 515 of 515 (100.0%)
+     - 217 of 217 (100.0%)
+     - 2 / 2
    * - ``intr``
      - 203 of 204 (99.5%)
      - 91 of 92 (98.9%)
+     - 0 / 0
    * - ``mport``
-     - 67 of 76 (88.2%)
-     - 36 of 45 (80.0%)
+     - 67 of 67 (100.0%)
+     - 36 of 36 (100.0%)
+     - 9 / 9
    * - ``prp``
      - 800 of 803 (99.6%)
      - 358 of 363 (98.6%)
+     - 0 / 0
    * - ``qctx``
-     - 724 of 735 (98.5%)
-     - 261 of 272 (96.0%)
+     - 725 of 735 (98.6%)
+     - 262 of 272 (96.3%)
+     - 0 / 0
    * - ``qm``
      - 539 of 554 (97.3%)
      - 261 of 271 (96.3%)
+     - 0 / 0
    * - ``regs``
      - 203 of 204 (99.5%)
      - 129 of 130 (99.2%)
+     - 0 / 0
    * - ``rst``
      - 179 of 182 (98.4%)
      - 118 of 127 (92.9%)
+     - 0 / 0
    * - ``top``
      - 4 of 4 (100.0%)
      - 4 of 4 (100.0%)
+     - 0 / 0
    * - ``trk``
      - 453 of 454 (99.8%)
      - 171 of 175 (97.7%)
+     - 0 / 0
    * - overall
-     - 5,306 of 5,356 (99.1%)
-     - 2,352 of 2,415 (97.4%)
+     - 5,307 of 5,345 (99.3%)
+     - 2,352 of 2,404 (97.8%)
+     - 11 / 11
 
-``mport`` is lowest only because of the nine case arms at lines 108 to 113 and
-119 to 121 of ``hn_mport.sv``, in ``ar_client_owns`` and ``aw_client_owns``,
-which every R and B beat passes through. Each arm ends in ``return``, and
-Verilator places the arm's count after the jump that the ``return`` becomes,
-so the count is never reached. The two ``if`` arms at lines 79 and 80 of
-``hn_fetch_room.sv`` end in ``return`` and are never counted for the same
-reason. We saw this in a separate Verilator build with the options of
-``dv/vlt_run.sh``. A function whose case arms end in ``return`` had none of
-its arms counted, whether its argument was a constant loop index or a signal,
-and the same function with each arm assigning a result had every arm counted
-with both kinds of argument. The constant arguments are therefore not the
-cause. No exclusion is written for these lines. Arms that assign the result
-instead of returning it would be counted.
+The waived lines are the nine case arms at lines 108 to 113 and 119 to 121
+of ``hn_mport.sv``, in ``ar_client_owns`` and ``aw_client_owns``, which
+every R and B beat passes through, and the two ``if`` arms at lines 79 and 80
+of ``hn_fetch_room.sv``. Each arm ends in ``return``, and Verilator 5.052
+places the arm's count after the jump that the ``return`` becomes, so the
+count is never reached. A separate Verilator build with the options of
+``dv/vlt_run.sh`` showed it: a function whose case arms end in ``return``
+had none of its arms counted, whether its argument was a constant loop index
+or a signal, and the same function with each arm assigning a result had
+every arm counted with both kinds of argument.
 
-The line and branch holes of the run are in these files (line numbers of the
-measured RTL, which are also those of the present RTL because
-``hn_beif.sv`` has none), and the full list is written to ``holes.txt`` in
-the build folder:
+The line and branch holes of the run are in these files, and the full list
+is written to ``holes.txt`` in the build folder:
 
 - ``rtl/beif/hn_beif_apb.sv`` 378, 383, 452, 464, 465
-- ``rtl/cmb/hn_cmb.sv`` 268, 376
+- ``rtl/cmb/hn_cmb.sv`` 268, 376, 395
 - ``rtl/cpl/hn_cpl.sv`` 593, 774
 - ``rtl/cpl/hn_cpl_wait.sv`` 258
 - ``rtl/dma/hn_dma.sv`` 140
-- ``rtl/fetch/hn_fetch_room.sv`` 79, 80
 - ``rtl/intr/hn_intr.sv`` 545
-- ``rtl/mport/hn_mport.sv`` 108 to 113, 119 to 121
 - ``rtl/prp/hn_prp_fill.sv`` 152, 224
 - ``rtl/prp/hn_prp_sgl.sv`` 272, 315, 533
 - ``rtl/qctx/hn_qctx_cqpipe.sv`` 333 to 335, 390, 452, 453
 - ``rtl/qctx/hn_qctx_pagewalk.sv`` 241
 - ``rtl/qctx/hn_qctx_pick.sv`` 43 to 45
-- ``rtl/qctx/hn_qctx_sqpipe.sv`` 242, 570, 656, 657
+- ``rtl/qctx/hn_qctx_sqpipe.sv`` 570, 656, 657
 - ``rtl/qctx/hn_qctx_walk_step.sv`` 58
 - ``rtl/qm/hn_qm.sv`` 441, 448, 449, 487, 488, 506, 507, 517, 518, 546, 547, 580
 - ``rtl/qm/hn_qm_check.sv`` 271, 272
@@ -986,63 +996,62 @@ Covergroup bins of the same run:
    * - Coverpoint or cross
      - Bins and their counts
    * - ``cg_cmd.cp_dir``
-     - from_host 9,048, to_host 10,782
+     - from_host 9,053, to_host 10,946
    * - ``cg_cmd.cp_offset``
-     - offset 7,616, page 12,214
+     - offset 7,691, page 12,308
    * - ``cg_cmd.cp_shape``
-     - chained_list 845, list 3,070, prp1 11,881, prp2 3,961, sgl 73
+     - chained_list 866, list 3,143, prp1 11,870, prp2 4,054, sgl 66
    * - ``cg_cmd.x_dir_shape``
-     - from_host_x_chained_list 431, from_host_x_list 1,563, from_host_x_prp1 5,020, from_host_x_prp2 1,995, from_host_x_sgl 39, to_host_x_chained_list 414, to_host_x_list 1,507, to_host_x_prp1 6,861, to_host_x_prp2 1,966, to_host_x_sgl 34
+     - from_host_x_chained_list 435, from_host_x_list 1,594, from_host_x_prp1 4,989, from_host_x_prp2 2,004, from_host_x_sgl 31, to_host_x_chained_list 431, to_host_x_list 1,549, to_host_x_prp1 6,881, to_host_x_prp2 2,050, to_host_x_sgl 35
    * - ``cg_cq_entry.cp_bytes``
-     - bytes16 134,070, bytes32 281,553
+     - bytes16 169,214, bytes32 281,682
    * - ``cg_cq_entry.cp_full``
-     - full 3,917, room 411,706
+     - full 3,917, room 446,979
    * - ``cg_cq_entry.cp_phase``
-     - one 226,309, zero 189,314
+     - one 244,318, zero 206,578
    * - ``cg_cq_entry.cp_queue``
-     - admin 2,601, io 413,022
+     - admin 2,907, io 447,989
    * - ``cg_cq_entry.cp_status``
-     - abort_requested 40, abort_sq_deleted 365, data_xfer_error 123, invalid_field 35, other_error 630, success 414,430
+     - abort_requested 40, abort_sq_deleted 385, data_xfer_error 123, invalid_field 35, other_error 655, success 449,658
    * - ``cg_cq_entry.x_full_queue``
-     - full_x_admin 34, full_x_io 3,883, room_x_admin 2,567, room_x_io 409,139
+     - full_x_admin 34, full_x_io 3,883, room_x_admin 2,873, room_x_io 444,106
    * - ``cg_cq_entry.x_phase_bytes``
-     - one_x_bytes16 76,411, one_x_bytes32 149,898, zero_x_bytes16 57,659, zero_x_bytes32 131,655
+     - one_x_bytes16 94,279, one_x_bytes32 150,039, zero_x_bytes16 74,935, zero_x_bytes32 131,643
    * - ``cg_ctl.cp_kind``
-     - abort 40, flush_all 218, flush_sq 97, shutdown 5, shutdown_abrupt 4
+     - abort 40, flush_all 219, flush_sq 97, shutdown 5, shutdown_abrupt 4
    * - ``cg_done.cp_status``
-     - aborted 1,742, ok 85,032, xfer_err 1,042
+     - aborted 1,731, ok 86,598, xfer_err 1,053
    * - ``cg_fetch.cp_at_end``
-     - inside_queue 187,169, queue_end 898
+     - inside_queue 201,632, queue_end 1,044
    * - ``cg_fetch.cp_count``
-     - eight 7,413, one 81,275, some 99,379
+     - eight 7,496, one 85,626, some 109,554
    * - ``cg_fetch.cp_queue``
-     - admin 2,567, io 185,500
+     - admin 2,874, io 199,802
    * - ``cg_fetch.cp_wrap``
-     - after_wrap 852, first_lap 187,215
+     - after_wrap 999, first_lap 201,677
    * - ``cg_fetch.x_count_end``
-     - eight_x_inside_queue 7,367, eight_x_queue_end 46, one_x_inside_queue 80,713, one_x_queue_end 562, some_x_inside_queue 99,089, some_x_queue_end 290
+     - eight_x_inside_queue 7,449, eight_x_queue_end 47, one_x_inside_queue 85,002, one_x_queue_end 624, some_x_inside_queue 109,181, some_x_queue_end 373
    * - ``cg_list.cp_chain``
-     - chain_entry 7,482, entries 33,290
+     - chain_entry 7,657, entries 33,842
    * - ``cg_list.cp_client``
-     - data_list 36,512, queue_create 123, queue_walk 4,137
+     - data_list 37,234, queue_create 123, queue_walk 4,142
    * - ``cg_list.x_client_chain``
-     - data_list_x_chain_entry 7,447, data_list_x_entries 29,065, queue_create_x_chain_entry 7, queue_create_x_entries 116, queue_walk_x_chain_entry 28, queue_walk_x_entries 4,109
+     - data_list_x_chain_entry 7,622, data_list_x_entries 29,612, queue_create_x_chain_entry 7, queue_create_x_entries 116, queue_walk_x_chain_entry 28, queue_walk_x_entries 4,114
    * - ``cg_msix.cp_held``
-     - held 124,770, taken_at_once 290,024
+     - held 135,512, taken_at_once 314,530
    * - ``cg_pba.cp_set``
      - clear 10, set 12
    * - ``cg_read.cp_error``
-     - okay 2,442,186, slverr 96
+     - okay 2,540,656, slverr 96
    * - ``cg_read.cp_interleaved``
-     - in_burst 2,142,034, interleaved 300,248
+     - in_burst 2,230,441, interleaved 310,311
    * - ``cg_read.x_error_interleaved``
-     - okay_x_in_burst 2,141,968, okay_x_interleaved 300,218, slverr_x_in_burst 66, slverr_x_interleaved 30
+     - okay_x_in_burst 2,230,376, okay_x_interleaved 310,280, slverr_x_in_burst 65, slverr_x_interleaved 31
    * - ``cg_sgl.cp_segments``
-     - data_block 2, one 11, three_or_more 16, two 44
+     - data_block 2, one 11, three_or_more 16, two 37
 
 The report also lists the design's own cover properties, which are not a
-check. Two were never hit in this run: ``hn_dma.ring_full_c`` and
-``hn_trk.data_gate_cover_c``.
+check. Two were never hit in this run: ``hn_dma.ring_full_c`` and ``hn_trk.data_gate_cover_c``.
 
 
 Verilator notes

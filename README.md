@@ -90,7 +90,7 @@ The targets are the requirements' figures.
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.3%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 99.0% of lines (5,280 of 5,331), 97.3% of branch arms (2,343 of 2,407), 87 of 91 covergroup bins hit and 4 waived, 132 runs passed, in 2,527 s on five cores in the last CI run that held it, on the RTL before the latest changes (not run again, see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds | 90% each | 99.3% of lines (5,307 of 5,345), 97.8% of branch arms (2,352 of 2,404), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 91 of 91 covergroup bins hit, 143 runs passed, in 5,855 s with three jobs (see `doc/verification.rst`) | `make coverage` |
 | CI wall time on two cores | half an hour | 1,670 s on two cores (`taskset -c 0,1`) shared with another job, 315 passed and 0 failed, 2,241 s of processor time (see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -71 ps, enterprise at 64 queue pairs -112 ps, enterprise at 512 queue pairs -98 ps (missed) | `make synth` |
 | Layout of the boot build and the enterprise build at 64 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by both (see the layout results) | `make pnr` |
@@ -129,7 +129,7 @@ What CI does not run is in `make release`, which every commit to be released pas
 - The 14 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`), whose properties the PRP-list harness proves in CI on the same pipe.
 - The three tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (about 120 s), `top_perf_rand_read_full_enterprise` (132 s, which CI runs on 3,000 commands against the same limit) and `top_perf_seq_write_enterprise_macro` (35 s).
 
-On the present RTL `make formal-release` passed every proof and simulation (78 passed, 0 failed, on five cores) and `make test-release` its three tests (3 passed, 0 failed, with 129.0 cycles per command over 20,000 random reads). `make coverage` was not run on the present RTL. It last ran on the RTL before the latest changes.
+On the present RTL `make formal-release` passed every proof and simulation (88 passed, 0 failed: 78 proofs and 10 simulations, in 1,880 s with two jobs), `make test-release` its three tests (3 passed, 0 failed, with 129.0 cycles per command over 20,000 random reads) and `make coverage` its runs and checks (146 passed, 0 failed).
 
 ## Layout
 
