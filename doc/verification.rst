@@ -1330,7 +1330,7 @@ run alone).
 Seed sweep
 ----------
 
-We ran every top-level test that draws its commands at random, in both
+Every top-level test that draws its commands at random ran in both
 builds, on ten seeds that no row of ``dv/tests.list`` uses (101 to 110), in
 the simulator with the environment of ``make test``, two runs at a time. These
 are the tests that use the shared traffic generator (``admin_checks``,
@@ -1400,7 +1400,8 @@ A second sweep ran 13 tests that draw their commands or timing at random
 ``cq_db_race``, ``delete_sq_load``, ``shutdown_abrupt``, ``en_clear``,
 ``abort_states``, ``mport_stress``, ``sgl``, ``prp_shapes`` and
 ``be_done_cycle``) in both builds on seeds 1001 to 1015, 390 runs on three
-cores. 389 passed.
+cores. 389 passed. On the fixed RTL (commit ``9d8c59d``) the same 390 runs
+all passed, in 760 s with five jobs.
 
 - ``top_be_done_cycle_enterprise_s1014``: the FTL sent two DATA requests of a
   write and its COMPLETE in three consecutive cycles. The second DATA request
@@ -1413,7 +1414,7 @@ cores. 389 passed.
   COMPLETE while a DATA request of the same source is on offer to the
   tracker, and the other way round, and asserts that order
   (``source_order_a``, which fails on this seed without the fix). The row
-  passes with status ``-``. The sweep was not run again on the fixed RTL.
+  passes with status ``-``.
 
 Known limits
 ------------

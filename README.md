@@ -20,6 +20,10 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
                                    be_cmd  be_rsp  be_done  be_ctl  fw_apb
 ```
 
+## Release
+
+This is release 1.0. It has every feature below in both builds. On its RTL, tests and scripts `.ci/run` passed (315 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage` and `make synth`, and every step of `make pnr` for the boot build and the enterprise build at 64 queue pairs: both layouts meet the pass criteria with a GDS, and their routed netlists are proved equal to the RTL. No data corruption or hang of the controller is known. The enterprise build at 512 queue pairs is not laid out, and `make synth` misses 533 MHz before layout (see the known issues).
+
 ## Features
 
 | Feature | Boot build | Enterprise build |
@@ -111,7 +115,7 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) that a coverage run shared for its first 20 minutes, with layout jobs on the other cores. Processor time depends little on that load, and half of it is taken as the wall time on two idle cores.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) that a coverage run shared for its first 20 minutes, with layout jobs on the other cores. Processor time depends little on that load, and half of it is taken as the wall time on two idle cores. The last run, on the RTL, tests and scripts of the release, passed 315 of 315 in 2,364 s on two cores that a seed sweep of five jobs shared during `make formal` (1,488 s of it).
 
 | Target | Entries | Processor time | Wall time, two cores | Estimate, two idle cores |
 |---|---|---|---|---|
