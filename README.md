@@ -64,7 +64,7 @@ A test list row is `name file-list top seed status [plusargs]`. A row of `formal
 
 Every RAM sits behind `hn_ram_1p` (one port) or `hn_ram_1r1w` (one read and one write port). Both return read data in the cycle after the read and hold it until the next read, write in lanes, and return the old word on a read in the cycle of its write. By default every array is built in flops. With the define `HN_RAM_MACROS` (`rtl/common/hn_ram_macros.f`), an array of over 4,096 bits is built from ASAP7 memory macros where they take less area than flops. Synthesis, layout and the `_macro` test rows use the macros, and `make lint` and `make elab` check both configurations.
 
-Each wrapper picks its macros from its own parameters (`hn_ram_pkg::ram_plan`), and no instance names a macro. It takes the arrangement of least area, counting each macro with its 2 um halo and each flop bit at 0.55 um2. One-port wrappers use the fakeram7 macros, and two-port wrappers use fakeregfile_64x64 and fakeregfile_32x46, stacked for depth. An array deeper than 512 words is never built whole in flops (`FlopMaxWords`), because its write enables and read mux take about four cells a bit. fakeregfile_128x64 is not used, because most of its M4 signal pins lie closer to its own M4 power straps than M4 spacing allows (0.072 um), and the router leaves violations there.
+Each wrapper picks its macros from its own parameters (`hn_ram_pkg::ram_plan`), and no instance names a macro. It takes the arrangement of least area, counting each macro with its 2 um halo and each flop bit at 0.55 um2. One-port wrappers use the fakeram7 macros, and two-port wrappers use fakeregfile_64x64 and fakeregfile_32x46, stacked for depth. An array deeper than 512 words is never built whole in flops (`FlopMaxWords`), because its write enables and read mux take about four cells a bit. fakeregfile_128x64 is not used, because most of its M4 signal pins lie closer to its own M4 power straps than M4 spacing allows (0.072 um), and the router leaves violations there. Two fakeregfile_64x64 stacked in its place take 468.2 um2 against its 280.9 um2 (791.0 against 464.7 um2 with halos), 67% more macro area for every 128 words of 64 bits (areas from the platform's LEF views).
 
 - Each write lane has macro columns of its own, because the fakeram7 macros have no write mask. The bit mask of the register files is tied high, because synthesis builds no buffer trees to macro pins.
 - A two-port array writes its macros one cycle late from a pending-write register and forwards it to a read of the same address, because a register file word read at the edge that writes it is undefined. Every array holds the word read in a register, because a macro output after a cycle without a read is undefined.
