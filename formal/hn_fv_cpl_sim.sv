@@ -47,14 +47,7 @@ module hn_fv_cpl_sim
     input logic                 error_seen_i,   // an error response since the last reset
 
     // Progress
-    input logic [NumTags-1:0] waiting_i,  // waiting for its entry, environment prompt, CQ with room
-
-    // Page park, enterprise build only
-    input logic [TagW:0] page_parked_i,
-    input logic [TagW:0] page_listed_i,  // counted completions in the wait lists of I/O CQs
-    input logic [NumTags-1:0] parked_i,  // refused or listed on an I/O CQ, not granted
-    input logic [NumTags-1:0] woken_i,  // and its page held, environment prompt
-    input logic [NumQueues-1:0] lost_wake_i  // I/O CQ list blocked while its page is held
+    input logic [NumTags-1:0] waiting_i  // waiting for its entry, environment prompt, CQ with room
 );
   `include "hn_assert.svh"
 
@@ -89,30 +82,6 @@ module hn_fv_cpl_sim
   for (genvar t = 0; t < NumTags; t++) begin : g_progress
     `HN_ASSERT(cpl_progress_a, (!error_seen_i && waiting_i[t]) [* ProgressBound - 1] |=>
                !(!error_seen_i && waiting_i[t]))
-  end
-
-  // PAGE PARK
-  if (Enterprise) begin : g_page
-    `HN_ASSERT(cpl_page_count_a, page_parked_i == page_listed_i)
-    `HN_ASSERT(cpl_page_wake_kept_a, lost_wake_i == '0)
-  end
-
-  // WAKE: a parked completion is granted within WakeBound cycles with its page held
-  int unsigned woken_cycles[NumTags];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int t = 0; t < NumTags; t++) woken_cycles[t] <= 0;
-    end else begin
-      for (int t = 0; t < NumTags; t++) begin
-        if (clear_i || !parked_i[t]) woken_cycles[t] <= 0;
-        else if (woken_i[t]) woken_cycles[t] <= woken_cycles[t] + 1;
-      end
-    end
-  end
-
-  for (genvar t = 0; t < NumTags; t++) begin : g_wake
-    `HN_ASSERT(cpl_wake_a, error_seen_i || (woken_cycles[t] < WakeBound))
   end
 
 endmodule

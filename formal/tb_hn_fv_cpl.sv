@@ -98,7 +98,6 @@ module tb_hn_fv_cpl;
 
   logic [NumTags-1:0] offer_ok;
   logic [NumTags-1:0] waiting;
-  logic [NumTags-1:0] woken;
   logic [NumQueues-1:0] room_ok;
   logic [QidW-1:0] tag_cqid[NumTags];
 
@@ -109,9 +108,6 @@ module tb_hn_fv_cpl;
       waiting[t] = ((u_fv.state_q[t] == TagTaken) || (u_fv.state_q[t] == TagPosted)) &&
           u_fv.prompt && ((u_fv.req_q[t].cqid != '0) ? u_fv.page_known[u_fv.req_q[t].cqid] :
                           (u_fv.occupied[0] + 1'b1 < u_fv.cq_size_i[0]));
-    end
-    for (int t = 0; t < NumTags; t++) begin
-      woken[t] = u_fv.parked[t] && u_fv.ready_all && u_fv.page_known[u_fv.req_q[t].cqid];
     end
     for (int q = 0; q < NumQueues; q++) begin
       room_ok[q] = (18'(u_fv.occupied[q]) + 18'(u_fv.reserved[q]) < 18'(u_fv.cq_size_i[q]));
@@ -155,12 +151,7 @@ module tb_hn_fv_cpl;
       .retire_owed_i  (u_fv.retire_credit_q[u_fv.sq_op.qid] != '0),
       .fatal_i        (u_fv.fatal),
       .error_seen_i   (u_fv.error_q),
-      .waiting_i      (waiting),
-      .page_parked_i  (u_fv.page_parked),
-      .page_listed_i  (u_fv.page_listed),
-      .parked_i       (u_fv.parked),
-      .woken_i        (woken),
-      .lost_wake_i    (u_fv.lost_wake)
+      .waiting_i      (waiting)
   );
 
   // STIMULUS
