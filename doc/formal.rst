@@ -502,8 +502,8 @@ first cycle after ``rst_ni`` no list is blocked and no post is in the pipe
 (``inv_start_quiet_a``). ``ent_prove_page`` was run on three faulty copies
 outside the repository, and each ended UNKNOWN: the count check counting
 every listed completion, the RTL's decrement not reading the counted bit, and
-the RTL not taking a page answer as a wake-up. The testbench also fails
-``cpl_page_wake_kept_a`` on the last of these.
+the RTL not taking a page answer as a wake-up. The enterprise testbench
+also fails ``page_wake_kept_a`` on the last of these, on both seeds.
 
 The cover task (``HN_FV_PAGE_DEEP``) completes on CQ 1 only, with posting on
 from the second cycle, doorbells and page answers on CQ 1 only, and no
