@@ -323,6 +323,9 @@ FTL channels
    * - ``nvmset``
      - ``NvmSetW``
      - NVM Set of that SQ from Create I/O SQ, 0 for none and in the boot build
+   * - ``fmt``
+     - 12
+     - ``hn_ns_fmt_t``, the namespace format the block applies to the command's DATA requests (see End-to-end data protection), 0 for a command that resolves to no format and in the boot build
 
 ``hn_be_rsp_t`` (the ``kind`` field selects the fields that count, and the
 others are ignored):
@@ -408,7 +411,10 @@ order):
      - copied from the DATA request
    * - ``status``
      - 2
-     - ``DoneOk`` 0: data moved. ``DoneXferErr`` 1: AXI error or pointer error, the command will complete with the error status. ``DoneAborted`` 2: stale generation, controller reset or the handshake after ``rst_ni``, and any data moved must not be used. ``DoneReject`` 3: protocol violation with the current generation.
+     - ``DoneOk`` 0: data moved. ``DoneXferErr`` 1: AXI error, pointer error or failed protection information check, the command will complete with the error status. ``DoneAborted`` 2: stale generation, controller reset or the handshake after ``rst_ni``, and any data moved must not be used. ``DoneReject`` 3: protocol violation with the current generation.
+   * - ``nvme_status``
+     - 15
+     - ``hn_status_t`` of a ``DoneXferErr``: the status of the error that ended this request, or for a request refused without a host access because of an earlier error of the tag, the recorded status. Zero with the other outcomes and always zero in the boot build.
 
 ``hn_be_ctl_t``:
 
@@ -636,6 +642,10 @@ APB rules:
      - ``ApbEvtPop``
      - WO
      - any write removes the head event (ignored when empty). Bit 31 of the write also clears the overflow flag.
+   * - 400h to 47Ch
+     - ``ApbNsFmt``
+     - RW
+     - namespace format of NSID *n* at 400h + 4 (*n* - 1), enterprise build only (see Namespace formats). Reset 0. A value that breaks the rules of that section is ignored with ``pslverr`` 1. In the boot build the range is not in the map.
    * - 300h
      - ``ApbRstStatus``
      - RO
@@ -645,8 +655,8 @@ APB rules:
      - WO
      - any write acknowledges the waiting reset event. Ignored when none waits.
 
-Settings in ``ApbArb``, ``ApbCoalesce``, ``ApbTimerPrescale``, ``ApbNvmSets``
-and ``ApbVecCd`` are kept across controller resets and return to their reset
+Settings in ``ApbArb``, ``ApbCoalesce``, ``ApbTimerPrescale``, ``ApbNvmSets``,
+``ApbVecCd`` and ``ApbNsFmt`` are kept across controller resets and return to their reset
 values only with ``rst_ni``. Firmware writes them when it runs Set Features
 01h, 08h and 09h and when it defines NVM Sets.
 
@@ -665,7 +675,7 @@ values only with ``rst_ni``. Firmware writes them when it runs Set Features
      - [15:0] tag, [19:16] generation in the request, [20] 1 for COMPLETE, 0 for DATA, [22] from firmware
    * - ``EvtProtocol``
      - 03h
-     - as ``EvtStaleGen``, and [27:24] cause: 1 tag not in flight, 2 DATA after COMPLETE, 3 second COMPLETE, 4 bad range (zero length, not a multiple of 4, beyond ``total``, beyond the buffer), 5 ``total`` above 256 KiB or different from an earlier DATA, 6 DATA on a command without data, 7 ``kind`` 3 on ``be_rsp``. With cause 7, [15:0] and [19:16] hold the ``tag`` and ``gen`` fields as received, and [20] and [22] are 0.
+     - as ``EvtStaleGen``, and [27:24] cause: 1 tag not in flight, 2 DATA after COMPLETE, 3 second COMPLETE, 4 bad range (zero length, not a multiple of 4, not whole blocks of a command with metadata, beyond ``total``, beyond the buffer), 5 ``total`` above 256 KiB (in host bytes for a command with metadata) or different from an earlier DATA, 6 DATA on a command without data, 7 ``kind`` 3 on ``be_rsp``. With cause 7, [15:0] and [19:16] hold the ``tag`` and ``gen`` fields as received, and [20] and [22] are 0.
    * - ``EvtFatalAxi``
      - 04h
      - [1:0] source: 0 SQ fetch, 1 CQ entry write, 2 queue page walk. [9:8] AXI response of the error: 10b SLVERR, 11b DECERR. Other bits are 0.
@@ -1376,6 +1386,12 @@ and is never seen by the FTL, the admin engine or firmware.
    * - 4
      - boot build, I/O command with PSDT 01b or 10b
      - Invalid Field in Command (0h/02h)
+   * - 5
+     - enterprise build, Read, Write, Compare, Write Zeroes (08h) or Verify (0Ch) on an I/O SQ whose NSID has a valid format of PI type 1, with PRCHK bit 0 (CDW12 bit 26, reference tag) set and ILBRT (CDW14) unequal to SLBA bits 31:0 (CDW10)
+     - Invalid Protection Information (1h/81h)
+   * - 6
+     - enterprise build, Read, Write or Compare whose resolved format moves metadata through MPTR (separate metadata, transferred), with MPTR bits 1:0 not zero or PSDT 10b
+     - Invalid Field in Command (0h/02h)
 
 A command that passes goes to ``be_cmd`` (every I/O command, whatever its
 opcode), to the admin engine (the opcodes listed under admin commands) or to
@@ -1436,7 +1452,7 @@ SGL rules
 SGLs exist in the enterprise build for I/O commands with PSDT 01b or 10b.
 SGL1 is the 16-byte descriptor in ``dptr1`` and ``dptr2``. Byte 15 of a
 descriptor holds the type in bits 7:4 and the subtype in bits 3:0.
-Metadata pointers are not used.
+MPTR is used only as End-to-end data protection describes.
 
 .. list-table::
    :header-rows: 1
@@ -1478,6 +1494,224 @@ its own. Two DATA requests, or a DATA request and ``be_buf``, that write
 different dwords of one line both take effect, because every write carries
 dword enables. When they touch the same bytes the order is free, and the FTL
 must not issue such requests where the result matters.
+
+End-to-end data protection
+--------------------------
+
+The enterprise build inserts and checks protection information (PI) as the
+NVM Command Set Specification describes in its section on end-to-end data
+protection. We offer the 16b Guard PI format only, with no storage tag, and
+PI types 1 to 3. Firmware owns Format NVM, Namespace Management and
+Identify, so it keeps a table of namespace formats in the block, and the
+hardware applies that table to Read, Write and Compare. The boot build has
+none of this: ``fmt`` on ``be_cmd`` and ``nvme_status`` on ``be_done`` are
+zero there and every DATA request moves plain bytes.
+
+Below, *D* is the LBA data size, *M* the metadata size in bytes, a block is
+one logical block of the command, and the block index *k* of a data byte
+offset *x* is *x* / *D*, counted from the command's first block.
+
+Namespace formats
+~~~~~~~~~~~~~~~~~
+
+``ApbNsFmt`` holds one word per NSID from 1 to 32. The table is exported
+inside the block as ``hn_ns_fmt_t``.
+
+.. list-table:: ``ApbNsFmt`` word
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - VALID
+     - the entry describes the namespace
+   * - 2:1
+     - LBADS
+     - LBA data size *D*: 0 512 bytes, 1 1 KiB, 2 2 KiB, 3 4 KiB
+   * - 8:4
+     - MS
+     - metadata size *M* in units of 8 bytes, 0 to 16 (0 to 128 bytes)
+   * - 13:12
+     - PIT
+     - PI type, 0 for none
+   * - 16
+     - PIF
+     - 1 when PI is the first 8 bytes of the metadata, 0 when it is the last 8
+   * - 17
+     - EXT
+     - 1 when the metadata is interleaved with the data (extended LBA), 0 when it is held in a separate buffer named by MPTR
+   * - others
+     - reserved
+     - read 0
+
+A write whose result would have MS above 16, or PIT not 0 with MS 0, is
+ignored with ``pslverr`` 1. Byte strobes apply as for other settings, and
+the rule is checked on the word that the strobed bytes would produce.
+
+A command resolves its format when it leaves the reorder buffer. A Read
+(02h), Write (01h) or Compare (05h) from an I/O SQ whose NSID (CDW1) is 1 to
+32 with VALID set resolves to that entry. Every other command, admin
+commands and Dataset Management included, and an NSID outside 1 to 32 or on
+an entry without VALID, resolves to format 0, which moves plain bytes. The
+resolved format goes to the FTL in ``be_cmd.fmt``, and the FTL lays out the
+buffer by it. With the format the command keeps PRACT (CDW12 bit 29), PRCHK
+(CDW12 bits 28:26: guard, application tag, reference tag), ILBRT (CDW14),
+LBAT (CDW15 bits 15:0), LBATM (CDW15 bits 31:16) and MPTR (CDW5:CDW4). On a
+format of PI type 0 PRACT and PRCHK are taken as 0, because the
+specification ignores them there.
+
+We say a command *has metadata* when its resolved format has VALID set and
+MS not 0, and that its metadata is *transferred* unless PRACT is set with
+*M* = 8, in which case the host holds no PI and the block strips or inserts
+it.
+
+DATA requests with metadata
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a command with metadata, ``total``, ``offset`` and ``length`` of a DATA
+request count logical block data bytes and must be multiples of *D*. The
+bytes a request covers in the host's view are
+
+- *H*\ (*x*) = (*x* / *D*) (*D* + *M*) for an extended format with metadata
+  transferred, and
+- *H*\ (*x*) = *x* otherwise.
+
+*H*\ (``total``) must not exceed 256 KiB, because the maximum transfer
+counts host bytes with interleaved metadata, as MDTS does. The request
+occupies *B* = (``length`` / *D*) (*D* + *M*) buffer bytes from
+``buf_addr``, and ``buf_addr`` + *B* must not exceed 65,536. A request that
+breaks one of these rules is a protocol violation (``EvtProtocol`` cause 4
+for a length, offset, total or buffer range that is not whole blocks or
+runs past the buffer, cause 5 for a host total above 256 KiB). Requests of
+commands without metadata follow the plain rules unchanged.
+
+Buffer layout
+~~~~~~~~~~~~~
+
+A request of *n* = ``length`` / *D* blocks starts at ``buf_addr`` with its
+first block, in one of two layouts chosen by EXT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Format
+     - Block *j* of the request (0 to *n* - 1)
+   * - extended
+     - data at ``buf_addr`` + *j* (*D* + *M*), its metadata right after it. The PI slot is kept even when the host transfers no PI.
+   * - separate
+     - data at ``buf_addr`` + *j D*, metadata at ``buf_addr`` + *n D* + *j M* (a data region, then a metadata region)
+
+PI is metadata bytes 0 to 7 when PIF is 1 and bytes *M* - 8 to *M* - 1 when
+PIF is 0.
+
+Host layout
+~~~~~~~~~~~
+
+The PRP and SGL rules apply to host bytes. ``total``, ``offset`` and
+``length`` are converted with *H* before any of them, so the first-page
+bytes, the choice between a PRP2 page and a PRP2 list, the list entries
+read and the SGL walk all see host bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Format and PRACT
+     - Host bytes of the request
+   * - extended, metadata transferred
+     - one run of *H*\ (``length``) bytes from host offset *H*\ (``offset``), block *j* at *H*\ (``offset``) + *j* (*D* + *M*), to or from the buffer bytes in order
+   * - extended, PRACT with *M* = 8
+     - data bytes ``offset`` to ``offset`` + ``length`` - 1 through the PRPs or SGL. Block *j*'s data goes to or from its buffer slot, and the PI slots are not moved.
+   * - separate
+     - data bytes ``offset`` to ``offset`` + ``length`` - 1 through the PRPs or SGL, to or from the data region. When metadata is transferred, (``length`` / *D*) *M* bytes from MPTR + (``offset`` / *D*) *M*, one contiguous run to or from the metadata region, in AXI bursts that never cross 4 KiB.
+
+An AXI error on the metadata run ends the request with ``DoneXferErr`` and
+Data Transfer Error, like an error on data. The order of data and metadata
+bursts of a request is free. MPTR is used as a plain address with PSDT 00b
+and 01b. A metadata SGL (PSDT 10b with metadata transferred) is refused at
+dispatch.
+
+Protection information
+~~~~~~~~~~~~~~~~~~~~~~
+
+The 8-byte PI tuple is big-endian: guard in bytes 0 and 1 (byte 0 holds
+bits 15:8), application tag in bytes 2 and 3, reference tag in bytes 4 to
+7. The guard is a CRC-16 with polynomial 8BB7h, initial value 0, no
+reflection and no final XOR, taken over bytes in rising address order with
+the most significant bit of each byte first. The CRC of the ASCII string
+"123456789" is D0DBh. It covers the block's *D* data bytes and, when PIF is
+0 and *M* is above 8, the *M* - 8 metadata bytes ahead of the PI.
+
+A request gets a PI pass when its command's PI type is not 0 and PRCHK is
+not 0, or PRACT is set on a host-to-controller command. Other requests
+bypass it. The pass of a host-to-controller request (Write, Compare) runs on
+the buffer after all of its bytes have landed with no error, before its
+``be_done``. The pass of a controller-to-host request (Read) runs on the
+buffer before any byte moves to the host, and a request that fails its
+check moves nothing.
+
+Each block that the pass checks is checked in this order, and the first
+failing block of the request decides the status:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - #
+     - Check, done when
+     - Fails with (SCT 2h, DNR set)
+   * - 1
+     - guard, PRCHK bit 2: the guard computed over the buffer against the PI's guard
+     - End-to-end Guard Check Error (82h)
+   * - 2
+     - application tag, PRCHK bit 1: (tag AND LBATM) against (LBAT AND LBATM)
+     - End-to-end Application Tag Check Error (83h)
+   * - 3
+     - reference tag, PRCHK bit 0, types 1 and 2: the PI's tag against (ILBRT + *k*) modulo 2\ :sup:`32`
+     - End-to-end Reference Tag Check Error (84h)
+
+Types 1 and 2 skip every check of a block whose application tag is FFFFh.
+Type 3 skips every check of a block whose application tag is FFFFh and
+reference tag FFFFFFFFh, and never compares the reference tag, as the
+specification recommends.
+
+The checks run on every controller-to-host request with a pass and on a
+host-to-controller request with PRACT clear. With PRACT set on a
+host-to-controller request nothing is checked, and the pass writes each
+block's PI slot in the buffer with the computed guard, LBAT, and ILBRT +
+*k* (types 1 and 2) or ILBRT (type 3). When *M* is above 8 it overwrites
+the PI the host sent. Only the eight PI bytes of each block are written.
+
+A failed check ends the request with ``DoneXferErr`` and the check's status
+in ``nvme_status``. It is a transfer error of the tag like any other, so the
+first error recorded for a tag replaces the FTL's COMPLETE status and later
+DATA requests of the tag end with ``DoneXferErr`` without a host access.
+
+Requests that wait for a pass, controller reset and aborts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each direction has its own pass engine, a lane, which reads one buffer line
+per cycle and reads each line of a request once. The lanes share the
+buffer banks with the data mover and ``be_buf`` in round-robin per bank, so
+none of them is starved. Requests of one direction are checked one after
+another in the order they reach their lane: a host-to-controller request
+when its last byte has landed, a controller-to-host request when the
+tracker passes it on. Up to 32 host-to-controller requests with a pass may
+be between the tracker and their ``be_done``. A further one waits.
+
+When a controller reset starts, requests waiting for a pass, and requests
+that arrive during the reset, end with ``DoneAborted``. A pass in progress
+stops at a line boundary and its request ends with ``DoneAborted`` once the
+buffer reads and PI writes it has issued are done. Buffer contents of an
+aborted request are undefined. Every accepted DATA request still gets
+exactly one ``be_done``.
+
+An Abort or a Delete I/O SQ does nothing to a request in or waiting for a
+lane. The request ends with its own outcome, and the command completes when
+the FTL sends its COMPLETE, as for any other DATA request.
 
 Completions
 -----------
@@ -1919,6 +2153,12 @@ Requests that meet
      - the doorbell is ignored
    * - two admin commands on one queue or feature
      - the admin engine runs them one at a time in SQ order
+   * - ``ApbNsFmt`` write and the release of a command of that NSID
+     - the command takes the old or the new entry, the order is free, and ``be_cmd.fmt`` names the one its DATA requests get. A command whose SQ tail doorbell is written after the APB write has completed takes the new entry.
+   * - two DATA requests of one command with PI passes
+     - a command's direction fixes its lane, so they meet only in one lane. They are checked one after another, and each ends with its own outcome. If both fail, the command completes with the status of the one whose ``be_done`` comes first.
+   * - a PI pass and ``be_buf`` or another DATA request on the same bytes
+     - the order is free. The FTL must not touch a request's buffer bytes between its DATA request and its ``be_done``.
 
 Resource and reset rules
 ------------------------
@@ -1968,3 +2208,11 @@ the top-level tests exist and have not been measured yet.
    * - weighted round robin
      - share of fetched commands of each weighted class under saturation
      - within 3% of the configured share
+   * - 4 KiB random reads with PI
+     - as 4 KiB random reads, on a 4096+8 namespace of PI type 1 with separate metadata, PRACT clear and PRCHK 111b (enterprise)
+     - at most 170 cycles per completed command on average
+   * - 128 KiB sequential writes with PI
+     - as 128 KiB sequential writes, on a 512+8 extended namespace of PI type 1, PRACT clear and PRCHK 111b (enterprise)
+     - at least 90%
+
+The idle latency targets hold for commands without metadata.

@@ -42,6 +42,7 @@ package hn_pkg;
   localparam int unsigned NumNvmSets = 32;
   localparam int unsigned CmbBytes = 32 * 1024;
   localparam int unsigned MaxAbortCmds = 4;  // Identify Controller ACL is this minus one
+  localparam bit PiEn = Enterprise;  // end-to-end data protection
 
   // ---------------------------------------------------------------------------
   // WIDTHS
@@ -248,6 +249,8 @@ package hn_pkg;
   localparam logic [ApbAddrW-1:0] ApbRstStatus = 'h300;
   localparam logic [ApbAddrW-1:0] ApbRstAck = 'h304;
 
+  localparam logic [ApbAddrW-1:0] ApbNsFmtBase = 'h400;  // NSID 1 to 32, one word each
+
   localparam int unsigned MbxDepth = 8;
   localparam int unsigned EvtDepth = 16;
 
@@ -275,7 +278,8 @@ package hn_pkg;
     NvmWriteUncor   = 8'h04,
     NvmCompare      = 8'h05,
     NvmWriteZeroes  = 8'h08,
-    NvmDatasetMgmt  = 8'h09
+    NvmDatasetMgmt  = 8'h09,
+    NvmVerify       = 8'h0C
   } hn_nvm_opc_e;
 
   localparam logic [7:0] FidArbitration = 8'h01;
@@ -340,6 +344,12 @@ package hn_pkg;
   localparam logic [7:0] ScInvalidVector = 8'h08;
   localparam logic [7:0] ScInvalidQDeletion = 8'h0C;
   localparam logic [7:0] ScFeatureNotSaveable = 8'h0D;
+  localparam logic [7:0] ScInvalidProtInfo = 8'h81;
+
+  // Media and data integrity errors
+  localparam logic [7:0] ScGuardCheck = 8'h82;
+  localparam logic [7:0] ScAppTagCheck = 8'h83;
+  localparam logic [7:0] ScRefTagCheck = 8'h84;
 
   function automatic hn_status_t hn_status(input logic [2:0] sct, input logic [7:0] sc);
     hn_status_t s;
@@ -349,6 +359,49 @@ package hn_pkg;
     s.dnr = (sct != SctGeneric) || (sc != ScSuccess);
     return s;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // END-TO-END DATA PROTECTION
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NumNsFormats = 32;  // NSID 1 to 32
+  localparam int unsigned NsidW = 32;
+  localparam int unsigned MdUnitW = 5;  // metadata size in 8-byte units, 0 to 16
+  localparam int unsigned MdUnitMax = 16;
+  localparam logic [15:0] PiCrcPoly = 16'h8BB7;
+  localparam int unsigned PiSlots = 32;  // host-to-controller requests awaiting their check
+  localparam int unsigned PiSlotW = $clog2(PiSlots);
+
+  // PRCHK bits as in CDW12 bits 28:26
+  localparam int unsigned PrchkGuard = 2;
+  localparam int unsigned PrchkApp = 1;
+  localparam int unsigned PrchkRef = 0;
+
+  // LBA data size is 512 bytes << lbads
+  typedef struct packed {
+    logic               valid;
+    logic               ext;  // metadata interleaved with the data (extended LBA)
+    logic               pi_first;  // PI in the first 8 metadata bytes, else the last
+    logic [1:0]         pi_type;  // 0 none, 1 to 3
+    logic [MdUnitW-1:0] md_units;
+    logic [1:0]         lbads;
+  } hn_ns_fmt_t;
+
+  // Resolved at release and kept in the tracker record. Zero for a command without metadata.
+  typedef struct packed {
+    hn_ns_fmt_t  fmt;
+    logic        pract;
+    logic [2:0]  prchk;
+    logic [31:0] ilbrt;  // CDW14, EILBRT of the 16b Guard format
+    logic [15:0] lbat;  // CDW15 15:0
+    logic [15:0] lbatm;  // CDW15 31:16
+    logic [63:0] mptr;  // CDW5:CDW4
+  } hn_pi_cmd_t;
+
+  // Marks a host-to-controller DATA request whose check waits in a PI slot
+  typedef struct packed {
+    logic               valid;
+    logic [PiSlotW-1:0] slot;
+  } hn_pi_mark_t;
 
   // ---------------------------------------------------------------------------
   // SHARED CONTROL
@@ -564,6 +617,7 @@ package hn_pkg;
     logic [HostAddrW-1:0] dptr1;  // PRP1 or SGL descriptor bytes 0-7
     logic [HostAddrW-1:0] dptr2;  // PRP2 or SGL descriptor bytes 8-15
     hn_dest_e             dest;
+    hn_pi_cmd_t           pi;  // zero in the boot build
   } hn_trk_rec_t;
 
   typedef struct packed {
@@ -584,6 +638,7 @@ package hn_pkg;
     logic [GenW-1:0]    gen;
     logic [QidW-1:0]    sqid;
     logic [NvmSetW-1:0] nvmset;
+    hn_ns_fmt_t         fmt;  // resolved namespace format, zero in the boot build
   } hn_be_cmd_t;
 
   // Admin command run in hardware
@@ -638,6 +693,7 @@ package hn_pkg;
     logic [GenW-1:0]   gen;
     logic [ReqIdW-1:0] reqid;
     hn_done_e          status;
+    hn_status_t        nvme_status;  // of DoneXferErr, zero otherwise and in the boot build
   } hn_be_done_t;
 
   typedef struct packed {
@@ -677,6 +733,8 @@ package hn_pkg;
     logic [1:0]           psdt;
     logic [HostAddrW-1:0] dptr1;
     logic [HostAddrW-1:0] dptr2;
+    hn_pi_cmd_t           pi;
+    hn_pi_mark_t          mark;  // set by hn_pi, carried to the descriptors and the done
   } hn_xfer_t;
 
   // Transfer descriptor, one host page or SGL block piece
@@ -693,6 +751,7 @@ package hn_pkg;
     logic                 last;  // last piece of the DATA request
     logic                 err;  // pointer error, nothing to move
     hn_status_t           err_status;
+    hn_pi_mark_t          mark;
   } hn_desc_t;
 
   typedef struct packed {
@@ -702,6 +761,7 @@ package hn_pkg;
     logic              fw;
     hn_done_e          done;
     hn_status_t        status;  // command status on a transfer error
+    hn_pi_mark_t       mark;
   } hn_data_done_t;
 
   // Completion from the FTL, firmware, hn_qm or dispatch
@@ -809,7 +869,7 @@ package hn_pkg;
   localparam int unsigned FatalBeif = 4;  // FTL response of an unknown kind
 
   // Units that report idle: drained, initializer finished
-  localparam int unsigned NumIdle = 9;
+  localparam int unsigned NumIdle = 10;
   localparam int unsigned IdleQctx = 0;
   localparam int unsigned IdleFetch = 1;
   localparam int unsigned IdleTrk = 2;
@@ -819,6 +879,7 @@ package hn_pkg;
   localparam int unsigned IdleIntr = 6;
   localparam int unsigned IdleQm = 7;
   localparam int unsigned IdleBeif = 8;
+  localparam int unsigned IdlePi = 9;
 
   typedef struct packed {
     logic [VecW-1:0] vector;
