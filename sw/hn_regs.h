@@ -213,8 +213,13 @@
 #define HN_APB_EVT_POP           0x20Cu
 #define HN_APB_RST_STATUS        0x300u
 #define HN_APB_RST_ACK           0x304u
+#define HN_APB_NS_FMT            0x400u
 
 #define HN_APB_MBX_SQE_DW(i)     (HN_APB_MBX_SQE + 4u * (uint32_t)(i))
+
+/* Namespace format of NSID 1 to 32, enterprise build only */
+#define HN_NS_FMT_COUNT          32u
+#define HN_APB_NS_FMT_NSID(nsid) (HN_APB_NS_FMT + 4u * ((uint32_t)(nsid) - 1u))
 
 /* APB FIELDS */
 
@@ -294,6 +299,25 @@
 #define HN_EVT_CODE_MASK         0xFFu
 
 #define HN_RST_PENDING           0x1u
+
+#define HN_NS_FMT_VALID          0x1u
+#define HN_NS_FMT_LBADS_SHIFT    1u
+#define HN_NS_FMT_LBADS_MASK     0x3u
+#define HN_NS_FMT_LBADS_512      0x0u
+#define HN_NS_FMT_LBADS_1K       0x1u
+#define HN_NS_FMT_LBADS_2K       0x2u
+#define HN_NS_FMT_LBADS_4K       0x3u
+#define HN_NS_FMT_MS_SHIFT       4u
+#define HN_NS_FMT_MS_MASK        0x1Fu
+#define HN_NS_FMT_MS_MAX         16u
+#define HN_NS_FMT_PIT_SHIFT      12u
+#define HN_NS_FMT_PIT_MASK       0x3u
+#define HN_NS_FMT_PIT_NONE       0x0u
+#define HN_NS_FMT_PIT_TYPE1      0x1u
+#define HN_NS_FMT_PIT_TYPE2      0x2u
+#define HN_NS_FMT_PIT_TYPE3      0x3u
+#define HN_NS_FMT_PIF_FIRST      (1u << 16)
+#define HN_NS_FMT_EXT            (1u << 17)
 
 /* EVENTS */
 

@@ -1,3 +1,4 @@
 hn_beif_pkg.sv
+hn_beif_nsfmt.sv
 hn_beif_apb.sv
 hn_beif.sv

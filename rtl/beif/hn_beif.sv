@@ -80,16 +80,17 @@ module hn_beif
     input  hn_buf_rsp_t buf_rsp_i,
 
     // events, settings and the firmware reset handshake
-    input  logic        [NumEvtSrc-1:0] evt_valid_i,
-    output logic        [NumEvtSrc-1:0] evt_ready_o,
-    input  hn_event_t   [NumEvtSrc-1:0] evt_i,
-    output hn_fw_cfg_t                  fw_cfg_o,
-    output logic                        vec_cfg_valid_o,
-    output hn_vec_cfg_t                 vec_cfg_o,
-    input  logic                        fw_rst_event_i,
-    output logic                        fw_rst_ack_o,
-    output logic                        fatal_o,
-    output logic                        idle_o
+    input  logic        [   NumEvtSrc-1:0] evt_valid_i,
+    output logic        [   NumEvtSrc-1:0] evt_ready_o,
+    input  hn_event_t   [   NumEvtSrc-1:0] evt_i,
+    output hn_fw_cfg_t                     fw_cfg_o,
+    output hn_ns_fmt_t  [NumNsFormats-1:0] ns_fmt_o,
+    output logic                           vec_cfg_valid_o,
+    output hn_vec_cfg_t                    vec_cfg_o,
+    input  logic                           fw_rst_event_i,
+    output logic                           fw_rst_ack_o,
+    output logic                           fatal_o,
+    output logic                           idle_o
 );
   `include "hn_assert.svh"
 
@@ -394,7 +395,8 @@ module hn_beif
             tag: rsp_head.tag,
             gen: rsp_head.gen,
             reqid: rsp_head.reqid,
-            status: DoneAborted
+            status: DoneAborted,
+            nvme_status: '0
         };
       end else if (be_done_ready_i) begin
         done_q <= 1'b0;
@@ -423,7 +425,13 @@ module hn_beif
     if (done_valid_i && done_fw_i) begin
       fw_done = done_i;
     end else begin
-      fw_done = '{tag: fw_rsp.tag, gen: fw_rsp.gen, reqid: fw_rsp.reqid, status: DoneAborted};
+      fw_done = '{
+          tag: fw_rsp.tag,
+          gen: fw_rsp.gen,
+          reqid: fw_rsp.reqid,
+          status: DoneAborted,
+          nvme_status: '0
+      };
     end
   end
 
@@ -588,6 +596,7 @@ module hn_beif
       .evt_ready_o     (evt_ready),
       .evt_i           (evt),
       .fw_cfg_o        (fw_cfg_o),
+      .ns_fmt_o        (ns_fmt_o),
       .vec_cfg_valid_o (vec_cfg_valid_o),
       .vec_cfg_o       (vec_cfg_o),
       .fw_rst_event_i  (fw_rst_event_i),

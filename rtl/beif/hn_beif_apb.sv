@@ -1,4 +1,4 @@
-// Firmware APB registers: mailbox, responses, DATA done queue, settings and events.
+// Firmware APB registers: mailbox, responses, DATA done queue, settings, formats and events.
 module hn_beif_apb
   import hn_pkg::*;
   import hn_beif_pkg::*;
@@ -38,12 +38,13 @@ module hn_beif_apb
     output logic      [NumEvtSlots-1:0] evt_ready_o,
     input  hn_event_t [NumEvtSlots-1:0] evt_i,
 
-    output hn_fw_cfg_t  fw_cfg_o,
-    output logic        vec_cfg_valid_o,
-    output hn_vec_cfg_t vec_cfg_o,
-    input  logic        fw_rst_event_i,
-    output logic        fw_rst_ack_o,
-    output logic        idle_o
+    output hn_fw_cfg_t                     fw_cfg_o,
+    output hn_ns_fmt_t  [NumNsFormats-1:0] ns_fmt_o,
+    output logic                           vec_cfg_valid_o,
+    output hn_vec_cfg_t                    vec_cfg_o,
+    input  logic                           fw_rst_event_i,
+    output logic                           fw_rst_ack_o,
+    output logic                           idle_o
 );
   `include "hn_assert.svh"
 
@@ -140,15 +141,22 @@ module hn_beif_apb
   // ---------------------------------------------------------------------------
   logic done_pop;
   logic done_head_valid;
-  hn_be_done_t done_head;
+  hn_fw_done_t done_ent;
+  hn_fw_done_t done_head;
   logic [DoneCntW-1:0] done_level;
   logic done_push;
 
-  assign done_pop  = done_access && wr && (addr == ApbDonePop);
+  assign done_pop = done_access && wr && (addr == ApbDonePop);
   assign done_push = done_valid_i && done_ready_o;
+  assign done_ent = '{
+          tag: done_i.tag,
+          gen: done_i.gen,
+          reqid: done_i.reqid,
+          status: done_i.status
+      };
 
   hn_fifo #(
-      .Width($bits(hn_be_done_t)),
+      .Width($bits(hn_fw_done_t)),
       .Depth(DoneDepth)
   ) u_done_fifo (
       .clk_i       (clk_i),
@@ -156,7 +164,7 @@ module hn_beif_apb
       .clear_i     (1'b0),
       .push_valid_i(done_valid_i && rst_ni),
       .push_ready_o(done_ready_o),
-      .push_data_i (done_i),
+      .push_data_i (done_ent),
       .pop_valid_o (done_head_valid),
       .pop_ready_i (done_pop),
       .pop_data_o  (done_head),
@@ -406,6 +414,33 @@ module hn_beif_apb
   assign fw_rst_ack_o = done_access && wr && (addr == ApbRstAck) && fw_rst_event_i;
 
   // ---------------------------------------------------------------------------
+  // NAMESPACE FORMATS
+  // ---------------------------------------------------------------------------
+  logic ns_hit;
+  logic ns_bad;
+  logic [ApbDataW-1:0] ns_rdata;
+
+  if (PiEn) begin : g_ns_fmt
+    hn_beif_nsfmt u_ns_fmt (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .write_i (done_access && wr),
+        .addr_i  (addr),
+        .wkeep_i (wkeep),
+        .wnew_i  (wnew),
+        .hit_o   (ns_hit),
+        .bad_o   (ns_bad),
+        .rdata_o (ns_rdata),
+        .ns_fmt_o(ns_fmt_o)
+    );
+  end else begin : g_no_ns_fmt
+    assign ns_hit   = 1'b0;
+    assign ns_bad   = 1'b0;
+    assign ns_rdata = '0;
+    assign ns_fmt_o = '0;
+  end
+
+  // ---------------------------------------------------------------------------
   // READ DATA AND RESPONSE
   // ---------------------------------------------------------------------------
   logic mapped;
@@ -419,6 +454,8 @@ module hn_beif_apb
     mapped = 1'b1;
     if (sqe_hit) begin
       rdata = mbx_any ? mbx_head.sqe[32*sqe_idx+:32] : '0;
+    end else if (ns_hit) begin
+      rdata = ns_rdata;
     end else begin
       unique case (addr)
         ApbId: rdata = {ApbIdValue, 15'd0, Enterprise};
@@ -463,6 +500,7 @@ module hn_beif_apb
     if (wr && (addr == ApbRspKind) && !kind_ok) err = 1'b1;
     if (wr && (addr == ApbNvmSets) && NvmSetEn && nvm_bad) err = 1'b1;
     if (wr && (addr == ApbVecCd) && vec_bad) err = 1'b1;
+    if (wr && ns_hit && ns_bad) err = 1'b1;
   end
 
   // A response write waits until its request is taken, and a mailbox read until the
@@ -488,9 +526,11 @@ module hn_beif_apb
 
   assign idle_o = !rsp_valid_q;
 
-  // Admin commands carry SQID 0, and the level of the done queue is not shown
+  // Admin commands carry SQID 0 and no format, and the level of the done queue and
+  // the NVMe status of a done are not shown
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, mbx_i.sqid, mbx_i.nvmset, done_level};
+  assign unused_inputs = ^{ctrl_i, mbx_i.sqid, mbx_i.nvmset, mbx_i.fmt, done_level,
+                           done_i.nvme_status};
 
   // ---------------------------------------------------------------------------
   // CHECKS

@@ -27,6 +27,14 @@ package hn_beif_pkg;
 
   localparam logic [3:0] ProtoBadKind = 4'd7;  // EvtProtocol cause
 
+  // ApbNsFmt word, lowest bit of each field
+  localparam int unsigned NsFmtValidBit = 0;
+  localparam int unsigned NsFmtLbadsBit = 1;
+  localparam int unsigned NsFmtMsBit = 4;
+  localparam int unsigned NsFmtPitBit = 12;
+  localparam int unsigned NsFmtPifBit = 16;
+  localparam int unsigned NsFmtExtBit = 17;
+
   // Mailbox entry, the SQID of an admin command is always 0
   typedef struct packed {
     logic [SqeBits-1:0] sqe;
@@ -48,5 +56,37 @@ package hn_beif_pkg;
     logic [31:0]         dw0;
     logic [31:0]         dw1;
   } hn_fw_rsp_t;
+
+  // Entry of the firmware DATA done queue. ApbDoneStatus has no room for the NVMe
+  // status, and firmware DATA requests belong to admin commands, which have no PI.
+  typedef struct packed {
+    logic [TagW-1:0]   tag;
+    logic [GenW-1:0]   gen;
+    logic [ReqIdW-1:0] reqid;
+    hn_done_e          status;
+  } hn_fw_done_t;
+
+  function automatic logic [ApbDataW-1:0] ns_fmt_word(input hn_ns_fmt_t fmt);
+    logic [ApbDataW-1:0] word;
+    word = '0;
+    word[NsFmtValidBit] = fmt.valid;
+    word[NsFmtLbadsBit+:2] = fmt.lbads;
+    word[NsFmtMsBit+:MdUnitW] = fmt.md_units;
+    word[NsFmtPitBit+:2] = fmt.pi_type;
+    word[NsFmtPifBit] = fmt.pi_first;
+    word[NsFmtExtBit] = fmt.ext;
+    return word;
+  endfunction
+
+  function automatic hn_ns_fmt_t ns_fmt_fields(input logic [ApbDataW-1:0] word);
+    hn_ns_fmt_t fmt;
+    fmt.valid = word[NsFmtValidBit];
+    fmt.lbads = word[NsFmtLbadsBit+:2];
+    fmt.md_units = word[NsFmtMsBit+:MdUnitW];
+    fmt.pi_type = word[NsFmtPitBit+:2];
+    fmt.pi_first = word[NsFmtPifBit];
+    fmt.ext = word[NsFmtExtBit];
+    return fmt;
+  endfunction
 
 endpackage

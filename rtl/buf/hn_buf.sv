@@ -1,4 +1,4 @@
-// Data buffer in eight line-interleaved one-port banks shared by fill, drain and the external port.
+// Data buffer of eight line-interleaved one-port banks, arbitrated per bank among its requesters.
 module hn_buf
   import hn_pkg::*;
 (
@@ -16,16 +16,28 @@ module hn_buf
     output logic        ext_ready_o,
     input  hn_buf_req_t ext_i,
     output logic        ext_rsp_valid_o,
-    output hn_buf_rsp_t ext_rsp_o
+    output hn_buf_rsp_t ext_rsp_o,
+    input  logic        pi_tb_valid_i,
+    output logic        pi_tb_ready_o,
+    input  hn_buf_req_t pi_tb_i,
+    output logic        pi_tb_rsp_valid_o,
+    output hn_buf_rsp_t pi_tb_rsp_o,
+    input  logic        pi_fb_valid_i,
+    output logic        pi_fb_ready_o,
+    input  hn_buf_req_t pi_fb_i,
+    output logic        pi_fb_rsp_valid_o,
+    output hn_buf_rsp_t pi_fb_rsp_o
 );
   `include "hn_assert.svh"
 
-  localparam int unsigned NumPorts = 3;
+  localparam int unsigned NumPorts = PiEn ? 5 : 3;
   localparam int unsigned PortW = $clog2(NumPorts);
   localparam int unsigned PortSlots = 1 << PortW;  // the pick indexes a full power of two
   localparam int unsigned PortFill = 0;
   localparam int unsigned PortDrain = 1;
   localparam int unsigned PortExt = 2;
+  localparam int unsigned PortPiTb = 3;  // PI lanes, enterprise build only
+  localparam int unsigned PortPiFb = 4;
   localparam int unsigned BankLines = (BufBytes / BufLineBytes) / BufBanks;
   localparam int unsigned RowW = $clog2(BankLines);
 
@@ -33,19 +45,37 @@ module hn_buf
   // REQUESTS
   // ---------------------------------------------------------------------------
   logic [NumPorts-1:0] port_valid;
+  hn_buf_req_t [NumPorts-1:0] port_in;
   hn_buf_req_t [PortSlots-1:0] port_req;
   logic [NumPorts-1:0] port_ready;
+  hn_buf_req_t fill_write;
+  hn_buf_req_t drain_read;
 
-  // The fill port only writes and the drain port only reads.
+  // The fill port only writes, and the drain and from-buffer PI ports only read.
   always_comb begin
-    port_valid[PortFill] = fill_valid_i;
-    port_req[PortFill] = fill_i;
-    port_req[PortFill].we = 1'b1;
-    port_valid[PortDrain] = drain_valid_i;
-    port_req[PortDrain] = drain_i;
-    port_req[PortDrain].we = 1'b0;
-    port_valid[PortExt] = ext_valid_i;
-    port_req[PortExt] = ext_i;
+    fill_write = fill_i;
+    fill_write.we = 1'b1;
+    drain_read = drain_i;
+    drain_read.we = 1'b0;
+  end
+
+  if (PiEn) begin : g_pi_in
+    hn_buf_req_t pi_fb_read;
+
+    always_comb begin
+      pi_fb_read = pi_fb_i;
+      pi_fb_read.we = 1'b0;
+    end
+
+    assign port_valid = {pi_fb_valid_i, pi_tb_valid_i, ext_valid_i, drain_valid_i, fill_valid_i};
+    assign port_in = {pi_fb_read, pi_tb_i, ext_i, drain_read, fill_write};
+  end else begin : g_no_pi_in
+    assign port_valid = {ext_valid_i, drain_valid_i, fill_valid_i};
+    assign port_in = {ext_i, drain_read, fill_write};
+  end
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) port_req[port] = port_in[port];
     for (int port = NumPorts; port < PortSlots; port++) port_req[port] = '0;
   end
 
@@ -170,6 +200,59 @@ module hn_buf
   assign ext_rsp_valid_o   = ext_rsp_valid_q;
   assign ext_rsp_o.rdata   = ext_rdata_q;
 
+  // PI lanes, to-buffer (reads and writes) and from-buffer (reads)
+  if (PiEn) begin : g_pi_rsp
+    logic tb_read_q;
+    logic fb_read_q;
+    logic [BufBankW-1:0] tb_bank_q;
+    logic [BufBankW-1:0] fb_bank_q;
+    logic tb_rsp_valid_q;
+    logic fb_rsp_valid_q;
+    logic [LineBits-1:0] tb_rdata_q;
+    logic [LineBits-1:0] fb_rdata_q;
+
+    assign pi_tb_ready_o = port_ready[PortPiTb];
+    assign pi_fb_ready_o = port_ready[PortPiFb];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tb_read_q <= 1'b0;
+        fb_read_q <= 1'b0;
+        tb_bank_q <= '0;
+        fb_bank_q <= '0;
+        tb_rsp_valid_q <= 1'b0;
+        fb_rsp_valid_q <= 1'b0;
+      end else begin
+        tb_read_q <= pi_tb_valid_i && pi_tb_ready_o && !pi_tb_i.we;
+        fb_read_q <= pi_fb_valid_i && pi_fb_ready_o;
+        if (pi_tb_valid_i && pi_tb_ready_o) tb_bank_q <= pi_tb_i.line[BufBankW-1:0];
+        if (pi_fb_valid_i && pi_fb_ready_o) fb_bank_q <= pi_fb_i.line[BufBankW-1:0];
+        tb_rsp_valid_q <= tb_read_q;
+        fb_rsp_valid_q <= fb_read_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (tb_read_q) tb_rdata_q <= bank_rdata[tb_bank_q];
+      if (fb_read_q) fb_rdata_q <= bank_rdata[fb_bank_q];
+    end
+
+    assign pi_tb_rsp_valid_o = tb_rsp_valid_q;
+    assign pi_tb_rsp_o.rdata = tb_rdata_q;
+    assign pi_fb_rsp_valid_o = fb_rsp_valid_q;
+    assign pi_fb_rsp_o.rdata = fb_rdata_q;
+  end else begin : g_no_pi_rsp
+    assign pi_tb_ready_o = 1'b0;
+    assign pi_fb_ready_o = 1'b0;
+    assign pi_tb_rsp_valid_o = 1'b0;
+    assign pi_tb_rsp_o = '0;
+    assign pi_fb_rsp_valid_o = 1'b0;
+    assign pi_fb_rsp_o = '0;
+
+    logic unused_pi;
+    assign unused_pi = ^{pi_tb_valid_i, pi_tb_i, pi_fb_valid_i, pi_fb_i};
+  end
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
@@ -195,5 +278,80 @@ module hn_buf
   `HN_ASSERT_KNOWN(ext_ready_known_a, ext_ready_o)
   `HN_COVER(fill_ext_conflict_c,
             fill_valid_i && ext_valid_i && (fill_i.line[BufBankW-1:0] == ext_i.line[BufBankW-1:0]))
+  `HN_ASSERT(ext_rsp_after_read_a, ext_rsp_valid_o |-> $past(port_go[PortExt] && !ext_i.we, 2))
+
+  if (PiEn) begin : g_pi_checks
+    logic [NumPorts-1:0][BufBankW-1:0] port_bank;
+
+    always_comb begin
+      for (int port = 0; port < NumPorts; port++) begin
+        port_bank[port] = port_in[port].line[BufBankW-1:0];
+      end
+    end
+
+    `HN_ASSERT_STABLE(pi_tb_stable_a, pi_tb_valid_i, pi_tb_ready_o, pi_tb_i)
+    `HN_ASSERT_STABLE(pi_fb_stable_a, pi_fb_valid_i, pi_fb_ready_o, pi_fb_i)
+    `HN_ASSERT(pi_fb_is_read_a, pi_fb_valid_i |-> !pi_fb_i.we)
+    `HN_ASSERT_KNOWN(pi_tb_ready_known_a, pi_tb_ready_o)
+    `HN_ASSERT_KNOWN(pi_fb_ready_known_a, pi_fb_ready_o)
+
+    // Bank exclusivity of each PI lane against every other port
+    for (genvar other = 0; other < PortPiTb; other++) begin : g_other
+      `HN_ASSERT(tb_banks_differ_a,
+                 port_go[PortPiTb] && port_go[other] |-> (port_bank[PortPiTb] != port_bank[other]))
+      `HN_ASSERT(fb_banks_differ_a,
+                 port_go[PortPiFb] && port_go[other] |-> (port_bank[PortPiFb] != port_bank[other]))
+    end
+    `HN_ASSERT(
+        tb_fb_banks_differ_a,
+        port_go[PortPiTb] && port_go[PortPiFb] |-> (port_bank[PortPiTb] != port_bank[PortPiFb]))
+
+    // Each read returns two cycles after its grant, and nothing else returns
+    `HN_ASSERT(tb_read_returns_a, port_go[PortPiTb] && !pi_tb_i.we |-> ##2 pi_tb_rsp_valid_o)
+    `HN_ASSERT(fb_read_returns_a, port_go[PortPiFb] |-> ##2 pi_fb_rsp_valid_o)
+    `HN_ASSERT(tb_rsp_after_read_a,
+               pi_tb_rsp_valid_o |-> $past(port_go[PortPiTb] && !pi_tb_i.we, 2))
+    `HN_ASSERT(fb_rsp_after_read_a, pi_fb_rsp_valid_o |-> $past(port_go[PortPiFb], 2))
+
+    // PI lanes meeting fill, drain and the external port on one bank
+    for (genvar other = 0; other < PortPiTb; other++) begin : g_meet
+      `HN_COVER(
+          tb_meets_c,
+          port_valid[PortPiTb] && port_valid[other] && (port_bank[PortPiTb] == port_bank[other]))
+      `HN_COVER(tb_write_meets_c,
+                port_valid[PortPiTb] && pi_tb_i.we && port_valid[other] &&
+                (port_bank[PortPiTb] == port_bank[other]))
+      `HN_COVER(
+          fb_meets_c,
+          port_valid[PortPiFb] && port_valid[other] && (port_bank[PortPiFb] == port_bank[other]))
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Round robin per bank: a request held on one bank waits for at most one grant of
+  // every other port.
+  localparam int unsigned WaitW = $clog2(NumPorts + 1);
+  logic [NumPorts-1:0][WaitW-1:0] wait_q;
+  logic [BufBanks-1:0] bank_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        wait_q[port] <= (port_valid[port] && !port_ready[port]) ? wait_q[port] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_wait
+    `HN_ASSERT(wait_bounded_a, 32'(wait_q[port]) < NumPorts)
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BufBanks; bank++) bank_full[bank] = &bank_want[bank];
+  end
+  `HN_COVER(all_ports_one_bank_c, bank_full != '0)
+`endif
 
 endmodule

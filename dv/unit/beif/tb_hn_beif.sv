@@ -1,4 +1,4 @@
-// Self-checking testbench of the backend interface: firmware APB side and be_done.
+// Self-checking testbench of the backend interface: firmware APB side, be_cmd and be_done.
 `timescale 1ns / 1ps
 
 module tb_hn_beif;
@@ -49,6 +49,8 @@ module tb_hn_beif;
   logic pslverr;
   logic fw_irq;
 
+  logic cmd_valid = 1'b0;
+  hn_be_cmd_t cmd = '0;
   logic cmd_ready;
   logic cmd_drained;
   logic mbx_valid = 1'b0;
@@ -78,6 +80,7 @@ module tb_hn_beif;
   logic [NumEvtSrc-1:0] evt_ready;
   hn_event_t [NumEvtSrc-1:0] evt = '0;
   hn_fw_cfg_t fw_cfg;
+  hn_ns_fmt_t [NumNsFormats-1:0] ns_fmt;
   logic vec_cfg_valid;
   hn_vec_cfg_t vec_cfg;
   logic fw_rst_event = 1'b0;
@@ -119,9 +122,9 @@ module tb_hn_beif;
       .fw_apb_pready_o   (pready),
       .fw_apb_pslverr_o  (pslverr),
       .fw_irq_o          (fw_irq),
-      .cmd_valid_i       (1'b0),
+      .cmd_valid_i       (cmd_valid),
       .cmd_ready_o       (cmd_ready),
-      .cmd_i             ('0),
+      .cmd_i             (cmd),
       .cmd_drained_o     (cmd_drained),
       .rec_valid_i       (1'b0),
       .rec_i             ('0),
@@ -156,6 +159,7 @@ module tb_hn_beif;
       .evt_ready_o       (evt_ready),
       .evt_i             (evt),
       .fw_cfg_o          (fw_cfg),
+      .ns_fmt_o          (ns_fmt),
       .vec_cfg_valid_o   (vec_cfg_valid),
       .vec_cfg_o         (vec_cfg),
       .fw_rst_event_i    (fw_rst_event),
@@ -168,6 +172,7 @@ module tb_hn_beif;
   // APB
   // ---------------------------------------------------------------------------
   int unsigned rst_acks = 0;
+  hn_ns_fmt_t [NumNsFormats-1:0] ns_fmt_at_pready;  // table as the access completes
 
   task automatic apb(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err);
@@ -184,7 +189,10 @@ module tb_hn_beif;
     penable = 1'b1;
     forever begin
       #0.5;
-      if (pready) break;
+      if (pready) begin
+        ns_fmt_at_pready = ns_fmt;
+        break;
+      end
       waited++;
       if (waited > 2000) $fatal(1, "APB access to %h got no pready", addr);
       @(negedge clk);
@@ -294,6 +302,7 @@ module tb_hn_beif;
     d.gen = 4'($urandom());
     d.reqid = 8'($urandom());
     d.status = hn_done_e'($urandom_range(1, 0));
+    d.nvme_status = (PiEn && (d.status == DoneXferErr)) ? hn_status_t'(15'($urandom())) : '0;
     return d;
   endfunction
 
@@ -408,6 +417,234 @@ module tb_hn_beif;
     end
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // COMMANDS TO THE FTL
+  // ---------------------------------------------------------------------------
+  hn_be_cmd_t exp_cmd[$];
+  int unsigned cmd_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && be_cmd_valid) begin
+      cmd_seen++;
+      if (exp_cmd.size() == 0) fail("be_cmd with no command sent");
+      else begin
+        if (be_cmd !== exp_cmd[0]) fail($sformatf("be_cmd %p, expected %p", be_cmd, exp_cmd[0]));
+        void'(exp_cmd.pop_front());
+      end
+    end
+  end
+
+  // Commands with random formats pass to be_cmd whole and in order
+  task automatic send_cmds(input int unsigned count);
+    int unsigned waited = 0;
+    for (int i = 0; i < count; i++) begin
+      hn_be_cmd_t c;
+      for (int d = 0; d < 16; d++) c.sqe[32*d+:32] = $urandom();
+      c.tag = TagW'($urandom());
+      c.gen = 4'($urandom());
+      c.sqid = QidW'($urandom());
+      c.nvmset = NvmSetW'($urandom());
+      c.fmt = PiEn ? hn_ns_fmt_t'($urandom()) : '0;
+      cmd_valid <= 1'b1;
+      cmd <= c;
+      @(posedge clk);
+      while (!cmd_ready) @(posedge clk);
+      exp_cmd.push_back(c);
+    end
+    cmd_valid <= 1'b0;
+    while (exp_cmd.size() != 0) begin
+      @(posedge clk);
+      if (++waited > 100) begin
+        fail($sformatf("%0d commands never reached be_cmd", exp_cmd.size()));
+        exp_cmd.delete();
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // NAMESPACE FORMAT TABLE
+  // ---------------------------------------------------------------------------
+  // The bench keeps each entry as the register word reads, and derives the exported
+  // format from it. In the boot build every access is refused and nothing changes.
+  localparam logic [31:0] NsFmtFields = 32'h0003_31F7;  // VALID, LBADS, MS, PIT, PIF, EXT
+
+  logic [31:0] ns_model[NumNsFormats];
+  int unsigned ns_refused = 0;
+  int unsigned ns_taken = 0;
+
+  function automatic hn_ns_fmt_t ns_expect(input logic [31:0] word);
+    hn_ns_fmt_t f;
+    f.valid = word[0];
+    f.lbads = word[2:1];
+    f.md_units = word[8:4];
+    f.pi_type = word[13:12];
+    f.pi_first = word[16];
+    f.ext = word[17];
+    return f;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // MS above 16, or a PI type without metadata, on the word the write makes
+  function automatic bit ns_breaks_rules(input logic [31:0] word);
+    return (word[8:4] > 5'd16) || ((word[13:12] != 2'd0) && (word[8:4] == 5'd0));
+  endfunction
+
+  function automatic logic [31:0] ns_addr(input int unsigned entry);
+    return 32'(ApbNsFmtBase) + 32'(4 * entry);
+  endfunction
+
+  task automatic ns_check_all(input hn_ns_fmt_t [NumNsFormats-1:0] seen, input string what);
+    for (int e = 0; e < NumNsFormats; e++) begin
+      if (seen[e] !== ns_expect(ns_model[e])) begin
+        fail($sformatf("%s: ns_fmt_o[%0d] %h, expected %h", what, e, seen[e], ns_expect(ns_model[e])));
+      end
+    end
+  endtask
+
+  // One write with strobes. The table seen as pready rises must already hold it.
+  task automatic ns_write(input int unsigned entry, input logic [31:0] wdata, input logic [3:0] strb,
+                          input string what);
+    logic [31:0] unused_rdata;
+    logic [31:0] merged;
+    bit err;
+    bit expect_err;
+    merged = ((ns_model[entry] & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) & NsFmtFields;
+    expect_err = !PiEn || ns_breaks_rules(merged);
+    apb(1'b1, ApbAddrW'(ns_addr(entry)), wdata, strb, unused_rdata, err);
+    if (err != expect_err) begin
+      fail($sformatf("%s: write %h strobes %b to NSID %0d, pslverr %0d, expected %0d", what, wdata,
+                     strb, entry + 1, err, expect_err));
+    end
+    if (!expect_err) begin
+      ns_model[entry] = merged;
+      ns_taken++;
+    end else begin
+      ns_refused++;
+    end
+    ns_check_all(ns_fmt_at_pready, what);
+  endtask
+
+  task automatic ns_read(input int unsigned entry, input string what);
+    logic [31:0] rdata;
+    apb_rd(ApbAddrW'(ns_addr(entry)), rdata, !PiEn);
+    if (rdata !== ns_model[entry]) begin
+      fail($sformatf("%s: NSID %0d read %h, expected %h", what, entry + 1, rdata, ns_model[entry]));
+    end
+  endtask
+
+  task automatic ns_read_all(input string what);
+    for (int e = 0; e < NumNsFormats; e++) ns_read(e, what);
+    ns_check_all(ns_fmt, what);
+  endtask
+
+  // A word that keeps the rules, with reserved bits set at random
+  function automatic logic [31:0] ns_random_word();
+    logic [31:0] word;
+    word = $urandom();
+    word[8:4] = 5'($urandom_range(16, 0));
+    if (word[8:4] == 0) word[13:12] = 2'd0;
+    return word;
+  endfunction
+
+  task automatic ns_fmt_tests();
+    int unsigned entry;
+
+    // After rst_ni every entry is 0, and the words around the table are unmapped
+    ns_read_all("table after reset");
+    begin
+      logic [31:0] rdata;
+      apb_rd(ApbNsFmtBase - 12'h4, rdata, 1'b1);
+      apb_rd(ApbNsFmtBase + 12'(4 * NumNsFormats), rdata, 1'b1);
+    end
+
+    // Each field on its own entry, reserved bits set
+    ns_write(0, 32'h1, 4'hF, "VALID");
+    ns_read(0, "VALID");
+    for (int lbads = 0; lbads < 4; lbads++) begin
+      ns_write(1, ~NsFmtFields | 32'h1 | 32'(lbads << 1), 4'hF, "LBADS");
+      ns_read(1, "LBADS");
+    end
+    for (int ms = 0; ms <= 16; ms++) begin
+      ns_write(2, ~NsFmtFields | 32'h1 | 32'(ms << 4), 4'hF, "MS");
+      ns_read(2, "MS");
+    end
+    for (int pit = 0; pit < 4; pit++) begin
+      ns_write(3, 32'h1 | 32'(1 << 4) | 32'(pit << 12), 4'hF, "PIT with 8 bytes of metadata");
+      ns_read(3, "PIT");
+      ns_write(3, 32'h1 | 32'(16 << 4) | 32'(pit << 12), 4'hF, "PIT with 128 bytes of metadata");
+      ns_read(3, "PIT");
+    end
+    for (int bits = 0; bits < 4; bits++) begin
+      ns_write(4, 32'h1 | 32'(2 << 4) | 32'(bits << 16), 4'hF, "PIF and EXT");
+      ns_read(4, "PIF and EXT");
+    end
+
+    // Refused writes leave the entry as it was
+    ns_write(5, 32'h0001_1025, 4'hF, "entry before refused writes");
+    for (int ms = 17; ms < 32; ms++) ns_write(5, 32'h1 | 32'(ms << 4), 4'hF, "MS above 16");
+    for (int pit = 1; pit < 4; pit++) ns_write(5, 32'h1 | 32'(pit << 12), 4'hF, "PI type without metadata");
+    ns_write(5, 32'hFFFF_FFFF, 4'hF, "every bit set");
+    ns_read(5, "after refused writes");
+
+    // Byte strobes: bytes left out keep their bits, and the rules see the merged word
+    ns_write(6, 32'h0003_2101, 4'hF, "entry before strobed writes");
+    ns_write(6, 32'h0000_00F0, 4'b0001, "byte 0 making MS 31");
+    ns_write(6, 32'h0000_0001, 4'b0001, "byte 0 making MS 16 with PI");
+    ns_write(6, 32'h0000_0000, 4'b0010, "byte 1 clearing MS bit 4 with PI");
+    ns_write(6, 32'hFFFF_0000, 4'b0100, "byte 2 only");
+    ns_write(6, 32'hFFFF_FFFF, 4'b1000, "reserved byte 3 only");
+    ns_write(6, 32'hFFFF_FFFF, 4'b0000, "no strobe");
+    ns_read(6, "after strobed writes");
+    ns_write(7, 32'h0000_1010, 4'b0010, "PI type onto an entry without metadata");
+    ns_write(7, 32'h0000_1010, 4'b0011, "PI type with metadata in one write");
+    ns_write(7, 32'h0000_0000, 4'b0001, "byte 0 clearing MS under PI type 1");
+    ns_read(7, "after the PI type writes");
+
+    // Random writes, mostly within the rules, with random strobes
+    for (int i = 0; i < 600; i++) begin
+      entry = $urandom_range(NumNsFormats - 1, 0);
+      ns_write(entry, ($urandom_range(3, 0) == 0) ? $urandom() : ns_random_word(),
+               ($urandom_range(1, 0) == 0) ? 4'hF : 4'($urandom()), "random write");
+      if ($urandom_range(3, 0) == 0) ns_read($urandom_range(NumNsFormats - 1, 0), "random read");
+    end
+
+    // Every entry with a value of its own
+    for (int e = 0; e < NumNsFormats; e++) ns_write(e, ns_random_word() | 32'h1, 4'hF, "full table");
+    ns_read_all("full table");
+
+    // A controller reset keeps the table
+    ctrl.data_abort <= 1'b1;
+    @(posedge clk);
+    ctrl.clear <= 1'b1;
+    @(posedge clk);
+    ctrl.clear <= 1'b0;
+    repeat (4) @(posedge clk);
+    ctrl.data_abort <= 1'b0;
+    ns_check_all(ns_fmt, "after a controller reset");
+    ns_read_all("after a controller reset");
+    $display("format table: %0d writes taken, %0d refused", ns_taken, ns_refused);
+  endtask
+
+  // rst_ni clears the table at once, and a write in the first cycle after it counts
+  task automatic ns_reset_test();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    #0.5;
+    for (int e = 0; e < NumNsFormats; e++) ns_model[e] = '0;
+    ns_check_all(ns_fmt, "during rst_ni");
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    ns_write(9, 32'h0002_1231, 4'hF, "first write after rst_ni");
+    ns_read_all("after rst_ni");
+  endtask
+
   // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
@@ -417,6 +654,7 @@ module tb_hn_beif;
     hn_be_done_t dones[$];
     hn_event_t evts[$];
 
+    for (int e = 0; e < NumNsFormats; e++) ns_model[e] = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fw_rst_event <= 1'b1;
@@ -530,6 +768,7 @@ module tb_hn_beif;
       d.gen = 4'($urandom());
       d.reqid = 8'($urandom());
       d.status = hn_done_e'($urandom_range(3, 0));
+      d.nvme_status = hn_status_t'(15'($urandom()));
       dones.push_back(d);
       done_valid <= 1'b1;
       done_fw <= 1'b1;
@@ -681,7 +920,13 @@ module tb_hn_beif;
             r.reqid = 8'($urandom());
             r.length = 19'd4;
             r.total = 19'd4;
-            aborted.push_back('{tag: r.tag, gen: r.gen, reqid: r.reqid, status: DoneAborted});
+            aborted.push_back('{
+                tag: r.tag,
+                gen: r.gen,
+                reqid: r.reqid,
+                status: DoneAborted,
+                nvme_status: '0
+            });
             ftl_offer(r);
           end
           ftl_idle();
@@ -811,8 +1056,14 @@ module tb_hn_beif;
     apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus drained");
     apb_expect(ApbEvtCode, 32'h0, "ApbEvtCode empty");
 
+    send_cmds(40);
+    ns_fmt_tests();
+
     repeat (10) @(posedge clk);
     if (!idle) fail("not idle at the end");
+    ns_reset_test();
+    if (cmd_seen != 40) fail($sformatf("%0d commands on be_cmd, 40 sent", cmd_seen));
+    if (PiEn && (ns_refused == 0 || ns_taken == 0)) fail("format writes not both taken and refused");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL with %0d errors", errors);
     $finish;

@@ -169,7 +169,17 @@ module tb_hn_dma;
       .ext_ready_o      (ext_ready),
       .ext_i            (ext),
       .ext_rsp_valid_o  (ext_rsp_valid),
-      .ext_rsp_o        (ext_rsp)
+      .ext_rsp_o        (ext_rsp),
+      .pi_tb_valid_i    (1'b0),
+      .pi_tb_ready_o    (),
+      .pi_tb_i          ('0),
+      .pi_tb_rsp_valid_o(),
+      .pi_tb_rsp_o      (),
+      .pi_fb_valid_i    (1'b0),
+      .pi_fb_ready_o    (),
+      .pi_fb_i          ('0),
+      .pi_fb_rsp_valid_o(),
+      .pi_fb_rsp_o      ()
   );
 
   // The other manager clients stay quiet and always take their responses.
