@@ -53,6 +53,7 @@ module hn_dma
     logic              fw;
     logic              desc_err;
     hn_status_t        err_status;
+    hn_pi_mark_t       mark;
   } record_t;
 
   localparam int unsigned PtrW = SlotW + 1;
@@ -138,6 +139,7 @@ module hn_dma
     rec_wdata.fw = desc_i.fw;
     rec_wdata.desc_err = (open_q && open_err_q) || desc_i.err;
     rec_wdata.err_status = (open_q && open_err_q) ? open_status_q : desc_i.err_status;
+    rec_wdata.mark = PiEn ? desc_i.mark : '0;
   end
 
   // ---------------------------------------------------------------------------
@@ -507,6 +509,7 @@ module hn_dma
     done_o.fw = rec_rdata.fw;
     done_o.done = DoneOk;
     done_o.status = '0;
+    done_o.mark = rec_rdata.mark;
     if (done_aborted_q) begin
       done_o.done = DoneAborted;
     end else if (rec_rdata.desc_err) begin

@@ -22,8 +22,16 @@ module hn_prp
 );
   `include "hn_assert.svh"
 
+  // The host mapping leads every request word. The boot build stores none of it.
+  localparam int unsigned ItemPiW = $bits(hn_prp_pi_t);
+  localparam int unsigned ItemW = $bits(hn_prp_item_t);
+  localparam int unsigned DropW = PiEn ? 0 : ItemPiW;
+  localparam int unsigned PosStoreW = $bits(hn_prp_pos_t) - DropW;
+  localparam int unsigned PlaceStoreW = $bits(hn_prp_place_t) - DropW;
+  localparam int unsigned ItemStoreW = ItemW - DropW;
+
   // ---------------------------------------------------------------------------
-  // INPUT QUEUE
+  // INPUTS
   // ---------------------------------------------------------------------------
   // Inputs open one cycle after reset, so nothing is taken while in reset.
   logic live_q;
@@ -38,12 +46,8 @@ module hn_prp
   assign xfer_ready_o = in_push_ready && live_q;
   assign r_ready_o = fill_r_ready && live_q;
 
-  logic in_valid;
-  logic in_ready;
-  hn_xfer_t in_xfer;
   // FIFO levels and the control fields of other units are not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] in_level;
   logic [1:0] pos_level;
   logic [2:0] retry_level;
   logic [1:0] byp_level;
@@ -52,21 +56,65 @@ module hn_prp
 
   assign ctrl_unused = ctrl_i;
 
-  hn_fifo #(
-      .Width($bits(hn_xfer_t)),
-      .Depth(2)
-  ) u_in_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
-      .push_valid_i(xfer_valid_i && live_q),
-      .push_ready_o(in_push_ready),
-      .push_data_i (xfer_i),
-      .pop_valid_o (in_valid),
-      .pop_ready_i (in_ready),
-      .pop_data_o  (in_xfer),
-      .level_o     (in_level)
-  );
+  // ---------------------------------------------------------------------------
+  // HOST BYTES
+  // ---------------------------------------------------------------------------
+  // In the enterprise build the stages that convert ranges to host bytes take
+  // the requests in place of the input queue. Their ready comes from their own
+  // valid flags, so the port ready still depends on flops only.
+  logic in_valid;  // a request waits in the input queue
+  logic host_valid;
+  logic host_ready;
+  // The command's PI fields and mark reach the positions through host_pi.
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_xfer_t host_xfer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hn_prp_pi_t host_pi;
+  logic host_idle;
+
+  if (PiEn) begin : g_host
+    hn_prp_host u_host (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (xfer_valid_i && live_q),
+        .in_ready_o (in_push_ready),
+        .in_i       (xfer_i),
+        .out_valid_o(host_valid),
+        .out_ready_i(host_ready),
+        .out_o      (host_xfer),
+        .out_pi_o   (host_pi),
+        .idle_o     (host_idle)
+    );
+
+    assign in_valid = 1'b0;
+  end else begin : g_no_host
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [1:0] in_level;
+    logic unused_pi;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    hn_fifo #(
+        .Width($bits(hn_xfer_t)),
+        .Depth(2)
+    ) u_in_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (1'b0),
+        .push_valid_i(xfer_valid_i && live_q),
+        .push_ready_o(in_push_ready),
+        .push_data_i (xfer_i),
+        .pop_valid_o (in_valid),
+        .pop_ready_i (host_ready),
+        .pop_data_o  (host_xfer),
+        .level_o     (in_level)
+    );
+
+    // Without metadata every range is already in host bytes.
+    assign unused_pi = ^{host_xfer.pi, host_xfer.mark};
+    assign host_valid = in_valid;
+    assign host_pi = '0;
+    assign host_idle = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // POSITIONS
@@ -76,51 +124,59 @@ module hn_prp
   // the page stage behind the FIFO select has no time for an add.
   logic pos_valid;
   logic pos_ready;  // taken by the page stage
+  // The boot build stores no host mapping of a request.
+  /* verilator lint_off UNUSEDSIGNAL */
   hn_prp_pos_t pos_new;
+  /* verilator lint_on UNUSEDSIGNAL */
   hn_prp_pos_t pos;
   logic [PosW-1:0] in_base;  // position of the transfer's first byte
   logic [InPageW-1:0] in_offset;
   logic in_sgl;
 
-  assign in_offset = in_xfer.dptr1[InPageW-1:0] & page_mask(ctrl_i.mps);
-  assign in_sgl = SglEn && (in_xfer.psdt != PsdtPrp);
+  assign in_offset = host_xfer.dptr1[InPageW-1:0] & page_mask(ctrl_i.mps);
+  assign in_sgl = SglEn && (host_xfer.psdt != PsdtPrp);
   assign in_base = in_sgl ? '0 : PosW'(in_offset);
 
   always_comb begin
     pos_new = '0;
-    pos_new.item.owner = '{tag: in_xfer.req.tag, gen: in_xfer.req.gen};
-    pos_new.item.reqid = in_xfer.req.reqid;
-    pos_new.item.fw = in_xfer.req.fw;
-    pos_new.item.to_host = in_xfer.to_host;
-    pos_new.item.start = in_base + PosW'(in_xfer.req.offset);
-    pos_new.item.length = in_xfer.req.length;
-    pos_new.item.buf_addr = in_xfer.req.buf_addr;
-    pos_new.item.dptr1 = in_xfer.dptr1;
-    pos_new.item.dptr2 = in_xfer.dptr2;
+    pos_new.item.owner = '{tag: host_xfer.req.tag, gen: host_xfer.req.gen};
+    pos_new.item.reqid = host_xfer.req.reqid;
+    pos_new.item.fw = host_xfer.req.fw;
+    pos_new.item.to_host = host_xfer.to_host;
+    pos_new.item.start = in_base + PosW'(host_xfer.req.offset);
+    pos_new.item.length = host_xfer.req.length;
+    pos_new.item.buf_addr = host_xfer.req.buf_addr;
+    pos_new.item.dptr1 = host_xfer.dptr1;
+    pos_new.item.dptr2 = host_xfer.dptr2;
     pos_new.item.list = 1'b0;
     pos_new.item.sgl = in_sgl;
-    pos_new.item.bad = !in_sgl && (in_xfer.dptr1[1:0] != 2'b00);
+    pos_new.item.bad = !in_sgl && (host_xfer.dptr1[1:0] != 2'b00);
     pos_new.item.bad_sc = ScPrpOffsetInvalid;
     pos_new.item.ctx = '0;
-    pos_new.finish = in_base + PosW'(in_xfer.req.offset) + PosW'(in_xfer.req.length) - PosW'(1);
-    pos_new.total = PosW'(in_offset) + PosW'(in_xfer.req.total) - PosW'(1);
+    pos_new.item.pi = host_pi;
+    pos_new.finish = in_base + PosW'(host_xfer.req.offset) + PosW'(host_xfer.req.length) - PosW'(1);
+    pos_new.total = PosW'(in_offset) + PosW'(host_xfer.req.total) - PosW'(1);
   end
 
   // Positions wait in two registered slots, so the take of the page stage,
   // which hangs on the placement, only moves their pointers.
+  logic [PosStoreW-1:0] pos_word;
+
+  assign pos = hn_prp_pos_t'(pos_word);
+
   hn_fifo #(
-      .Width($bits(hn_prp_pos_t)),
+      .Width(PosStoreW),
       .Depth(2)
   ) u_pos_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(in_valid),
-      .push_ready_o(in_ready),
-      .push_data_i (pos_new),
+      .push_valid_i(host_valid),
+      .push_ready_o(host_ready),
+      .push_data_i (pos_new[PosStoreW-1:0]),
       .pop_valid_o (pos_valid),
       .pop_ready_i (pos_ready),
-      .pop_data_o  (pos),
+      .pop_data_o  (pos_word),
       .level_o     (pos_level)
   );
 
@@ -180,8 +236,12 @@ module hn_prp
     end
   end
 
+  logic [PlaceStoreW-1:0] retry_word;
+
+  assign retry_head = hn_prp_place_t'(retry_word);
+
   hn_fifo #(
-      .Width($bits(hn_prp_place_t)),
+      .Width(PlaceStoreW),
       .Depth(4)
   ) u_retry_fifo (
       .clk_i       (clk_i),
@@ -189,10 +249,10 @@ module hn_prp
       .clear_i     (1'b0),
       .push_valid_i(retry_push),
       .push_ready_o(retry_ready),
-      .push_data_i (page_q),
+      .push_data_i (page_q[PlaceStoreW-1:0]),
       .pop_valid_o (retry_valid),
       .pop_ready_i (retry_pop),
-      .pop_data_o  (retry_head),
+      .pop_data_o  (retry_word),
       .level_o     (retry_level)
   );
 
@@ -294,23 +354,52 @@ module hn_prp
     park_wdata.ctx = park_idx;
   end
 
+  // The host mapping of a parked request is kept per context in flops and read
+  // where its descriptors are formed, which is before the context is released.
+  // So the park RAMs keep the width and the flop array they have without PI.
+  logic [ItemW-ItemPiW-1:0] park_rest;
+  hn_prp_pi_t [NumCtx-1:0] ctx_pi;
+
   hn_ram_1r1w #(
       .Words(NumCtx),
-      .Width($bits(hn_prp_item_t))
+      .Width(ItemW - ItemPiW)
   ) u_park_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (park),
       .waddr_i(park_idx),
-      .wdata_i(park_wdata),
+      .wdata_i(park_wdata[ItemW-ItemPiW-1:0]),
       .wmask_i(1'b1),
       .re_i   (take_valid),
       .raddr_i(take_ctx),
-      .rdata_o(park_rdata)
+      .rdata_o(park_rest)
   );
 
+  assign park_rdata = hn_prp_item_t'(park_rest);
+
+  if (PiEn) begin : g_ctx_pi
+    hn_prp_pi_t [NumCtx-1:0] ctx_pi_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) ctx_pi_q <= '0;
+      else if (park) ctx_pi_q[park_idx] <= park_wdata.pi;
+    end
+
+    assign ctx_pi = ctx_pi_q;
+  end else begin : g_no_ctx_pi
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_park_pi;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_park_pi = ^park_wdata.pi;
+    assign ctx_pi = '0;
+  end
+
+  logic [ItemStoreW-1:0] byp_word;
+
+  assign byp_item = hn_prp_item_t'(byp_word);
+
   hn_fifo #(
-      .Width($bits(hn_prp_item_t)),
+      .Width(ItemStoreW),
       .Depth(2)
   ) u_byp_fifo (
       .clk_i       (clk_i),
@@ -318,10 +407,10 @@ module hn_prp
       .clear_i     (1'b0),
       .push_valid_i(byp_push),
       .push_ready_o(byp_ready),
-      .push_data_i (page_q.item),
+      .push_data_i (page_q.item[ItemStoreW-1:0]),
       .pop_valid_o (byp_valid),
       .pop_ready_i (byp_pop),
-      .pop_data_o  (byp_item),
+      .pop_data_o  (byp_word),
       .level_o     (byp_level)
   );
 
@@ -405,6 +494,7 @@ module hn_prp
   logic prp_desc_valid;
   logic prp_desc_ready;
   hn_desc_t prp_desc;
+  hn_prp_pi_t prp_desc_pi;
 
   hn_prp_expand u_expand (
       .clk_i          (clk_i),
@@ -430,6 +520,8 @@ module hn_prp
       .desc_valid_o   (prp_desc_valid),
       .desc_ready_i   (prp_desc_ready),
       .desc_o         (prp_desc),
+      .ctx_pi_i       (ctx_pi),
+      .desc_pi_o      (prp_desc_pi),
       .idle_o         (expand_idle)
   );
 
@@ -440,24 +532,28 @@ module hn_prp
   logic sgl_desc_valid;
   logic sgl_desc_ready;
   hn_desc_t sgl_desc;
+  hn_prp_pi_t sgl_desc_pi;
 
   if (SglEn) begin : g_sgl
     hn_prp_item_t sgl_park_rdata;
+    logic [ItemW-ItemPiW-1:0] sgl_park_rest;
 
     hn_ram_1r1w #(
         .Words(NumCtx),
-        .Width($bits(hn_prp_item_t))
+        .Width(ItemW - ItemPiW)
     ) u_sgl_park_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .we_i   (park && page_q.item.sgl),
         .waddr_i(park_idx),
-        .wdata_i(park_wdata),
+        .wdata_i(park_wdata[ItemW-ItemPiW-1:0]),
         .wmask_i(1'b1),
         .re_i   (sgl_take_valid),
         .raddr_i(sgl_take_ctx),
-        .rdata_o(sgl_park_rdata)
+        .rdata_o(sgl_park_rest)
     );
+
+    assign sgl_park_rdata = hn_prp_item_t'(sgl_park_rest);
 
     hn_prp_sgl u_sgl (
         .clk_i          (clk_i),
@@ -487,6 +583,8 @@ module hn_prp
         .desc_valid_o   (sgl_desc_valid),
         .desc_ready_i   (sgl_desc_ready),
         .desc_o         (sgl_desc),
+        .ctx_pi_i       (ctx_pi),
+        .desc_pi_o      (sgl_desc_pi),
         .idle_o         (sgl_idle)
     );
   end else begin : g_no_sgl
@@ -507,6 +605,7 @@ module hn_prp
     assign sgl_release_sc = '0;
     assign sgl_desc_valid = 1'b0;
     assign sgl_desc = '0;
+    assign sgl_desc_pi = '0;
     assign sgl_idle = 1'b1;
   end
 
@@ -518,6 +617,11 @@ module hn_prp
   hn_prp_out_e out_lock_q, out_lock_d;
   logic out_turn_q;
   logic out_sgl;
+  logic merge_valid;
+  logic merge_ready;
+  hn_desc_t merge_desc;
+  hn_prp_pi_t merge_pi;
+  logic map_idle;
 
   always_comb begin
     unique case (out_lock_q)
@@ -525,13 +629,14 @@ module hn_prp
       OutSgl:  out_sgl = 1'b1;
       default: out_sgl = sgl_desc_valid && (!prp_desc_valid || out_turn_q);
     endcase
-    desc_valid_o = out_sgl ? sgl_desc_valid : prp_desc_valid;
-    desc_o = out_sgl ? sgl_desc : prp_desc;
-    prp_desc_ready = desc_ready_i && !out_sgl;
-    sgl_desc_ready = desc_ready_i && out_sgl;
+    merge_valid = out_sgl ? sgl_desc_valid : prp_desc_valid;
+    merge_desc = out_sgl ? sgl_desc : prp_desc;
+    merge_pi = out_sgl ? sgl_desc_pi : prp_desc_pi;
+    prp_desc_ready = merge_ready && !out_sgl;
+    sgl_desc_ready = merge_ready && out_sgl;
     out_lock_d = out_lock_q;
-    if (desc_valid_o && desc_ready_i && desc_o.last) out_lock_d = OutNone;
-    else if (desc_valid_o) out_lock_d = out_sgl ? OutSgl : OutPrp;
+    if (merge_valid && merge_ready && merge_desc.last) out_lock_d = OutNone;
+    else if (merge_valid) out_lock_d = out_sgl ? OutSgl : OutPrp;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -540,8 +645,34 @@ module hn_prp
       out_turn_q <= 1'b0;
     end else begin
       out_lock_q <= out_lock_d;
-      if (out_lock_q == OutNone && desc_valid_o) out_turn_q <= !out_sgl;
+      if (out_lock_q == OutNone && merge_valid) out_turn_q <= !out_sgl;
     end
+  end
+
+  // Block slots and the metadata run are placed behind the merge, so one
+  // stage serves the list expansion and the SGL walk alike.
+  if (PiEn) begin : g_map
+    hn_prp_map u_map (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .in_valid_i  (merge_valid),
+        .in_ready_o  (merge_ready),
+        .in_desc_i   (merge_desc),
+        .in_pi_i     (merge_pi),
+        .desc_valid_o(desc_valid_o),
+        .desc_ready_i(desc_ready_i),
+        .desc_o      (desc_o),
+        .idle_o      (map_idle)
+    );
+  end else begin : g_no_map
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_merge_pi;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_merge_pi = ^merge_pi;
+    assign desc_valid_o = merge_valid;
+    assign desc_o = merge_desc;
+    assign merge_ready = desc_ready_i;
+    assign map_idle = 1'b1;
   end
 
   // AR merge, held while an offer waits
@@ -568,8 +699,8 @@ module hn_prp
     end
   end
 
-  assign idle_o = !in_valid && !pos_valid && !page_valid_q && !retry_valid && !byp_valid
-                && (parked == '0) && fill_idle && expand_idle && sgl_idle;
+  assign idle_o = !in_valid && host_idle && !pos_valid && !page_valid_q && !retry_valid
+                && !byp_valid && (parked == '0) && fill_idle && expand_idle && sgl_idle && map_idle;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -26,6 +26,8 @@ module hn_prp_expand
     output logic                                         desc_valid_o,
     input  logic                                         desc_ready_i,
     output hn_desc_t                                     desc_o,
+    input  hn_prp_pi_t   [    NumCtx-1:0]                ctx_pi_i,
+    output hn_prp_pi_t                                   desc_pi_o,
     output logic                                         idle_o
 );
   `include "hn_assert.svh"
@@ -252,6 +254,7 @@ module hn_prp_expand
         piece_q.err_sc   <= gen_err_sc_q;
         piece_q.list_lane <= gen_list_lane;
         piece_q.dptr2_bad <= gen_dptr2_bad;
+        piece_q.pi       <= PiEn ? gen_item_q.pi : '0;
       end else if (piece_move) begin
         piece_valid_q <= 1'b0;
       end
@@ -263,6 +266,7 @@ module hn_prp_expand
   // ---------------------------------------------------------------------------
   logic desc_valid_q;
   hn_desc_t desc_q;
+  hn_prp_pi_t desc_pi_q;
   logic [BankW-1:0] piece_bank;
   logic [HostAddrW-1:0] base;
   logic bad;
@@ -312,10 +316,12 @@ module hn_prp_expand
     if (!rst_ni) begin
       desc_valid_q <= 1'b0;
       desc_q       <= '0;
+      desc_pi_q    <= '0;
     end else begin
       if (piece_move) begin
         desc_valid_q <= 1'b1;
         desc_q       <= desc_d;
+        desc_pi_q    <= !PiEn ? '0 : piece_q.from_ctx ? ctx_pi_i[piece_q.ctx] : piece_q.pi;
       end else if (desc_ready_i) begin
         desc_valid_q <= 1'b0;
       end
@@ -324,6 +330,7 @@ module hn_prp_expand
 
   assign desc_valid_o = desc_valid_q;
   assign desc_o = desc_q;
+  assign desc_pi_o = desc_pi_q;
 
   // Context release once its request has left the address stage
   assign release_valid_o = piece_move && piece_q.from_ctx && desc_d.last;

@@ -29,8 +29,33 @@ package hn_prp_pkg;
     logic [GenW-1:0] gen;
   } hn_prp_owner_t;
 
-  // One DATA request on its way to expansion
+  // Host mapping of a request with metadata, applied to its descriptors
+  typedef enum logic [1:0] {
+    MapPlain = 2'd0,  // descriptors as expanded
+    MapGap   = 2'd1,  // each block's data into its slot of D + 8 buffer bytes
+    MapMeta  = 2'd2   // a separate metadata run follows the data
+  } hn_prp_map_e;
+
+  // The fields shrink to one bit in the boot build, where no queue or RAM
+  // stores them.
+  localparam int unsigned PiMarkW = PiEn ? $bits(hn_pi_mark_t) : 1;
+  localparam int unsigned PiBufW = PiEn ? BufAddrW : 1;
+  localparam int unsigned PiHostW = PiEn ? HostAddrW : 1;
+  localparam int unsigned PiLenW = PiEn ? PageLenW : 1;
+
   typedef struct packed {
+    logic [PiMarkW-1:0] mark;
+    hn_prp_map_e        map;
+    logic [1:0]         lbads;
+    logic [PiBufW-1:0]  base;     // gap: first block, meta: metadata region
+    logic [PiHostW-1:0] md_host;  // first metadata byte of the request
+    logic [PiLenW-1:0]  md_len;
+  } hn_prp_pi_t;
+
+  // One DATA request on its way to expansion. The host mapping comes first, so
+  // queues and RAMs of the boot build can leave it out of their words.
+  typedef struct packed {
+    hn_prp_pi_t           pi;        // zero in the boot build
     hn_prp_owner_t        owner;
     logic [ReqIdW-1:0]    reqid;
     logic                 fw;
@@ -83,6 +108,7 @@ package hn_prp_pkg;
     logic [7:0]           err_sc;
     logic [EntryBanks-1:0] list_lane;  // entry lane when the page comes from the list
     logic                 dptr2_bad;  // DPTR2 names the page and has an offset
+    hn_prp_pi_t           pi;
   } hn_prp_piece_t;
 
   // Result of one list read

@@ -33,6 +33,8 @@ module hn_prp_sgl
     output logic                            desc_valid_o,
     input  logic                            desc_ready_i,
     output hn_desc_t                        desc_o,
+    input  hn_prp_pi_t   [ NumCtx-1:0]      ctx_pi_i,
+    output hn_prp_pi_t                      desc_pi_o,
     output logic                            idle_o
 );
   `include "hn_assert.svh"
@@ -549,6 +551,7 @@ module hn_prp_sgl
   // ---------------------------------------------------------------------------
   logic emit_piece;
   logic emit_err;
+  hn_prp_pi_t desc_pi_q;
 
   assign emit_piece = (state_q == SglPiece) && out_free;
   assign emit_err   = (state_q == SglErr) && out_free;
@@ -557,9 +560,11 @@ module hn_prp_sgl
     if (!rst_ni) begin
       desc_valid_q <= 1'b0;
       desc_q       <= '0;
+      desc_pi_q    <= '0;
     end else begin
       if (emit_piece || emit_err) begin
         desc_valid_q      <= 1'b1;
+        desc_pi_q         <= ctx_pi_i[ctx_q];
         desc_q            <= '0;
         desc_q.tag        <= owner_q.tag;
         desc_q.gen        <= owner_q.gen;
@@ -584,6 +589,7 @@ module hn_prp_sgl
 
   assign desc_valid_o = desc_valid_q;
   assign desc_o = desc_q;
+  assign desc_pi_o = desc_pi_q;
 
   assign release_valid_o = (state_q == SglDone) || emit_err;
   assign release_ctx_o = ctx_q;

@@ -105,6 +105,17 @@ module tb_hn_prp;
     longint unsigned err_pos;
     byte err_sc;
     int followed;
+    // Commands with metadata: total above counts host bytes, data_total data bytes
+    bit pi;
+    int map;
+    int lbads;
+    int dsize;
+    int mdu;
+    int msize;
+    bit ext;
+    bit pract;
+    int data_total;
+    longint unsigned mptr;
   endclass
 
   class prp_exp;
@@ -117,6 +128,21 @@ module tb_hn_prp;
     bit may_abort;
     bit timed;  // pieces must leave one per cycle
     longint unsigned first_cycle;
+    hn_pi_mark_t mark;
+    // Requests of commands with metadata, checked dword by dword against the host map
+    bit pi;
+    longint unsigned hoff;  // host bytes of the transfer before the request
+    longint unsigned hlen;
+    int buf0;
+    longint unsigned err_rel;  // request host bytes before the error, when one is due
+    longint unsigned md_host;
+    int md_len;
+    int md_buf;
+    longint unsigned data_prog;
+    int md_prog;
+    int blk_cur;
+    int descs;
+    int want_descs;  // exact descriptor count of a directed case, -1 if free
   endclass
 
   longint unsigned page_size;
@@ -173,7 +199,8 @@ module tb_hn_prp;
   endfunction
 
   // Build a command and write its list into host memory.
-  function automatic prp_cmd new_cmd(int tag, int gen, kind_e kind);
+  function automatic prp_cmd new_cmd(int tag, int gen, kind_e kind, int want_total = 0,
+                                     int want_off = -1);
     prp_cmd c = new();
     int o;
     c.tag = tag;
@@ -186,6 +213,7 @@ module tb_hn_prp;
     c.next_reqid = 0;
     o = 4 * $urandom_range(0, int'(page_size / 4) - 1);
     if ($urandom_range(0, 3) == 0) o = 0;
+    if (want_off >= 0) o = want_off;
     // Pages touched: one, two or a list, up to the 256 KiB limit
     case ((kind == KindGood) ? $urandom_range(
         0, 5
@@ -201,6 +229,7 @@ module tb_hn_prp;
         && longint'(o + c.total) <= 2 * page_size) begin
       c.total = int'(2 * page_size) - o + 4 * $urandom_range(1, 4096);
     end
+    if (want_total > 0) c.total = want_total;
     if (c.total > 262144) c.total = 262144;
     c.pages = int'((longint'(o) + c.total + page_size - 1) / page_size);
     c.prp1  = new_page() + longint'(o);
@@ -412,7 +441,7 @@ module tb_hn_prp;
     end
   endfunction
 
-  function automatic prp_cmd new_sgl_cmd(int tag, int gen, sgl_kind_e skind);
+  function automatic prp_cmd new_sgl_cmd(int tag, int gen, sgl_kind_e skind, int want_total = 0);
     prp_cmd c = new();
     longint unsigned covered = 0;
     int kinds[$];
@@ -433,7 +462,7 @@ module tb_hn_prp;
     c.fw = ($urandom_range(0, 9) == 0);
     c.to_host = (skind == SglBucketToCtrl) ? 1'b0 : 1'($urandom());
     c.psdt = 2'($urandom_range(1, 2));
-    c.total = 4 * $urandom_range(1, 24576);
+    c.total = (want_total > 0) ? want_total : 4 * $urandom_range(1, 24576);
     c.next_reqid = 0;
     c.chains = 0;
     c.pages = 0;
@@ -566,6 +595,311 @@ module tb_hn_prp;
     sgl_model(c);
     c.planted_sc = (c.err_pos < longint'(c.total)) ? c.err_sc : 0;
     return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // COMMANDS WITH METADATA
+  // ---------------------------------------------------------------------------
+  // The host map of a request is written here from the rules alone: host byte
+  // q of a request lies at host offset hoff + q of the command's PRPs or SGL,
+  // and moves to the buffer byte the layout gives it. Metadata runs lie apart
+  // from every data page, so a descriptor's host address says which it is.
+  localparam int PiConv = 0;  // extended, metadata interleaved in the host bytes
+  localparam int PiGap = 1;  // extended, PRACT with 8 bytes: host holds data only
+  localparam int PiMeta = 2;  // separate, metadata run from MPTR
+  localparam int PiSep = 3;  // separate, PRACT with 8 bytes: no metadata run
+
+  int cov_map[4];
+  int cov_md_desc;
+  int cov_md_split;  // metadata descriptors that start at a 4 KiB boundary inside the run
+  int cov_gap_desc;
+  int cov_pi_err;
+  int cov_conv_list;  // the host bytes need a PRP list where the data bytes alone would not
+  int want_descs_next = -1;
+
+  function automatic longint unsigned pi_host(prp_cmd c, longint unsigned x);
+    return (c.map == PiConv) ? x + (x / longint'(c.dsize)) * longint'(c.msize) : x;
+  endfunction
+
+  function automatic void pick_pi_fmt(prp_cmd c, int want_map, int want_lbads, int want_mdu);
+    c.pi = 1'b1;
+    c.map = (want_map >= 0) ? want_map : $urandom_range(0, 3);
+    c.lbads = (want_lbads >= 0) ? want_lbads : $urandom_range(0, 3);
+    c.dsize = 512 << c.lbads;
+    c.ext = (c.map == PiConv) || (c.map == PiGap);
+    if (c.map == PiGap || c.map == PiSep) begin
+      c.pract = 1'b1;
+      c.mdu   = 1;
+    end else begin
+      c.mdu = (want_mdu > 0) ? want_mdu
+            : ($urandom_range(0, 2) == 0) ? $urandom_range(1, 16) : $urandom_range(1, 3);
+      c.pract = (c.mdu == 1) ? 1'b0 : 1'($urandom());
+    end
+    c.msize = 8 * c.mdu;
+  endfunction
+
+  // Metadata runs sit above the data pages handed out so far, sometimes a
+  // little below a 256 KiB boundary
+  function automatic longint unsigned new_md_run();
+    longint unsigned at;
+    if ($urandom_range(0, 3) == 0) begin
+      longint unsigned boundary = ((next_page >> 18) + 1) << 18;
+      at = boundary - 64'(4 * $urandom_range(1, 1024));
+      next_page = boundary + 64'h2_0000;
+    end else begin
+      at = new_page() + 64'(4 * $urandom_range(0, 1023));
+      if ($urandom_range(0, 3) == 0) begin
+        at = at - (at & 64'hFFF) + 64'h1000 - 64'(4 * $urandom_range(1, 8));
+      end
+      next_page = next_page + 64'h2_0000;
+    end
+    return at;
+  endfunction
+
+  function automatic prp_cmd new_pi_cmd(int tag, int gen, bit sgl, int want_map, int want_blocks,
+                                        int want_off, kind_e kind, sgl_kind_e skind,
+                                        int want_lbads = -1, int want_mdu = -1);
+    prp_cmd f = new();
+    prp_cmd c;
+    int per_block;
+    int blocks;
+    int o;
+    pick_pi_fmt(f, want_map, want_lbads, want_mdu);
+    per_block = (f.map == PiConv) ? f.dsize + f.msize : f.dsize;
+    blocks = (want_blocks > 0) ? want_blocks : $urandom_range(1, (262144 / per_block < 48) ?
+                                                                  262144 / per_block : 48);
+    f.data_total = blocks * f.dsize;
+    if (sgl) begin
+      if (skind == SglShort) skind = SglGood;
+      c = new_sgl_cmd(tag, gen, skind, int'(pi_host(f, 64'(f.data_total))));
+    end else begin
+      o = 4 * $urandom_range(0, int'(page_size / 4) - 1);
+      if ($urandom_range(0, 3) == 0) o = 0;
+      if (want_off >= 0) o = want_off;
+      c = new_cmd(tag, gen, kind, int'(pi_host(f, 64'(f.data_total))), o);
+      if (c.pages > 2 && longint'(o + f.data_total) <= 2 * page_size) cov_conv_list++;
+    end
+    c.pi = 1'b1;
+    c.map = f.map;
+    c.lbads = f.lbads;
+    c.dsize = f.dsize;
+    c.mdu = f.mdu;
+    c.msize = f.msize;
+    c.ext = f.ext;
+    c.pract = f.pract;
+    c.data_total = f.data_total;
+    c.mptr = (c.map == PiMeta) ? new_md_run() : rand64() & 64'hFFFF_FFFF_FFFF_FFFC;
+    return c;
+  endfunction
+
+  // Requests of whole blocks, each small enough for the buffer with its metadata
+  function automatic void plan_pi_requests(prp_cmd c);
+    int nb = c.data_total / c.dsize;
+    int most = 65536 / (c.dsize + c.msize);
+    int chunks = $urandom_range(1, 4);
+    int order = $urandom_range(0, 9);
+    int off = 0;
+    if (most > nb / chunks + 1) most = nb / chunks + 1;
+    while (off < nb) begin
+      int len = $urandom_range(1, most);
+      if (off + len > nb) len = nb - off;
+      c.req_off.push_back(off * c.dsize);
+      c.req_len.push_back(len * c.dsize);
+      off += len;
+    end
+    if (order == 0) c.req_off.reverse();
+    if (order == 0) c.req_len.reverse();
+    if (order == 1 && c.req_off.size() > 1) begin
+      int j = $urandom_range(0, c.req_off.size() - 2);
+      int t;
+      t = c.req_off[j];
+      c.req_off[j] = c.req_off[j+1];
+      c.req_off[j+1] = t;
+      t = c.req_len[j];
+      c.req_len[j] = c.req_len[j+1];
+      c.req_len[j+1] = t;
+    end
+    if (order == 2) begin
+      c.req_off.push_back(c.req_off[0]);
+      c.req_len.push_back(c.req_len[0]);
+    end
+  endfunction
+
+  // Host address of host byte q of a PRP transfer
+  function automatic longint unsigned prp_host_at(prp_cmd c, longint unsigned q);
+    longint unsigned o = c.prp1 % page_size;
+    longint unsigned k = (o + q) / page_size;
+    longint unsigned base;
+    if (k == 0) base = c.prp1 - o;
+    else if (c.pages == 2) base = c.prp2;
+    else base = c.entry[k-1];
+    return base + (o + q) % page_size;
+  endfunction
+
+  // Status a PRP transfer meets at page k, 0 if none
+  function automatic byte prp_page_sc(prp_cmd c, longint unsigned k);
+    if (c.kind == KindBadPrp1) return ScPrpOffsetInvalid;
+    if (k == 0) return 0;
+    if (c.pages == 2) return ((c.prp2 % page_size) != 0) ? ScPrpOffsetInvalid : 0;
+    if (c.reach_sc[k-1] != 0) return c.reach_sc[k-1];
+    return ((c.entry[k-1] % page_size) != 0) ? ScPrpOffsetInvalid : 0;
+  endfunction
+
+  // Host address of host byte q of an SGL transfer, found from the block the
+  // last lookup stopped in
+  function automatic bit sgl_host_at(prp_exp e, longint unsigned q, output longint unsigned addr,
+                                     output bit bucket);
+    prp_cmd c = e.cmd;
+    addr   = 0;
+    bucket = 1'b0;
+    if (e.blk_cur >= c.blk_pos.size() || q < c.blk_pos[e.blk_cur]) e.blk_cur = 0;
+    while (e.blk_cur < c.blk_pos.size() && q >= c.blk_pos[e.blk_cur] + c.blk_len[e.blk_cur]) begin
+      e.blk_cur++;
+    end
+    if (e.blk_cur >= c.blk_pos.size() || q < c.blk_pos[e.blk_cur]) return 1'b0;
+    bucket = c.blk_bucket[e.blk_cur];
+    if (!bucket) addr = c.blk_addr[e.blk_cur] + (q - c.blk_pos[e.blk_cur]);
+    return 1'b1;
+  endfunction
+
+  // Buffer byte of request host byte q
+  function automatic int pi_buf_at(prp_exp e, longint unsigned q);
+    longint unsigned b = longint'(e.buf0) + q;
+    if (e.cmd.map == PiGap) b += 8 * (q / longint'(e.cmd.dsize));
+    return int'(b % 65536);
+  endfunction
+
+  function automatic prp_exp expect_pi(prp_cmd c, int off, int len, int buf_addr, int reqid);
+    prp_exp e = new();
+    longint unsigned end_pos;
+    e.cmd = c;
+    e.key = (c.tag << 12) | (c.gen << 8) | reqid;
+    e.progress = 0;
+    e.may_abort = abort_phase;
+    e.pi = 1'b1;
+    e.hoff = pi_host(c, 64'(off));
+    e.hlen = pi_host(c, 64'(off + len)) - e.hoff;
+    e.buf0 = buf_addr;
+    e.md_host = c.mptr + 64'((off / c.dsize) * c.msize);
+    e.md_len = (c.map == PiMeta) ? (len / c.dsize) * c.msize : 0;
+    e.md_buf = (buf_addr + len) % 65536;
+    e.data_prog = 0;
+    e.md_prog = 0;
+    e.blk_cur = 0;
+    e.descs = 0;
+    e.want_descs = want_descs_next;
+    e.must_err = 1'b0;
+    e.err_sc = 0;
+    e.err_rel = 0;
+    end_pos = e.hoff + e.hlen;
+    if (c.sgl) begin
+      if (end_pos > c.err_pos) begin
+        e.must_err = 1'b1;
+        e.err_sc   = c.err_sc;
+        e.err_rel  = (c.err_pos > e.hoff) ? c.err_pos - e.hoff : 0;
+      end
+    end else begin
+      longint unsigned o = c.prp1 % page_size;
+      longint unsigned first = (o + e.hoff) / page_size;
+      longint unsigned last = (o + end_pos - 1) / page_size;
+      for (longint unsigned k = first; k <= last; k++) begin
+        byte sc = prp_page_sc(c, k);
+        if (sc != 0) begin
+          e.must_err = 1'b1;
+          e.err_sc   = sc;
+          e.err_rel  = (k * page_size > o + e.hoff) ? k * page_size - o - e.hoff : 0;
+          break;
+        end
+      end
+    end
+    return e;
+  endfunction
+
+  // A data or metadata descriptor of a request with metadata, dword by dword
+  function automatic void check_pi_desc(hn_desc_t d, prp_exp e);
+    bit is_md;
+    e.descs++;
+    if (d.length == 0 || d.length[1:0] != 0 || d.host_addr[1:0] != 0 || d.buf_addr[1:0] != 0) begin
+      fail($sformatf("tag %0d reqid %0d: descriptor host %h buf %h length %0d not in dwords",
+                     d.tag, d.reqid, d.host_addr, d.buf_addr, d.length));
+    end
+    is_md = (e.md_len != 0) && !d.bit_bucket && (d.host_addr >= e.md_host)
+          && (d.host_addr < e.md_host + 64'(e.md_len));
+    if (is_md) begin
+      cov_md_desc++;
+      if (e.md_prog != 0 && d.host_addr[11:0] == 0) cov_md_split++;
+      if (longint'(d.host_addr[11:0]) + longint'(d.length) > 4096) begin
+        fail($sformatf("tag %0d reqid %0d: metadata at %h length %0d crosses 4 KiB", d.tag, d.reqid,
+                       d.host_addr, d.length));
+      end
+      for (int i = 0; i < int'(d.length); i += 4) begin
+        int rel = e.md_prog + i;
+        if (rel >= e.md_len) begin
+          fail($sformatf("tag %0d reqid %0d: metadata beyond its %0d bytes", d.tag, d.reqid,
+                         e.md_len));
+          break;
+        end
+        if (d.host_addr + 64'(i) != e.md_host + 64'(rel)
+            || int'(d.buf_addr + BufAddrW'(i)) != (e.md_buf + rel) % 65536) begin
+          fail($sformatf(
+               "tag %0d reqid %0d: metadata byte %0d at host %h buf %h, want %h %h",
+               d.tag, d.reqid, rel, d.host_addr + 64'(i), d.buf_addr + BufAddrW'(i),
+               e.md_host + 64'(rel), (e.md_buf + rel) % 65536));
+          break;
+        end
+      end
+      e.md_prog += int'(d.length);
+    end else begin
+      if (e.cmd.map == PiGap) cov_gap_desc++;
+      if (!d.bit_bucket && (d.host_addr % page_size) + longint'(d.length) > page_size) begin
+        fail($sformatf("tag %0d reqid %0d: data at %h length %0d crosses a page", d.tag, d.reqid,
+                       d.host_addr, d.length));
+      end
+      for (int i = 0; i < int'(d.length); i += 4) begin
+        longint unsigned rel = e.data_prog + 64'(i);
+        longint unsigned want_host;
+        bit bucket;
+        bit found;
+        if (rel >= e.hlen || (e.must_err && rel >= e.err_rel)) begin
+          fail($sformatf(
+               "tag %0d reqid %0d: data byte %0d at host %h beyond the %0d due%s (metadata at %h)",
+               d.tag, d.reqid, rel, d.host_addr + 64'(i), e.must_err ? e.err_rel : e.hlen,
+               e.must_err ? " before the error" : "", e.md_host));
+          break;
+        end
+        if (e.cmd.sgl) begin
+          found = sgl_host_at(e, e.hoff + rel, want_host, bucket);
+        end else begin
+          found = 1'b1;
+          bucket = 1'b0;
+          want_host = prp_host_at(e.cmd, e.hoff + rel);
+        end
+        if (!found || bucket != d.bit_bucket
+            || (!bucket && (d.host_addr + 64'(i) != want_host
+                            || int'(d.buf_addr + BufAddrW'(i)) != pi_buf_at(e, rel)))) begin
+          fail($sformatf(
+               "tag %0d reqid %0d: data byte %0d at host %h buf %h bucket %0b, want %h %h %0b",
+               d.tag, d.reqid, rel, d.host_addr + 64'(i), d.buf_addr + BufAddrW'(i), d.bit_bucket,
+               want_host, pi_buf_at(e, rel), bucket));
+          break;
+        end
+      end
+      e.data_prog += 64'(d.length);
+    end
+    if (d.last) begin
+      if (e.must_err) begin
+        fail($sformatf("tag %0d reqid %0d: ended without error %0h", d.tag, d.reqid, e.err_sc));
+      end
+      if (e.data_prog != e.hlen || e.md_prog != e.md_len) begin
+        fail($sformatf("tag %0d reqid %0d: last with %0d of %0d data and %0d of %0d metadata bytes",
+                       d.tag, d.reqid, e.data_prog, e.hlen, e.md_prog, e.md_len));
+      end
+      if (e.want_descs >= 0 && e.descs != e.want_descs) begin
+        fail($sformatf("tag %0d reqid %0d: %0d descriptors, want %0d", d.tag, d.reqid, e.descs,
+                       e.want_descs));
+      end
+      retire(e);
+    end
   endfunction
 
   // Pieces of an SGL request: blocks cut at page boundaries, buckets in page-sized steps
@@ -757,8 +1091,19 @@ module tb_hn_prp;
     if (d.fw != e.cmd.fw || d.to_host != e.cmd.to_host || (d.bit_bucket && d.err)) begin
       fail($sformatf("tag %0d: fw, direction or bit bucket wrong", d.tag));
     end
+    if (d.mark != e.mark) begin
+      fail($sformatf("tag %0d reqid %0d: mark %h, want %h", d.tag, d.reqid, d.mark, e.mark));
+    end
     if (d.err) begin
       bit ok;
+      // A metadata run is never cut by an error
+      if (e.pi) begin
+        cov_pi_err++;
+        if (e.md_prog != 0 && e.md_prog != e.md_len) begin
+          fail($sformatf("tag %0d reqid %0d: error after %0d of %0d metadata bytes", d.tag,
+                         d.reqid, e.md_prog, e.md_len));
+        end
+      end
       ok = (e.must_err && d.err_status.sc == e.err_sc)
          || (e.cmd.planted_sc != 0 && d.err_status.sc == e.cmd.planted_sc)
          || (e.may_abort && d.err_status.sc == ScAbortRequested);
@@ -783,6 +1128,10 @@ module tb_hn_prp;
         else cov_sc[d.err_status.sc] = 1;
       end
       retire(e);
+      return;
+    end
+    if (e.pi) begin
+      check_pi_desc(d, e);
       return;
     end
     if (e.progress >= e.piece.size()) begin
@@ -995,14 +1344,58 @@ module tb_hn_prp;
   int epoch_gen = 0;
   int tag_base = 0;
 
+  // The command fields the tracker hands over with a request
+  function automatic hn_pi_cmd_t pi_fields(prp_cmd c);
+    hn_pi_cmd_t p;
+    p = '0;
+    p.fmt.valid = 1'b1;
+    p.fmt.ext = c.ext;
+    p.fmt.pi_first = 1'($urandom());
+    p.fmt.pi_type = c.pract ? 2'($urandom_range(1, 3)) : 2'($urandom_range(0, 3));
+    p.fmt.md_units = MdUnitW'(c.mdu);
+    p.fmt.lbads = 2'(c.lbads);
+    p.pract = c.pract;
+    p.prchk = (p.fmt.pi_type != 0) ? 3'($urandom()) : 3'b000;
+    p.ilbrt = $urandom();
+    p.lbat = 16'($urandom());
+    p.lbatm = 16'($urandom());
+    p.mptr = c.mptr;
+    return p;
+  endfunction
+
+  // Formats without metadata: no namespace, or one with no metadata bytes
+  function automatic hn_pi_cmd_t no_md_fields();
+    hn_pi_cmd_t p;
+    if (!PiEn || $urandom_range(0, 2) == 0) return '0;
+    p = '0;
+    p.fmt.valid = ($urandom_range(0, 3) != 0);
+    p.fmt.ext = 1'($urandom());
+    p.fmt.lbads = 2'($urandom());
+    p.fmt.md_units = p.fmt.valid ? '0 : MdUnitW'($urandom_range(1, 16));
+    p.pract = 1'($urandom());
+    p.mptr = rand64();
+    return p;
+  endfunction
+
   // Offer one request and wait for it to be taken
   task automatic send(prp_cmd c, int off, int len);
     prp_exp e;
     int reqid;
     int buf_addr;
+    hn_pi_mark_t mark;
     reqid = c.next_reqid++;
     buf_addr = 4 * $urandom_range(0, 16383);
-    e = c.sgl ? expect_sgl(c, off, len, buf_addr, reqid) : expect_req(c, off, len, buf_addr, reqid);
+    if (c.pi) begin
+      int span = (len / c.dsize) * (c.dsize + c.msize);
+      buf_addr = 4 * $urandom_range(0, (65536 - span) / 4);
+      e = expect_pi(c, off, len, buf_addr, reqid);
+      cov_map[c.map]++;
+    end else begin
+      e = c.sgl ? expect_sgl(c, off, len, buf_addr, reqid)
+                : expect_req(c, off, len, buf_addr, reqid);
+    end
+    mark = hn_pi_mark_t'($urandom());
+    e.mark = PiEn ? mark : '0;
     xfer = '0;
     xfer.req.tag = TagW'(c.tag);
     xfer.req.gen = GenW'(c.gen);
@@ -1016,10 +1409,14 @@ module tb_hn_prp;
     xfer.psdt = c.sgl ? c.psdt : PsdtPrp;
     xfer.dptr1 = c.prp1;
     xfer.dptr2 = c.prp2;
+    xfer.mark = mark;
+    xfer.pi = c.pi ? pi_fields(c) : no_md_fields();
+    if (c.pi) xfer.req.total = XferLenW'(c.data_total);
     xfer_valid = 1'b1;
     while (!(xfer_ready && rst_ni) && !stop_drive) @(negedge clk_i);
     e.timed = timed_next;
-    if (!c.sgl) mark_request(c, off, len);
+    if (!c.sgl && c.pi) mark_request(c, int'(e.hoff), int'(e.hlen));
+    else if (!c.sgl) mark_request(c, off, len);
     if (!stop_drive) begin
       sb[e.key] = e;
       last_progress = cycle;
@@ -1039,6 +1436,25 @@ module tb_hn_prp;
   endfunction
 
   int sgl_rotor = 0;
+  int pi_rotor = 0;
+
+  int pi_sgl_rotor = 0;
+
+  // Planted faults of commands with metadata take turns of their own. A short
+  // SGL is left out, because its total is not the host bytes of whole blocks.
+  function automatic kind_e pi_kind();
+    if ($urandom_range(0, 3) != 0) return KindGood;
+    pi_rotor++;
+    return kind_e'(1 + (pi_rotor % (int'(NumKinds) - 1)));
+  endfunction
+
+  function automatic sgl_kind_e pi_sgl_kind();
+    if ($urandom_range(0, 2) != 0) return SglGood;
+    do begin
+      pi_sgl_rotor++;
+    end while (sgl_kind_e'(1 + (pi_sgl_rotor % (int'(NumSglKinds) - 1))) == SglShort);
+    return sgl_kind_e'(1 + (pi_sgl_rotor % (int'(NumSglKinds) - 1)));
+  endfunction
 
   // Planted SGL faults take turns
   function automatic sgl_kind_e next_sgl_error();
@@ -1054,7 +1470,20 @@ module tb_hn_prp;
       int w;
       while (win.size() < Window && made < ncmds) begin
         prp_cmd c;
-        if (SglEn && $urandom_range(0, 9) < 4) begin
+        if (PiEn && $urandom_range(0, 2) == 0) begin
+          bit sgl = SglEn && ($urandom_range(0, 9) < 4);
+          c = new_pi_cmd(
+              (tag_base + made) % NumTags,
+              epoch_gen % 16,
+              sgl,
+              -1,
+              0,
+              -1,
+              pi_kind(),
+              pi_sgl_kind()
+          );
+          plan_pi_requests(c);
+        end else if (SglEn && $urandom_range(0, 9) < 4) begin
           c = new_sgl_cmd(
               (tag_base + made) % NumTags,
               epoch_gen % 16,
@@ -1065,7 +1494,7 @@ module tb_hn_prp;
         end else begin
           c = new_cmd((tag_base + made) % NumTags, epoch_gen % 16, pick_kind(made));
         end
-        plan_requests(c);
+        if (!c.pi) plan_requests(c);
         win.push_back(c);
         made++;
       end
@@ -1090,6 +1519,89 @@ module tb_hn_prp;
 
   task automatic wait_drained();
     while (sb.size() != 0) @(negedge clk_i);
+  endtask
+
+  function automatic int next_tag();
+    return (tag_base++) % NumTags;
+  endfunction
+
+  // Directed cases of the host map, at 4 KiB pages, one request at a time
+  task automatic pi_directed();
+    prp_cmd c;
+
+    // 16 blocks of 512+8 extended with PRACT clear take 8,320 host bytes on
+    // three pages, so PRP2 is a list
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiConv, 16, 0, KindGood, SglGood, 0, 1);
+    if (c.total != 8320 || c.pages != 3) fail("the 16-block extended case is not on three pages");
+    want_descs_next = 3;
+    send(c, 0, 8192);
+    wait_drained();
+
+    // The same in two requests, the second from host byte 4,160 across a page end
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiConv, 16, 0, KindGood, SglGood, 0, 1);
+    want_descs_next = 2;
+    send(c, 0, 4096);
+    wait_drained();
+    send(c, 4096, 4096);
+    wait_drained();
+    want_descs_next = -1;
+
+    // Interleaved host bytes through an SGL, in rising requests
+    if (SglEn) begin
+      c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b1, PiConv, 32, -1, KindGood, SglGood, 0, 2);
+      send(c, 0, 4096);
+      wait_drained();
+      send(c, 4096, 8192);
+      wait_drained();
+      send(c, 12288, 4096);
+      wait_drained();
+    end
+
+    // Host data only: 512-byte blocks into 520-byte slots, a block across a page end
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiGap, 16, 256, KindGood, SglGood, 0);
+    send(c, 0, 8192);
+    wait_drained();
+    send(c, 3584, 1024);
+    wait_drained();
+
+    // 4 KiB blocks, each across two pages
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiGap, 4, 2048, KindGood, SglGood, 3);
+    send(c, 0, 16384);
+    wait_drained();
+
+    // Separate metadata across a 4 KiB boundary where the address carries
+    // through bit 41, then from an offset whose sum carries the same way
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiMeta, 40, -1, KindGood, SglGood, 0, 2);
+    c.mptr = 64'h0000_01FF_FFFF_FF00;
+    send(c, 0, 10240);
+    wait_drained();
+    send(c, 10240, 10240);
+    wait_drained();
+
+    // MPTR 8 bytes below a 4 KiB boundary, then 8 KiB of metadata over three pages
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiMeta, 8, -1, KindGood, SglGood, 0, 1);
+    c.mptr = new_page() + 64'd4088;
+    next_page += 64'h2_0000;
+    send(c, 0, 4096);
+    wait_drained();
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiMeta, 64, -1, KindGood, SglGood, 0, 16);
+    c.mptr = new_page() + 64'd4088;
+    next_page += 64'h2_0000;
+    want_descs_next = -1;
+    send(c, 0, 32768);
+    wait_drained();
+
+    // A pointer error ends the request before its metadata run
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiMeta, 4, -1, KindBadPrp1, SglGood);
+    want_descs_next = 1;
+    send(c, 0, c.data_total);
+    wait_drained();
+    want_descs_next = -1;
+
+    // Separate with PRACT and 8 bytes of metadata: no metadata run
+    c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiSep, 8, -1, KindGood, SglGood);
+    send(c, 0, c.data_total);
+    wait_drained();
   endtask
 
   // Good SGL commands one at a time, each in requests of rising offset sent
@@ -1214,6 +1726,7 @@ module tb_hn_prp;
         wait_drained();
         timed_next = 1'b0;
         hold_ready = 1'b0;
+        if (PiEn) pi_directed();
       end
       if (SglEn && i == 2) rising_walks(30);
       if (i == 3) begin
@@ -1265,6 +1778,17 @@ module tb_hn_prp;
         if (!cov_sgl_sc.exists(sgl_want[i]))
           fail($sformatf("SGL status %h never seen", sgl_want[i]));
       end
+    end
+    if (PiEn) begin
+      $display("tb_hn_prp: metadata requests by map %0d %0d %0d %0d, %0d metadata descriptors",
+               cov_map[PiConv], cov_map[PiGap], cov_map[PiMeta], cov_map[PiSep], cov_md_desc);
+      $display("tb_hn_prp: %0d metadata splits, %0d gap descriptors, %0d errors, %0d host lists",
+               cov_md_split, cov_gap_desc, cov_pi_err, cov_conv_list);
+      foreach (cov_map[i]) if (cov_map[i] == 0) fail($sformatf("no request of host map %0d", i));
+      if (cov_md_split == 0) fail("no metadata run split at 4 KiB");
+      if (cov_gap_desc == 0) fail("no data-only extended descriptor");
+      if (cov_pi_err == 0) fail("no error on a request with metadata");
+      if (cov_conv_list == 0) fail("no list needed by interleaved metadata alone");
     end
     $display("tb_hn_prp: %0d descriptors, %0d chained pieces, %0d cycles", cov_descs, cov_chain,
              cycle);

@@ -1,0 +1,251 @@
+// Converts DATA request ranges of commands with metadata to host bytes.
+module hn_prp_host
+  import hn_pkg::*;
+  import hn_prp_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       in_valid_i,
+    output logic       in_ready_o,
+    input  hn_xfer_t   in_i,
+    output logic       out_valid_o,
+    input  logic       out_ready_i,
+    output hn_xfer_t   out_o,
+    output hn_prp_pi_t out_pi_o,
+    output logic       idle_o
+);
+  `include "hn_assert.svh"
+
+  localparam int unsigned SectorW = XferLenW - 9;  // 512-byte units of a transfer
+  localparam int unsigned ProdW = SectorW + MdUnitW;  // 512-byte units times metadata units
+  localparam int unsigned MdLowW = 18;  // metadata address bits summed with the offset
+  localparam int unsigned MdHighW = HostAddrW - MdLowW;
+  localparam int unsigned MdHalfW = MdHighW / 2;
+
+  // ---------------------------------------------------------------------------
+  // MODE
+  // ---------------------------------------------------------------------------
+  // The request is taken into a register first, so the multiply starts from
+  // flops and not from the port.
+  typedef struct packed {
+    hn_data_req_t         req;
+    logic                 to_host;
+    logic [1:0]           psdt;
+    logic [HostAddrW-1:0] dptr1;
+    logic [HostAddrW-1:0] dptr2;
+    hn_pi_mark_t          mark;
+    logic [HostAddrW-1:0] mptr;
+    logic [1:0]           lbads;
+    hn_prp_map_e          map;
+    logic                 convert;   // metadata interleaved in the host bytes
+    logic [MdUnitW-1:0]   md_count;  // zero without metadata
+  } take_t;
+
+  logic  t_valid_q;
+  logic  t_ready;
+  take_t t_q;
+  take_t t_d;
+  logic  a_valid_q;
+  logic  a_ready;
+  logic  b_valid_q;
+  logic  b_ready;
+
+  logic  has_md;
+  logic  md_moved;
+
+  always_comb begin
+    has_md = in_i.pi.fmt.valid && (in_i.pi.fmt.md_units != '0);
+    md_moved = !(in_i.pi.pract && (in_i.pi.fmt.md_units == MdUnitW'(1)));
+
+    t_d = '0;
+    t_d.req = in_i.req;
+    t_d.to_host = in_i.to_host;
+    t_d.psdt = in_i.psdt;
+    t_d.dptr1 = in_i.dptr1;
+    t_d.dptr2 = in_i.dptr2;
+    t_d.mark = in_i.mark;
+    t_d.mptr = in_i.pi.mptr;
+    t_d.lbads = in_i.pi.fmt.lbads;
+    t_d.convert = has_md && in_i.pi.fmt.ext && md_moved;
+    t_d.md_count = has_md ? in_i.pi.fmt.md_units : '0;
+    if (!has_md) t_d.map = MapPlain;
+    else if (in_i.pi.fmt.ext) t_d.map = md_moved ? MapPlain : MapGap;
+    else t_d.map = md_moved ? MapMeta : MapPlain;
+  end
+
+  assign t_ready = !t_valid_q || a_ready;
+  assign in_ready_o = t_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q <= 1'b0;
+      t_q       <= '0;
+    end else if (t_ready) begin
+      t_valid_q <= in_valid_i;
+      if (in_valid_i) t_q <= t_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PRODUCTS
+  // ---------------------------------------------------------------------------
+  // The ranges are whole blocks, so the 512-byte count is the block count
+  // shifted up by LBADS. It is multiplied as it is and the product shifted
+  // back in the next stage, which keeps the shift select off the multiply.
+  typedef struct packed {
+    hn_data_req_t         req;
+    logic                 to_host;
+    logic [1:0]           psdt;
+    logic [HostAddrW-1:0] dptr1;
+    logic [HostAddrW-1:0] dptr2;
+    hn_pi_mark_t          mark;
+    logic [HostAddrW-1:0] mptr;
+    logic [1:0]           lbads;
+    hn_prp_map_e          map;
+    logic                 convert;
+    logic [ProdW-1:0]     total_prod;
+    logic [ProdW-1:0]     offset_prod;
+    logic [ProdW-1:0]     length_prod;
+  } product_t;
+
+  product_t a_q;
+  product_t a_d;
+
+  always_comb begin
+    a_d.req = t_q.req;
+    a_d.to_host = t_q.to_host;
+    a_d.psdt = t_q.psdt;
+    a_d.dptr1 = t_q.dptr1;
+    a_d.dptr2 = t_q.dptr2;
+    a_d.mark = t_q.mark;
+    a_d.mptr = t_q.mptr;
+    a_d.lbads = t_q.lbads;
+    a_d.map = t_q.map;
+    a_d.convert = t_q.convert;
+    a_d.total_prod = ProdW'(t_q.req.total[XferLenW-1:9]) * ProdW'(t_q.md_count);
+    a_d.offset_prod = ProdW'(t_q.req.offset[XferLenW-1:9]) * ProdW'(t_q.md_count);
+    a_d.length_prod = ProdW'(t_q.req.length[XferLenW-1:9]) * ProdW'(t_q.md_count);
+  end
+
+  assign a_ready = !a_valid_q || b_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      a_q       <= '0;
+    end else if (a_ready) begin
+      a_valid_q <= t_valid_q;
+      if (t_valid_q) a_q <= a_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // HOST BYTES
+  // ---------------------------------------------------------------------------
+  hn_xfer_t   b_xfer_q;
+  hn_prp_pi_t b_pi_q;
+  hn_xfer_t   b_xfer_d;
+  hn_prp_pi_t b_pi_d;
+
+  // Metadata bytes of a range: its blocks times the metadata units times 8
+  function automatic logic [MdLowW-1:0] md_bytes(input logic [ProdW-1:0] prod,
+                                                 input logic [1:0] lbads);
+    return MdLowW'({prod >> lbads, 3'b000});
+  endfunction
+
+  // The metadata address adds the offset's metadata bytes to its low bits and
+  // selects the upper part or its increment, prepared in halves beside the sum.
+  logic [MdLowW:0] md_low;
+  logic [MdHalfW-1:0] md_high_low_inc;
+  logic [MdHighW-MdHalfW-1:0] md_high_up_inc;
+  logic [MdHighW-1:0] md_high;
+  logic [MdHighW-1:0] md_high_inc;
+
+  logic [MdLowW-1:0] total_md;
+  logic [MdLowW-1:0] offset_md;
+  logic [MdLowW-1:0] length_md;
+
+  always_comb begin
+    total_md = md_bytes(a_q.total_prod, a_q.lbads);
+    offset_md = md_bytes(a_q.offset_prod, a_q.lbads);
+    length_md = md_bytes(a_q.length_prod, a_q.lbads);
+    md_low = {1'b0, a_q.mptr[MdLowW-1:0]} + {1'b0, offset_md};
+    md_high = a_q.mptr[HostAddrW-1:MdLowW];
+    md_high_low_inc = md_high[MdHalfW-1:0] + 1'b1;
+    md_high_up_inc = md_high[MdHighW-1:MdHalfW] + 1'b1;
+    md_high_inc = {
+      (&md_high[MdHalfW-1:0]) ? md_high_up_inc : md_high[MdHighW-1:MdHalfW], md_high_low_inc
+    };
+
+    b_xfer_d = '0;
+    b_xfer_d.req = a_q.req;
+    if (a_q.convert) begin
+      b_xfer_d.req.total  = a_q.req.total + XferLenW'(total_md);
+      b_xfer_d.req.offset = a_q.req.offset + XferLenW'(offset_md);
+      b_xfer_d.req.length = a_q.req.length + XferLenW'(length_md);
+    end
+    b_xfer_d.to_host = a_q.to_host;
+    b_xfer_d.psdt = a_q.psdt;
+    b_xfer_d.dptr1 = a_q.dptr1;
+    b_xfer_d.dptr2 = a_q.dptr2;
+    b_xfer_d.mark = a_q.mark;
+
+    b_pi_d = '0;
+    b_pi_d.mark = a_q.mark;
+    b_pi_d.map = a_q.map;
+    b_pi_d.lbads = a_q.lbads;
+    if (a_q.map == MapMeta) begin
+      b_pi_d.base    = a_q.req.buf_addr + BufAddrW'(a_q.req.length);
+      b_pi_d.md_host = {md_low[MdLowW] ? md_high_inc : md_high, md_low[MdLowW-1:0]};
+      b_pi_d.md_len  = PageLenW'(length_md);
+    end else begin
+      b_pi_d.base = a_q.req.buf_addr;
+    end
+  end
+
+  assign b_ready = !b_valid_q || out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_xfer_q  <= '0;
+      b_pi_q    <= '0;
+    end else if (b_ready) begin
+      b_valid_q <= a_valid_q;
+      if (a_valid_q) begin
+        b_xfer_q <= b_xfer_d;
+        b_pi_q   <= b_pi_d;
+      end
+    end
+  end
+
+  assign out_valid_o = b_valid_q;
+  assign out_o = b_xfer_q;
+  assign out_pi_o = b_pi_q;
+  assign idle_o = !t_valid_q && !a_valid_q && !b_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  `HN_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
+  `HN_ASSERT_STABLE(out_stable_a, out_valid_o, out_ready_i, {out_o, out_pi_o})
+  `HN_ASSERT(units_in_range_a, in_valid_i |-> (in_i.pi.fmt.md_units <= MdUnitW'(MdUnitMax)))
+`ifndef SYNTHESIS
+  logic [XferLenW-1:0] in_ranges;
+  logic [XferLenW-1:0] in_block_mask;
+
+  assign in_ranges = in_i.req.total | in_i.req.offset | in_i.req.length;
+  assign in_block_mask = (XferLenW'(512) << in_i.pi.fmt.lbads) - 1'b1;
+`endif
+
+  `HN_ASSERT(whole_blocks_a, in_valid_i && has_md |-> ((in_ranges & in_block_mask) == '0))
+  `HN_ASSERT(host_total_in_range_a, out_valid_o |-> (32'(out_o.req.total) <= MaxXferBytes))
+  `HN_ASSERT(host_range_in_total_a,
+             out_valid_o |-> (out_o.req.offset + out_o.req.length <= out_o.req.total))
+  `HN_ASSERT(md_dword_aligned_a,
+             out_valid_o && (out_pi_o.map == MapMeta) |-> (out_pi_o.md_host[1:0] == 2'b00))
+  `HN_COVER(convert_c, a_valid_q && b_ready && a_q.convert)
+  `HN_COVER(stall_c, t_valid_q && a_valid_q && b_valid_q && !out_ready_i)
+  `HN_COVER(md_high_carry_c, a_valid_q && b_ready && (a_q.map == MapMeta) && md_low[MdLowW])
+
+endmodule
