@@ -525,10 +525,19 @@ module hn_fv_trk
   localparam int unsigned QueueDepth = 4;  // output queues and free-list buffers
   localparam int unsigned NumW = 8;  // wide enough that no sum below wraps
 
+  // Words of the tracker's queues, which hold neither the PI part of a transfer
+  // nor the NVMe status of a result
   typedef struct packed {
-    hn_be_done_t done;
-    logic        fw;
-    logic        counted;
+    logic [TagW-1:0]   tag;
+    logic [GenW-1:0]   gen;
+    logic [ReqIdW-1:0] reqid;
+    hn_done_e          status;
+  } done_base_t;
+
+  typedef struct packed {
+    done_base_t done;
+    logic       fw;
+    logic       counted;
   } done_entry_t;
 
   // Second stage
@@ -552,7 +561,9 @@ module hn_fv_trk
 
   for (genvar t = 0; t < NumTags; t++) begin : g_mem
     assign state_mem[t] = u_trk.u_state_ram.g_flops.g_memory.mem_q[t];
-    assign rec_mem[t] = u_trk.u_rec_ram.g_flops.g_memory.mem_q[t];
+    // The record RAM holds the record without its PI part, which reads as zero here.
+    assign rec_mem[t] = hn_trk_rec_t'({u_trk.u_rec_ram.g_flops.g_memory.mem_q[t],
+                                       {$bits(hn_pi_cmd_t) {1'b0}}});
   end
 
   // Slot k of a four-entry queue holds an entry
@@ -578,7 +589,8 @@ module hn_fv_trk
 
   always_comb begin
     for (int k = 0; k < QueueDepth; k++) begin
-      xfer_slot[k] = u_trk.u_out.u_xfer_fifo.mem_q[k];
+      xfer_slot[k] = hn_xfer_t'({u_trk.u_out.u_xfer_fifo.mem_q[k],
+                                 {($bits(hn_pi_cmd_t) + $bits(hn_pi_mark_t)) {1'b0}}});
       done_slot[k] = u_trk.u_out.u_done_fifo.mem_q[k];
       sent_slot[k] = u_trk.u_out.u_sent_fifo.mem_q[k];
       cpl_slot[k] = u_trk.u_out.u_cpl_fifo.mem_q[k];

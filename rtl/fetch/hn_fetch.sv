@@ -3,9 +3,10 @@ module hn_fetch
   import hn_pkg::*;
   import hn_fetch_pkg::*;
 (
-    input logic     clk_i,
-    input logic     rst_ni,
-    input hn_ctrl_t ctrl_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input hn_ctrl_t                      ctrl_i,
+    input hn_ns_fmt_t [NumNsFormats-1:0] ns_fmt_i, // namespace format table, index NSID-1
 
     input  logic       pick_valid_i,
     output logic       pick_ready_o,
@@ -464,6 +465,7 @@ module hn_fetch
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .ctrl_i         (ctrl_i),
+      .ns_fmt_i       (ns_fmt_i),
       .io_valid_i     (io_out_valid),
       .io_ready_o     (io_out_ready),
       .io_entry_i     (io_entry),
@@ -560,7 +562,8 @@ module hn_fetch
              release_valid |-> id_live_q[release_id] && (id_left_q[release_id] != '0))
   `HN_ASSERT(consume_has_room_a, consume_valid |-> consume_ready)
   `HN_ASSERT_KNOWN(pick_ready_known_a, pick_ready_o)
-  `HN_ASSERT(admin_never_deleting_a, (id_live_q[FetchIds-1:IoIds] & id_deleting_q[FetchIds-1:IoIds]) == '0)
+  `HN_ASSERT(admin_never_deleting_a,
+             (id_live_q[FetchIds-1:IoIds] & id_deleting_q[FetchIds-1:IoIds]) == '0)
   `HN_COVER(wide_entry_c, beat_keep && beat_claim.wide && (beat_part == 2'd1))
   `HN_COVER(deleting_after_alloc_c, io_out_valid && io_out_ready && id_deleting_q[io_out_id])
 

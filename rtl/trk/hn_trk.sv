@@ -72,6 +72,8 @@ module hn_trk
   `include "hn_assert.svh"
 
   localparam int unsigned RecW = $bits(hn_trk_rec_t);
+  localparam int unsigned PiW = $bits(hn_pi_cmd_t);
+  localparam int unsigned RecBaseW = RecW - PiW;  // the record without its PI part
   localparam int unsigned StateW = $bits(hn_trk_tag_t);
 
   // ---------------------------------------------------------------------------
@@ -207,6 +209,7 @@ module hn_trk
   logic [TagW-1:0] admit_tag;
   logic [GenW-1:0] admit_gen;
   hn_complete_t admit_cpl;
+  logic data_checked;  // the DATA request on offer may enter
 
   hn_trk_admit u_admit (
       .clk_i           (clk_i),
@@ -244,7 +247,7 @@ module hn_trk
       .ftl_cpl_valid_i (ftl_cpl_valid_i),
       .ftl_cpl_ready_o (ftl_cpl_ready_o),
       .ftl_cpl_i       (ftl_cpl_i),
-      .data_valid_i    (data_valid_i),
+      .data_valid_i    (data_valid_i && data_checked),
       .data_ready_o    (data_ready_o),
       .data_i          (data_i),
       .abort_valid_i   (abort_valid_i),
@@ -288,24 +291,60 @@ module hn_trk
   // The record is written as the operation enters, so every later operation on
   // the tag reads it without forwarding.
   logic rec_we;
+  logic [RecBaseW-1:0] rec_base_rdata;
+  hn_pi_cmd_t pi_rdata;
 
   assign rec_we = admit && (admit_kind == OpRecord);
 
   hn_ram_1r1w #(
       .Words(NumTags),
-      .Width(RecW),
+      .Width(RecBaseW),
       .Lanes(1)
   ) u_rec_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (rec_we),
       .waddr_i(rec_wr_i.tag),
-      .wdata_i(rec_wr_i.rec),
+      .wdata_i(rec_wr_i.rec[RecW-1:PiW]),
       .wmask_i(1'b1),
       .re_i   (admit && !rec_we && (admit_kind != OpInit) && (admit_kind != OpAbortLook)),
       .raddr_i(admit_tag),
-      .rdata_o(rec_rdata)
+      .rdata_o(rec_base_rdata)
   );
+
+  // PI PART OF THE RECORD
+  // Only DATA requests use it. It is read for the request on offer, before it is
+  // admitted, so that its block checks are ready when it enters.
+  logic md_range_bad;
+  logic md_total_bad;
+
+  if (PiEn) begin : g_pi
+    hn_trk_md u_md (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (ctrl_i.clear),
+        .data_valid_i(data_valid_i),
+        .data_i      (data_i),
+        .data_take_i (data_valid_i && data_ready_o),
+        .rec_we_i    (rec_we),
+        .rec_tag_i   (rec_wr_i.tag),
+        .rec_pi_i    (rec_wr_i.rec.pi),
+        .pi_o        (pi_rdata),
+        .checked_o   (data_checked),
+        .range_bad_o (md_range_bad),
+        .total_bad_o (md_total_bad)
+    );
+  end else begin : g_no_pi
+    assign pi_rdata = '0;
+    assign data_checked = 1'b1;
+    assign md_range_bad = 1'b0;
+    assign md_total_bad = 1'b0;
+
+    logic unused_pi;
+    assign unused_pi = ^rec_wr_i.rec.pi;
+  end
+
+  assign rec_rdata = hn_trk_rec_t'({rec_base_rdata, pi_rdata});
 
   // ---------------------------------------------------------------------------
   // STAGE REGISTER
@@ -429,6 +468,8 @@ module hn_trk
       .fw_i            (s1_fw_q),
       .counted_i       (s1_counted_q),
       .buf_over_i      (s1_buf_over_q),
+      .md_range_bad_i  (md_range_bad),
+      .md_total_bad_i  (md_total_bad),
       .abort_i         (s1_abort_q),
       .first_i         (s1_first_q),
       .ddone_i         (s1_ddone_q),

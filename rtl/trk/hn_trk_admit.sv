@@ -21,8 +21,8 @@ module hn_trk_admit
     input logic cpl_room_i,
     input logic evt_room_i,
     input logic abort_busy_i,
-    input logic uncounted_i,  // a queued be_done holds no data count
-    input logic data_held_i,  // the second stage holds a DATA request
+    input logic uncounted_i,   // a queued be_done holds no data count
+    input logic data_held_i,   // the second stage holds a DATA request
 
     // requests
     input  logic                     rec_wr_valid_i,
@@ -180,7 +180,7 @@ module hn_trk_admit
   logic unused_fields;
   assign unused_fields = ^{rec_wr_i.rec, data_i.reqid, data_i.total, data_i.offset, data_i.length,
                            data_i.buf_addr, data_i.fw, ddone_i.reqid, ddone_i.done, ddone_i.status,
-                           ddone_i.fw};
+                           ddone_i.fw, ddone_i.mark};
 
   // ---------------------------------------------------------------------------
   // CHECKS

@@ -54,11 +54,23 @@ module hn_trk_out
 
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned XferBaseW = $bits(hn_xfer_t) - $bits(hn_pi_cmd_t) - $bits(hn_pi_mark_t);
+
+  // The PI part of a transfer and the NVMe status of a result are kept beside
+  // the queues rather than in them (see PI FIELDS), so the queue words are those
+  // of the boot build.
+  typedef struct packed {
+    logic [TagW-1:0]   tag;
+    logic [GenW-1:0]   gen;
+    logic [ReqIdW-1:0] reqid;
+    hn_done_e          status;
+  } done_base_t;  // hn_be_done_t without nvme_status
 
   typedef struct packed {
-    hn_be_done_t done;
-    logic        fw;
-    logic        counted;
+    done_base_t done;
+    logic       fw;
+    logic       counted;
   } done_entry_t;
 
   logic [OutLevelW-1:0] xfer_level;
@@ -71,6 +83,9 @@ module hn_trk_out
   logic evt_push_ready;
   logic done_head_valid;
   done_entry_t done_entry;
+  logic [XferBaseW-1:0] xfer_base;
+  hn_pi_cmd_t xfer_pi;
+  hn_status_t done_nvme_status;
 
   // ROOM
   assign xfer_room_o = (32'(xfer_level) + 32'(held_xfer_i)) < OutDepth;
@@ -82,7 +97,7 @@ module hn_trk_out
 
   // QUEUES
   hn_fifo #(
-      .Width($bits(hn_xfer_t)),
+      .Width(XferBaseW),
       .Depth(OutDepth)
   ) u_xfer_fifo (
       .clk_i       (clk_i),
@@ -90,15 +105,25 @@ module hn_trk_out
       .clear_i     (1'b0),
       .push_valid_i(xfer_push_i),
       .push_ready_o(xfer_push_ready),
-      .push_data_i (xfer_push_data_i),
+      .push_data_i (xfer_push_data_i[$bits(hn_xfer_t)-1-:XferBaseW]),
       .pop_valid_o (xfer_valid_o),
       .pop_ready_i (xfer_ready_i),
-      .pop_data_o  (xfer_o),
+      .pop_data_o  (xfer_base),
       .level_o     (xfer_level)
   );
 
+  assign xfer_o = hn_xfer_t'({xfer_base, xfer_pi, {$bits(hn_pi_mark_t) {1'b0}}});
+
   // be_done results survive a controller reset, because every DATA request
   // must get exactly one.
+  done_entry_t done_word;
+
+  assign done_word = '{
+          done: done_push_data_i[$bits(hn_be_done_t)-1-:$bits(done_base_t)],
+          fw: done_push_fw_i,
+          counted: done_counted_i
+      };
+
   hn_fifo #(
       .Width($bits(done_entry_t)),
       .Depth(OutDepth)
@@ -108,15 +133,73 @@ module hn_trk_out
       .clear_i     (1'b0),
       .push_valid_i(done_push_i),
       .push_ready_o(done_push_ready),
-      .push_data_i ({done_push_data_i, done_push_fw_i, done_counted_i}),
+      .push_data_i (done_word),
       .pop_valid_o (done_head_valid),
       .pop_ready_i (done_ready_i && done_valid_o),
       .pop_data_o  (done_entry),
       .level_o     (done_level)
   );
 
-  assign done_o = done_entry.done;
+  assign done_o = hn_be_done_t'({done_entry.done, done_nvme_status});
   assign done_fw_o = done_entry.fw;
+
+  // ---------------------------------------------------------------------------
+  // PI FIELDS
+  // ---------------------------------------------------------------------------
+  // The second stage decides a push late, and these wide fields are ready early.
+  // Each is written into the free slot at its write pointer in every cycle the
+  // queue is not full, and the pointer moves on with the push, so the fields add
+  // no load to the late write enable. The pointers step with those of the queue
+  // beside them. The status offered is that of a transfer error only.
+  if (PiEn) begin : g_pi
+    hn_pi_cmd_t [OutDepth-1:0] pi_slot_q;
+    hn_status_t [OutDepth-1:0] status_slot_q;
+    logic [OutPtrW-1:0] pi_wr_q;
+    logic [OutPtrW-1:0] pi_rd_q;
+    logic [OutPtrW-1:0] status_wr_q;
+    logic [OutPtrW-1:0] status_rd_q;
+    logic xfer_pop;
+    logic done_pop;
+    hn_status_t status_head;
+
+    assign xfer_pop = xfer_valid_o && xfer_ready_i;
+    assign done_pop = done_valid_o && done_ready_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pi_wr_q <= '0;
+        pi_rd_q <= '0;
+        status_wr_q <= '0;
+        status_rd_q <= '0;
+      end else begin
+        if (xfer_push_i && xfer_push_ready) pi_wr_q <= pi_wr_q + 1'b1;
+        if (xfer_pop) pi_rd_q <= pi_rd_q + 1'b1;
+        if (done_push_i && done_push_ready) status_wr_q <= status_wr_q + 1'b1;
+        if (done_pop) status_rd_q <= status_rd_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (xfer_push_ready) pi_slot_q[pi_wr_q] <= xfer_push_data_i.pi;
+      if (done_push_ready) status_slot_q[status_wr_q] <= done_push_data_i.nvme_status;
+    end
+
+    assign xfer_pi = pi_slot_q[pi_rd_q];
+    assign status_head = status_slot_q[status_rd_q];
+    assign done_nvme_status = (done_entry.done.status == DoneXferErr) ? status_head : '0;
+
+    `HN_ASSERT(pi_in_step_a, OutPtrW'(pi_wr_q - pi_rd_q) == OutPtrW'(xfer_level))
+    `HN_ASSERT(status_in_step_a, OutPtrW'(status_wr_q - status_rd_q) == OutPtrW'(done_level))
+  end else begin : g_no_pi
+    assign xfer_pi = '0;
+    assign done_nvme_status = '0;
+
+    logic unused_pi;
+    assign unused_pi = ^{xfer_push_data_i.pi, done_push_data_i.nvme_status};
+  end
+
+  logic unused_mark;
+  assign unused_mark = ^xfer_push_data_i.mark;
 
   // A result without a count (stale, rejected, or aborted for a tag not in
   // flight) holds back every tag free until it has been taken, because nothing
@@ -141,8 +224,8 @@ module hn_trk_out
   hn_tag_t sent_d;
 
   assign done_valid_o = done_head_valid && (!done_entry.counted || sent_push_ready);
-  assign sent_d.tag   = done_o.tag;
-  assign sent_d.gen   = done_o.gen;
+  assign sent_d.tag   = done_entry.done.tag;
+  assign sent_d.gen   = done_entry.done.gen;
 
   hn_fifo #(
       .Width($bits(hn_tag_t)),

@@ -12,11 +12,13 @@ module hn_trk_update
     input logic          [  TagW-1:0] tag_i,
     input logic          [  GenW-1:0] gen_i,
     input hn_data_req_t               data_i,
-    input logic          [XferLenW:0] data_end_i,  // offset plus length
+    input logic          [XferLenW:0] data_end_i,      // offset plus length
     input hn_complete_t               cpl_i,
     input logic                       fw_i,
     input logic                       counted_i,
     input logic                       buf_over_i,
+    input logic                       md_range_bad_i,  // not whole blocks, or past the buffer
+    input logic                       md_total_bad_i,  // host total above the maximum
     input logic                       abort_i,
     input logic                       first_i,
     input hn_data_done_t              ddone_i,
@@ -105,10 +107,20 @@ module hn_trk_update
         to_host: (rec_i.opcode[1:0] == XferCtrlToHost),
         psdt: rec_i.psdt,
         dptr1: rec_i.dptr1,
-        dptr2: rec_i.dptr2
+        dptr2: rec_i.dptr2,
+        pi: rec_i.pi,
+        mark: '0
     };
     done_push_o = 1'b0;
-    done_o = '{tag: tag_i, gen: gen_i, reqid: data_i.reqid, status: DoneOk};
+    // The output queue offers nvme_status with a DoneXferErr only, so it is set
+    // here without waiting for the outcome.
+    done_o = '{
+        tag: tag_i,
+        gen: gen_i,
+        reqid: data_i.reqid,
+        status: DoneOk,
+        nvme_status: state_i.err_status
+    };
     done_fw_o = fw_i;
     done_counted_o = 1'b0;
     cpl_push_o = 1'b0;
@@ -179,6 +191,7 @@ module hn_trk_update
           done_o.gen = ddone_i.gen;
           done_o.reqid = ddone_i.reqid;
           done_o.status = ddone_i.done;
+          done_o.nvme_status = ddone_i.status;
           done_fw_o = ddone_i.fw;
           if (gen_match && (state_i.state != TagFree) && (state_i.count != '0)) begin
             done_counted_o = 1'b1;
@@ -262,9 +275,10 @@ module hn_trk_update
               reason = ReasonAfterComplete;
             end else if ((data_i.length == '0) || (data_i.length[1:0] != 2'b00) ||
                          (data_i.offset[1:0] != 2'b00) || (data_i.buf_addr[1:0] != 2'b00) ||
-                         (data_end_i > (XferLenW + 1)'(data_i.total)) || buf_over_i) begin
+                         (data_end_i > (XferLenW + 1)'(data_i.total)) || buf_over_i ||
+                         md_range_bad_i) begin
               reason = ReasonRange;
-            end else if ((32'(data_i.total) > MaxXferBytes) ||
+            end else if ((32'(data_i.total) > MaxXferBytes) || md_total_bad_i ||
                          (state_i.total_valid && (state_i.total != data_i.total))) begin
               reason = ReasonTotal;
             end else if ((rec_i.opcode[1:0] == 2'b00) || (rec_i.opcode[1:0] == 2'b11)) begin
@@ -322,7 +336,7 @@ module hn_trk_update
   end
 
   logic unused_bits;
-  assign unused_bits = ^{cpl_i.tag, cpl_i.gen, ddone_i.tag};
+  assign unused_bits = ^{cpl_i.tag, cpl_i.gen, ddone_i.tag, ddone_i.mark};
 
   // ---------------------------------------------------------------------------
   // CHECKS

@@ -5,4 +5,5 @@ hn_trk_out.sv
 hn_trk_abort_index.sv
 hn_trk_admit.sv
 hn_trk_update.sv
+hn_trk_md.sv
 hn_trk.sv

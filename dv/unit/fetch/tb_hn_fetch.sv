@@ -15,6 +15,7 @@ module tb_hn_fetch;
   logic clk;
   logic rst_n;
   hn_ctrl_t ctrl;
+  hn_ns_fmt_t [NumNsFormats-1:0] ns_fmt;
   logic pick_valid;
   logic pick_ready;
   hn_pick_t pick;
@@ -70,6 +71,7 @@ module tb_hn_fetch;
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .ctrl_i         (ctrl),
+      .ns_fmt_i       (ns_fmt),
       .pick_valid_i   (pick_valid),
       .pick_ready_o   (pick_ready),
       .pick_i         (pick),
@@ -132,6 +134,7 @@ module tb_hn_fetch;
     bit                 deleting;
     bit                 drop;
     int                 serial;
+    int                 version;   // namespace format table in force at the claim
   } entry_t;
 
   typedef struct {
@@ -159,6 +162,7 @@ module tb_hn_fetch;
     hn_tag_t            tag;
     int                 sq;
     int                 order;   // consume ops of the SQ it needs
+    hn_ns_fmt_t         fmt;
   } disp_exp_t;
 
   int sq_qid[NumSq];
@@ -247,6 +251,8 @@ module tb_hn_fetch;
   bit hold_r;  // no read data is returned
   int n_reserve;
   int n_unreserve_ans;
+  int n_clear_ops;  // pipe ops taken in the cycle of a controller reset
+  bit fmt_churn;
   longint marked_at[NumSq];  // cycle a deleting mark reached the port, -1 for none
 
   function automatic void fail(input string msg);
@@ -292,11 +298,109 @@ module tb_hn_fetch;
     end
     e[9:8]   = chance(95) ? 2'b00 : 2'($urandom_range(3, 1));
     e[15:14] = chance(85) ? PsdtPrp : 2'($urandom_range(3, 1));
+    // opcode, NSID, reference tag and metadata pointer of the format rules
+    if (chance(80)) begin
+      case ($urandom_range(
+          9
+      ))
+        0, 1: e[7:0] = NvmRead;
+        2, 3: e[7:0] = NvmWrite;
+        4: e[7:0] = NvmCompare;
+        5: e[7:0] = NvmWriteZeroes;
+        6: e[7:0] = NvmVerify;
+        7: e[7:0] = NvmDatasetMgmt;
+        default: ;
+      endcase
+    end
+    if (sq_qid[s] == 0 && chance(50)) e[7:0] = chance(50) ? AdmIdentify : AdmGetLogPage;
+    case ($urandom_range(
+        9
+    ))
+      8, 9: e[63:32] = 32'($urandom_range(4, 1));
+      0: e[63:32] = 32'd0;
+      1: e[63:32] = chance(50) ? 32'd33 : 32'hFFFF_FFFF;
+      2: e[63:32] = 32'($urandom_range(32, 1)) | (32'd1 << $urandom_range(31, 6));
+      default: e[63:32] = 32'($urandom_range(32, 1));
+    endcase
+    if (chance(50)) e[479:448] = e[351:320];
+    if (chance(70)) e[129:128] = 2'b00;
     return e;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // NAMESPACE FORMAT MODEL
+  // ---------------------------------------------------------------------------
+  // Every table the block has been given, oldest first. A command takes the
+  // table in force at some point between its claim and its release.
+  hn_ns_fmt_t [NumNsFormats-1:0] fmt_hist[$];
+  int fmt_first;  // version number of fmt_hist[0]
+
+  function automatic int fmt_version();
+    return fmt_first + fmt_hist.size() - 1;
+  endfunction
+
+  // A table word as firmware may write it: MS 0 to 16, PIT 0 without metadata
+  function automatic hn_ns_fmt_t random_fmt();
+    hn_ns_fmt_t f;
+    f = '0;
+    f.valid = chance(80);
+    f.lbads = 2'($urandom);
+    f.md_units = chance(20) ? '0 : MdUnitW'(chance(50) ? 1 : $urandom_range(MdUnitMax, 1));
+    f.pi_type = (f.md_units == 0) ? 2'd0 : 2'($urandom);
+    f.pi_first = 1'($urandom);
+    f.ext = 1'($urandom);
+    return f;
+  endfunction
+
+  task automatic set_table(input hn_ns_fmt_t [NumNsFormats-1:0] words);
+    fmt_hist.push_back(words);
+    ns_fmt = words;
+  endtask
+
+  typedef struct packed {
+    hn_pi_cmd_t pi;
+    logic       bad_prot_info;  // reference tag check at dispatch
+    logic       bad_md_ptr;     // metadata pointer check at dispatch
+  } pi_exp_t;
+
+  // The PI part of a command and its two dispatch checks, by the release rules
+  function automatic pi_exp_t pi_expect(input int s, input logic [SqeBits-1:0] e,
+                                        input hn_ns_fmt_t [NumNsFormats-1:0] words);
+    pi_exp_t x;
+    logic [7:0] opc;
+    logic [31:0] nsid;
+    logic [31:0] cdw12;
+    hn_ns_fmt_t entry;
+    bit rwc;
+    bit has_md;
+    bit moved;
+    x = '0;
+    opc = e[7:0];
+    nsid = e[63:32];
+    cdw12 = e[415:384];
+    if (!PiEn || (sq_qid[s] == 0)) return x;
+    entry = ((nsid >= 1) && (nsid <= NumNsFormats)) ? words[nsid-1] : '0;
+    rwc   = (opc == 8'h01) || (opc == 8'h02) || (opc == 8'h05);
+    if (rwc && entry.valid) x.pi.fmt = entry;
+    has_md = x.pi.fmt.valid && (x.pi.fmt.md_units != 0);
+    if (has_md) begin
+      x.pi.pract = (x.pi.fmt.pi_type != 0) && cdw12[29];
+      x.pi.prchk = (x.pi.fmt.pi_type != 0) ? cdw12[28:26] : 3'b000;
+      x.pi.ilbrt = e[479:448];
+      x.pi.lbat  = e[495:480];
+      x.pi.lbatm = e[511:496];
+      x.pi.mptr  = e[191:128];
+    end
+    x.bad_prot_info = (rwc || (opc == 8'h08) || (opc == 8'h0C)) && entry.valid &&
+        (entry.pi_type == 2'd1) && cdw12[26] && (e[479:448] != e[351:320]);
+    moved = !(x.pi.pract && (x.pi.fmt.md_units == 1));
+    x.bad_md_ptr = has_md && !x.pi.fmt.ext && moved &&
+        ((e[129:128] != 2'b00) || (e[15:14] == PsdtSglSeg));
+    return x;
+  endfunction
+
   // Destination and status by the routing table and the checks at release
-  task automatic classify(input int s, input entry_t en, output hn_dest_e dest,
+  task automatic classify(input int s, input entry_t en, input pi_exp_t px, output hn_dest_e dest,
                           output hn_status_t status);
     logic [7:0] opc;
     opc = en.sqe[7:0];
@@ -311,6 +415,12 @@ module tb_hn_fetch;
       status = hn_status(SctGeneric, ScAbortSqDeleted);
     end else if ((en.sqe[15:14] == 2'b11) ||
                  ((en.sqe[15:14] != 2'b00) && ((sq_qid[s] == 0) || !Enterprise))) begin
+      dest   = DestNone;
+      status = hn_status(SctGeneric, ScInvalidField);
+    end else if (px.bad_prot_info) begin
+      dest   = DestNone;
+      status = hn_status(SctCmdSpecific, 8'h81);
+    end else if (px.bad_md_ptr) begin
       dest   = DestNone;
       status = hn_status(SctGeneric, ScInvalidField);
     end
@@ -386,6 +496,14 @@ module tb_hn_fetch;
     rsp.kind = op.kind;
     rsp.src = SrcFetch;
     rsp.qid = op.qid;
+    // An op taken in the cycle of a controller reset belongs to no claim the
+    // model keeps. Its answer arrives after the reset and must be dropped.
+    if (ctrl.clear) begin
+      n_clear_ops++;
+      sq_pipe.push_back(rsp);
+      sq_pipe_time.push_back(cycle + PipeLatency);
+      return;
+    end
     if (s < 0) begin
       fail($sformatf("SQ op for unknown SQ %0d", op.qid));
       return;
@@ -438,6 +556,7 @@ module tb_hn_fetch;
           en.deleting = sq_deleting[s];
           en.drop = 0;
           en.serial = serial_next++;
+          en.version = fmt_version();
           claimed[s].push_back(en);
         end
         sq_fp[s] = (sq_fp[s] + k) % sq_size[s];
@@ -470,6 +589,12 @@ module tb_hn_fetch;
     rsp.kind = op.kind;
     rsp.src = SrcFetch;
     rsp.qid = op.qid;
+    if (ctrl.clear) begin
+      n_clear_ops++;
+      cq_pipe.push_back(rsp);
+      cq_pipe_time.push_back(cycle + PipeLatency);
+      return;
+    end
     case (op.kind)
       CqOpReserve: begin
         n_reserve++;
@@ -580,6 +705,7 @@ module tb_hn_fetch;
   task automatic check_record(input hn_trk_wr_t w, input hn_tag_t t);
     int s;
     entry_t en;
+    pi_exp_t px;
     hn_dest_e dest;
     hn_status_t status;
     disp_exp_t d;
@@ -598,7 +724,36 @@ module tb_hn_fetch;
     n_disp++;
     if (sq_qid[s] == 0) n_disp_adm++;
     if (en.deleting) n_deleting++;
-    classify(s, en, dest, status);
+    // the table version this release took: any one since the claim
+    begin
+      int first;
+      int match;
+      first = (en.version > fmt_first) ? en.version : fmt_first;
+      match = -1;
+      for (int v = fmt_version(); v >= first; v--) begin
+        pi_exp_t cand;
+        hn_dest_e cand_dest;
+        hn_status_t cand_status;
+        cand = pi_expect(s, en.sqe, fmt_hist[v-fmt_first]);
+        classify(s, en, cand, cand_dest, cand_status);
+        if ((match < 0) && (w.rec.pi === cand.pi) && (w.rec.dest == cand_dest)) begin
+          match = v;
+          px = cand;
+        end
+      end
+      if (match < 0) begin
+        px = pi_expect(s, en.sqe, fmt_hist[fmt_version()-fmt_first]);
+        fail($sformatf(
+             "SQ %0d CID %h record PI %p, expected %p", sq_qid[s], en.sqe[31:16], w.rec.pi, px.pi));
+      end else if (match != fmt_version()) begin
+        n_fmt_old++;
+      end
+      classify(s, en, px, dest, status);
+      count_pi(s, en, px, dest);
+      seen_dest[en.sqe[31:16]] = dest;
+      seen_status[en.sqe[31:16]] = status;
+      seen_pi[en.sqe[31:16]] = px.pi;
+    end
     if (w.rec.cqid != QidW'(sq_cqid[s])) fail("record CQID");
     if (w.rec.cid != en.sqe[31:16])
       fail($sformatf("SQ %0d record CID %h, expected %h", sq_qid[s], w.rec.cid, en.sqe[31:16]));
@@ -616,6 +771,7 @@ module tb_hn_fetch;
     d.tag = t;
     d.sq = s;
     d.order = dispatched[s];
+    d.fmt = px.pi.fmt;
     case (dest)
       DestFtl: exp_cmd.push_back(d);
       DestQm:  exp_adm.push_back(d);
@@ -626,6 +782,35 @@ module tb_hn_fetch;
         exp_cpl_src.push_back(d);
       end
     endcase
+  endtask
+
+  // model outcome by CID, for the directed cases
+  hn_dest_e seen_dest[logic [15:0]];
+  hn_status_t seen_status[logic [15:0]];
+  hn_pi_cmd_t seen_pi[logic [15:0]];
+
+  // Cases of the format rules that the run must reach
+  int n_fmt_old;  // releases that took a table older than the one in force
+  int n_resolved;  // commands with a format
+  int n_resolved_md;  // with metadata
+  int n_bad_prot_info;
+  int n_bad_md_ptr;
+  int n_cleared;  // PRACT or PRCHK set on a format of PI type 0 with metadata
+  int n_unresolved_rwc;  // Read, Write or Compare on a valid NSID left without a format
+
+  task automatic count_pi(input int s, input entry_t en, input pi_exp_t px, input hn_dest_e dest);
+    logic [31:0] nsid;
+    nsid = en.sqe[63:32];
+    if (px.pi.fmt.valid) n_resolved++;
+    if (px.pi.fmt.valid && (px.pi.fmt.md_units != 0)) n_resolved_md++;
+    if ((dest == DestNone) && px.bad_prot_info && !en.deleting) n_bad_prot_info++;
+    if ((dest == DestNone) && px.bad_md_ptr && !px.bad_prot_info && !en.deleting) n_bad_md_ptr++;
+    if (px.pi.fmt.valid && (px.pi.fmt.md_units != 0) && (px.pi.fmt.pi_type == 0) &&
+        (en.sqe[413:410] != 4'b0000))
+      n_cleared++;
+    if ((sq_qid[s] == 0) && ((en.sqe[7:0] == 8'h01) || (en.sqe[7:0] == 8'h02)) && (nsid >= 1) &&
+        (nsid <= NumNsFormats))
+      n_unresolved_rwc++;
   endtask
 
   // SQHD must already cover a command when it reaches its destination
@@ -648,7 +833,13 @@ module tb_hn_fetch;
   always @(posedge clk) begin
     cycle++;
     if (cycle > Watchdog) $fatal(1, "tb_hn_fetch: watchdog expired at cycle %0d", cycle);
-    if (!rst_n) pick_taken_q = 0;
+    // Pipe answers and read data stop with rst_ni, so none from before it is
+    // offered in the first cycle after.
+    if (!rst_n) begin
+      pick_taken_q = 0;
+      sq_rsp_valid <= 1'b0;
+      cq_rsp_valid <= 1'b0;
+    end
     if (rst_n) begin
       // A pick is held in the engine until it is issued or refused, and the
       // next pick is taken only after that. The cycle the engine takes picks
@@ -738,8 +929,8 @@ module tb_hn_fetch;
         if (exp_cmd.size() == 0) fail("unexpected command");
         else if ((cmd.sqe != exp_cmd[0].sqe) || (cmd.tag != exp_cmd[0].tag.tag) ||
                  (cmd.gen != exp_cmd[0].tag.gen) || (cmd.sqid != exp_cmd[0].sqid) ||
-                 (cmd.nvmset != exp_cmd[0].nvmset))
-          fail("command mismatch");
+                 (cmd.nvmset != exp_cmd[0].nvmset) || (cmd.fmt !== exp_cmd[0].fmt))
+          fail($sformatf("command mismatch (format %h, expected %h)", cmd.fmt, exp_cmd[0].fmt));
         else begin
           check_consumed(exp_cmd[0], "command");
           give_back_tag(exp_cmd.pop_front().tag);
@@ -758,7 +949,8 @@ module tb_hn_fetch;
       if (mbx_valid && mbx_ready) begin
         if (exp_mbx.size() == 0) fail("unexpected mailbox command");
         else if ((mbx.sqe != exp_mbx[0].sqe) || (mbx.tag != exp_mbx[0].tag.tag) ||
-                 (mbx.gen != exp_mbx[0].tag.gen) || (mbx.sqid != '0) || (mbx.nvmset != '0))
+                 (mbx.gen != exp_mbx[0].tag.gen) || (mbx.sqid != '0) || (mbx.nvmset != '0) ||
+                 (mbx.fmt !== '0))
           fail("mailbox command mismatch");
         else begin
           check_consumed(exp_mbx[0], "mailbox command");
@@ -886,6 +1078,14 @@ module tb_hn_fetch;
         if (cq_room[q] < 12) cq_room[q]++;
       end
 
+      // firmware rewrites a table word now and then, mostly of NSIDs 1 to 4
+      if (fmt_churn && chance(5)) begin
+        hn_ns_fmt_t [NumNsFormats-1:0] words;
+        words = ns_fmt;
+        words[chance(50)?$urandom_range(3) : $urandom_range(NumNsFormats-1)] = random_fmt();
+        set_table(words);
+      end
+
       // read data in any order, interleaved across IDs
       r_valid <= 1'b0;
       if (!hold_r && reads.size() != 0 && chance(80)) begin
@@ -922,6 +1122,8 @@ module tb_hn_fetch;
       adm_ready <= fast || chance(50);
       mbx_ready <= fast || chance(50);
       cpl_ready <= fast || chance(50);
+    end else begin
+      r_valid <= 1'b0;
     end
     io_tag_valid <= (io_free.size() != 0);
     io_tag <= '{
@@ -1030,6 +1232,7 @@ module tb_hn_fetch;
     hn_sq_rsp_t mark;
     s = 2;
     quiesce("before the delete race");
+    sq_deleting[s] = 0;
     probe_qid = QidW'(sq_qid[s]);
     repeat (3) @(negedge clk);
     if (probe_busy) fail("probe busy with no claim open");
@@ -1112,6 +1315,9 @@ module tb_hn_fetch;
     s = 1;
     for (int i = 2; i < NumSq; i++) if (sq_size[i] > sq_size[s]) s = i;
     other = (s == 1) ? 2 : 1;
+    // the random traffic may have left either SQ marked deleting
+    sq_deleting[s] = 0;
+    sq_deleting[other] = 0;
     probe_qid = QidW'(sq_qid[s]);
     hold_ar = 1;
     hold_r = 1;
@@ -1171,8 +1377,11 @@ module tb_hn_fetch;
     hold_r = 0;
     quiesce("delete window");
     if (n_deleting - del_before != marked)
-      fail($sformatf("%0d of %0d entries claimed before the mark ended as deleting",
-                     n_deleting - del_before, marked));
+      fail($sformatf(
+           "%0d of %0d entries claimed before the mark ended as deleting",
+           n_deleting - del_before,
+           marked
+           ));
 
     // created again, its entries are dispatched as before
     mark.kind = SqOpCreate;
@@ -1180,9 +1389,9 @@ module tb_hn_fetch;
     create_q.push_back(mark);
     while (create_q.size() != 0) @(negedge clk);
     repeat (2) @(negedge clk);
-    del_before = n_deleting;
+    del_before  = n_deleting;
     disp_before = dispatched[s];
-    sq_tail[s] = sq_fp[s];
+    sq_tail[s]  = sq_fp[s];
     for (int i = 0; i < 4 && i < sq_size[s] - 1; i++) begin
       mem[s][sq_tail[s]] = new_entry(s);
       sq_tail[s] = (sq_tail[s] + 1) % sq_size[s];
@@ -1192,6 +1401,177 @@ module tb_hn_fetch;
     quiesce("after the delete window");
     if (n_deleting != del_before) fail("entries of the created SQ ended as deleting");
     if (dispatched[s] == disp_before) fail("entries of the created SQ not dispatched");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // FORMAT CASES
+  // ---------------------------------------------------------------------------
+  // Each case is one SQ entry, dispatched alone with a fixed table. The model
+  // checks the record and the destination, and the case checks that the model
+  // gives the outcome it was written for.
+  typedef struct {
+    string       what;
+    bit          admin;
+    logic [7:0]  opcode;
+    logic [31:0] nsid;
+    bit          pract;
+    logic [2:0]  prchk;
+    bit          ref_equal;  // CDW14 equal to CDW10
+    logic [1:0]  mptr_low;
+    logic [1:0]  psdt;
+    int          want;       // 0 dispatched, 1 Invalid Protection Information, 2 Invalid Field
+    bit          want_fmt;   // resolves to a format
+  } fmt_case_t;
+
+  function automatic fmt_case_t fc(
+      input string what, input bit admin, input logic [7:0] opcode, input logic [31:0] nsid,
+      input bit pract, input logic [2:0] prchk, input bit ref_equal, input logic [1:0] mptr_low,
+      input logic [1:0] psdt, input int want, input bit want_fmt);
+    fmt_case_t c;
+    c.what = what;
+    c.admin = admin;
+    c.opcode = opcode;
+    c.nsid = nsid;
+    c.pract = pract;
+    c.prchk = prchk;
+    c.ref_equal = ref_equal;
+    c.mptr_low = mptr_low;
+    c.psdt = psdt;
+    c.want = want;
+    c.want_fmt = want_fmt;
+    return c;
+  endfunction
+
+  function automatic hn_ns_fmt_t nf(input bit valid, input int lbads, input int md_units,
+                                    input int pi_type, input bit pi_first, input bit ext);
+    hn_ns_fmt_t f;
+    f.valid = valid;
+    f.ext = ext;
+    f.pi_first = pi_first;
+    f.pi_type = 2'(pi_type);
+    f.md_units = MdUnitW'(md_units);
+    f.lbads = 2'(lbads);
+    return f;
+  endfunction
+
+  task automatic submit(input int s, input logic [SqeBits-1:0] e);
+    int n;
+    int before_count;
+    before_count = dispatched[s];
+    mem[s][sq_tail[s]] = e;
+    sq_tail[s] = (sq_tail[s] + 1) % sq_size[s];
+    n = 0;
+    while (dispatched[s] == before_count) begin
+      if (!pick_valid && !pick_taken_q) begin
+        pick.qid = QidW'(sq_qid[s]);
+        pick.cls = (s == 0) ? ClassAdmin : ClassHigh;
+        pick.charge = 4'd1;
+        pick_valid = 1'b1;
+      end
+      @(negedge clk);
+      if (++n > 5000) $fatal(1, "tb_hn_fetch: format case entry never dispatched");
+    end
+  endtask
+
+  task automatic format_cases();
+    hn_ns_fmt_t [NumNsFormats-1:0] words;
+    fmt_case_t cases[$];
+    quiesce("before the format cases");
+    fmt_churn = 0;
+    for (int n = 0; n < NumNsFormats; n++) words[n] = random_fmt();
+    words[0]  = nf(1, 0, 1, 1, 1, 1);  // 512+8 type 1 extended
+    words[1]  = nf(1, 3, 1, 1, 0, 0);  // 4096+8 type 1 separate
+    words[2]  = nf(1, 0, 1, 0, 0, 0);  // 512+8 type 0 separate
+    words[3]  = nf(1, 0, 2, 2, 1, 1);  // 512+16 type 2 extended
+    words[4]  = nf(0, 1, 1, 1, 0, 0);  // not valid
+    words[5]  = nf(1, 2, 0, 0, 0, 0);  // 2048+0
+    words[6]  = nf(1, 1, 4, 3, 0, 0);  // 1024+32 type 3 separate
+    words[30] = nf(1, 0, 1, 1, 1, 1);
+    words[31] = nf(1, 1, 8, 3, 0, 0);  // NSID 32
+    set_table(words);
+
+    cases.push_back(fc("read, every PRCHK bit", 0, NvmRead, 1, 1, 3'b111, 1, 0, 0, 0, 1));
+    cases.push_back(fc("write, reference tag off", 0, NvmWrite, 1, 0, 3'b001, 0, 0, 0, 1, 1));
+    cases.push_back(fc("compare, reference tag on", 0, NvmCompare, 1, 0, 3'b001, 1, 0, 0, 0, 1));
+    cases.push_back(
+        fc("write zeroes, reference tag off", 0, NvmWriteZeroes, 1, 0, 3'b001, 0, 0, 0, 1, 0));
+    cases.push_back(fc("verify, reference tag off", 0, NvmVerify, 2, 0, 3'b101, 0, 0, 0, 1, 0));
+    cases.push_back(fc("verify, reference tag on", 0, NvmVerify, 2, 0, 3'b001, 1, 0, 0, 0, 0));
+    cases.push_back(fc("write zeroes on type 0", 0, NvmWriteZeroes, 3, 0, 3'b001, 0, 0, 0, 0, 0));
+    cases.push_back(fc("dataset management", 0, NvmDatasetMgmt, 1, 0, 3'b001, 0, 2, 0, 0, 0));
+    cases.push_back(fc("flush", 0, NvmFlush, 1, 1, 3'b111, 0, 2, 0, 0, 0));
+    cases.push_back(fc("compare on type 2", 0, NvmCompare, 4, 0, 3'b001, 0, 0, 0, 0, 1));
+    cases.push_back(fc("read on type 3", 0, NvmRead, 7, 0, 3'b001, 0, 0, 0, 0, 1));
+    cases.push_back(fc("read on type 0, PRACT and PRCHK", 0, NvmRead, 3, 1, 3'b111, 0, 0, 0, 0, 1));
+    cases.push_back(fc("write on type 0, PRACT, MPTR 2", 0, NvmWrite, 3, 1, 3'b010, 0, 2, 0, 2, 1));
+    cases.push_back(fc("read, PRACT with 8 bytes, MPTR 1", 0, NvmRead, 2, 1, 3'b111, 1, 1, 0, 0, 1
+                    ));
+    cases.push_back(fc("read, MPTR 3", 0, NvmRead, 2, 0, 3'b110, 1, 3, 0, 2, 1));
+    cases.push_back(fc("write, MPTR 2", 0, NvmWrite, 2, 0, 3'b000, 0, 2, 0, 2, 1));
+    cases.push_back(fc("read, metadata SGL", 0, NvmRead, 2, 0, 3'b000, 0, 0, PsdtSglSeg, 2, 1));
+    cases.push_back(fc("read, SGL data", 0, NvmRead, 2, 0, 3'b000, 0, 0, PsdtSglBuf, 0, 1));
+    cases.push_back(fc("read extended, MPTR 2", 0, NvmRead, 1, 0, 3'b000, 0, 2, 0, 0, 1));
+    cases.push_back(
+        fc("write, PRACT with 32 bytes, MPTR 1", 0, NvmWrite, 7, 1, 3'b000, 0, 1, 0, 2, 1));
+    cases.push_back(fc("read, entry not valid", 0, NvmRead, 5, 0, 3'b001, 0, 2, 0, 0, 0));
+    cases.push_back(fc("read, no metadata", 0, NvmRead, 6, 1, 3'b111, 0, 2, 0, 0, 1));
+    cases.push_back(fc("read, NSID 0", 0, NvmRead, 0, 0, 3'b001, 0, 2, 0, 0, 0));
+    cases.push_back(fc("read, NSID 33", 0, NvmRead, 33, 0, 3'b001, 0, 2, 0, 0, 0));
+    cases.push_back(fc("read, NSID 65", 0, NvmRead, 65, 0, 3'b001, 0, 2, 0, 0, 0));
+    cases.push_back(fc("read, broadcast NSID", 0, NvmRead, 32'hFFFF_FFFF, 0, 3'b001, 0, 2, 0, 0, 0
+                    ));
+    cases.push_back(fc("read, NSID 32", 0, NvmRead, 32, 0, 3'b111, 0, 0, 0, 0, 1));
+    cases.push_back(fc("read, NSID 31", 0, NvmRead, 31, 0, 3'b001, 1, 0, 0, 0, 1));
+    cases.push_back(
+        fc("PSDT 11b ahead of the reference tag", 0, NvmWrite, 1, 0, 3'b001, 0, 0, 2'b11, 2, 1));
+    cases.push_back(fc("reference tag ahead of MPTR", 0, NvmWrite, 2, 0, 3'b001, 0, 2, 0, 1, 1));
+    cases.push_back(fc("admin Identify", 1, AdmIdentify, 1, 1, 3'b111, 0, 2, 0, 0, 0));
+    cases.push_back(fc("admin Get Log Page", 1, AdmGetLogPage, 1, 0, 3'b001, 0, 2, 0, 0, 0));
+    cases.push_back(fc("admin Create I/O SQ", 1, AdmCreateIoSq, 2, 0, 3'b001, 0, 2, 0, 0, 0));
+    cases.push_back(fc("admin Create I/O CQ", 1, AdmCreateIoCq, 1, 0, 3'b001, 0, 0, 0, 0, 0));
+
+    foreach (cases[k]) begin
+      logic [SqeBits-1:0] e;
+      logic [15:0] cid;
+      int s;
+      int want;
+      fmt_case_t c;
+      c   = cases[k];
+      s   = c.admin ? 0 : 1;
+      cid = 16'hD000 + 16'(k);
+      for (int i = 0; i < SqeBits / 32; i++) e[i*32+:32] = $urandom;
+      e[7:0] = c.opcode;
+      e[9:8] = 2'b00;
+      e[15:14] = c.psdt;
+      e[31:16] = cid;
+      e[63:32] = c.nsid;
+      e[129:128] = c.mptr_low;
+      e[413] = c.pract;
+      e[412:410] = c.prchk;
+      e[479:448] = c.ref_equal ? e[351:320] : ~e[351:320];
+      sq_deleting[s] = 0;
+      cq_room[sq_cqid[s]] = 12;
+      submit(s, e);
+      // The boot build has no format and refuses only PSDT other than 00b.
+      want = PiEn ? c.want : ((c.psdt != 2'b00) ? 2 : 0);
+      if (!seen_status.exists(cid)) begin
+        fail($sformatf("format case %s not seen", c.what));
+      end else begin
+        int got;
+        got = (seen_status[cid] == '0) ?
+            0 : ((seen_status[cid] == hn_status(SctCmdSpecific, 8'h81)) ?
+                 1 : ((seen_status[cid] == hn_status(SctGeneric, ScInvalidField)) ? 2 : 3));
+        if (got != want)
+          fail($sformatf(
+               "format case %s: model gives outcome %0d, the case intends %0d", c.what, got, want));
+        if ((want == 0) && (seen_pi[cid].fmt.valid != (PiEn && c.want_fmt)))
+          fail($sformatf("format case %s: model resolves %0d", c.what, seen_pi[cid].fmt.valid));
+        if ((seen_pi[cid].fmt.pi_type == 2'd0) && (seen_pi[cid].pract || (seen_pi[cid].prchk != 0)))
+          fail($sformatf("format case %s: PRACT or PRCHK kept on PI type 0", c.what));
+      end
+    end
+    quiesce("format cases");
+    fmt_churn = 1;
   endtask
 
   initial begin
@@ -1210,6 +1590,13 @@ module tb_hn_fetch;
     sq_qid[4] = 9;
     sq_qid[5] = NumIoQueues;
     for (int t = 0; t < NumTags; t++) tag_gen[t] = 4'($urandom);
+    fmt_first = 0;
+    fmt_churn = 0;
+    begin
+      hn_ns_fmt_t [NumNsFormats-1:0] words;
+      for (int n = 0; n < NumNsFormats; n++) words[n] = random_fmt();
+      set_table(words);
+    end
     pick_valid = 1'b0;
     pick = '0;
     sq_rsp_valid = 1'b0;
@@ -1249,6 +1636,8 @@ module tb_hn_fetch;
     $display("tb_hn_fetch: idle pick offered to AR valid in %0d cycles with %0d-cycle pipes",
              first_ar_latency, PipeLatency);
     fast = 0;
+
+    format_cases();
 
     traffic(30000);
     quiesce("random traffic");
@@ -1380,9 +1769,18 @@ module tb_hn_fetch;
     $display(
         "tb_hn_fetch: %0d unclaims, %0d unreserves, %0d refused picks, %0d wide reads, %0d fatal",
         n_unclaim, n_unreserve, n_refused, n_wide, n_fatal);
+    $display("tb_hn_fetch: %0d with a format (%0d with metadata), %0d on an older table",
+             n_resolved, n_resolved_md, n_fmt_old);
+    $display(
+        "tb_hn_fetch: %0d Invalid Protection Information, %0d MPTR refusals, %0d PI type 0 clears",
+        n_bad_prot_info, n_bad_md_ptr, n_cleared);
     if (n_disp < 2000 || n_unclaim == 0 || n_unreserve == 0 || n_refused == 0 || n_wide == 0 ||
-        n_cpl == 0 || n_deleting == 0)
+        n_cpl == 0 || n_deleting == 0 || n_unresolved_rwc == 0)
       fail("stimulus missed a case");
+    if (PiEn && ((n_resolved_md < 100) || (n_bad_prot_info < 20) || (n_bad_md_ptr < 20) ||
+                 (n_cleared < 10) || (n_fmt_old == 0)))
+      fail("stimulus missed a format case");
+    if (!PiEn && (n_resolved != 0)) fail("format resolved in the boot build");
     if (errors != 0) $fatal(1, "tb_hn_fetch: %0d errors", errors);
     $display("PASS");
     $finish;

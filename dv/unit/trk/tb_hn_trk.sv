@@ -153,6 +153,7 @@ module tb_hn_trk;
   bit m_total_valid[NumTags];
   int m_total[NumTags];
   hn_status_t m_status[NumTags];
+  hn_status_t m_cpl_status[NumTags];  // status of the last completion expected
   logic [31:0] m_dw0[NumTags];
   logic [31:0] m_dw1[NumTags];
   bit m_indexed[NumTags];
@@ -190,6 +191,11 @@ module tb_hn_trk;
   int n_abort;
   int n_gate;
   int n_reason[8];
+  int n_md_moved;  // transfers of commands with metadata
+  int n_pi_err;  // PI check failures returned by the data path
+  int n_nvme;  // be_done with a nonzero NVMe status
+  int n_race;  // records taken while a DATA request of their tag waited
+  bit manual_on;  // the directed cases drive the tag takers
 
   // stimulus switches
   int data_offer_tag;  // tag of the DATA offer not yet taken
@@ -269,6 +275,7 @@ module tb_hn_trk;
     c.counted = (m_rec[t].dest == DestFtl) || (m_rec[t].dest == DestQm);
     if (exp_cpl.exists(t)) fail($sformatf("second completion expected for tag %0d", t));
     exp_cpl[t] = c;
+    m_cpl_status[t] = c.status;
     m_state[t] = MPosting;
   endtask
 
@@ -296,21 +303,84 @@ module tb_hn_trk;
     end
   endtask
 
+  // METADATA RULES
+  // D = 512 << LBADS and M = 8 x MS. A command has metadata when its format is
+  // valid with MS not 0, and moves it unless PRACT is set with M = 8.
+  function automatic bit has_md(input hn_pi_cmd_t pi);
+    return PiEn && pi.fmt.valid && (pi.fmt.md_units != 0);
+  endfunction
+
+  function automatic int blk_data(input hn_pi_cmd_t pi);
+    return 512 << pi.fmt.lbads;
+  endfunction
+
+  function automatic int blk_md(input hn_pi_cmd_t pi);
+    return 8 * int'(pi.fmt.md_units);
+  endfunction
+
+  function automatic bit md_moved(input hn_pi_cmd_t pi);
+    return !(pi.pract && (blk_md(pi) == 8));
+  endfunction
+
+  // host bytes of x data bytes, and buffer bytes of a request of x data bytes
+  function automatic int host_bytes(input hn_pi_cmd_t pi, input int x);
+    if (has_md(pi) && pi.fmt.ext && md_moved(pi))
+      return (x / blk_data(pi)) * (blk_data(pi) + blk_md(pi));
+    return x;
+  endfunction
+
+  function automatic int buf_bytes(input hn_pi_cmd_t pi, input int x);
+    if (has_md(pi)) return (x / blk_data(pi)) * (blk_data(pi) + blk_md(pi));
+    return x;
+  endfunction
+
+  // Protocol violation cause of a DATA request with the current generation, 0 for none
+  function automatic int data_reason(input int t, input hn_data_req_t d);
+    hn_dest_e holder;
+    hn_pi_cmd_t pi;
+    bit whole;
+    holder = d.fw ? DestMbx : DestFtl;
+    pi = m_rec[t].pi;
+    whole = !has_md(pi) ||
+        ((int'(d.total) % blk_data(pi) == 0) && (int'(d.offset) % blk_data(pi) == 0) &&
+         (int'(d.length) % blk_data(pi) == 0));
+    if (!in_use(t) || (m_rec[t].dest != holder)) return 1;
+    if (m_state[t] != MActive) return 2;
+    if ((d.length == 0) || (d.length % 4 != 0) || (d.offset % 4 != 0) || (d.buf_addr % 4 != 0) ||
+        (int'(d.offset) + int'(d.length) > int'(d.total)) ||
+        (int'(d.buf_addr) + int'(d.length) > BufBytes) || !whole ||
+        (int'(d.buf_addr) + buf_bytes(
+            pi, int'(d.length)
+        ) > BufBytes))
+      return 4;
+    if ((d.total > MaxXferBytes) || (m_total_valid[t] && (m_total[t] != int'(d.total))) ||
+        (host_bytes(
+            pi, int'(d.total)
+        ) > MaxXferBytes))
+      return 5;
+    if ((m_rec[t].opcode[1:0] == 2'b00) || (m_rec[t].opcode[1:0] == 2'b11)) return 6;
+    return 0;
+  endfunction
+
+  // Outcome of the last DATA request accepted, for the directed cases
+  int last_reason;
+  bit last_moved;
+  hn_done_e last_done;
+
   // A DATA request as the tracker must judge it when it is accepted
   task automatic model_data(input hn_data_req_t d);
     int t;
     int reason;
     done_exp_t de;
     hn_xfer_t x;
-    hn_dest_e holder;
     t = int'(d.tag);
     de = '0;
     de.done.tag = d.tag;
     de.done.gen = d.gen;
     de.done.reqid = d.reqid;
     de.fw = d.fw;
-    holder = d.fw ? DestMbx : DestFtl;
     reason = 0;
+    last_moved = 0;
     // Every be_done of a tag not yet posted holds its COMPLETE, also one
     // answered at once without a transfer.
     de.counted = (d.gen == m_gen[t]) && ((m_state[t] == MActive) || (m_state[t] == MHeld));
@@ -321,34 +391,37 @@ module tb_hn_trk;
       de.done.status = DoneAborted;
       expect_evt(EvtStaleGen, evt_arg(0, d.gen, 0, d.fw, t));
     end else begin
-      if (!in_use(t) || (m_rec[t].dest != holder)) reason = 1;
-      else if (m_state[t] != MActive) reason = 2;
-      else if ((d.length == 0) || (d.length % 4 != 0) || (d.offset % 4 != 0) ||
-               (d.buf_addr % 4 != 0) || (int'(d.offset) + int'(d.length) > int'(d.total)) ||
-               (int'(d.buf_addr) + int'(d.length) > BufBytes))
-        reason = 4;
-      else if ((d.total > MaxXferBytes) || (m_total_valid[t] && (m_total[t] != int'(d.total))))
-        reason = 5;
-      else if ((m_rec[t].opcode[1:0] == 2'b00) || (m_rec[t].opcode[1:0] == 2'b11)) reason = 6;
+      reason = data_reason(t, d);
       if (reason != 0) begin
         n_reason[reason]++;
         de.done.status = DoneReject;
         expect_evt(EvtProtocol, evt_arg(reason, d.gen, 0, d.fw, t));
         exp_fatal++;
       end else if (m_err[t]) begin
+        // refused without a host access, with the status recorded for the tag
         de.done.status = DoneXferErr;
+        if (PiEn) de.done.nvme_status = m_err_status[t];
       end else begin
+        x = '0;
         x.req = d;
         x.to_host = (m_rec[t].opcode[1:0] == XferCtrlToHost);
         x.psdt = m_rec[t].psdt;
         x.dptr1 = m_rec[t].dptr1;
         x.dptr2 = m_rec[t].dptr2;
+        x.pi = PiEn ? m_rec[t].pi : '0;
+        x.mark = '0;
         exp_xfer.push_back(x);
         m_total_valid[t] = 1;
         m_total[t] = int'(d.total);
+        if (has_md(m_rec[t].pi)) n_md_moved++;
+        last_reason = 0;
+        last_moved  = 1;
+        last_done   = DoneOk;
         return;
       end
     end
+    last_reason = reason;
+    last_done   = de.done.status;
     exp_done.push_back(de);
   endtask
 
@@ -390,10 +463,12 @@ module tb_hn_trk;
     done_exp_t de;
     int t;
     t = int'(d.tag);
+    de = '0;
     de.done.tag = d.tag;
     de.done.gen = d.gen;
     de.done.reqid = d.reqid;
     de.done.status = d.done;
+    if (PiEn && (d.done == DoneXferErr)) de.done.nvme_status = d.status;
     de.fw = d.fw;
     de.counted = (d.gen == m_gen[t]) && in_use(t);
     exp_done.push_back(de);
@@ -499,6 +574,7 @@ module tb_hn_trk;
 
       // inputs, in any order since at most one is taken a cycle
       if (rec_valid && rec_ready) begin
+        if (data_valid && (data.tag == rec.tag)) n_race++;
         model_record(rec);
         rec_valid <= 1'b0;
       end
@@ -549,8 +625,10 @@ module tb_hn_trk;
       end
 
       // tag offers
-      if (none_free_check && io_tag_valid && (free_count(0) == 0)) fail("I/O tag offered with none free");
-      if (none_free_check && adm_tag_valid && (free_count(1) == 0)) fail("admin tag offered with none free");
+      if (none_free_check && io_tag_valid && (free_count(0) == 0))
+        fail("I/O tag offered with none free");
+      if (none_free_check && adm_tag_valid && (free_count(1) == 0))
+        fail("admin tag offered with none free");
       if (io_tag_valid && io_tag_ready) begin
         if ((int'(io_tag.tag) < NumAdminTags) || (m_state[io_tag.tag] != MFree) ||
             (io_tag.gen != m_gen[io_tag.tag]))
@@ -570,21 +648,26 @@ module tb_hn_trk;
       if (xfer_valid && xfer_ready) begin
         n_xfer++;
         if (exp_xfer.size() == 0) fail("unexpected xfer");
-        else if (xfer != exp_xfer[0]) fail($sformatf("xfer mismatch tag %0d", xfer.req.tag));
+        else if (xfer !== exp_xfer[0])
+          fail($sformatf("xfer mismatch tag %0d: %p, expected %p", xfer.req.tag, xfer, exp_xfer[0]
+               ));
         else void'(exp_xfer.pop_front());
         prp_pend.push_back('{tag: xfer.req.tag, gen: xfer.req.gen, reqid: xfer.req.reqid,
-                           fw: xfer.req.fw, done: DoneOk, status: '0});
+                           fw: xfer.req.fw, done: DoneOk, status: '0, mark: '0});
       end
       if (done_valid && done_ready) begin
         n_done++;
+        if (done.nvme_status != '0) n_nvme++;
         if (exp_done.size() == 0) fail("unexpected be_done");
-        else if ({done, done_fw} != {exp_done[0].done, exp_done[0].fw})
+        else if ({done, done_fw} !== {exp_done[0].done, exp_done[0].fw})
           fail($sformatf(
-               "be_done mismatch tag %0d status %0d, expected tag %0d status %0d",
+               "be_done tag %0d status %0d NVMe %h, expected tag %0d status %0d NVMe %h",
                done.tag,
                done.status,
+               done.nvme_status,
                exp_done[0].done.tag,
-               exp_done[0].done.status
+               exp_done[0].done.status,
+               exp_done[0].done.nvme_status
                ));
         else model_done_taken(exp_done.pop_front());
       end
@@ -592,7 +675,7 @@ module tb_hn_trk;
         n_cpl++;
         if (!exp_cpl.exists(int'(cpl.tag)))
           fail($sformatf("unexpected completion of tag %0d", cpl.tag));
-        else if (cpl != exp_cpl[int'(cpl.tag)])
+        else if (cpl !== exp_cpl[int'(cpl.tag)])
           fail($sformatf(
                "completion mismatch tag %0d: %p, expected %p", cpl.tag, cpl, exp_cpl[int'(cpl.tag)]
                ));
@@ -602,7 +685,7 @@ module tb_hn_trk;
       if (evt_valid && evt_ready) begin
         n_evt++;
         if (exp_evt.size() == 0) fail("unexpected event");
-        else if (evt != exp_evt[0])
+        else if (evt !== exp_evt[0])
           fail($sformatf("event mismatch %h, expected %h", evt, exp_evt[0]));
         else void'(exp_evt.pop_front());
       end
@@ -665,6 +748,42 @@ module tb_hn_trk;
     return -1;
   endfunction
 
+  // A PI part as the fetch engine builds it: fields other than the format are
+  // zero without metadata, and the tracker keeps and forwards all of them.
+  function automatic hn_pi_cmd_t random_pi();
+    hn_pi_cmd_t pi;
+    pi = '0;
+    if (chance(40)) return pi;
+    pi.fmt.valid = chance(90);
+    pi.fmt.lbads = 2'($urandom);
+    pi.fmt.md_units = chance(15) ? '0 : MdUnitW'($urandom_range(MdUnitMax, 1));
+    pi.fmt.pi_type = (pi.fmt.md_units == 0) ? 2'd0 : 2'($urandom);
+    pi.fmt.pi_first = 1'($urandom);
+    pi.fmt.ext = 1'($urandom);
+    if (pi.fmt.valid && (pi.fmt.md_units != 0)) begin
+      pi.pract = (pi.fmt.pi_type != 0) && chance(40);
+      pi.prchk = (pi.fmt.pi_type != 0) ? 3'($urandom) : 3'b000;
+      pi.ilbrt = $urandom;
+      pi.lbat  = 16'($urandom);
+      pi.lbatm = 16'($urandom);
+      pi.mptr  = {$urandom, $urandom};
+    end
+    return pi;
+  endfunction
+
+  // Total data bytes of a command: whole blocks whose host bytes fit the maximum
+  // transfer, now and then one block past it
+  function automatic int plan_total(input hn_pi_cmd_t pi);
+    int blocks;
+    int host_blk;
+    if (!has_md(pi)) return 4 * $urandom_range(MaxXferBytes / 4, 1);
+    host_blk = host_bytes(pi, blk_data(pi));
+    blocks   = MaxXferBytes / host_blk;
+    if (inject_on && chance(3) && ((blocks + 1) * blk_data(pi) <= MaxXferBytes)) blocks++;
+    else blocks = $urandom_range(blocks, 1);
+    return blocks * blk_data(pi);
+  endfunction
+
   task automatic drive_record();
     int t;
     hn_trk_wr_t w;
@@ -688,7 +807,8 @@ module tb_hn_trk;
     w.rec.psdt = 2'($urandom);
     w.rec.dptr1 = {$urandom, $urandom};
     w.rec.dptr2 = {$urandom, $urandom};
-    m_plan_total[t] = 4 * $urandom_range(MaxXferBytes / 4, 1);
+    w.rec.pi = random_pi();
+    m_plan_total[t] = plan_total(w.rec.pi);
     m_planned[t] = $urandom_range(3);
     if ((w.rec.opcode[1:0] == 2'b00 || w.rec.opcode[1:0] == 2'b11) && !chance(10)) m_planned[t] = 0;
     rec <= w;
@@ -699,21 +819,34 @@ module tb_hn_trk;
     int t;
     int e;
     hn_data_req_t d;
+    hn_pi_cmd_t pi;
     if (data_valid || !ftl_on || !chance(50)) return;
-    e = (inject_on && chance(4)) ? $urandom_range(7) : -1;
+    e = (inject_on && chance(4)) ? $urandom_range(11) : -1;
     t = pick_live((e == 5) ? 5 : 0);
     if (e == 6) t = $urandom_range(NumTags - 1);
     if (t < 0) return;
+    pi = m_rec[t].pi;
+    if ((e >= 8) && !has_md(pi)) e = -1;
     d = '0;
     d.tag = TagW'(t);
     d.gen = m_gen[t];
     d.reqid = 8'($urandom);
     d.fw = (m_rec[t].dest == DestMbx);
     d.total = XferLenW'(m_plan_total[t]);
-    d.length =
-        XferLenW'(4 * $urandom_range((m_plan_total[t] / 4 < 64) ? m_plan_total[t] / 4 : 64, 1));
-    d.offset = XferLenW'(4 * $urandom_range((m_plan_total[t] - int'(d.length)) / 4));
-    d.buf_addr = BufAddrW'(4 * $urandom_range((BufBytes - int'(d.length)) / 4));
+    if (has_md(pi)) begin
+      int blocks;
+      int fit;
+      blocks = m_plan_total[t] / blk_data(pi);
+      fit = BufBytes / (blk_data(pi) + blk_md(pi));
+      d.length = XferLenW'(blk_data(pi) * $urandom_range((blocks < fit) ? blocks : fit, 1));
+      d.offset = XferLenW'(blk_data(pi) * $urandom_range(blocks - int'(d.length) / blk_data(pi)));
+      d.buf_addr = BufAddrW'(4 * $urandom_range((BufBytes - buf_bytes(pi, int'(d.length))) / 4));
+    end else begin
+      d.length =
+          XferLenW'(4 * $urandom_range((m_plan_total[t] / 4 < 64) ? m_plan_total[t] / 4 : 64, 1));
+      d.offset = XferLenW'(4 * $urandom_range((m_plan_total[t] - int'(d.length)) / 4));
+      d.buf_addr = BufAddrW'(4 * $urandom_range((BufBytes - int'(d.length)) / 4));
+    end
     case (e)
       0: d.gen = d.gen - 1'b1;
       1: d.length = '0;
@@ -724,6 +857,12 @@ module tb_hn_trk;
         d.buf_addr = BufAddrW'(BufBytes - 4);
         d.length   = 19'd8;
       end
+      // not whole blocks, with every plain rule kept
+      8: d.offset = d.offset + 4;
+      9: d.length = d.length - 4;
+      // the data fits the buffer and its metadata does not
+      10: d.buf_addr = BufAddrW'(BufBytes - int'(d.length));
+      11: d.total = d.total - 4;
       default: ;
     endcase
     if (e < 0) m_issued[t]++;
@@ -789,8 +928,13 @@ module tb_hn_trk;
     d = prp_pend[i];
     prp_pend.delete(i);
     if (chance(10)) begin
-      d.done   = DoneXferErr;
-      d.status = hn_status(SctGeneric, chance(50) ? ScDataXferError : ScPrpOffsetInvalid);
+      d.done = DoneXferErr;
+      if (PiEn && chance(40)) begin
+        d.status = hn_status(SctMediaError, 8'($urandom_range(ScRefTagCheck, ScGuardCheck)));
+        n_pi_err++;
+      end else begin
+        d.status = hn_status(SctGeneric, chance(50) ? ScDataXferError : ScPrpOffsetInvalid);
+      end
     end else if (chance(3)) begin
       d.done = DoneAborted;
     end
@@ -836,11 +980,12 @@ module tb_hn_trk;
       drive_ddone();
       drive_free();
       drive_abort();
-    end else begin
+    end else if (!manual_on) begin
       io_tag_ready  <= 1'b0;
       adm_tag_ready <= 1'b0;
     end
-    xfer_ready <= chance(70);
+    // the data path stalls in one window of every 2,048 cycles, so the transfer queue fills
+    xfer_ready <= chance(70) && ((cycle % 2048) >= 200);
     done_ready <= chance(70);
     cpl_ready  <= chance(60);
     evt_ready  <= chance(50);
@@ -909,6 +1054,306 @@ module tb_hn_trk;
     check_quiet(where);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // DIRECTED CASES
+  // ---------------------------------------------------------------------------
+  // Each step waits for its handshake, and the monitor checks every output
+  // against the model. The intended outcome of each request is also checked
+  // against the model's, so that a case cannot pass by testing something else.
+  int dir_moving[NumTags];  // transfers of the directed cases not yet answered
+
+  task automatic dir_take(input bit admin, output int t);
+    int n;
+    n = 0;
+    if (admin) adm_tag_ready = 1'b1;
+    else io_tag_ready = 1'b1;
+    while (taken.size() == 0) begin
+      @(negedge clk);
+      if (++n > 5000) $fatal(1, "tb_hn_trk: no tag offered");
+    end
+    io_tag_ready = 1'b0;
+    adm_tag_ready = 1'b0;
+    t = taken.pop_front();
+  endtask
+
+  task automatic dir_record(input int t, input logic [7:0] opcode, input hn_dest_e dest,
+                            input hn_pi_cmd_t pi);
+    hn_trk_wr_t w;
+    w = '0;
+    w.tag = TagW'(t);
+    w.gen = m_gen[t];
+    w.rec.sqid = (t < NumAdminTags) ? '0 : QidW'(1);
+    w.rec.cqid = QidW'(1);
+    w.rec.cid = 16'(cid_next[w.rec.sqid]);
+    cid_next[w.rec.sqid] += 1;
+    w.rec.opcode = opcode;
+    w.rec.psdt = PsdtPrp;
+    w.rec.dptr1 = {$urandom, $urandom};
+    w.rec.dptr2 = {$urandom, $urandom};
+    w.rec.dest = dest;
+    w.rec.pi = pi;
+    rec = w;
+    rec_valid = 1'b1;
+    while (rec_valid) @(negedge clk);
+  endtask
+
+  function automatic hn_data_req_t dir_req(input int t, input int total, input int offset,
+                                           input int length, input int buf_addr);
+    hn_data_req_t d;
+    d = '0;
+    d.tag = TagW'(t);
+    d.gen = m_gen[t];
+    d.reqid = 8'($urandom);
+    d.fw = (m_rec[t].dest == DestMbx);
+    d.total = XferLenW'(total);
+    d.offset = XferLenW'(offset);
+    d.length = XferLenW'(length);
+    d.buf_addr = BufAddrW'(buf_addr);
+    return d;
+  endfunction
+
+  // want is the violation cause expected in the enterprise build, and the boot
+  // build applies the plain rules only
+  task automatic dir_data(input string what, input int t, input int total, input int offset,
+                          input int length, input int buf_addr, input int want,
+                          input int want_boot);
+    data = dir_req(t, total, offset, length, buf_addr);
+    data_valid = 1'b1;
+    while (data_valid) @(negedge clk);
+    if (last_reason != (PiEn ? want : want_boot))
+      fail($sformatf(
+           "%s: model gives cause %0d, the case intends %0d",
+           what,
+           last_reason,
+           PiEn ? want : want_boot
+           ));
+    if (last_moved) dir_moving[t]++;
+  endtask
+
+  // Returns the oldest transfer of tag t with the given result
+  task automatic dir_answer(input int t, input hn_done_e result, input hn_status_t status);
+    int n;
+    int i;
+    hn_data_done_t d;
+    n = 0;
+    i = -1;
+    while (i < 0) begin
+      foreach (prp_pend[k]) if ((i < 0) && (int'(prp_pend[k].tag) == t)) i = k;
+      if (i < 0) begin
+        @(negedge clk);
+        if (++n > 5000) $fatal(1, "tb_hn_trk: no transfer of tag %0d", t);
+      end
+    end
+    d = prp_pend[i];
+    prp_pend.delete(i);
+    dir_moving[t]--;
+    d.done = result;
+    d.status = status;
+    ddone = d;
+    ddone_valid = 1'b1;
+    while (ddone_valid) @(negedge clk);
+  endtask
+
+  // COMPLETE from the holder, then the free once the entry has been posted
+  task automatic dir_finish(input int t, input hn_status_t status, input bit check,
+                            input hn_status_t want);
+    int n;
+    bit found;
+    while (dir_moving[t] > 0) dir_answer(t, DoneOk, '0);
+    if ((m_rec[t].dest == DestFtl) || (m_rec[t].dest == DestMbx)) begin
+      ftl_cpl = '{tag: TagW'(t), gen: m_gen[t], status: status, dw0: $urandom, dw1: $urandom};
+      ftl_cpl_fw = (m_rec[t].dest == DestMbx);
+      ftl_cpl_valid = 1'b1;
+      while (ftl_cpl_valid) @(negedge clk);
+    end else begin
+      disp_cpl = '{tag: TagW'(t), gen: m_gen[t], status: status, dw0: '0, dw1: '0};
+      disp_cpl_valid = 1'b1;
+      while (disp_cpl_valid) @(negedge clk);
+    end
+    n = 0;
+    found = 0;
+    while (!found) begin
+      foreach (posted[k]) begin
+        if (!found && (posted[k] == t)) begin
+          found = 1;
+          posted.delete(k);
+        end
+      end
+      if (!found) begin
+        @(negedge clk);
+        if (++n > 5000) $fatal(1, "tb_hn_trk: tag %0d never posted", t);
+      end
+    end
+    if (check && (m_cpl_status[t] != want))
+      fail($sformatf(
+           "tag %0d: model completes with %h, the case intends %h", t, m_cpl_status[t], want));
+    free_tag   = TagW'(t);
+    free_valid = 1'b1;
+    while (free_valid) @(negedge clk);
+  endtask
+
+  function automatic hn_pi_cmd_t dir_pi(input bit valid, input int lbads, input int md_units,
+                                        input bit ext, input bit pract);
+    hn_pi_cmd_t pi;
+    pi = '0;
+    pi.fmt.valid = valid;
+    pi.fmt.lbads = 2'(lbads);
+    pi.fmt.md_units = MdUnitW'(md_units);
+    pi.fmt.ext = ext;
+    pi.fmt.pi_type = (md_units != 0) ? 2'd1 : 2'd0;
+    if (valid && (md_units != 0)) begin
+      pi.pract = pract;
+      pi.prchk = 3'b111;
+      pi.ilbrt = $urandom;
+      pi.lbat  = 16'($urandom);
+      pi.lbatm = 16'($urandom);
+      pi.mptr  = {$urandom, $urandom};
+    end
+    return pi;
+  endfunction
+
+  task automatic directed_cases();
+    int t;
+    int a;
+    int held[$];
+    hn_status_t guard;
+    hn_status_t reftag;
+    hn_status_t ok;
+    hn_pi_cmd_t pi;
+    hn_pi_cmd_t plain;
+    hn_pi_cmd_t blocks_4k;
+    int fatal_before;
+    manual_on = 1'b1;
+    drivers_on = 1'b0;
+    guard = hn_status(SctMediaError, ScGuardCheck);
+    reftag = hn_status(SctMediaError, ScRefTagCheck);
+    ok = '0;
+
+    // be_done NVMe status: the status of a failed transfer, the recorded one for
+    // a request refused after it, none for other outcomes, and the first error
+    // of the tag replaces the COMPLETE status (PI check failures of SCT 2h
+    // included)
+    dir_take(1'b0, t);
+    dir_record(t, NvmRead, DestFtl, dir_pi(1, 0, 1, 1, 0));
+    dir_data("first read", t, 4096, 0, 2048, 0, 0, 0);
+    dir_data("second read", t, 4096, 2048, 2048, 4096, 0, 0);
+    dir_answer(t, DoneXferErr, guard);
+    dir_answer(t, DoneXferErr, reftag);
+    dir_data("read after the error", t, 4096, 0, 512, 8192, 0, 0);
+    if (last_done != DoneXferErr) fail("request after a transfer error not refused");
+    dir_finish(t, ok, 1'b1, guard);
+
+    dir_take(1'b0, t);
+    dir_record(t, NvmWrite, DestFtl, dir_pi(1, 1, 2, 0, 1));
+    dir_data("write", t, 8192, 0, 4096, 0, 0, 0);
+    dir_data("write", t, 8192, 4096, 4096, 8192, 0, 0);
+    dir_answer(t, DoneOk, guard);
+    dir_answer(t, DoneAborted, reftag);
+    dir_finish(t, hn_status(SctGeneric, ScInternalError), 1'b1, hn_status(
+               SctGeneric, ScInternalError));
+
+    // DATA rules of a command with metadata: host total with interleaved
+    // metadata against 256 KiB (512 + 8 extended), at the limit and one block
+    // past it
+    pi = dir_pi(1, 0, 1, 1, 0);
+    dir_take(1'b0, t);
+    dir_record(t, NvmWrite, DestFtl, pi);
+    dir_data("256 KiB of 512+8 extended", t, 262144, 0, 4096, 0, 5, 0);
+    dir_data("more blocks than the buffer holds", t, 504 * 512, 0, 131072, 0, 4, 4);
+    dir_data("504 blocks of 512+8 extended", t, 504 * 512, 0, 4096, 0, 0, 5);
+    dir_data("505 blocks after 504", t, 505 * 512, 0, 4096, 0, 5, 5);
+    dir_finish(t, ok, 1'b0, ok);
+
+    dir_take(1'b0, t);
+    dir_record(t, NvmRead, DestFtl, pi);
+    dir_data("505 blocks of 512+8 extended", t, 505 * 512, 0, 512, 0, 5, 0);
+    dir_finish(t, ok, 1'b0, ok);
+
+    // no interleaved metadata counted: PRACT with 8 bytes, and a separate format
+    dir_take(1'b0, t);
+    dir_record(t, NvmWrite, DestFtl, dir_pi(1, 0, 1, 1, 1));
+    dir_data("256 KiB with PRACT and 8 bytes", t, 262144, 0, 4096, 0, 0, 0);
+    dir_finish(t, ok, 1'b0, ok);
+
+    dir_take(1'b0, t);
+    dir_record(t, NvmWrite, DestFtl, dir_pi(1, 0, 16, 0, 0));
+    dir_data("256 KiB of 512+128 separate", t, 262144, 0, 512, 0, 0, 0);
+    dir_finish(t, ok, 1'b0, ok);
+
+    // whole blocks and the buffer, 4096+16 separate
+    dir_take(1'b0, t);
+    dir_record(t, NvmRead, DestFtl, dir_pi(1, 3, 2, 0, 0));
+    dir_data("offset not whole blocks", t, 16384, 512, 4096, 0, 4, 0);
+    dir_data("length not whole blocks", t, 16384, 0, 2048, 0, 4, 0);
+    dir_data("total not whole blocks", t, 16896, 0, 4096, 0, 4, 5);
+    dir_data("metadata past the buffer", t, 16384, 0, 4096, 65536 - 4096, 4, 0);
+    dir_data("metadata to the buffer end", t, 16384, 4096, 4096, 65536 - 4112, 0, 0);
+    dir_data("two blocks", t, 16384, 8192, 8192, 0, 0, 0);
+    dir_finish(t, ok, 1'b0, ok);
+
+    // a format without metadata, or not valid, keeps the plain rules
+    dir_take(1'b0, t);
+    dir_record(t, NvmRead, DestFtl, dir_pi(1, 3, 0, 1, 0));
+    dir_data("512+0 format", t, 4100, 4, 4096, 0, 0, 0);
+    dir_finish(t, ok, 1'b0, ok);
+
+    pi = dir_pi(1, 3, 16, 1, 0);
+    pi.fmt.valid = 1'b0;
+    dir_take(1'b0, t);
+    dir_record(t, NvmRead, DestFtl, pi);
+    dir_data("format not valid", t, 4100, 4, 4096, 60000, 0, 0);
+    dir_finish(t, ok, 1'b0, ok);
+
+    // A record written while a DATA request of its tag waits for its block
+    // checks: the request is judged by the new record. The other admin tags are
+    // held, so the one tag comes back each round with the last round's PI word.
+    plain = dir_pi(0, 0, 0, 0, 0);
+    blocks_4k = dir_pi(1, 3, 1, 0, 0);
+    dir_take(1'b1, a);
+    dir_record(a, NvmRead, DestMbx, plain);
+    dir_finish(a, ok, 1'b0, ok);
+    for (int i = 0; i < NumAdminTags - 1; i++) begin
+      dir_take(1'b1, t);
+      held.push_back(t);
+    end
+    for (int round = 0; round < 6; round++) begin
+      int r;
+      int want;
+      dir_take(1'b1, r);
+      if (r != a) fail($sformatf("admin tag %0d came back, expected %0d", r, a));
+      data = dir_req(a, 8192, 0, 512, 0);
+      data.fw = 1'b1;
+      data_valid = 1'b1;
+      repeat (round % 3) @(negedge clk);
+      rec = '0;
+      rec.tag = TagW'(a);
+      rec.gen = m_gen[a];
+      rec.rec.opcode = NvmRead;
+      rec.rec.dest = DestMbx;
+      rec.rec.pi = (round % 2 == 0) ? blocks_4k : plain;
+      rec_valid = 1'b1;
+      while (rec_valid || data_valid) @(negedge clk);
+      // Without the block checks the boot build takes a DATA request at once,
+      // ahead of a record offered after it.
+      if (PiEn) want = (round % 2 == 0) ? 4 : 0;
+      else want = (round % 3 == 0) ? 0 : 1;
+      if (last_reason != want)
+        fail($sformatf(
+             "round %0d: model gives cause %0d, the case intends %0d", round, last_reason, want));
+      if (last_moved) dir_moving[a]++;
+      dir_finish(a, ok, 1'b0, ok);
+    end
+    foreach (held[i]) begin
+      dir_record(held[i], AdmIdentify, DestNone, plain);
+      dir_finish(held[i], hn_status(SctGeneric, ScInvalidField), 1'b0, ok);
+    end
+
+    manual_on = 1'b0;
+    check_quiet("directed cases");
+    if (n_race < (PiEn ? 6 : 2))
+      fail($sformatf("only %0d records met a waiting DATA request", n_race));
+  endtask
+
   int old_tag;
   logic [GenW-1:0] old_gen;
 
@@ -925,6 +1370,8 @@ module tb_hn_trk;
     abort_on = 1'b1;
     live_limit = MaxLive;
     none_free_check = 1'b0;
+    manual_on = 1'b0;
+    for (int t = 0; t < NumTags; t++) dir_moving[t] = 0;
     for (int q = 0; q < NumQueues; q++) cid_next[q] = $urandom_range(65535);
     for (int t = 0; t < NumTags; t++) begin
       m_rec[t] = '0;
@@ -957,6 +1404,8 @@ module tb_hn_trk;
     rst_n = 1'b1;
     ctrl.fetch_en = 1'b1;
     check_quiet("after reset");
+
+    directed_cases();
 
     // random traffic with injected faults
     run(40000);
@@ -1008,6 +1457,8 @@ module tb_hn_trk;
     drivers_on = 1'b0;
     clear_inputs();
     model_reset(1'b0);
+    // a violation of the last cycles before rst_ni loses its fatal pulse
+    exp_fatal = seen_fatal;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     data = '0;
@@ -1035,7 +1486,8 @@ module tb_hn_trk;
     end
     repeat (200) @(negedge clk);
     if (io_tags_free != '0) fail($sformatf("io_tags_free %0d with every tag taken", io_tags_free));
-    if (adm_tags_free != '0) fail($sformatf("adm_tags_free %0d with every tag taken", adm_tags_free));
+    if (adm_tags_free != '0)
+      fail($sformatf("adm_tags_free %0d with every tag taken", adm_tags_free));
     none_free_check = 1'b0;
     live_limit = MaxLive;
     ftl_on = 1'b1;
@@ -1048,8 +1500,14 @@ module tb_hn_trk;
              n_abort, n_abort_found);
     $display("tb_hn_trk: DATA rejected by reason 1 to 6: %0d %0d %0d %0d %0d %0d", n_reason[1],
              n_reason[2], n_reason[3], n_reason[4], n_reason[5], n_reason[6]);
+    $display("tb_hn_trk: %0d transfers with metadata, %0d PI check failures", n_md_moved, n_pi_err);
+    $display("tb_hn_trk: %0d be_done with an NVMe status, %0d records met a waiting request",
+             n_nvme, n_race);
     if (n_gate == 0 || n_abort_found == 0 || n_evt == 0 || n_xfer < 1000)
       fail("stimulus missed a case");
+    if (PiEn && ((n_md_moved < 500) || (n_pi_err == 0) || (n_nvme < 10)))
+      fail("stimulus missed a metadata case");
+    if (!PiEn && (n_nvme != 0)) fail("be_done with an NVMe status in the boot build");
     if (errors != 0) $fatal(1, "tb_hn_trk: %0d errors", errors);
     $display("PASS");
     $finish;
