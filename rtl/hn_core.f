@@ -14,6 +14,7 @@ common/hn_win_null.sv
 -F trk/trk.f
 -F qm/qm.f
 -F prp/prp.f
+-F pi/pi.f
 -F dma/dma.f
 -F buf/buf.f
 -F mport/mport.f

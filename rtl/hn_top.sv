@@ -239,9 +239,15 @@ module hn_top
   logic xfer_valid;
   logic xfer_ready;
   hn_xfer_t xfer;
+  logic prp_xfer_valid;
+  logic prp_xfer_ready;
+  hn_xfer_t prp_xfer;
   logic desc_valid;
   logic desc_ready;
   hn_desc_t desc;
+  logic dma_done_valid;
+  logic dma_done_ready;
+  hn_data_done_t dma_done;
   logic ddone_valid;
   logic ddone_ready;
   hn_data_done_t ddone;
@@ -258,6 +264,17 @@ module hn_top
   hn_buf_req_t ext;
   logic ext_rsp_valid;
   hn_buf_rsp_t ext_rsp;
+  logic pi_tb_valid;
+  logic pi_tb_ready;
+  hn_buf_req_t pi_tb;
+  logic pi_tb_rsp_valid;
+  hn_buf_rsp_t pi_tb_rsp;
+  logic pi_fb_valid;
+  logic pi_fb_ready;
+  hn_buf_req_t pi_fb;
+  logic pi_fb_rsp_valid;
+  hn_buf_rsp_t pi_fb_rsp;
+  hn_ns_fmt_t [NumNsFormats-1:0] ns_fmt;
 
   // completions
   logic cpl_req_valid;
@@ -471,6 +488,7 @@ module hn_top
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
       .ctrl_i        (ctrl),
+      .ns_fmt_i      (ns_fmt),
       .pick_valid_i  (pick_valid),
       .pick_ready_o  (pick_ready),
       .pick_i        (pick),
@@ -629,13 +647,61 @@ module hn_top
   // ---------------------------------------------------------------------------
   // DATA PATH
   // ---------------------------------------------------------------------------
+  // The PI engine sits on the request path into hn_prp and on the done path out of hn_dma.
+  if (PiEn) begin : g_pi
+    hn_pi u_pi (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .ctrl_i            (ctrl),
+        .xfer_valid_i      (xfer_valid),
+        .xfer_ready_o      (xfer_ready),
+        .xfer_i            (xfer),
+        .xfer_valid_o      (prp_xfer_valid),
+        .xfer_ready_i      (prp_xfer_ready),
+        .xfer_o            (prp_xfer),
+        .ddone_valid_i     (dma_done_valid),
+        .ddone_ready_o     (dma_done_ready),
+        .ddone_i           (dma_done),
+        .ddone_valid_o     (ddone_valid),
+        .ddone_ready_i     (ddone_ready),
+        .ddone_o           (ddone),
+        .tb_buf_valid_o    (pi_tb_valid),
+        .tb_buf_ready_i    (pi_tb_ready),
+        .tb_buf_o          (pi_tb),
+        .tb_buf_rsp_valid_i(pi_tb_rsp_valid),
+        .tb_buf_rsp_i      (pi_tb_rsp),
+        .fb_buf_valid_o    (pi_fb_valid),
+        .fb_buf_ready_i    (pi_fb_ready),
+        .fb_buf_o          (pi_fb),
+        .fb_buf_rsp_valid_i(pi_fb_rsp_valid),
+        .fb_buf_rsp_i      (pi_fb_rsp),
+        .idle_o            (idle[IdlePi])
+    );
+  end else begin : g_no_pi
+    assign prp_xfer_valid = xfer_valid;
+    assign xfer_ready = prp_xfer_ready;
+    assign prp_xfer = xfer;
+    assign ddone_valid = dma_done_valid;
+    assign dma_done_ready = ddone_ready;
+    assign ddone = dma_done;
+    assign pi_tb_valid = 1'b0;
+    assign pi_tb = '0;
+    assign pi_fb_valid = 1'b0;
+    assign pi_fb = '0;
+    assign idle[IdlePi] = 1'b1;
+
+    logic unused_pi;
+    assign unused_pi = ^{pi_tb_ready, pi_tb_rsp_valid, pi_tb_rsp, pi_fb_ready, pi_fb_rsp_valid,
+                         pi_fb_rsp};
+  end
+
   hn_prp u_prp (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .ctrl_i      (ctrl),
-      .xfer_valid_i(xfer_valid),
-      .xfer_ready_o(xfer_ready),
-      .xfer_i      (xfer),
+      .xfer_valid_i(prp_xfer_valid),
+      .xfer_ready_o(prp_xfer_ready),
+      .xfer_i      (prp_xfer),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready),
       .desc_o      (desc),
@@ -655,9 +721,9 @@ module hn_top
       .desc_valid_i     (desc_valid),
       .desc_ready_o     (desc_ready),
       .desc_i           (desc),
-      .done_valid_o     (ddone_valid),
-      .done_ready_i     (ddone_ready),
-      .done_o           (ddone),
+      .done_valid_o     (dma_done_valid),
+      .done_ready_i     (dma_done_ready),
+      .done_o           (dma_done),
       .ar_valid_o       (ar_valid[ArDma]),
       .ar_ready_i       (ar_ready[ArDma]),
       .ar_o             (ar[ArDma]),
@@ -699,7 +765,17 @@ module hn_top
       .ext_ready_o      (ext_ready),
       .ext_i            (ext),
       .ext_rsp_valid_o  (ext_rsp_valid),
-      .ext_rsp_o        (ext_rsp)
+      .ext_rsp_o        (ext_rsp),
+      .pi_tb_valid_i    (pi_tb_valid),
+      .pi_tb_ready_o    (pi_tb_ready),
+      .pi_tb_i          (pi_tb),
+      .pi_tb_rsp_valid_o(pi_tb_rsp_valid),
+      .pi_tb_rsp_o      (pi_tb_rsp),
+      .pi_fb_valid_i    (pi_fb_valid),
+      .pi_fb_ready_o    (pi_fb_ready),
+      .pi_fb_i          (pi_fb),
+      .pi_fb_rsp_valid_o(pi_fb_rsp_valid),
+      .pi_fb_rsp_o      (pi_fb_rsp)
   );
 
   hn_mport u_mport (
@@ -958,6 +1034,7 @@ module hn_top
       .evt_ready_o        (evt_ready),
       .evt_i              (evt),
       .fw_cfg_o           (fw_cfg),
+      .ns_fmt_o           (ns_fmt),
       .vec_cfg_valid_o    (vec_cfg_valid),
       .vec_cfg_o          (vec_cfg),
       .fw_rst_event_i     (fw_rst_event),
