@@ -91,6 +91,7 @@ proofs=(
   "hn_fv_cpl ent_prove_sqhd $here 600 ci"
   "hn_fv_cpl ent_prove_page $here 600 ci"
   "hn_fv_cpl ent_cover $here 900 release"
+  "hn_fv_crc prove $here 300 ci"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
@@ -106,6 +107,8 @@ sims=(
   "hn_fv_cpl.f tb_hn_fv_cpl 2"
   "hn_fv_cpl_ent.f tb_hn_fv_cpl_ent 1"
   "hn_fv_cpl_ent.f tb_hn_fv_cpl_ent 2"
+  "hn_fv_crc.f tb_hn_fv_crc 1"
+  "hn_fv_crc.f tb_hn_fv_crc 2"
 )
 
 passed=0
