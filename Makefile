@@ -96,7 +96,7 @@ coverage:
 	VERILATOR="$(VERILATOR)" BUILD="$(abspath $(BUILD))/coverage" dv/vlt_run.sh $(BUILD)/coverage/tests.list
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
-MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif rst
+MUTANT_UNITS ?= qctx arb fetch trk prp dma buf mport cmb cpl intr regs qm beif rst pi
 
 mutants:
 	$(SIM_ENV) BUILD="$(abspath $(BUILD))/mutants" dv/mutants/run.sh $(MUTANT_UNITS)
