@@ -170,6 +170,87 @@ module tb_hn_cover
     cp_set: coverpoint pba_set {bins clear = {0}; bins set = {1};}
   endgroup
 
+  // ---------------------------------------------------------------------------
+  // END-TO-END DATA PROTECTION
+  // ---------------------------------------------------------------------------
+  hn_ns_fmt_t pi_fmt;  // be_cmd with a valid format
+  int unsigned pi_md_bytes;
+  bit pi_pract;  // CDW12 as the host wrote it
+  logic [2:0] pi_prchk;
+  bit pi_to_host;
+
+  covergroup cg_pi_cmd;
+    cp_lbads: coverpoint pi_fmt.lbads {bins b512 = {0}; bins between = {1, 2}; bins b4k = {3};}
+    cp_md: coverpoint pi_md_bytes {
+      bins none = {0};
+      bins m8 = {8};
+      bins m16 = {16};
+      bins m64 = {64};
+      bins m128 = {128};
+      bins other = {[24 : 56], [72 : 120]};
+    }
+    cp_pit: coverpoint pi_fmt.pi_type {bins none = {0}; bins type1 = {1}; bins type2 = {2}; bins type3 = {3};}
+    cp_pif: coverpoint pi_fmt.pi_first {bins last = {0}; bins first = {1};}
+    cp_ext: coverpoint pi_fmt.ext {bins separate = {0}; bins extended = {1};}
+    cp_pract: coverpoint pi_pract {bins clear = {0}; bins set = {1};}
+    cp_guard: coverpoint pi_prchk[PrchkGuard] {bins off = {0}; bins on = {1};}
+    cp_app: coverpoint pi_prchk[PrchkApp] {bins off = {0}; bins on = {1};}
+    cp_ref: coverpoint pi_prchk[PrchkRef] {bins off = {0}; bins on = {1};}
+    cp_dir: coverpoint pi_to_host {bins from_host = {0}; bins to_host = {1};}
+    x_pit_pract: cross cp_pit, cp_pract;
+    x_ext_pif: cross cp_ext, cp_pif;
+    x_pract_dir: cross cp_pract, cp_dir;
+    x_ext_dir: cross cp_ext, cp_dir;
+  endgroup
+
+  int unsigned pi_sc;  // request that failed its check as predicted
+  int unsigned pi_pos;
+  bit pi_split;
+
+  covergroup cg_pi_err;
+    cp_sc: coverpoint pi_sc {bins guard = {8'h82}; bins app_tag = {8'h83}; bins ref_tag = {8'h84};}
+    cp_pos: coverpoint pi_pos {bins first = {0}; bins middle = {1}; bins last = {2};}
+    cp_dir: coverpoint pi_to_host {bins from_host = {0}; bins to_host = {1};}
+    cp_split: coverpoint pi_split {bins one_request = {0}; bins several = {1};}
+    x_sc_pos: cross cp_sc, cp_pos;
+    x_sc_dir: cross cp_sc, cp_dir;
+  endgroup
+
+  int unsigned pi_esc;  // block whose fault an escape hid, by PI type; 4 for type 3 tag FFFFh alone
+
+  covergroup cg_pi_escape;
+    cp_esc: coverpoint pi_esc {bins type1 = {1}; bins type2 = {2}; bins type3 = {3}; bins type3_app_alone = {4};}
+  endgroup
+
+  int unsigned pi_why;  // dispatch check 5 by opcode, check 6 by cause
+
+  covergroup cg_pi_dispatch;
+    cp_why: coverpoint pi_why {
+      bins write = {8'h01};
+      bins read = {8'h02};
+      bins compare = {8'h05};
+      bins write_zeroes = {8'h08};
+      bins verify = {8'h0C};
+      bins mptr_bits = {1};
+      bins psdt_10b = {2};
+    }
+  endgroup
+
+  int unsigned pi_layout;  // request with metadata that ended DoneOk
+  int unsigned pi_pass;
+
+  covergroup cg_pi_req;
+    cp_layout: coverpoint pi_layout {
+      bins extended = {0};
+      bins extended_stripped = {1};
+      bins separate = {2};
+      bins separate_stripped = {3};
+    }
+    cp_pass: coverpoint pi_pass {bins bypass = {0}; bins check = {1}; bins insert = {2};}
+    cp_dir: coverpoint pi_to_host {bins from_host = {0}; bins to_host = {1};}
+    x_layout_dir: cross cp_layout, cp_dir;
+  endgroup
+
   cg_fetch fetch_cg = new();
   cg_cq_entry cq_entry_cg = new();
   cg_cmd cmd_cg = new();
@@ -180,6 +261,11 @@ module tb_hn_cover
   cg_ctl ctl_cg = new();
   cg_msix msix_cg = new();
   cg_pba pba_cg = new();
+  cg_pi_cmd pi_cmd_cg = new();
+  cg_pi_err pi_err_cg = new();
+  cg_pi_escape pi_escape_cg = new();
+  cg_pi_dispatch pi_dispatch_cg = new();
+  cg_pi_req pi_req_cg = new();
 
   // ---------------------------------------------------------------------------
   // SAMPLING
@@ -248,6 +334,42 @@ module tb_hn_cover
     end
   endfunction
 
+  function automatic void sample_pi_cmd(hn_be_cmd_t c);
+    if (!c.fmt.valid) return;
+    pi_fmt = c.fmt;
+    pi_md_bytes = 8 * c.fmt.md_units;
+    pi_pract = c.sqe[32*12+29];
+    pi_prchk = c.sqe[32*12+26+:3];
+    pi_to_host = c.sqe[1:0] == XferCtrlToHost;
+    pi_cmd_cg.sample();
+  endfunction
+
+  function automatic void sample_pi(tb_pi_cov_t c);
+    pi_to_host = c.to_host;
+    case (c.kind)
+      PiCovErr: begin
+        pi_sc = c.sc;
+        pi_pos = c.pos;
+        pi_split = c.split;
+        pi_err_cg.sample();
+      end
+      PiCovEscape: begin
+        pi_esc = c.esc;
+        pi_escape_cg.sample();
+      end
+      PiCovDispatch: begin
+        pi_why = c.why;
+        pi_dispatch_cg.sample();
+      end
+      PiCovReq: begin
+        pi_layout = (c.fmt.ext ? 0 : 2) + (c.xfer_md ? 0 : 1);
+        pi_pass = (c.fmt.pi_type == 0 || (c.prchk == 0 && !(c.pract && !c.to_host))) ? 0 : (c.pract && !c.to_host) ? 2 : 1;
+        pi_req_cg.sample();
+      end
+      default: ;
+    endcase
+  endfunction
+
   function automatic void sample_fetch(logic [MAxiIdW-1:0] id, longint unsigned addr, int unsigned len);
     tb_perm_t perm;
     tb_sq q;
@@ -313,7 +435,11 @@ module tb_hn_cover
         w_first = m_wlast_i;
         if (m_wlast_i) void'(aw_q.pop_front());
       end
-      if (be_cmd_valid_i && be_cmd_ready_i) sample_cmd(be_cmd_i);
+      if (be_cmd_valid_i && be_cmd_ready_i) begin
+        sample_cmd(be_cmd_i);
+        sample_pi_cmd(be_cmd_i);
+      end
+      while (pi_cov_q.size() != 0) sample_pi(pi_cov_q.pop_front());
       if (be_done_valid_i && be_done_ready_i) begin
         done_status = hn_done_e'(be_done_i.status);
         done_cg.sample();

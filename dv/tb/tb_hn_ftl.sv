@@ -36,6 +36,7 @@ module tb_hn_ftl
     CmdDrain,  // waiting for its open requests
     CmdTail,  // latency before COMPLETE
     CmdHold,  // held by ftl_hold
+    CmdManual,  // the test sends its DATA requests and COMPLETE
     CmdOver
   } cmd_state_e;
 
@@ -46,6 +47,8 @@ module tb_hn_ftl
     PieceCheck,  // buffer reads of a write
     PieceOver
   } piece_state_e;
+
+  typedef class ftl_piece;
 
   class ftl_cmd;
     int tag;
@@ -67,6 +70,11 @@ module tb_hn_ftl
     int unsigned running;
     bit in_hold;
     longint unsigned wake;  // no step before this cycle
+    tb_cmd host;  // the host's record of the command, when it has one
+    hn_ns_fmt_t fmt;  // as taken on be_cmd
+    tb_pi pi;  // the host's plan under that format
+    bit md;  // whole blocks, buffer laid out by the format
+    ftl_piece pieces[$];
   endclass
 
   class ftl_piece;
@@ -84,6 +92,16 @@ module tb_hn_ftl
     bit ok;
     tb_buf_req reads[$];
     tb_buf_req last_req;
+    bit md;  // of a command with metadata
+    int unsigned k0;  // first block of the command in the request
+    int unsigned nblk;
+    int unsigned bytes;  // buffer bytes
+    int unsigned line0;  // buffer lines held by a request with metadata
+    int unsigned lines;
+    bit has_space;
+    int exp_fail;  // index in the request of the first block that fails its check, -1 for none
+    logic [7:0] exp_sc;
+    logic [14:0] nvme;  // be_done.nvme_status
   endclass
 
   class ftl_flush;
@@ -114,6 +132,13 @@ module tb_hn_ftl
   ftl_piece data_open[int];  // by done key
   ftl_piece done_q[$];  // be_done taken this cycle
 
+  // Buffer space. Requests without metadata take 2 KiB slots in FIFO order. Requests with
+  // metadata take runs of lines anywhere, and a slot is free only while all its lines are.
+  localparam int unsigned FtlLines = FtlSlots * SlotBytes / BufLineBytes;
+  localparam int unsigned SlotLines = SlotBytes / BufLineBytes;
+  bit line_used[FtlLines];
+  bit slot_free[FtlSlots];
+
   // Kept for callers that wait on the model's progress
   event done_ev;
   event slot_ev;
@@ -129,6 +154,8 @@ module tb_hn_ftl
     done_seen.delete();
     free_slots.delete();
     for (int i = 0; i < FtlSlots; i++) free_slots.push_back(i);
+    foreach (line_used[l]) line_used[l] = 0;
+    foreach (slot_free[i]) slot_free[i] = 1;
     last_slot.delete();
     start_q.delete();
     flush_q.delete();
@@ -182,6 +209,7 @@ module tb_hn_ftl
       // be_rsp, one queue so an ACK stays behind every earlier response
       if (rsp_valid_o && rsp_ready_i) begin
         if (rsp_q[0].kind == RspComplete) complete_cycle = cycle;
+        if (rsp_q[0].kind == RspData) ftl_data_taken++;
         void'(rsp_q.pop_front());
         rsp_valid_o <= 0;
         last_progress = cycle;
@@ -198,11 +226,13 @@ module tb_hn_ftl
       if (done_valid_i && done_ready_o) begin
         int k;
         k = done_key(done_i.tag, done_i.gen, done_i.reqid);
+        ftl_done_taken++;
         if (!done_seen.exists(k) || done_seen[k] != -1)
           fail($sformatf("be_done for tag %0d gen %0d req %0d that is not open", done_i.tag, done_i.gen,
                          done_i.reqid));
         else begin
           done_seen[k] = done_i.status;
+          check_done(done_i, data_open.exists(k) ? data_open[k] : null);
           if (data_open.exists(k)) begin
             done_q.push_back(data_open[k]);
             data_open.delete(k);
@@ -283,20 +313,40 @@ module tb_hn_ftl
     sqid = c.sqid;
     cid = c.sqe[31:16];
     key = (sqid << 16) | cid;
+    h = null;
     if (c.tag < NumAdminTags) fail($sformatf("be_cmd tag %0d from the admin range", c.tag));
     if (held.exists(c.tag)) fail($sformatf("be_cmd tag %0d already held", c.tag));
+    if (!PiEn && c.fmt != '0) fail($sformatf("be_cmd fmt %h in the boot build", c.fmt));
     if (!outstanding.exists(key)) begin
       fail($sformatf("be_cmd SQ %0d CID %0d was never submitted or already completed", sqid, cid));
     end else begin
+      bit fmt_ok;
       h = outstanding[key];
+
+      // Commands a test placed in its queue without submit resolve against the table as it is
+      if (h.fmt_allowed.size() == 0) h.fmt_allowed.push_back(fmt_resolve(sqid, c.sqe[7:0], c.sqe[32*1+:32]));
+      fmt_ok = 0;
+      foreach (h.fmt_allowed[i]) if (h.fmt_allowed[i] == c.fmt) fmt_ok = 1;
+      if (!fmt_ok)
+        fail($sformatf("be_cmd SQ %0d CID %0d opcode %h fmt %s, expected %s", sqid, cid, c.sqe[7:0], fmt_str(c.fmt),
+                       (h.fmt_allowed.size() != 0) ? fmt_str(h.fmt_allowed[0]) : "none"));
+      h.fmt_used = c.fmt;
+      if (h.pi_aware) h.pi_used = h.pi.with_fmt(c.fmt);
       h.at_ftl = 1;
       if (!h.fetched) fail($sformatf("be_cmd SQ %0d CID %0d before its fetch", sqid, cid));
       if (h.kind != KindIo) fail($sformatf("be_cmd SQ %0d CID %0d should not reach the FTL", sqid, cid));
       if (c.sqe != h.sqe) fail($sformatf("be_cmd SQ %0d CID %0d entry differs from the host's", sqid, cid));
       if (c.nvmset != (NvmSetEn ? sqs[sqid].nvmset : 0))
         fail($sformatf("be_cmd SQ %0d nvmset %0d", sqid, c.nvmset));
-      if (last_slot.exists(sqid) && h.slot != (last_slot[sqid] + 1) % sqs[sqid].size)
-        fail($sformatf("be_cmd SQ %0d slot %0d after slot %0d", sqid, h.slot, last_slot[sqid]));
+      if (last_slot.exists(sqid)) begin
+        int unsigned next;
+
+        // Commands completed at dispatch leave their slots out
+        next = (last_slot[sqid] + 1) % sqs[sqid].size;
+        while (next != h.slot && sqs[sqid].slot_cmd.exists(next) && sqs[sqid].slot_cmd[next].kind == KindDispatchFail)
+          next = (next + 1) % sqs[sqid].size;
+        if (h.slot != next) fail($sformatf("be_cmd SQ %0d slot %0d after slot %0d", sqid, h.slot, last_slot[sqid]));
+      end
       last_slot[sqid] = h.slot;
     end
     f = new();
@@ -308,6 +358,15 @@ module tb_hn_ftl
     f.lba = c.sqe[32*10+:64];
     f.total = 0;
     if (c.sqe[7:0] == NvmRead || c.sqe[7:0] == NvmWrite) f.total = (c.sqe[32*12+:16] + 1) * LbaBytes;
+    f.host = h;
+    f.fmt = c.fmt;
+    if (h != null && h.pi_aware) begin
+      f.pi = h.pi_used;
+      f.md = f.pi.md;
+      if (c.sqe[7:0] inside {NvmRead, NvmWrite, NvmCompare}) f.total = f.pi.total();
+      else f.total = 0;
+    end
+    if (h != null && h.total_given) f.total = h.total;
     f.epoch = epoch;
     f.state = CmdStart;
     held[c.tag] = f;
@@ -362,6 +421,10 @@ module tb_hn_ftl
   // Split into pieces of random size, issued in random order
   function automatic void split(ftl_cmd f);
     int unsigned at, n;
+    if (f.md) begin
+      split_md(f);
+      return;
+    end
     at = 0;
     while (at < f.total) begin
       n = 4 * urange(1, ftl_piece_max / 4);
@@ -372,6 +435,37 @@ module tb_hn_ftl
       f.lens.push_back(n);
       at += n;
     end
+    shuffle(f);
+  endfunction
+
+  // Whole blocks for a command with metadata, in the test's sizes when it gave them
+  function automatic void split_md(ftl_cmd f);
+    int unsigned at, n, maxb, room;
+    tb_pi pi;
+    pi = f.pi;
+    room = (f.host.piece_bytes != 0) ? f.host.piece_bytes : ftl_md_piece_bytes;
+    maxb = room / (pi.d + pi.m);
+    if (maxb == 0) maxb = 1;
+    at = 0;
+    foreach (f.host.split_blocks[i]) begin
+      if (at >= pi.nblk) break;
+      n = f.host.split_blocks[i];
+      if (n > pi.nblk - at) n = pi.nblk - at;
+      f.offs.push_back(at * pi.d);
+      f.lens.push_back(n * pi.d);
+      at += n;
+    end
+    while (at < pi.nblk) begin
+      n = (ftl_fast || chance(30)) ? maxb : urange(1, maxb);
+      if (n > pi.nblk - at) n = pi.nblk - at;
+      f.offs.push_back(at * pi.d);
+      f.lens.push_back(n * pi.d);
+      at += n;
+    end
+    if (!f.host.split_in_order) shuffle(f);
+  endfunction
+
+  function automatic void shuffle(ftl_cmd f);
     if (!ftl_fast) begin
       for (int i = f.offs.size() - 1; i > 0; i--) begin
         int j;
@@ -409,6 +503,10 @@ module tb_hn_ftl
   function automatic void cmd_step(ftl_cmd f);
     if (f.epoch != epoch || f.state == CmdOver || cycle < f.wake) return;
     if (f.state == CmdStart) begin
+      if (f.host != null && f.host.ftl_manual) begin
+        f.state = CmdManual;
+        return;
+      end
       split(f);
       f.state = CmdIssue;
     end
@@ -426,6 +524,7 @@ module tb_hn_ftl
         p.length = f.lens[f.next_piece];
         p.reqid = f.next_piece;
         p.counted = 1;
+        f.pieces.push_back(p);
         f.running++;
         f.next_piece++;
         piece_start(p);
@@ -481,17 +580,35 @@ module tb_hn_ftl
   function automatic void piece_start(ftl_piece p);
     ftl_cmd f;
     f = p.cmd;
-    if (free_slots.size() == 0) begin
+    if (f.md) begin
+      p.md = 1;
+      p.k0 = p.offset / f.pi.d;
+      p.nblk = p.length / f.pi.d;
+      p.bytes = f.pi.buf_of(p.length);
+      p.exp_fail = f.pi.first_fail(p.k0, p.nblk, p.exp_sc);
+    end
+    if (!take_space(p)) begin
       p.state = PieceSlot;
       slot_wait.push_back(p);
       return;
     end
-    p.slot = free_slots.pop_front();
-    p.buf_addr = p.slot * SlotBytes + 4 * urange(0, (SlotBytes - p.length) / 4);
-    if (ftl_fast) p.buf_addr = p.slot * SlotBytes;
+    p.seed = f.to_host ? seed_read(f.lba) : seed_write(f.lba);
+    if (p.md) begin
+      p.first = p.buf_addr / 32;
+      p.last = (p.buf_addr + p.bytes - 1) / 32;
+      if (f.to_host) begin
+        byte unsigned img[$];
+        f.pi.buf_image(p.k0, p.nblk, 0, img);
+        buf_write_image(p, img);
+        p.state = PieceFill;
+        buf_pieces.push_back(p);
+        return;
+      end
+      piece_send(p);
+      return;
+    end
     p.first = p.buf_addr / 32;
     p.last = (p.buf_addr + p.length - 1) / 32;
-    p.seed = f.to_host ? seed_read(f.lba) : seed_write(f.lba);
     if (f.to_host && !ftl_fast) begin
       for (int unsigned l = p.first; l <= p.last; l++) begin
         logic [255:0] wdata;
@@ -513,6 +630,113 @@ module tb_hn_ftl
       return;
     end
     piece_send(p);
+  endfunction
+
+  // Buffer bytes from buf_addr on, line by line with dword enables
+  function automatic void buf_write_image(ftl_piece p, byte unsigned img[$]);
+    for (int unsigned l = p.first; l <= p.last; l++) begin
+      logic [255:0] wdata;
+      logic [7:0] den;
+      den = '0;
+      wdata = '0;
+      for (int unsigned b = 0; b < 32; b++) begin
+        int unsigned a;
+        a = l * 32 + b;
+        if (a >= p.buf_addr && a < p.buf_addr + img.size()) begin
+          den[b/4] = 1;
+          wdata[8*b+:8] = img[a-p.buf_addr];
+        end
+      end
+      buf_push(p, 1, l, wdata, den);
+    end
+  endfunction
+
+  // Lines a request with metadata needs, with room for its dword skew
+  function automatic int unsigned md_lines(ftl_piece p, int unsigned skew);
+    return (skew + p.bytes + BufLineBytes - 1) / BufLineBytes;
+  endfunction
+
+  // First run of n free lines, starting at line at or later, else anywhere
+  function automatic int find_lines(int unsigned n, int unsigned at);
+    int r;
+    r = scan_lines(n, at);
+    if (r < 0 && at != 0) r = scan_lines(n, 0);
+    return r;
+  endfunction
+
+  function automatic int scan_lines(int unsigned n, int unsigned from);
+    int unsigned run;
+    run = 0;
+    for (int unsigned l = from; l < FtlLines; l++) begin
+      if (line_used[l]) run = 0;
+      else begin
+        run++;
+        if (run == n) return int'(l + 1 - n);
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit space_free_for(ftl_piece p);
+    if (!p.md) return free_slots.size() != 0;
+    return find_lines(md_lines(p, 28), 0) >= 0;
+  endfunction
+
+  function automatic bit take_space(ftl_piece p);
+    int l0;
+    int unsigned skew;
+    if (!p.md) begin
+      if (free_slots.size() == 0) return 0;
+      p.slot = free_slots.pop_front();
+      slot_free[p.slot] = 0;
+      for (int unsigned l = 0; l < SlotLines; l++) line_used[p.slot*SlotLines+l] = 1;
+      p.buf_addr = p.slot * SlotBytes + 4 * urange(0, (SlotBytes - p.length) / 4);
+      if (ftl_fast) p.buf_addr = p.slot * SlotBytes;
+      p.has_space = 1;
+      return 1;
+    end
+    skew = ftl_fast ? 0 : 4 * urange(0, 7);
+    l0 = find_lines(md_lines(p, skew), ftl_fast ? 0 : urange(0, FtlLines - 1));
+    if (l0 < 0) return 0;
+    p.line0 = l0;
+    p.lines = md_lines(p, skew);
+    for (int unsigned l = p.line0; l < p.line0 + p.lines; l++) begin
+      int s;
+      line_used[l] = 1;
+      s = l / SlotLines;
+      if (slot_free[s]) begin
+        slot_free[s] = 0;
+        foreach (free_slots[i])
+          if (free_slots[i] == s) begin
+            free_slots.delete(i);
+            break;
+          end
+      end
+    end
+    p.buf_addr = p.line0 * BufLineBytes + skew;
+    p.has_space = 1;
+    return 1;
+  endfunction
+
+  function automatic void give_space(ftl_piece p);
+    if (!p.has_space) return;
+    p.has_space = 0;
+    if (!p.md) begin
+      for (int unsigned l = 0; l < SlotLines; l++) line_used[p.slot*SlotLines+l] = 0;
+      slot_free[p.slot] = 1;
+      free_slots.push_back(p.slot);
+      return;
+    end
+    for (int unsigned l = p.line0; l < p.line0 + p.lines; l++) line_used[l] = 0;
+    for (int unsigned s = p.line0 / SlotLines; s <= (p.line0 + p.lines - 1) / SlotLines; s++) begin
+      bit all_free;
+      all_free = !slot_free[s];
+      for (int unsigned l = 0; l < SlotLines && all_free; l++) if (line_used[s*SlotLines+l]) all_free = 0;
+      if (all_free) begin
+        slot_free[s] = 1;
+        free_slots.push_back(s);
+      end
+    end
   endfunction
 
   function automatic void piece_send(ftl_piece p);
@@ -556,7 +780,13 @@ module tb_hn_ftl
     if (status == DoneReject) fail($sformatf("be_done reject for tag %0d", f.tag));
     if (status == DoneAborted && !f.dropped) note($sformatf("ftl: tag %0d req %0d aborted", f.tag, p.reqid));
     done_seen.delete(k);
-    if (p.ok && !f.to_host && !ftl_fast && !f.dropped) begin
+    if (f.host != null && f.host.pi_aware) begin
+      f.host.req_off.push_back(p.offset);
+      f.host.req_len.push_back(p.length);
+      f.host.req_done.push_back(status);
+      f.host.req_nvme.push_back(p.nvme);
+    end
+    if (p.ok && !f.to_host && !ftl_fast && !f.dropped && !(p.md && p.cmd.pi.checks() && p.exp_fail >= 0)) begin
       for (int unsigned l = p.first; l <= p.last; l++) buf_push(p, 0, l, '0, '0);
       p.state = PieceCheck;
       buf_pieces.push_back(p);
@@ -568,6 +798,10 @@ module tb_hn_ftl
   function automatic void piece_check(ftl_piece p);
     ftl_cmd f;
     f = p.cmd;
+    if (p.md) begin
+      piece_check_md(p);
+      return;
+    end
     foreach (p.reads[i]) begin
       tb_buf_req b;
       b = p.reads[i];
@@ -584,10 +818,137 @@ module tb_hn_ftl
     end
   endfunction
 
+  // Data, metadata as transferred, and inserted PI, against the host's plan
+  function automatic void piece_check_md(ftl_piece p);
+    byte unsigned img[$];
+    tb_pi pi;
+    pi = p.cmd.pi;
+    pi.buf_image(p.k0, p.nblk, 1, img);
+    foreach (p.reads[i]) begin
+      tb_buf_req b;
+      b = p.reads[i];
+      for (int unsigned a = b.line * 32; a < b.line * 32 + 32; a++) begin
+        int unsigned x, j, r;
+        string what;
+        if (a < p.buf_addr || a >= p.buf_addr + p.bytes) continue;
+        x = a - p.buf_addr;
+        if (b.rdata[8*(a%32)+:8] == img[x]) continue;
+        if (pi.ext) begin
+          j = x / (pi.d + pi.m);
+          r = x % (pi.d + pi.m);
+          what = (r < pi.d) ? $sformatf("data byte %0d", r) : $sformatf("metadata byte %0d", r - pi.d);
+        end else if (x < p.nblk * pi.d) begin
+          j = x / pi.d;
+          what = $sformatf("data byte %0d", x % pi.d);
+        end else begin
+          j = (x - p.nblk * pi.d) / pi.m;
+          what = $sformatf("metadata byte %0d", (x - p.nblk * pi.d) % pi.m);
+        end
+        fail($sformatf("ftl: tag %0d opcode %h block %0d (%s, %s%s) %s is %h in the buffer, expected %h", p.cmd.tag,
+                       p.cmd.sqe[7:0], p.k0 + j,
+                       fmt_str(pi.fmt), pi.pract ? "PRACT" : "PRACT clear",
+                       pi.xfer_md ? "" : ", no metadata from the host", what, b.rdata[8*(a%32)+:8], img[x]));
+        return;
+      end
+    end
+  endfunction
+
+  // be_done against the request's own check and its command's recorded error
+  function automatic void check_done(hn_be_done_t d, ftl_piece p);
+    tb_cmd h;
+    logic [14:0] ns;
+    bit ok;
+    ns = d.nvme_status;
+    if (p != null) p.nvme = ns;
+    if (!PiEn || d.status != DoneXferErr) begin
+      if (ns != 0)
+        fail($sformatf("be_done tag %0d req %0d status %0d with nvme_status %s", d.tag, d.reqid, d.status, st_str(ns)));
+    end
+    if (p == null) return;
+    if (p.md) pi_cover_done(d, p);
+    if (d.status == DoneAborted && ftl_aborted_fails && !p.cmd.dropped)
+      fail($sformatf("be_done aborted for tag %0d req %0d of a command the FTL holds", d.tag, d.reqid));
+    if (d.status == DoneOk && p.md && p.exp_fail >= 0)
+      fail($sformatf("be_done ok for tag %0d req %0d (blocks %0d to %0d, %s), block %0d should fail with %s",
+                     d.tag, d.reqid, p.k0, p.k0 + p.nblk - 1, fmt_str(p.cmd.pi.fmt), p.k0 + p.exp_fail,
+                     st_str(st(SctMediaError, p.exp_sc))));
+    if (d.status != DoneXferErr || !PiEn) return;
+    if (ns == 0) begin
+      fail($sformatf("be_done transfer error for tag %0d req %0d without an NVMe status", d.tag, d.reqid));
+      return;
+    end
+    h = p.cmd.host;
+    if (h == null) return;
+    ok = 0;
+    foreach (h.ok_status[i]) if (h.ok_status[i] == ns && ns != StOk) ok = 1;
+    if (h.pi_aware) begin
+      ok = 0;
+      foreach (p.cmd.pieces[i])
+        if (p.cmd.pieces[i].md && p.cmd.pieces[i].exp_fail >= 0 && ns == st(SctMediaError, p.cmd.pieces[i].exp_sc))
+          ok = 1;
+      if (h.data_err_ok && ns == st(SctGeneric, ScDataXferError)) ok = 1;
+      foreach (h.xfer_ok[i]) if (h.xfer_ok[i] == ns) ok = 1;
+    end
+    if (!ok) begin
+      string want;
+      want = "";
+      if (p.md && p.exp_fail >= 0) want = $sformatf(", its block %0d fails with %s", p.k0 + p.exp_fail,
+                                                       st_str(st(SctMediaError, p.exp_sc)));
+      fail($sformatf("be_done transfer error for SQ %0d CID %0d opcode %h req %0d (offset %0d length %0d, be_cmd fmt %s) with %s%s",
+                     h.sqid, h.cid, h.opcode(), d.reqid, p.offset, p.length, fmt_str(p.cmd.fmt), st_str(ns), want));
+    end
+    if (h.pi_aware && !h.err_recorded) begin
+      h.err_recorded = 1;
+      h.ok_status.delete();
+      h.ok_status.push_back(ns);
+    end
+  endfunction
+
+  // Cover samples of a request with metadata as it ends
+  function automatic void pi_cover_done(hn_be_done_t d, ftl_piece p);
+    tb_pi_cov_t c;
+    tb_pi pi;
+    pi = p.cmd.pi;
+    c = pi_cov_blank(PiCovReq);
+    c.fmt = pi.fmt;
+    c.pract = pi.pract;
+    c.prchk = pi.prchk;
+    c.to_host = pi.to_host;
+    c.split = p.cmd.offs.size() > 1;
+    c.xfer_md = pi.xfer_md;
+    if (d.status == DoneOk) begin
+      pi_cover(c);
+      cover_hit($sformatf("pi_req_%s_%s_%s", pi.ext ? "extended" : "separate", pi.xfer_md ? "md" : "stripped",
+                          pi.to_host ? "read" : "write"));
+    end
+    if (d.status == DoneXferErr && p.exp_fail >= 0 && d.nvme_status == st(SctMediaError, p.exp_sc)) begin
+      c.kind = PiCovErr;
+      c.sc = p.exp_sc;
+      c.pos = (p.exp_fail == 0) ? 0 : (p.exp_fail == p.nblk - 1) ? 2 : 1;
+      pi_cover(c);
+      cover_hit($sformatf("pi_fail_%02h_%s", p.exp_sc, (c.pos == 0) ? "first" : (c.pos == 2) ? "last" : "middle"));
+      cover_hit($sformatf("pi_fail_%s_%s", c.to_host ? "read" : "write", c.split ? "split" : "single"));
+    end
+    if (!pi.checks() || (d.status != DoneOk && d.status != DoneXferErr)) return;
+    for (int unsigned j = 0; j < p.nblk; j++) begin
+      int unsigned k;
+      k = p.k0 + j;
+      if (p.exp_fail >= 0 && j > p.exp_fail) break;
+      c.kind = PiCovEscape;
+      c.esc = 0;
+      if (pi.escaped(k) != 0 && pi.fault.exists(k)) c.esc = pi.pit;
+      else if (pi.pit == 3 && pi.escape.exists(k) && pi.escape[k] == PiEscApp) c.esc = 4;
+      if (c.esc != 0) begin
+        pi_cover(c);
+        cover_hit($sformatf("pi_escape_%0d", c.esc));
+      end
+    end
+  endfunction
+
   // The slot goes to the next waiting piece, and the command may move on
   function automatic void piece_end(ftl_piece p);
     p.state = PieceOver;
-    free_slots.push_back(p.slot);
+    give_space(p);
     ->slot_ev;
     if (p.counted) begin
       p.cmd.running--;
@@ -647,8 +1008,8 @@ module tb_hn_ftl
     end
     buf_pieces = still;
 
-    // Free slots to waiting pieces
-    while (free_slots.size() != 0 && slot_wait.size() != 0) piece_start(slot_wait.pop_front());
+    // Free space to waiting pieces, in order
+    while (slot_wait.size() != 0 && space_free_for(slot_wait[0])) piece_start(slot_wait.pop_front());
 
     // Commands held by ftl_hold
     foreach (hold_q[i]) begin
@@ -720,6 +1081,48 @@ module tb_hn_ftl
   // A DATA request built by a test gets its be_done checked like the model's own
   function automatic void expect_done(int tag, int gen, int reqid);
     done_seen[done_key(tag, gen, reqid)] = -1;
+  endfunction
+
+  // COMPLETE of a command whose DATA requests the test sent itself
+  function automatic void manual_complete(int tag);
+    ftl_cmd f;
+    if (!held.exists(tag)) begin
+      fail($sformatf("ftl: no command held with tag %0d", tag));
+      return;
+    end
+    f = held[tag];
+    f.state = CmdOver;
+    complete(f);
+  endfunction
+
+  // Tag and generation the FTL holds a host command under
+  function automatic bit tag_of(tb_cmd h, output int tag, output int gen);
+    tag = -1;
+    gen = 0;
+    foreach (held[t]) begin
+      if (held[t].host == h) begin
+        tag = t;
+        gen = held[t].gen;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Requests with metadata waiting for their be_done, by direction
+  function automatic int unsigned open_md(bit to_host);
+    int unsigned n;
+    n = 0;
+    foreach (data_open[k]) if (data_open[k].md && data_open[k].cmd.to_host == to_host) n++;
+    return n;
+  endfunction
+
+  // DATA requests taken on be_rsp whose be_done has not been taken
+  function automatic int unsigned open_requests();
+    int unsigned n;
+    n = 0;
+    foreach (done_seen[k]) if (done_seen[k] == -1) n++;
+    return n;
   endfunction
 
   // Status of that be_done, or -1 while it is open

@@ -40,9 +40,11 @@ module tb_hn_fw
     bit write;
     logic [11:0] addr;
     logic [31:0] wdata;
+    logic [3:0] strb;
     logic [31:0] rdata;
     bit err;
     bit done;
+    longint unsigned done_cycle;
   endclass
 
   typedef enum int {
@@ -56,28 +58,32 @@ module tb_hn_fw
   apb_state_e apb_state;
   event apb_kick;
 
+  longint unsigned apb_done_cycle;  // cycle the last access of apb() completed
+
   // A pass of the main loop that a reset cut short makes no further accesses
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                     output logic [31:0] rdata, output bit err, input bit from_loop);
+                     output logic [31:0] rdata, output bit err, input bit from_loop, input logic [3:0] strb = 4'hF);
     apb_req r;
     int my_epoch;
     rdata = 0;
     err = 0;
     if (from_loop && (loop_epoch != epoch || !fw_run)) return;
     my_epoch = epoch;
-    r = apb_push(write, addr, wdata);
+    r = apb_push(write, addr, wdata, strb);
     ->apb_kick;
     while (!r.done && my_epoch == epoch) @(posedge clk_i);
     rdata = r.rdata;
     err = r.err;
+    apb_done_cycle = r.done_cycle;
   endtask
 
-  function automatic apb_req apb_push(bit write, logic [11:0] addr, logic [31:0] wdata);
+  function automatic apb_req apb_push(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb = 4'hF);
     apb_req r;
     r = new();
     r.write = write;
     r.addr = addr;
     r.wdata = wdata;
+    r.strb = strb;
     apb_q.push_back(r);
     return r;
   endfunction
@@ -89,7 +95,7 @@ module tb_hn_fw
     pwrite_o <= apb_cur.write;
     paddr_o <= apb_cur.addr;
     pwdata_o <= apb_cur.wdata;
-    pstrb_o <= apb_cur.write ? 4'hF : 4'h0;
+    pstrb_o <= apb_cur.write ? apb_cur.strb : 4'h0;
     apb_state = ApbSetup;
   endfunction
 
@@ -105,6 +111,7 @@ module tb_hn_fw
           apb_cur.rdata = prdata_i;
           apb_cur.err = pslverr_i;
           apb_cur.done = 1;
+          apb_cur.done_cycle = cycle;
           apb_state = ApbIdle;
           if (apb_q.size() != 0) apb_start();
           else begin
@@ -127,6 +134,16 @@ module tb_hn_fw
     bit err;
     apb(1, addr, data, unused, err, from_loop);
     if (err) fail($sformatf("fw: APB write of %h got pslverr", addr));
+  endtask
+
+  // Namespace format table, as Format NVM and Namespace Management leave it
+  task automatic ns_fmt_write(input int nsid, input logic [31:0] wdata, input logic [3:0] strb, output bit err);
+    logic [31:0] unused;
+    apb(1, 12'(ApbNsFmtBase + 4 * (nsid - 1)), wdata, unused, err, 0, strb);
+  endtask
+
+  task automatic ns_fmt_read(input int nsid, output logic [31:0] rdata, output bit err);
+    apb(0, 12'(ApbNsFmtBase + 4 * (nsid - 1)), 0, rdata, err, 0);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -431,6 +448,7 @@ module tb_hn_fw
       // survive the last clock edge of the reset.
       if (!in_reset) begin
         epoch++;
+        ns_fmt_reg.delete();
         aer_tags.delete();
         apb_q.delete();
         apb_cur = null;

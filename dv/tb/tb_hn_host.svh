@@ -3,6 +3,7 @@
   // ---------------------------------------------------------------------------
   logic [3:0] bar_id;
   longint unsigned bar_w_cycle;
+  longint unsigned sq_db_cycle[int];  // W beat of the last tail doorbell of each SQ
   int unsigned reset_count;  // rst_ni pulses so far
 
   // One process owns the port. Callers queue a request and wait for it, which keeps the
@@ -88,6 +89,7 @@
         w_done = 1;
         s_wvalid <= 0;
         bar_w_cycle = cycle;
+        if (r.sq_db >= 0) sq_db_cycle[r.sq_db] = cycle;
         if (r.cq_db >= 0 && cqs.exists(r.cq_db)) cqs[r.cq_db].db_head = r.db_value;
         if (r.sq_db >= 0 && sqs.exists(r.sq_db)) sqs[r.sq_db].db_tail = r.db_value;
         if (r.mask_vec >= 0 && !r.mask_val) vec_masked[r.mask_vec] = 0;
@@ -325,6 +327,10 @@
     end while (outstanding.exists((q.qid << 16) | q.next_cid));
     c.sqe[31:16] = c.cid;
     c.submit_cycle = cycle;
+    if (!c.fmt_preset) begin
+      c.fmt_allowed.delete();
+      c.fmt_allowed.push_back(fmt_resolve(q.qid, c.sqe[7:0], c.sqe[32*1+:32]));
+    end
     a = q.slot_addr(q.tail);
     for (int i = 0; i < 16; i++) mem.wr32(a + 4 * i, c.sqe[32*i+:32]);
     for (int i = 16; i < q.es / 4; i++) mem.wr32(a + 4 * i, $urandom);
@@ -633,7 +639,7 @@
     if (!c.fetched) fail($sformatf("SQ %0d CID %0d completed but never fetched", sqid, cid));
     ok = 0;
     foreach (c.ok_status[i]) if (c.ok_status[i] == s) ok = 1;
-    if (c.abort_target && (s == st(SctGeneric, ScAbortRequested) || s == StOk)) ok = 1;
+    if (c.abort_target && !c.err_recorded && (s == st(SctGeneric, ScAbortRequested) || s == StOk)) ok = 1;
     if (s == st(SctGeneric, ScAbortSqDeleted)) cover_hit("abort_sq_deleted");
     if (!ok) begin
       string want;
@@ -690,7 +696,9 @@
 
     // Bytes moved to the host
     // The fast FTL leaves the buffer as it is, so there is no data to compare
-    if (c.kind == KindIo && c.to_host && s == StOk && !ftl_fast) begin
+    if (c.pi_aware && c.kind == KindIo && c.to_host && !ftl_fast) pi_check_read(c);
+    if (c.kind == KindDispatchFail && c.pi_why != 0 && s == c.ok_status[0]) pi_cover_dispatch(c);
+    if (c.kind == KindIo && c.to_host && s == StOk && !ftl_fast && !c.pi_aware) begin
       foreach (c.seg_addr[i]) begin
         int bad;
         bad = mem.check_pat(c.seg_addr[i], c.seg_len[i], seed_read(c.lba), data_offset(c, i));

@@ -275,6 +275,463 @@ package tb_hn_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // END-TO-END DATA PROTECTION
+  // ---------------------------------------------------------------------------
+  localparam logic [31:0] NsFmtDefined = 32'h0003_31F7;  // VALID, LBADS, MS, PIT, PIF, EXT
+
+  // Namespace format table as the reference holds it, by NSID, in the APB word layout
+  logic [31:0] ns_fmt_reg[int];
+
+  function automatic hn_ns_fmt_t fmt_of_word(logic [31:0] w);
+    hn_ns_fmt_t f;
+    f.valid = w[0];
+    f.lbads = w[2:1];
+    f.md_units = w[8:4];
+    f.pi_type = w[13:12];
+    f.pi_first = w[16];
+    f.ext = w[17];
+    return f;
+  endfunction
+
+  function automatic logic [31:0] word_of_fmt(hn_ns_fmt_t f);
+    logic [31:0] w;
+    w = '0;
+    w[0] = f.valid;
+    w[2:1] = f.lbads;
+    w[8:4] = f.md_units;
+    w[13:12] = f.pi_type;
+    w[16] = f.pi_first;
+    w[17] = f.ext;
+    return w;
+  endfunction
+
+  // A format word from data bytes, metadata bytes, PI type, PI first and extended
+  function automatic logic [31:0] fmt_word(int unsigned d, int unsigned m, int unsigned pit, bit pif, bit ext,
+                                           bit valid = 1);
+    logic [31:0] w;
+    w = '0;
+    w[0] = valid;
+    w[2:1] = (d == 512) ? 2'd0 : (d == 1024) ? 2'd1 : (d == 2048) ? 2'd2 : 2'd3;
+    w[8:4] = 5'(m / 8);
+    w[13:12] = 2'(pit);
+    w[16] = pif;
+    w[17] = ext;
+    return w;
+  endfunction
+
+  function automatic string fmt_str(hn_ns_fmt_t f);
+    if (!f.valid) return "none";
+    return $sformatf("%0d+%0d type %0d %s %s", 512 << f.lbads, 8 * f.md_units, f.pi_type,
+                     f.pi_first ? "first" : "last", f.ext ? "extended" : "separate");
+  endfunction
+
+  // Value a write leaves, before the refusal rule
+  function automatic logic [31:0] ns_fmt_merge(logic [31:0] old, logic [31:0] wdata, logic [3:0] strb);
+    logic [31:0] w;
+    w = old;
+    for (int b = 0; b < 4; b++) if (strb[b]) w[8*b+:8] = wdata[8*b+:8];
+    return w & NsFmtDefined;
+  endfunction
+
+  function automatic bit ns_fmt_refused(logic [31:0] w);
+    return w[8:4] > MdUnitMax || (w[13:12] != 0 && w[8:4] == 0);
+  endfunction
+
+  // Format a command resolves to at release
+  function automatic hn_ns_fmt_t fmt_resolve(int sqid, logic [7:0] opc, logic [31:0] nsid);
+    hn_ns_fmt_t f;
+    f = '0;
+    if (!PiEn || sqid == 0) return f;
+    if (!(opc inside {NvmWrite, NvmRead, NvmCompare})) return f;
+    if (nsid < 1 || nsid > NumNsFormats || !ns_fmt_reg.exists(int'(nsid))) return f;
+    f = fmt_of_word(ns_fmt_reg[int'(nsid)]);
+    if (!f.valid) f = '0;
+    return f;
+  endfunction
+
+  // Dispatch checks 5 and 6, which follow the four older ones. StOk when both pass.
+  function automatic logic [14:0] pi_dispatch_status(int sqid, logic [511:0] sqe);
+    logic [7:0] opc;
+    hn_ns_fmt_t ent, f;
+    logic [31:0] nsid, cdw12;
+    bit pract;
+    opc = sqe[7:0];
+    nsid = sqe[32*1+:32];
+    cdw12 = sqe[32*12+:32];
+    if (!PiEn || sqid == 0) return 15'h0;
+    ent = '0;
+    if (nsid >= 1 && nsid <= NumNsFormats && ns_fmt_reg.exists(int'(nsid))) ent = fmt_of_word(ns_fmt_reg[int'(nsid)]);
+    if ((opc inside {NvmRead, NvmWrite, NvmCompare, NvmWriteZeroes, NvmVerify}) && ent.valid && ent.pi_type == 1 &&
+        cdw12[26] && sqe[32*14+:32] != sqe[32*10+:32])
+      return 15'(hn_status(SctCmdSpecific, ScInvalidProtInfo));
+    f = fmt_resolve(sqid, opc, nsid);
+    pract = cdw12[29] && f.pi_type != 0;
+    if (f.valid && f.md_units != 0 && !f.ext && !(pract && f.md_units == 1) &&
+        (sqe[32*4+:2] != 2'b00 || sqe[15:14] == PsdtSglSeg))
+      return 15'(hn_status(SctGeneric, ScInvalidField));
+    return 15'h0;
+  endfunction
+
+  // Guard CRC-16 with polynomial 8BB7h, bit by bit, most significant bit of each byte first
+  function automatic logic [15:0] crc16_byte(logic [15:0] crc, byte unsigned b);
+    crc = crc ^ {b, 8'h00};
+    for (int i = 0; i < 8; i++) crc = crc[15] ? ((crc << 1) ^ PiCrcPoly) : (crc << 1);
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] crc16_str(string s);
+    logic [15:0] crc;
+    crc = 16'h0;
+    for (int i = 0; i < s.len(); i++) crc = crc16_byte(crc, s[i]);
+    return crc;
+  endfunction
+
+  // CRC of a pattern run, kept, because long runs repeat across commands
+  logic [15:0] crc_memo[logic [127:0]];
+
+  function automatic logic [15:0] crc16_pat(longint unsigned seed, int unsigned off0, int unsigned len);
+    logic [127:0] key;
+    logic [15:0] crc;
+    key = {64'(seed), 32'(off0), 32'(len)};
+    if (crc_memo.exists(key)) return crc_memo[key];
+    crc = 16'h0;
+    for (int unsigned i = 0; i < len; i++) crc = crc16_byte(crc, pat_byte(seed, off0 + i));
+    crc_memo[key] = crc;
+    return crc;
+  endfunction
+
+  // Fault plan of one block, bit per check
+  localparam int unsigned PiFaultGuard = 1;
+  localparam int unsigned PiFaultApp = 2;
+  localparam int unsigned PiFaultRef = 4;
+
+  // Escape values planned on a block
+  localparam int unsigned PiEscApp = 1;  // application tag FFFFh
+  localparam int unsigned PiEscBoth = 2;  // and reference tag FFFFFFFFh
+  localparam int unsigned PiEscRef = 3;  // reference tag FFFFFFFFh alone
+
+  // One command's protection fields and content plan, viewed through one namespace format.
+  // The host uses it for what it writes and expects, the FTL for what it fills and expects.
+  class tb_pi;
+    // Command fields
+    logic [7:0] opc;
+    bit to_host;
+    int unsigned nlb;  // zero-based
+    bit pract_raw;
+    logic [2:0] prchk_raw;
+    logic [31:0] ilbrt;
+    logic [15:0] lbat;
+    logic [15:0] lbatm;
+    longint unsigned mptr;
+    longint unsigned dseed;  // data pattern
+    longint unsigned mseed;  // metadata bytes outside the PI
+
+    // Content plan, by block of the command
+    int unsigned fault[int];
+    int unsigned escape[int];
+
+    // Format applied
+    hn_ns_fmt_t fmt;
+    int unsigned d;
+    int unsigned m;
+    int unsigned nblk;
+    int unsigned pit;
+    bit pif;
+    bit ext;
+    bit md;  // has metadata
+    bit xfer_md;  // metadata transferred
+    bit pract;
+    logic [2:0] prchk;
+    byte unsigned meta_q[int][$];
+
+    function void apply(hn_ns_fmt_t f);
+      fmt = f;
+      d = f.valid ? (512 << f.lbads) : LbaBytes;
+      m = f.valid ? 8 * f.md_units : 0;
+      md = m != 0;
+      pit = md ? f.pi_type : 0;
+      pif = f.pi_first;
+      ext = f.ext;
+      pract = md && pit != 0 && pract_raw;
+      prchk = (md && pit != 0) ? prchk_raw : 3'b000;
+      xfer_md = md && !(pract && m == 8);
+      nblk = nlb + 1;
+      meta_q.delete();
+    endfunction
+
+    function tb_pi with_fmt(hn_ns_fmt_t f);
+      tb_pi p;
+      p = new();
+      p.opc = opc;
+      p.to_host = to_host;
+      p.nlb = nlb;
+      p.pract_raw = pract_raw;
+      p.prchk_raw = prchk_raw;
+      p.ilbrt = ilbrt;
+      p.lbat = lbat;
+      p.lbatm = lbatm;
+      p.mptr = mptr;
+      p.dseed = dseed;
+      p.mseed = mseed;
+      p.fault = fault;
+      p.escape = escape;
+      p.apply(f);
+      return p;
+    endfunction
+
+    // Bytes of the command in the host's and the buffer's view
+    function int unsigned total();
+      return nblk * d;
+    endfunction
+
+    function int unsigned host_of(int unsigned x);
+      if (md && ext && xfer_md) return (x / d) * (d + m);
+      return x;
+    endfunction
+
+    function int unsigned buf_of(int unsigned len);
+      return (len / d) * (d + m);
+    endfunction
+
+    // A DATA request gets a pass, and checks in it
+    function bit has_pass();
+      return md && pit != 0 && (prchk != 0 || (pract && !to_host));
+    endfunction
+
+    function bit checks();
+      return md && pit != 0 && prchk != 0 && (to_host || !pract);
+    endfunction
+
+    function int unsigned pi_at();
+      return pif ? 0 : m - 8;
+    endfunction
+
+    function byte unsigned data_byte(int unsigned k, int unsigned i);
+      return pat_byte(dseed, k * d + i);
+    endfunction
+
+    // Guard over the block as it should be, data then the metadata ahead of a last-placed PI
+    function logic [15:0] true_guard(int unsigned k);
+      logic [15:0] g;
+      g = crc16_pat(dseed, k * d, d);
+      if (!pif && m > 8) for (int unsigned i = 0; i < m - 8; i++) g = crc16_byte(g, pat_byte(mseed, k * m + i));
+      return g;
+    endfunction
+
+    function logic [15:0] app_tag(int unsigned k);
+      logic [15:0] v, free_bits;
+      int unsigned e;
+      e = escape.exists(k) ? escape[k] : 0;
+      if (e == PiEscApp || e == PiEscBoth) return 16'hFFFF;
+      free_bits = ~lbatm;
+      v = (lbat & lbatm) | (16'(mix32(mseed ^ k ^ 64'hA7)) & free_bits);
+      if (fault.exists(k) && (fault[k] & PiFaultApp) && lbatm != 0) begin
+        for (int b = 0; b < 16; b++) begin
+          if (lbatm[b] && (v ^ (16'h1 << b)) != 16'hFFFF) begin
+            v = v ^ (16'h1 << b);
+            break;
+          end
+        end
+      end
+      if (v == 16'hFFFF && free_bits != 0) begin
+        for (int b = 0; b < 16; b++) begin
+          if (free_bits[b]) begin
+            v[b] = 1'b0;
+            break;
+          end
+        end
+      end
+      return v;
+    endfunction
+
+    function logic [31:0] ref_tag(int unsigned k);
+      logic [31:0] v;
+      int unsigned e;
+      e = escape.exists(k) ? escape[k] : 0;
+      if (e == PiEscBoth || e == PiEscRef) return 32'hFFFF_FFFF;
+      if (pit == 3) begin
+        v = mix32(mseed ^ k ^ 64'h3E);
+        if (v == 32'hFFFF_FFFF) v = 32'h0;
+      end else v = ilbrt + 32'(k);
+      if (fault.exists(k) && (fault[k] & PiFaultRef)) v = v + 32'h1;
+      return v;
+    endfunction
+
+    // Metadata of block k as its writer lays it out. Without a PI type the PI bytes are patterns too.
+    function void meta_of(int unsigned k, output byte unsigned b[$]);
+      logic [15:0] g, app;
+      logic [31:0] rt;
+      int unsigned p0;
+      if (meta_q.exists(k)) begin
+        b = meta_q[k];
+        return;
+      end
+      b.delete();
+      for (int unsigned i = 0; i < m; i++) b.push_back(pat_byte(mseed, k * m + i));
+      if (md && pit != 0) begin
+        p0 = pi_at();
+        g = true_guard(k);
+        if (fault.exists(k) && (fault[k] & PiFaultGuard)) g = g ^ (16'h1 << (k % 16));
+        app = app_tag(k);
+        rt = ref_tag(k);
+        b[p0] = g[15:8];
+        b[p0+1] = g[7:0];
+        b[p0+2] = app[15:8];
+        b[p0+3] = app[7:0];
+        for (int i = 0; i < 4; i++) b[p0+4+i] = rt[31-8*i-:8];
+      end
+      meta_q[k] = b;
+    endfunction
+
+    function byte unsigned meta_byte(int unsigned k, int unsigned i);
+      byte unsigned b[$];
+      if (!meta_q.exists(k)) meta_of(k, b);
+      return meta_q[k][i];
+    endfunction
+
+    // PI the insert writes
+    function void insert_of(int unsigned k, output byte unsigned pi[8]);
+      logic [15:0] g;
+      logic [31:0] rt;
+      g = true_guard(k);
+      rt = (pit == 3) ? ilbrt : ilbrt + 32'(k);
+      pi[0] = g[15:8];
+      pi[1] = g[7:0];
+      pi[2] = lbat[15:8];
+      pi[3] = lbat[7:0];
+      for (int i = 0; i < 4; i++) pi[4+i] = rt[31-8*i-:8];
+    endfunction
+
+    // Escape a block's PI takes, 0 for none
+    function int unsigned escaped(int unsigned k);
+      byte unsigned b[$];
+      int unsigned p0;
+      logic [15:0] app;
+      logic [31:0] rt;
+      if (!md || pit == 0) return 0;
+      meta_of(k, b);
+      p0 = pi_at();
+      app = {b[p0+2], b[p0+3]};
+      rt = {b[p0+4], b[p0+5], b[p0+6], b[p0+7]};
+      if ((pit == 1 || pit == 2) && app == 16'hFFFF) return PiEscApp;
+      if (pit == 3 && app == 16'hFFFF && rt == 32'hFFFF_FFFF) return PiEscBoth;
+      return 0;
+    endfunction
+
+    // Check of one block in the specification's order, 0 or the status code
+    function logic [7:0] check_block(int unsigned k);
+      byte unsigned b[$];
+      int unsigned p0;
+      logic [15:0] g, app;
+      logic [31:0] rt;
+      if (!checks() || escaped(k) != 0) return 8'h0;
+      meta_of(k, b);
+      p0 = pi_at();
+      g = {b[p0], b[p0+1]};
+      app = {b[p0+2], b[p0+3]};
+      rt = {b[p0+4], b[p0+5], b[p0+6], b[p0+7]};
+      if (prchk[PrchkGuard] && g != true_guard(k)) return ScGuardCheck;
+      if (prchk[PrchkApp] && (app & lbatm) != (lbat & lbatm)) return ScAppTagCheck;
+      if (prchk[PrchkRef] && pit != 3 && rt != ilbrt + 32'(k)) return ScRefTagCheck;
+      return 8'h0;
+    endfunction
+
+    // Index in the request of its first failing block, or -1
+    function int first_fail(int unsigned k0, int unsigned n, output logic [7:0] sc);
+      sc = 8'h0;
+      for (int unsigned j = 0; j < n; j++) begin
+        sc = check_block(k0 + j);
+        if (sc != 0) return int'(j);
+      end
+      return -1;
+    endfunction
+
+    // Buffer image of a request of n blocks from block k0, as the FTL fills it for a read or
+    // as the buffer must hold it after a host-to-controller request ended DoneOk
+    function void buf_image(int unsigned k0, int unsigned n, bit landed, output byte unsigned img[$]);
+      byte unsigned mb[$], mq[$];
+      byte unsigned pi[8];
+      img.delete();
+      mq.delete();
+      for (int unsigned j = 0; j < n; j++) begin
+        int unsigned k;
+        k = k0 + j;
+        for (int unsigned i = 0; i < d; i++) img.push_back(data_byte(k, i));
+        if (!md) continue;
+        meta_of(k, mb);
+        if (landed && pract && pit != 0) begin
+          insert_of(k, pi);
+          for (int i = 0; i < 8; i++) mb[pi_at()+i] = pi[i];
+        end
+        if (ext) foreach (mb[i]) img.push_back(mb[i]);
+        else foreach (mb[i]) mq.push_back(mb[i]);
+      end
+      foreach (mq[i]) img.push_back(mq[i]);
+    endfunction
+
+    // Host data stream byte at host offset x (data, or data and metadata interleaved)
+    function byte unsigned host_byte(int unsigned x);
+      int unsigned k, r;
+      if (md && ext && xfer_md) begin
+        k = x / (d + m);
+        r = x % (d + m);
+        return (r < d) ? data_byte(k, r) : meta_byte(k, r - d);
+      end
+      return data_byte(x / d, x % d);
+    endfunction
+
+    // Byte y of the separate metadata run at MPTR
+    function byte unsigned host_meta_byte(int unsigned y);
+      return meta_byte(y / m, y % m);
+    endfunction
+  endclass
+
+  // Cover samples of the data protection, taken by tb_hn_cover
+  typedef enum int {
+    PiCovCmd,  // be_cmd with a valid format
+    PiCovErr,  // a request failed its check as predicted
+    PiCovEscape,  // a block with a fault escaped its checks
+    PiCovDispatch,  // a command completed by check 5 or 6
+    PiCovReq  // a request with metadata ended DoneOk
+  } tb_pi_cov_e;
+
+  typedef struct {
+    tb_pi_cov_e kind;
+    hn_ns_fmt_t fmt;
+    bit pract;
+    logic [2:0] prchk;
+    bit to_host;
+    int unsigned sc;  // 82h to 84h, or dispatch 81h and 02h
+    int unsigned pos;  // 0 first, 1 middle, 2 last block of the request
+    int unsigned esc;  // PI type of an escape that hid a fault, 4 for type 3 with FFFFh alone
+    int unsigned why;  // opcode failing check 5, 1 for MPTR bits or 2 for PSDT 10b in check 6
+    bit split;  // the command has more than one request
+    bit xfer_md;
+  } tb_pi_cov_t;
+
+  tb_pi_cov_t pi_cov_q[$];
+
+  function automatic tb_pi_cov_t pi_cov_blank(tb_pi_cov_e kind);
+    tb_pi_cov_t c;
+    c.kind = kind;
+    c.fmt = '0;
+    c.pract = 0;
+    c.prchk = 0;
+    c.to_host = 0;
+    c.sc = 0;
+    c.pos = 0;
+    c.esc = 0;
+    c.why = 0;
+    c.split = 0;
+    c.xfer_md = 0;
+    return c;
+  endfunction
+
+  function automatic void pi_cover(tb_pi_cov_t c);
+    pi_cov_q.push_back(c);
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // COMMANDS AND QUEUES
   // ---------------------------------------------------------------------------
   typedef enum int {
@@ -317,6 +774,32 @@ package tb_hn_pkg;
     bit at_ftl;  // taken on be_cmd
     tb_status_t status;  // status of its CQ entry
     longint unsigned qlist[$];  // list pages of a queue being created
+
+    // Namespace format and data protection
+    hn_ns_fmt_t fmt_allowed[$];  // be_cmd.fmt may be any of these
+    bit fmt_preset;  // set by the test, not at submit
+    hn_ns_fmt_t fmt_used;  // as taken on be_cmd
+    bit pi_aware;  // built with a protection plan, checked request by request
+    tb_pi pi;  // plan, without a format applied
+    tb_pi pi_used;  // plan under fmt_used
+    bit total_given;  // the FTL moves total bytes, whatever the opcode
+    longint unsigned meta_addr;  // separate metadata run laid out at MPTR
+    int unsigned meta_len;
+    int unsigned req_off[$];  // DATA requests as they ended, data bytes
+    int unsigned req_len[$];
+    int req_done[$];
+    logic [14:0] req_nvme[$];
+    bit err_recorded;  // a DoneXferErr was taken, its status replaces the FTL's
+    bit data_err_ok;  // a planned AXI error may move part of a request
+    bit ftl_manual;  // the FTL takes it and leaves its DATA requests to the test
+    int unsigned split_blocks[$];  // blocks of each DATA request, in command order
+    int unsigned piece_bytes;  // buffer bytes a DATA request may take, 0 for the default
+    bit split_in_order;  // DATA requests in rising offset order
+    int unsigned pi_why;  // dispatch check expected: opcode for check 5, 1 MPTR or 2 PSDT for check 6
+    int unsigned prp_off1;  // PRP1 offset and list offset the data is placed with
+    int unsigned prp_list_off;
+    int unsigned sgl_bytes;  // host bytes the SGL describes, 0 for all of them
+    tb_status_t xfer_ok[$];  // statuses a DoneXferErr may carry besides the checks'
 
     function int key();
       return (sqid << 16) | cid;
@@ -687,6 +1170,10 @@ package tb_hn_pkg;
   bit ftl_block;  // take no command on be_cmd
   bit ftl_done_block;  // take no message on be_done
   bit ftl_complete_early;  // COMPLETE once every DATA is sent, before its be_done
+  int unsigned ftl_md_piece_bytes = 8192;  // buffer bytes of a DATA request of a command with metadata
+  bit ftl_aborted_fails;  // a DoneAborted for a command the FTL still holds is an error
+  longint unsigned ftl_data_taken;  // DATA requests taken on be_rsp
+  longint unsigned ftl_done_taken;  // be_done messages of them
   int unsigned ftl_flush_sq_count;
 
   // Firmware model

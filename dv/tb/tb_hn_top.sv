@@ -379,12 +379,14 @@ module tb_hn_top;
   end
 
 `include "tb_hn_host.svh"
+`include "tb_hn_host_pi.svh"
 `include "tb_hn_tests_queue.svh"
 `include "tb_hn_tests_periph.svh"
 `include "tb_hn_tests_cover.svh"
 `include "tb_hn_tests_closure.svh"
 `include "tb_hn_tests_hold.svh"
 `include "tb_hn_tests_limits.svh"
+`include "tb_hn_tests_pi.svh"
 `include "tb_hn_tests.svh"
 
   // ---------------------------------------------------------------------------
