@@ -4,7 +4,7 @@ set defines [lrange $argv 2 end]
 
 set top hn_top
 set unit_modules {hn_regs hn_rst hn_qctx hn_arb hn_fetch hn_trk hn_qm hn_prp hn_dma hn_buf
-                  hn_mport hn_cmb hn_cpl hn_intr hn_beif}
+                  hn_mport hn_cmb hn_cpl hn_intr hn_beif hn_pi}
 
 # The claim and dispatch stages of hn_fetch are kept as modules of their own, so
 # the equivalence check can prove each apart and the rest of the unit with both as
