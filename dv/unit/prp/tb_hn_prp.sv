@@ -1067,8 +1067,11 @@ module tb_hn_prp;
   // ---------------------------------------------------------------------------
   int open_list_cmds[prp_cmd];
 
+  longint unsigned open_since[int];  // cycle each open request was handed over
+
   function automatic void retire(prp_exp e);
     sb.delete(e.key);
+    open_since.delete(e.key);
     if (open_list_cmds.exists(e.cmd)) begin
       open_list_cmds[e.cmd]--;
       if (open_list_cmds[e.cmd] == 0) open_list_cmds.delete(e.cmd);
@@ -1330,6 +1333,16 @@ module tb_hn_prp;
       end
       r_take = r_valid && r_ready;
 
+      // Idle only with no request open, two cycles after the request was taken
+      if (idle) begin
+        foreach (open_since[key]) begin
+          if (cycle - open_since[key] >= 2) begin
+            fail($sformatf("idle with request %0h open since cycle %0d", key, open_since[key]));
+            break;
+          end
+        end
+      end
+
       // Watchdog
       if (sb.size() != 0 && cycle - last_progress > Watchdog) begin
         $fatal(1, "tb_hn_prp: no request finished for %0d cycles, %0d open", Watchdog, sb.size());
@@ -1419,6 +1432,7 @@ module tb_hn_prp;
     else if (!c.sgl) mark_request(c, off, len);
     if (!stop_drive) begin
       sb[e.key] = e;
+      open_since[e.key] = cycle;
       last_progress = cycle;
       if (c.pages > 2 || c.sgl) begin
         if (open_list_cmds.exists(c)) open_list_cmds[c]++;
@@ -1664,6 +1678,7 @@ module tb_hn_prp;
     join
     repeat (3) @(posedge clk_i);
     sb.delete();
+    open_since.delete();
     open_list_cmds.delete();
     needed_line.delete();
     err_line.delete();
