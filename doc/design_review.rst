@@ -6,7 +6,11 @@ alone, by running concrete cases through it (requests meeting on one queue or
 tag, full queues, errors and resets in mid-operation) and by recomputing its
 budgets. Every finding below comes with a failing case and is fixed in the
 architecture and in the interface specification. A second round on the fixed
-architecture found the five cases of the second table.
+architecture found the five cases of the second table. The plan of end-to-end
+data protection got a round of its own before its design work, which found
+the six cases of the third table. Its budgets were recomputed too (about 130
+write beats and 129 lane lines per random read, 2.7 buffer accesses per cycle
+of 8 on sequential writes) and hold.
 
 Each finding names the test or run that covers it. A test that does not exist
 yet is named as not yet written.
@@ -111,3 +115,46 @@ Second round
      - high
      - At most 8 Segment or Last Segment descriptors in a row may add no data bytes. The next one fails the DATA request with Invalid SGL Segment Descriptor and releases the context.
      - ``make test``: ``top_sgl_enterprise`` (a Segment that points to itself) and ``unit_prp_ent``
+
+End-to-end data protection
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 11
+     - Every command that names a namespace took its format. A Dataset Management on a 512+8 namespace sends a 16-byte DATA request, which is not whole blocks, so the controller goes fatal. An Identify for that NSID writes metadata through an MPTR of zero.
+     - high
+     - Only Read, Write and Compare on I/O queues resolve a format. Every other command, admin commands included, resolves to none.
+     - ``make test``: ``top_pi_no_format_enterprise`` (Dataset Management, Identify and a vendor I/O command with data on namespaces of every format) and ``unit_fetch_ent``
+   * - 12
+     - The total stayed in data bytes where the PRP and SGL rules need host bytes. A 16-block 512+8 extended write with PRACT clear moves 8,320 host bytes over three pages, but a total of 8,192 makes PRP2 look like a data page.
+     - high
+     - Total, offset and length are converted to host bytes before every PRP and SGL rule, and the 256 KiB limit counts host bytes.
+     - ``make test``: ``top_pi_host_pages_enterprise`` (extended transfers crossing one more page in host bytes, with PRP lists and SGLs), ``top_pi_protocol_enterprise`` (a host total over 256 KiB), ``unit_prp_ent`` and ``unit_trk_ent``
+   * - 13
+     - Firmware reformats NSID 2 from 512+0 to 4096+8 with I/O in flight. A Read released a cycle after the write gets 4096+8 while the FTL still lays out 512+0.
+     - medium
+     - The resolved format goes to the FTL on ``be_cmd``, which lays out the buffer by it.
+     - ``make test``: ``top_pi_fmt_rewrite_enterprise`` (the table rewritten between commands of one namespace under traffic, the FTL model laying out by ``be_cmd.fmt``)
+   * - 14
+     - CC.EN clears while the to-buffer lane is inside a request. Queued requests end aborted but the one in the lane is dropped, so a flush-all that waits on its DATA requests never ends.
+     - medium
+     - A stopped pass ends its request with ``DoneAborted`` once its issued buffer reads and PI writes are done.
+     - ``make test``: ``top_pi_reset_enterprise`` (a controller reset with a request in each lane and more queued, every ``be_done`` counted) and ``unit_pi_ent`` (six reset rounds with both lanes inside a pass)
+   * - 15
+     - A separate-metadata write with MPTR ending in 2h lands its metadata 2 bytes off, so every block fails its guard, and a read writes bytes before MPTR.
+     - medium
+     - A Read, Write or Compare that moves metadata through MPTR with bits 1:0 set completes at dispatch with Invalid Field in Command.
+     - ``make test``: ``top_pi_dispatch_enterprise`` (misaligned MPTR in each direction, with PRPs and with SGL data) and ``unit_fetch_ent``
+   * - 16
+     - On a 512+8 namespace of PI type 0 a write with PRACT set made the PRP engine treat the host data as data only while the PI engine skipped it, so metadata slots were never written and data was shifted.
+     - medium
+     - PRACT and PRCHK are taken as 0 at release on a format of PI type 0.
+     - ``make test``: ``top_pi_type0_enterprise`` (PRACT and PRCHK on PI type 0 namespaces, both directions) and ``unit_fetch_ent``

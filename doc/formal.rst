@@ -3,7 +3,8 @@ Formal verification
 
 Three units are proved in SymbiYosys: the command tracker (``hn_trk``), the CQ
 pipe of the queue context store (``hn_qctx_cqpipe``) and the completion engine
-(``hn_cpl`` with ``hn_cpl_wait``). Every proof runs at 4 queues and 8 tags,
+(``hn_cpl`` with ``hn_cpl_wait``). The guard CRC step of the PI engine is
+proved against the bitwise CRC. Every proof runs at 4 queues and 8 tags,
 built with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``. That is the admin pair and
 three I/O queue pairs, admin tags 0 and 1, and I/O tags 2 to 7. The proofs
 build the boot configuration. The CQ pipe is also proved in the enterprise
@@ -532,6 +533,27 @@ that CQ. The progress count of the enterprise build leaves out cycles with a
 page missing or waited for, because with only the missing pages left out seed
 2 gave 63 prompt cycles from request to entry AW while the lists of two I/O
 CQs drained one repost at a time.
+
+Guard CRC proof
+---------------
+
+The PI engine computes the guard of a whole 32-byte buffer line in one XOR
+network, ``hn_pi_crc_line``, whose rows come from constant functions of the
+polynomial. ``hn_fv_crc.sv`` proves, for every register value and every line,
+that it gives the same 16 bits as 256 steps of the bitwise CRC-16 (8BB7h, most
+significant bit of each byte first), which the harness writes out in its own
+loop. The proof (``hn_fv_crc prove`` in ``hn_fv_crc.sby``, a ``ci`` row of
+``formal/run.sh``) has no state to unroll. ABC collapses the comparison into
+decision diagrams, which handle XOR networks well, and proves it with pdr
+(``abc collapse; strash; pdr``), because a SAT engine alone did not finish it
+within 5 minutes. The second engine
+gives a trace when the two differ: a copy of the harness with a wrong
+polynomial fails with one.
+
+``tb_hn_fv_crc`` runs the same comparison as a concurrent assertion on random
+lines and register values, and checks that the bitwise model gives D0DBh for
+"123456789" and that the line step gives the same value with the string
+placed behind 23 zero bytes.
 
 Simulation
 ----------

@@ -601,7 +601,7 @@ APB rules:
    * - 0C0h
      - ``ApbDoneStatus``
      - RO
-     - head of the firmware DATA done queue: [7:0] request number, [9:8] ``hn_done_e``, [15:12] generation, [26:16] tag, [31] valid (queue not empty). Zero when empty.
+     - head of the firmware DATA done queue: [7:0] request number, [9:8] ``hn_done_e``, [15:12] generation, [26:16] tag, [31] valid (queue not empty). Zero when empty. Firmware answers only admin commands, which carry no metadata, so the queue keeps no ``nvme_status``.
    * - 0C4h
      - ``ApbDonePop``
      - WO
@@ -642,10 +642,6 @@ APB rules:
      - ``ApbEvtPop``
      - WO
      - any write removes the head event (ignored when empty). Bit 31 of the write also clears the overflow flag.
-   * - 400h to 47Ch
-     - ``ApbNsFmt``
-     - RW
-     - namespace format of NSID *n* at 400h + 4 (*n* - 1), enterprise build only (see Namespace formats). Reset 0. A value that breaks the rules of that section is ignored with ``pslverr`` 1. In the boot build the range is not in the map.
    * - 300h
      - ``ApbRstStatus``
      - RO
@@ -654,6 +650,10 @@ APB rules:
      - ``ApbRstAck``
      - WO
      - any write acknowledges the waiting reset event. Ignored when none waits.
+   * - 400h to 47Ch
+     - ``ApbNsFmt``
+     - RW
+     - namespace format of NSID *n* at 400h + 4 (*n* - 1), enterprise build only (see Namespace formats). Reset 0. A value that breaks the rules of that section is ignored with ``pslverr`` 1. In the boot build the range is not in the map.
 
 Settings in ``ApbArb``, ``ApbCoalesce``, ``ApbTimerPrescale``, ``ApbNvmSets``,
 ``ApbVecCd`` and ``ApbNsFmt`` are kept across controller resets and return to their reset
@@ -1700,7 +1700,9 @@ none of them is starved. Requests of one direction are checked one after
 another in the order they reach their lane: a host-to-controller request
 when its last byte has landed, a controller-to-host request when the
 tracker passes it on. Up to 32 host-to-controller requests with a pass may
-be between the tracker and their ``be_done``. A further one waits.
+wait for their bytes to land or for their pass at once, and a further one
+waits at the tracker until one of them has finished its pass. A request
+whose pass has ended no longer counts, even while its ``be_done`` waits.
 
 When a controller reset starts, requests waiting for a pass, and requests
 that arrive during the reset, end with ``DoneAborted``. A pass in progress

@@ -757,10 +757,128 @@ failing and listed as a known issue.
      - 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143. 0.653, 0.326, 0.020
        against 0.653, 0.327, 0.020. 0.777, 0.195, 0.028 against 0.780,
        0.195, 0.024 (enterprise)
+   * - cycles per command, 4 KiB random reads of a 4096+8 type 1 namespace, separate metadata, PRCHK 111b
+     - ``perf_pi_rand_read``
+     - 170
+     - 130.2 over 20,000 commands, 130.4 over 3,000 (enterprise)
+   * - R beats per cycle, 128 KiB writes to a 512+8 type 1 extended namespace, PRCHK 111b
+     - ``perf_pi_seq_write``
+     - 90%
+     - 96.3% with DATA requests of 4 blocks (enterprise)
 
-The list runs ``perf_rand_read`` on 3,000 commands to keep ``make test``
-short. The same test with ``+COUNT=20000`` is the full measurement. All
+The list runs ``perf_rand_read`` and ``perf_pi_rand_read`` on 3,000
+commands to keep ``make test`` short. The same tests with ``+COUNT=20000``
+are the full measurements. All
 top-level tests of the list take under three minutes in the simulator.
+
+End-to-end data protection
+--------------------------
+
+The PI tests run in the enterprise build, and their ``_boot`` rows check
+that the boot build has no table, resolves no format and leaves
+``be_cmd.fmt`` and ``be_done.nvme_status`` at zero.
+
+The models add:
+
+- firmware model: ``ApbNsFmt`` writes and reads with byte strobes, the
+  expected ``pslverr`` of refused values, and the table cleared at ``rst_ni``
+- host driver (``tb_hn_host_pi.svh``): Read, Write and Compare with NSID,
+  PRACT, PRCHK, ILBRT, LBAT, LBATM and MPTR, PRPs and SGLs over host bytes,
+  host-generated PI interleaved or in an MPTR buffer, and a poison pattern in
+  read buffers, so a failed read is seen to move nothing
+- FTL model: the buffer laid out by ``be_cmd.fmt`` in whole blocks, read data
+  with correct PI or with a planted guard, application tag or reference tag
+  fault on chosen blocks, and after each write's ``DoneOk`` a check of data,
+  host metadata and inserted PI in the buffer; every ``be_done.nvme_status``
+  is checked
+- reference model (``tb_pi`` in ``tb_hn_pkg``): format resolution, dispatch
+  checks 5 and 6, the expected buffer image and host bytes of every request,
+  and the per-block check results with the first failing block. The guard
+  is a bitwise CRC-16, and the CRC of "123456789" is checked against D0DBh at
+  the start of every PI test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 52 28
+
+   * - Test
+     - Stimulus
+     - Rules checked
+   * - ``pi_table``
+     - reserved bits, refused values, strobes, NSID 33, a controller reset and
+       ``rst_ni``, every opcode and queue kind
+     - Namespace formats
+   * - ``pi_rand_mix``
+     - 16 formats (512 B to 4 KiB, metadata 0 to 128 bytes, types 0 to 3, PI
+       first and last, extended and separate), random PRACT, PRCHK and LBATM,
+       PRP and SGL data, planted faults and escapes, back-pressure. Seeds 1
+       to 3, and seed 4 on the memory macros.
+     - every byte moved, every status, every ``be_done``
+   * - ``pi_checks``
+     - each check failing at the first, a middle and the last block of the
+       middle of three DATA requests, PRCHK bits one at a time, every escape
+       and near miss, a reference tag wrap, insert and strip, an AXI error on
+       the metadata run
+     - check order, first failing block, escapes, insertion
+   * - ``pi_dispatch``
+     - check 5 for each of its five opcodes, check 6 with MPTR bits 1, 2 and 3
+       and PSDT 10b, PRP and SGL data, both directions
+     - Dispatch checks 5 and 6
+   * - ``pi_no_format``
+     - Dataset Management, vendor commands with lengths that are not whole
+       blocks, Flush and Identify on namespaces of every format
+     - only Read, Write and Compare resolve a format
+   * - ``pi_host_pages``
+     - extended transfers that need one more page in host bytes, with PRP
+       lists and SGLs, 504 blocks of 512+8 and a host total over 256 KiB
+     - host-byte conversion, the 256 KiB limit
+   * - ``pi_protocol``
+     - DATA requests that are not whole blocks, run past the buffer in
+       metadata bytes, or exceed 256 KiB of host bytes
+     - ``DoneReject``, ``EvtProtocol`` causes 4 and 5, recovery
+   * - ``pi_fmt_rewrite``
+     - NSID 2 rewritten through four formats under traffic
+     - ``be_cmd.fmt`` is an entry in force between the doorbell and
+       ``be_cmd``, and the data follows it
+   * - ``pi_reset``
+     - four controller resets with PI requests open in both directions
+     - one ``be_done`` per DATA request
+   * - ``pi_type0``
+     - PRACT and PRCHK on metadata namespaces of PI type 0, both directions
+     - nothing checked, metadata moved as it is
+   * - ``pi_abort``
+     - Abort and Delete I/O SQ with PI requests open
+     - requests end with their own outcome
+   * - ``pi_mps``
+     - page sizes 16, 64, 8 and 4 KiB across controller resets with PI traffic
+     - PRP rules in host bytes at every *P*
+   * - ``pi_big``
+     - 64 blocks of 4096+128 separate (256 KiB and 8 KiB of metadata), 409
+       blocks of 512+128 extended with a reference tag fault
+     - the largest transfers
+   * - ``pi_slots``
+     - up to 44 write requests open at once
+     - more than 32 requests competing for passes
+
+``tb_hn_pi`` (``dv/unit/pi``) tests the PI engine alone against its own
+model of the buffer and the data mover: every data size and metadata size,
+types 1 to 3, PI first and last, extended and separate, both directions,
+PRACT set and clear, all eight PRCHK values against a clean block and each
+single fault, ``buf_addr`` at all 8 dwords of a line with blocks, PI tuples
+split across lines, each check failing at the first, a middle and the last
+block, every escape, the slot limit, random back-pressure and bank
+conflicts, six controller resets with both lanes inside a pass, and
+``rst_ni`` in mid-traffic. It checks every output field, every buffer write
+(only PI dwords of requests being inserted, with the model's value), that
+each line of a pass is read once, and the lane rate: 1.000 lines per cycle
+per lane on long requests, alone and with both lanes at once, and 0.936
+lines per cycle with 512+8 inserts, whose PI writes share the lane's port.
+
+``cg_pi_cmd``, ``cg_pi_err``, ``cg_pi_escape``, ``cg_pi_dispatch`` and
+``cg_pi_req`` in ``tb_hn_cover`` sample the format, PI type, location,
+layout, PRACT and each PRCHK bit of every command, each check failure at
+the first, a middle and the last block in both directions, each escape,
+each dispatch failure, and bypassed, checked and inserted requests.
 
 Coverage
 --------

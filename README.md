@@ -22,7 +22,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 ## Release
 
-This is release 1.0. It has every feature below, in each build as the table gives it. On its RTL, tests and scripts `.ci/run` passed (315 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage` and `make synth`, and every step of `make pnr` for the boot build and the enterprise build at 64 queue pairs: both layouts meet the pass criteria with a GDS, and their routed netlists are proved equal to the RTL. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. The enterprise build at 512 queue pairs is not laid out, and `make synth` misses 533 MHz before layout (see the known issues).
+The last release is 1.0. End-to-end data protection has been added to the enterprise build since, with its specification, RTL and tests, and CI passes on it. The checks of a release (`make release`, `make synth` and `make pnr`) have not been run on the present RTL, so the synthesis, layout and coverage figures below are those of release 1.0, and the known issues say what is open. On the RTL, tests and scripts of release 1.0 `.ci/run` passed (315 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage` and `make synth`, and every step of `make pnr` for the boot build and the enterprise build at 64 queue pairs: both layouts meet the pass criteria with a GDS, and their routed netlists are proved equal to the RTL. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. The enterprise build at 512 queue pairs is not laid out, and `make synth` misses 533 MHz before layout (see the known issues).
 
 ## Features
 
@@ -36,10 +36,11 @@ This is release 1.0. It has every feature below, in each build as the table give
 | Arbitration | round robin | round robin, weighted round robin with urgent class |
 | SQ associations (NVM Sets) | no | up to 32 sets |
 | Controller memory buffer | none | 32 KiB, SQs and CQs |
+| End-to-end data protection | none | 32 namespace formats, LBA data of 512 B to 4 KiB, metadata of 8 to 128 bytes interleaved or separate, PI types 1 to 3 with the 16b Guard, checked and inserted in hardware |
 
 Both builds take queues of 2 to 65,536 entries, memory pages of 4 KiB to 64 KiB, 64- or 128-byte SQ entries and 16- or 32-byte CQ entries. One 533 MHz clock runs the whole block. The enterprise build is selected by the define `HN_ENTERPRISE` (`rtl/hn_enterprise.f`), the boot build by `rtl/hn_boot.f`.
 
-The ports, registers, admin commands, statuses and reset behaviour are specified in `doc/interface.rst`. The register header for software is `sw/hn_regs.h`. The review of the architecture is kept in `doc/design_review.rst`, the queue protocol model check in `doc/model.rst`, the test plan in `doc/verification.rst` and the proofs in `doc/formal.rst`.
+In the enterprise build firmware writes the format of each namespace over APB, the block resolves it for every Read, Write and Compare, converts the FTL's DATA requests to host bytes, moves interleaved or separate metadata, and checks or inserts the guard, application tag and reference tag of every block on the data buffer (`hn_pi`, two lanes of one buffer line a cycle). The ports, registers, admin commands, statuses and reset behaviour are specified in `doc/interface.rst`. The register header for software is `sw/hn_regs.h`. The review of the architecture is kept in `doc/design_review.rst`, the queue protocol model check in `doc/model.rst`, the test plan in `doc/verification.rst` and the proofs in `doc/formal.rst`.
 
 ## Building and testing
 
@@ -92,6 +93,8 @@ The targets are the requirements' figures.
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test-release` (`top_perf_rand_read_full_enterprise`) |
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.3%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
+| 128 KiB sequential writes with PI, 512+8 type 1 extended, every check | 90% host read port use | 96.3% with DATA requests of 4 blocks | `make test` (`top_perf_seq_write_pi_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.3% of lines (5,307 of 5,345), 97.8% of branch arms (2,352 of 2,404), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 91 of 91 covergroup bins hit, 143 runs passed, in 5,855 s with three jobs (see `doc/verification.rst`) | `make coverage` |
@@ -187,6 +190,15 @@ The full enterprise build at 512 queue pairs does not route with the config of t
 ## Known issues
 
 No row of the test lists is marked as known to fail. Each line below is a missed target, a part not built or a weakness, with its reason.
+
+- The release checks have not been run on the RTL with end-to-end data protection: `make coverage`, `make formal-release`, `make synth` and `make pnr`. `make test-release` ran its PI row once (130.2 cycles per command) and not its other rows. The synthesis, layout, macro and coverage figures of this README are of release 1.0. The tracker's PI fields add a RAM of 2,048 x 144 bits, which a synthesis of the tracker alone built from 96 more fakeregfile_64x64 (tracker macro area from 69,502 to 92,539 um2), so the die and the RAM plan of both layouts have to grow, and the layout at 512 queue pairs, already congested among the tracker's macros, more so.
+- Unit synthesis of the changed units at 533 MHz, before layout: `hn_pi` +83 ps, `hn_prp` +48 ps (an existing path), the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable). The new tracker module's paths have +13 ps or more. These are runs of each unit alone with estimated port delays, not `make synth`.
+- Sequential writes with PI keep 96.3% of the host read port with DATA requests of 4 blocks of 512+8, but 90.2% with 15 blocks and 73.2% with 32 blocks a request (`+MD_PIECE=N` of `perf_pi_seq_write`). The target fixes no request size. The cause has not been traced.
+- In the enterprise build the tracker takes at most one DATA request every 4 cycles, because each waits three cycles for its metadata checks.
+- A PI lane takes two cycles for a buffer line that holds more than two metadata record ends (separate metadata of 8 bytes, or of 16 to 24 bytes at some alignments), about 1.5% of a 512+8 separate pass. Inserts share the to-buffer lane's port with its reads (0.936 lines a cycle with 512+8).
+- A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
+- The tracker proof builds the boot configuration, so the tracker's PI RAM, its metadata checks and the queues beside its FIFOs are checked in simulation only. The PI engine has no proof besides its CRC step, and its unit test has no row with a random initial state or on the memory macro models.
+- With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 2 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
 
 - `make synth` misses 533 MHz on the present RTL by 71 ps (boot), 112 ps (enterprise at 64 queue pairs) and 98 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the fetch unit's deleting-ID flags, the level of the firmware event FIFO and stage C of the SQ and CQ pipes, where the RAM word, the forward select and the pointer sums share one cycle. Both layouts meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
