@@ -603,6 +603,18 @@ equal, except those the mutated line writes and the registers that follow them
 in the states where they are not read (for m12 this rests on
 ``root_no_read_a``). Both tasks pass in ``make formal``.
 
+Mutant m82 gives the region flag ``meta_q`` of the PI lane sequencer
+(``hn_pi_seq``) a reset value of 1. The flag is read only while a pass is
+active, and the load that starts a pass clears it. The miter ``hn_eq_piseq``
+compares the sequencer with its copy (staged by the same script) on every
+output, with the step payload compared only while a step is offered and the
+read line only with its read, as the lane reads them, and under the lane's
+rule that a step is taken only while offered. Its invariants state that every
+register is equal, and ``meta_q`` too while a pass is active. Both tasks,
+``m82_insert`` and ``m82_check`` (the two settings of ``Insert``), are proved by
+k-induction of depth 3 with Bitwuzla in ``make formal``. The same miter on a
+copy that sets the flag at the load instead did not pass.
+
 Checks that the proofs can fail
 -------------------------------
 

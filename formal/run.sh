@@ -76,6 +76,8 @@ proofs=(
   "hn_fv_cq list_cover $here 600 ci"
   "hn_eq_sgl m09 $BUILD/eq 300 ci"
   "hn_eq_sgl m12 $BUILD/eq 600 ci"
+  "hn_eq_piseq m82_insert $BUILD/eq 300 ci"
+  "hn_eq_piseq m82_check $BUILD/eq 300 ci"
   "hn_fv_cpl prove_ring $here 480 ci"
   "hn_fv_cpl prove_tags $here 1200 release"
   "hn_fv_cpl prove_write $here 1200 release"
@@ -137,7 +139,7 @@ done
 
 # The mutant miters need the unit beside its mutated copies
 rm -rf "$BUILD/eq"
-if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m09 m12 >"$BUILD/eq_stage.log" 2>&1; then
+if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m09 m12 m82 >"$BUILD/eq_stage.log" 2>&1; then
   echo "FAIL  staging of the mutant miters, log $BUILD/eq_stage.log"
   sed 's/^/    /' "$BUILD/eq_stage.log"
   failed=$((failed + 1))

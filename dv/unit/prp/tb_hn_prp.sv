@@ -1651,7 +1651,14 @@ module tb_hn_prp;
   // Controller reset of the unit: abort, drain, clear, new page size
   task automatic controller_reset(int mps);
     ctrl.data_abort = 1'b1;
-    do @(negedge clk_i); while (!idle);
+    begin
+      longint unsigned waited = 0;
+      do begin
+        @(negedge clk_i);
+        waited++;
+        if (waited > Watchdog) $fatal(1, "tb_hn_prp: not idle %0d cycles into a controller reset", waited);
+      end while (!idle);
+    end
     @(negedge clk_i);
     ctrl.clear = 1'b1;
     @(negedge clk_i);
