@@ -71,9 +71,9 @@ foreach inc $incdirs { lappend rtl_options -include $inc }
 foreach def $defines { lappend rtl_options -define $def }
 read_rtl {*}$rtl_options {*}$sources
 
-# The boot build has no CMB.
+# The boot build has no CMB and no PI engine.
 if {"HN_ENTERPRISE" ni $defines} {
-  set unit_modules [lsearch -all -inline -not $unit_modules hn_cmb]
+  set unit_modules [lsearch -all -inline -not -regexp $unit_modules {^(hn_cmb|hn_pi)$}]
 }
 set_keep_hierarchy -in_place {*}$unit_modules {*}$split_modules
 set_reset_inputs rst_ni
