@@ -110,11 +110,17 @@ module hn_beif
   hn_be_cmd_t cmd_offer_data_q;
   logic [$clog2(CmdDepth+1)-1:0] cmd_level;
 
+  // The boot build has no namespace format, so its queue leaves the field out
+  // rather than holding zeros in flops without reset.
+  localparam int unsigned CmdW = $bits(hn_be_cmd_t);
+  localparam int unsigned CmdKeepW = PiEn ? CmdW : CmdW - $bits(hn_ns_fmt_t);
+  logic [CmdKeepW-1:0] cmd_head_kept;
+
   assign cmd_ready_o = rst_ni && cmd_push_ready && !abort;
   assign cmd_load = cmd_head_valid && !abort && (!cmd_offer_q || be_cmd_ready_i);
 
   hn_fifo #(
-      .Width($bits(hn_be_cmd_t)),
+      .Width(CmdKeepW),
       .Depth(CmdDepth)
   ) u_cmd_fifo (
       .clk_i       (clk_i),
@@ -122,12 +128,19 @@ module hn_beif
       .clear_i     (abort),
       .push_valid_i(cmd_valid_i && cmd_ready_o),
       .push_ready_o(cmd_push_ready),
-      .push_data_i (cmd_i),
+      .push_data_i (cmd_i[CmdW-1-:CmdKeepW]),
       .pop_valid_o (cmd_head_valid),
       .pop_ready_i (cmd_load),
-      .pop_data_o  (cmd_head),
+      .pop_data_o  (cmd_head_kept),
       .level_o     (cmd_level)
   );
+
+  assign cmd_head = hn_be_cmd_t'(CmdW'(cmd_head_kept) << (CmdW - CmdKeepW));
+
+  if (!PiEn) begin : g_no_fmt
+    logic unused_fmt;
+    assign unused_fmt = ^cmd_i.fmt;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
