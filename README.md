@@ -191,8 +191,9 @@ The full enterprise build at 512 queue pairs does not route with the config of t
 
 No row of the test lists is marked as known to fail. Each line below is a missed target, a part not built or a weakness, with its reason.
 
-- The release checks have not been run on the RTL with end-to-end data protection: `make coverage`, `make formal-release`, `make synth` and `make pnr`. `make test-release` ran its PI row once (130.2 cycles per command) and not its other rows. The synthesis, layout, macro and coverage figures of this README are of release 1.0. The tracker's PI fields add a RAM of 2,048 x 144 bits, which a synthesis of the tracker alone built from 96 more fakeregfile_64x64 (tracker macro area from 69,502 to 92,539 um2), so the die and the RAM plan of both layouts have to grow, and the layout at 512 queue pairs, already congested among the tracker's macros, more so.
-- Unit synthesis of the changed units at 533 MHz, before layout: `hn_pi` +83 ps, `hn_prp` +48 ps (an existing path), the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable). The new tracker module's paths have +13 ps or more. These are runs of each unit alone with estimated port delays, not `make synth`.
+- The release checks have not been run on the RTL with end-to-end data protection: `make coverage`, `make formal-release`, `make pnr` and `make synth` of the enterprise build at 512 queue pairs. `make test-release` ran its PI row once (130.2 cycles per command) and not its other rows. The layout, macro and coverage figures of this README are of release 1.0.
+- `make synth` on the present RTL: the enterprise build at 64 queue pairs has 506,630 cells (123,202 registers), 236,541 um2 and 665 macros (555 fakeregfile_64x64, 9 fakeregfile_32x46), against 395,731 cells and 566 macros in release 1.0, with a worst setup slack of -121 ps on the existing SQ pipe path and -86 ps on the new host-byte conversion of `hn_prp` (`u_prp.g_host.u_host`), which has to be fixed in the RTL if it still fails after layout. The tracker's PI RAM (2,048 x 144 bits) takes 96 of the new macros, so the die and RAM plan of the enterprise layout have to grow, and the layout at 512 queue pairs, already congested among the tracker's macros, more so. The boot build gives 90,423 registers and 185 macros, as in release 1.0, and 359,157 cells against 357,920 (-37 ps against -71 ps). The cell counts of units whose RTL did not change moved by up to 637 between the two runs.
+- Synthesis of each changed unit alone at 533 MHz, with estimated port delays: `hn_pi` +83 ps, the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable), with +13 ps or more on its new module.
 - Sequential writes with PI keep 96.3% of the host read port with DATA requests of 4 blocks of 512+8, but 90.2% with 15 blocks and 73.2% with 32 blocks a request (`+MD_PIECE=N` of `perf_pi_seq_write`). The target fixes no request size. The cause has not been traced.
 - In the enterprise build the tracker takes at most one DATA request every 4 cycles, because each waits three cycles for its metadata checks.
 - A PI lane takes two cycles for a buffer line that holds more than two metadata record ends (separate metadata of 8 bytes, or of 16 to 24 bytes at some alignments), about 1.5% of a 512+8 separate pass. Inserts share the to-buffer lane's port with its reads (0.936 lines a cycle with 512+8).
