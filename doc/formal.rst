@@ -546,9 +546,10 @@ loop. The proof (``hn_fv_crc prove`` in ``hn_fv_crc.sby``, a ``ci`` row of
 ``formal/run.sh``) has no state to unroll. ABC collapses the comparison into
 decision diagrams, which handle XOR networks well, and proves it with pdr
 (``abc collapse; strash; pdr``), because a SAT engine alone did not finish it
-within 5 minutes. The second engine
-gives a trace when the two differ: a copy of the harness with a wrong
-polynomial fails with one.
+within 5 minutes. It is the only engine, because on two cores
+the solver of a second engine took both job slots and left ABC waiting past
+the limit. A copy of the harness with a wrong polynomial does not pass: ABC
+ends undecided, which fails the row.
 
 ``tb_hn_fv_crc`` runs the same comparison as a concurrent assertion on random
 lines and register values, and checks that the bitwise model gives D0DBh for

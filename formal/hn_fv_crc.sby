@@ -7,7 +7,6 @@ depth 2
 
 [engines]
 abc collapse; strash; pdr
-smtbmc bitwuzla
 
 [script]
 read_slang -DHN_ENTERPRISE -DFORMAL --top hn_fv_crc hn_pkg.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_fv_crc.sv
