@@ -22,7 +22,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 ## Release
 
-The last release is 1.0. End-to-end data protection has been added to the enterprise build since, with its specification, RTL and tests, and CI passes on it. The checks of a release (`make release`, `make synth` and `make pnr`) have not been run on the present RTL, so the synthesis, layout and coverage figures below are those of release 1.0, and the known issues say what is open. On the RTL, tests and scripts of release 1.0 `.ci/run` passed (315 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage` and `make synth`, and every step of `make pnr` for the boot build and the enterprise build at 64 queue pairs: both layouts meet the pass criteria with a GDS, and their routed netlists are proved equal to the RTL. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. The enterprise build at 512 queue pairs is not laid out, and `make synth` misses 533 MHz before layout (see the known issues).
+The last release is 1.0. End-to-end data protection has been added to the enterprise build since, with its specification, RTL and tests (see the CI run time for what CI gave on it). The checks of a release (`make release`, `make synth` and `make pnr`) have not been run on the present RTL, so the synthesis, layout and coverage figures below are those of release 1.0, and the known issues say what is open. On the RTL, tests and scripts of release 1.0 `.ci/run` passed (315 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage` and `make synth`, and every step of `make pnr` for the boot build and the enterprise build at 64 queue pairs: both layouts meet the pass criteria with a GDS, and their routed netlists are proved equal to the RTL. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. The enterprise build at 512 queue pairs is not laid out, and `make synth` misses 533 MHz before layout (see the known issues).
 
 ## Features
 
@@ -118,15 +118,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) that a coverage run shared for its first 20 minutes, with layout jobs on the other cores. Processor time depends little on that load, and half of it is taken as the wall time on two idle cores. The last run, on the RTL, tests and scripts of the release, passed 315 of 315 in 2,364 s on two cores that a seed sweep of five jobs shared during `make formal` (1,488 s of it).
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran synthesis and single tests. It took 2,746 s and ended with 365 passed and 1 failed: the guard CRC proof, whose ABC engine did not start before the row's limit while a second engine held both job slots. That engine has since been removed, and `make formal` of the present scripts, run again in a clean clone with an empty `HOME` on two cores (`taskset -c 2,3`), passed 69 of 69 in 504 s, the CRC proof in a few seconds. The other targets were not run again after that change, which touches no file they read.
 
-| Target | Entries | Processor time | Wall time, two cores | Estimate, two idle cores |
-|---|---|---|---|---|
-| lint and elaboration | 9 | 64 s | 97 s | 32 s |
-| `make test` | 181 tests | 949 s | 925 s | 475 s |
-| `make mutants` | 61 mutant rows and equivalence proofs | 215 s | 126 s | 108 s |
-| `make formal` | 54 proofs, 10 simulations | 1,013 s | 518 s | 507 s |
-| `.ci/run` | 315 passed, 0 failed | 2,241 s | 1,670 s | 1,121 s |
+| Target | Entries | Processor time | Wall time, two cores |
+|---|---|---|---|
+| lint and elaboration | 9 | 77 s | 49 s |
+| `make test` | 212 tests | 2,385 s | 1,235 s |
+| `make mutants` | 76 mutant rows and equivalence proofs | 668 s | 383 s |
+| `make formal` | 57 proofs, 12 simulations | 1,557 s | 1,076 s |
+| `.ci/run` | 365 passed, 1 failed | 4,687 s | 2,746 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
