@@ -118,7 +118,7 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran synthesis and single tests. It took 2,746 s and ended with 365 passed and 1 failed: the guard CRC proof, whose ABC engine did not start before the row's limit while a second engine held both job slots. That engine has since been removed, and `make formal` of the present scripts, run again in a clean clone with an empty `HOME` on two cores (`taskset -c 2,3`), passed 69 of 69 in 504 s, the CRC proof in a few seconds. The other targets were not run again after that change, which touches no file they read.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran synthesis and single tests. It took 2,746 s and ended with 365 passed and 1 failed: the guard CRC proof, whose ABC engine did not start before the row's limit while a second engine held both job slots. That engine has since been removed, and `make formal` of the present scripts, run again in a clean clone with an empty `HOME` on two cores (`taskset -c 2,3`), passed 69 of 69 in 504 s, the CRC proof in a few seconds. The full run was of the commit before two later changes: the CRC proof's engines, and the boot build's FTL command queue in `hn_beif`, after which lint, elaboration, the 26 unit and top-level tests that pass through that queue (`unit_beif*`, the `smoke`, `rand_mix`, `en_clear`, `latency`, `reset_full` and `pi_table` rows of both builds with their macro rows, and `top_pi_rand_mix_enterprise`) and the `beif` mutant rows were run again and passed. The rest of `make test` and `make mutants` was not run again.
 
 | Target | Entries | Processor time | Wall time, two cores |
 |---|---|---|---|
