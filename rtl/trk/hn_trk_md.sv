@@ -46,7 +46,9 @@ module hn_trk_md
   // The word is read again when a record of the same tag is written before the
   // request is admitted, so the checks and the transfer always use the record
   // that the request meets in the pipe. Nothing else reads this RAM, so the word
-  // stays on its output through the request's second stage.
+  // stays on its output through the request's second stage. The RAM has one
+  // port, so that 2,048 words of the record take four macros: a record write
+  // has it, and the read waits in MdIdle for a cycle without one.
   md_phase_e phase_q;
   logic restart;
   logic pi_re;
@@ -54,22 +56,21 @@ module hn_trk_md
 
   assign restart = !data_valid_i || data_take_i || clear_i ||
       (rec_we_i && (rec_tag_i == data_i.tag));
-  assign pi_re = data_valid_i && (phase_q == MdIdle) && !clear_i;
+  assign pi_re = data_valid_i && (phase_q == MdIdle) && !clear_i && !rec_we_i;
   assign checked_o = (phase_q == MdReady);
 
-  hn_ram_1r1w #(
+  hn_ram_1p #(
       .Words(NumTags),
       .Width($bits(hn_pi_cmd_t)),
       .Lanes(1)
   ) u_pi_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .req_i  (rec_we_i || pi_re),
       .we_i   (rec_we_i),
-      .waddr_i(rec_tag_i),
+      .addr_i (rec_we_i ? rec_tag_i : data_i.tag),
       .wdata_i(rec_pi_i),
       .wmask_i(1'b1),
-      .re_i   (pi_re),
-      .raddr_i(data_i.tag),
       .rdata_o(pi_word)
   );
 
@@ -82,7 +83,7 @@ module hn_trk_md
       phase_q <= MdIdle;
     end else begin
       unique case (phase_q)
-        MdIdle:  phase_q <= MdRead;
+        MdIdle:  phase_q <= pi_re ? MdRead : MdIdle;
         MdRead:  phase_q <= MdCalc;
         default: phase_q <= MdReady;
       endcase

@@ -1,9 +1,10 @@
 # LAYOUT
 # Each placed design runs synthesis, the flow from the synthesis netlist to GDS,
 # the report, the equivalence checks and two gate-level runs of the routed
-# netlist.
+# netlist. The enterprise build adds a gate-level run of a PI test.
 PNR_DESIGNS = boot enterprise_ioq64
 PNR_STEPS = synth layout report equiv gate_smoke gate_xcheck
+PNR_STEPS_enterprise_ioq64 = gate_pi
 PNR_NUM_CORES ?= $(shell nproc)
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/$*/base
@@ -18,8 +19,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@passed=0; failed=0; \
-	for design in $(PNR_DESIGNS); do \
-	  for step in $(PNR_STEPS); do \
+	for design_step in $(foreach d,$(PNR_DESIGNS),$(addprefix $(d):,$(PNR_STEPS) $(PNR_STEPS_$(d)))); do \
+	    design=$${design_step%%:*}; step=$${design_step#*:}; \
 	    log=$(PNR_DIR)/$$design-$$step.log; start=$$(date +%s); \
 	    if $(MAKE) --no-print-directory pnr-$$step-$$design >$$log 2>&1; then \
 	      passed=$$((passed + 1)); echo "PASS  $$design $$step ($$(($$(date +%s) - start))s)"; \
@@ -28,7 +29,6 @@ pnr:
 	      tail -n 12 $$log | sed 's/^/    /'; \
 	    fi; \
 	    if [ $$step = report ]; then sed -n '/^  /p' $$log; fi; \
-	  done; \
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
@@ -92,7 +92,7 @@ pnr-equiv_layout-%:
 # GATE LEVEL
 # The routed netlist with the platform's cell models and the macro models, from
 # unknown state: the smoke test on the top-level testbench, then the reset check
-# of the control outputs. PNR_GATE_NETLIST can name the synthesis netlist instead.
+# of the control outputs, and in the enterprise build the PI test pi_checks. PNR_GATE_NETLIST can name the synthesis netlist instead.
 PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
 PNR_GATE_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_GATE_SIM = cd $(PNR_DIR)/gate_$* && $(SIM_RUN) $(SIM_GATE_OPT) -F $(abspath dv/gate/gate_$*.f) \
@@ -103,6 +103,13 @@ pnr-gate_smoke-%:
 	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_top +TEST=smoke </dev/null >$(PNR_DIR)/gate_$*/smoke.log 2>&1; \
 	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/smoke.log; \
 	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/smoke.log
+
+# The check failures, escapes and inserts of pi_checks, on the enterprise netlist
+pnr-gate_pi-%:
+	@mkdir -p $(PNR_DIR)/gate_$*
+	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_top +TEST=pi_checks </dev/null >$(PNR_DIR)/gate_$*/pi_checks.log 2>&1; \
+	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/pi_checks.log; \
+	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/pi_checks.log
 
 pnr-gate_xcheck-%:
 	@mkdir -p $(PNR_DIR)/gate_$*
