@@ -2,8 +2,9 @@
 lassign $argv netlist outdir
 
 set top hn_top
-set units {u_regs u_rst u_qctx u_arb u_fetch u_trk u_qm u_prp u_dma u_buf u_mport
-           g_cmb.u_cmb u_cpl u_intr u_beif}
+# A unit inside another comes before it: the PI part of the tracker record.
+set units {u_regs u_rst u_qctx u_arb u_fetch u_trk.g_pi.u_md u_trk u_qm u_prp u_dma u_buf
+           u_mport g_cmb.u_cmb u_cpl u_intr u_beif g_pi.u_pi}
 set path_count 20
 set unit_path_count 3
 
@@ -135,12 +136,12 @@ foreach pin $endpoints {
 }
 
 set fh [open $outdir/units.txt w]
-puts $fh [format "%-12s %8s %6s %10s %9s" unit cells macros endpoints slack_ps]
+puts $fh [format "%-16s %8s %6s %10s %9s" unit cells macros endpoints slack_ps]
 foreach unit [concat $units top] {
   if {$cell_count($unit) == 0} continue
   set sorted [lsort -real -index 0 $unit_slacks($unit)]
   set worst [expr {[llength $sorted] ? [format %.0f [lindex $sorted 0 0]] : "none"}]
-  puts $fh [format "%-12s %8d %6d %10d %9s" $unit $cell_count($unit) $ram_count($unit) \
+  puts $fh [format "%-16s %8d %6d %10d %9s" $unit $cell_count($unit) $ram_count($unit) \
       [llength $sorted] $worst]
 
   if {[llength $sorted] == 0} continue
