@@ -76,12 +76,15 @@ The count of each macro, from the netlists of `make synth`:
 | Macro | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs |
 |---|---|---|---|
 | fakeram7_256x32 | 64 | 96 | 96 |
+| fakeram7_2048x39 | 0 | 4 | 4 |
 | fakeram7_128x64 | 0 | 0 | 8 |
 | fakeram7_64x28 | 5 | 5 | 0 |
 | fakeregfile_64x64 | 116 | 459 | 589 |
-| fakeregfile_32x46 | 0 | 6 | 6 |
-| Total | 185 | 566 | 699 |
-| Macro area, without halos | 50,064 um2 | 142,202 um2 | 175,083 um2 |
+| fakeregfile_32x46 | 0 | 9 | 9 |
+| Total | 185 | 573 | 706 |
+| Macro area, without halos | 50,064 um2 | 156,056 um2 | 188,937 um2 |
+
+In the enterprise build the PI part of the tracker record (2,048 words of 144 bits) is a one-port RAM of four fakeram7_2048x39 (13,548 um2), and the PI engine's slot table (32 words) takes the three further fakeregfile_32x46. As a two-port RAM the record took 96 fakeregfile_64x64 (22,472 um2).
 
 ## Measured results
 
@@ -97,18 +100,26 @@ The targets are the requirements' figures.
 | 128 KiB sequential writes with PI, 512+8 type 1 extended, every check | 90% host read port use | 96.3% with DATA requests of 4 blocks | `make test` (`top_perf_seq_write_pi_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 99.3% of lines (5,307 of 5,345), 97.8% of branch arms (2,352 of 2,404), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 91 of 91 covergroup bins hit, 143 runs passed, in 5,855 s with three jobs (see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds | 90% each | not measured on the present RTL | `make coverage` |
 | CI wall time on two cores | half an hour | 1,670 s on two cores (`taskset -c 0,1`) shared with another job, 315 passed and 0 failed, 2,241 s of processor time (see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -71 ps, enterprise at 64 queue pairs -112 ps, enterprise at 512 queue pairs -98 ps (missed) | `make synth` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -37 ps, enterprise at 64 queue pairs -129 ps, enterprise at 512 queue pairs -124 ps (missed) | `make synth` |
 | Layout of the boot build and the enterprise build at 64 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by both (see the layout results) | `make pnr` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst paths |
 |---|---|---|---|---|---|---|
-| Boot | 357,920 | 90,423 | 101,849 | 185 | -71 ps | read pointer of the fetch unit's claim order FIFO to its deleting-ID flags (`u_fetch.u_claim.u_order.rd_ptr_q` to `u_fetch.id_deleting_q`) |
-| Enterprise, 64 queue pairs | 395,731 | 97,462 | 197,643 | 566 | -112 ps | level of the firmware event FIFO of `u_beif.u_apb` to itself, then to the FIFO words (-69 ps) |
-| Enterprise, 512 queue pairs | 460,235 | 104,347 | 238,664 | 699 | -98 ps | bypass select of the CQ pointer RAM to the short flag, released count and room of CQ pipe stage C (`u_qctx.u_cqpipe.c_short_q`, `c_released_q` at -87 ps, `c_room_q` at -81 ps), then the owed give-back of SQ pipe stage C (-42 ps) |
+| Boot | 359,157 | 90,423 | 101,774 | 185 | -37 ps | level of the firmware event FIFO of `u_beif.u_apb` to itself and to the FIFO words (-26 ps) |
+| Enterprise, 64 queue pairs | 502,510 | 122,875 | 227,388 | 573 | -129 ps | level of the firmware event FIFO of `u_beif.u_apb` to the FIFO words, then the data mover's drain line through the buffer's bank grant to the sequencer of the PI engine's to-buffer lane (`u_dma.u_wr.drain_line_q` to `g_pi.u_pi.u_tb_lane.u_seq.left_q`, -69 ps) |
+| Enterprise, 512 queue pairs | 569,943 | 129,760 | 268,535 | 706 | -124 ps | bypass select of the CQ pointer RAM to the released count, short flag and room of CQ pipe stage C (`u_qctx.u_cqpipe.c_released_q`, `c_short_q` at -116 ps, `c_room_q` at -114 ps), the firmware event FIFO (-89 ps), then the host-byte conversion of the PRP engine (`u_prp.g_host.u_host.t_q` to `a_q`, -54 ps) |
+
+The PI logic's own worst paths in the same runs, from the unit table of `make synth` (`units.txt`, where the PI part of the tracker record, `u_trk.g_pi.u_md`, counts apart from the tracker):
+
+| Unit | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs |
+|---|---|---|
+| PI engine (`g_pi.u_pi`, 75,923 to 76,270 cells, 3 macros) | -69 ps, the path from the data mover above; -56 ps from the same start to the lane's step FIFO | +28 ps, the step FIFO's read pointer to the pass stage's PI word (`u_tb_lane.u_pass.p1_pi_q`); +51 ps, the initial reference tag to the reference tag sums (`u_fb_lane.u_pass.p2_c_ref_q`) |
+| PI part of the tracker record (`u_trk.g_pi.u_md`, 197 cells, 4 macros) | +198 ps, the registered LBA data size to the buffer's metadata units (`lbads_q` to `buf_md_units_q`); +318 ps, the completion engine's action FIFO to the record RAM's address | +218 ps, the same path; +397 ps, the FTL interface's DATA request to the buffer room sum (`buf_room_q`) |
+| Tracker (`u_trk`, the rest) | +187 ps, the state RAM's bypass to the forwarded state word | +64 ps, the completion engine's action FIFO to the state RAM's read region select |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says.
 
@@ -140,12 +151,13 @@ On the present RTL `make formal-release` passed every proof and simulation (88 p
 
 ## Layout
 
-The boot build and the enterprise build at 64 queue pairs (`NAME` is `boot` or `enterprise_ioq64`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. The full enterprise build at 512 queue pairs is taken through global routing only (`make pnr-grt-enterprise`). All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and two gate-level runs, with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step.
+The boot build and the enterprise build at 64 queue pairs (`NAME` is `boot` or `enterprise_ioq64`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. The full enterprise build at 512 queue pairs is taken through global routing only (`make pnr-grt-enterprise`). All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise build the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step.
 
 These settings differ from the flow's defaults:
 
-- `CORE_UTILIZATION` 45 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave over half the core to routing and buffers around the macros. At 50% the enterprise build at 64 queue pairs stopped in global routing beside the completion engine's payload macros in a corner of the die.
-- `MACRO_PLACE_HALO` 2 2, the halo that the RAM plan counts, and `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
+- `CORE_UTILIZATION` 45 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave over half the core to routing and buffers around the macros, and `MACRO_PLACE_HALO` 2 2, the halo that the RAM plan counts.
+- The enterprise build at 64 queue pairs takes `CORE_UTILIZATION` 35, `PLACE_DENSITY` 0.50 and `MACRO_PLACE_HALO` 4 4, because the wires among the register files of its tracker and completion engine do not fit in less room: with the settings above, and at 40% and 0.55, global routing ended with congestion there, and at 35% and 0.50 with 2 um halos detailed routing left 686 violations on M6 over the completion engine's payload macros.
+- `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
 - Recovery and removal checks are off in the floorplan and global placement steps (`syn/pnr/data_pins_only.tcl`), because the reset net stays unbuffered until repair_design after global placement.
 - The port delays, given against a virtual clock `clk_io` with separate minimum and maximum values on every port, are moved onto `clk` before the clock tree is built (`syn/pnr/ports_on_tree.tcl`), measured from the register nearest the middle of the core. Each corner then times the ports with its own insertion delay, which a virtual clock cannot do.
 - Setup checks have 50 ps of clock uncertainty (40 ps of jitter and 10 ps for the clock wires, which are estimated until routing). Hold checks have 10 ps, because launch and capture share one edge and the jitter does not count.
@@ -161,50 +173,51 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-Both layouts are of the present RTL and meet every pass criterion of `make pnr`. The boot build ran on two cores and the enterprise build on three, side by side on a machine of eight cores that was running `make coverage` on the rest.
+Both layouts are of the present RTL and meet every pass criterion of `make pnr`. They ran side by side on a machine of eight cores that was running `make coverage` on three more: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, and the enterprise build on three cores as its steps `make pnr-layout-enterprise_ioq64` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report`, `pnr-equiv`, `pnr-gate_smoke`, `pnr-gate_xcheck` and `pnr-gate_pi`, from the netlist of `make pnr-synth-enterprise_ioq64`.
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Make target |
 |---|---|---|---|---|
-| Cells in the synthesis netlist | | 357,920 (90,423 registers), 185 macros | 395,731 (97,462 registers), 566 macros | `make pnr-synth-NAME` |
-| Worst setup slack of the synthesis netlist, before layout | | -71 ps | -112 ps | `make pnr-synth-NAME` |
-| Die | | 478.9 x 478.9 um | 670.0 x 670.0 um | `make pnr-layout-NAME` |
-| Clock tree latency and skew, as the clock tree step reports them | | 505 to 539 ps, 34.0 ps | 768 to 818 ps, 49.6 ps | `make pnr-layout-NAME` |
-| Hold buffers at the clock tree step and after global routing | | 2,548 and 1,890 | 4,775 and 2,324 | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 370.4 / 19.6 ps, BC 810.3 / 2.1 ps | WC 200.5 / 22.2 ps, BC 784.9 / 9.5 ps | `make pnr-report-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | WC 373.7 / 31.3 ps, BC 809.7 / 6.8 ps | WC 227.3 / 34.7 ps, BC 810.8 / 8.0 ps | `make pnr-report-NAME` |
-| Global routing overflow after repair | | 516 tracks on 505 edges, all with free tracks | 1,308 tracks on 1,294 edges, all with free tracks | `make pnr-layout-NAME` |
-| Router DRC violations | 0 | 28,066 after the first pass, 0 at the end | 39,356 after the first pass, 0 at the end | `make pnr-report-NAME` |
+| Cells in the synthesis netlist | | 359,157 (90,423 registers), 185 macros | 502,510 (122,875 registers), 573 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | -37 ps | -129 ps | `make pnr-synth-NAME` |
+| Die | | 478.5 x 478.5 um | 813.5 x 813.5 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 449 to 484 ps, 35.4 ps | 738 to 774 ps, 36.7 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 2,219 and 1,554 | 3,957 and 1,374 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 360.9 / 31.4 ps, BC 823.5 / 1.6 ps | WC 139.6 / 16.9 ps, BC 735.8 / 1.5 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 363.6 / 44.4 ps, BC 822.0 / 16.0 ps | WC 148.3 / 21.7 ps, BC 751.3 / 14.2 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 551 tracks on 502 edges, all with free tracks | 846 tracks on 838 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 28,497 after the first pass, 0 at the end | 42,969 after the first pass, 0 at the end | `make pnr-report-NAME` |
 | Unrouted nets | 0 | 0 | 0 | `make pnr-report-NAME` |
-| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 384.0 / 23.5 ps, BC 814.8 / 7.9 ps, no failing endpoint | WC 237.2 / 29.7 ps, BC 814.1 / 14.6 ps, no failing endpoint | `make pnr-report-NAME` |
-| Cells after routing, without fill and taps | | 392,856 and 185 macros | 488,355 and 566 macros | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 374.1 / 48.3 ps, BC 824.0 / 9.4 ps, no failing endpoint | WC 189.7 / 16.0 ps, BC 807.8 / 9.8 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 390,269 and 185 macros | 605,529 and 573 macros | `make pnr-report-NAME` |
+| Cell and macro area after routing | | 104,516 um2 | 237,648 um2, of which 156,056 um2 of macros | `make pnr-report-NAME` |
 | GDS | written | written | written | `make pnr-layout-NAME` |
-| Layout run time, cores and peak memory | | 926 s on two cores (detailed routing 143 s), 5.2 GB | 1,046 s on three cores (detailed routing 150 s), 6.9 GB | `make pnr-layout-NAME` |
-| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 136 s each) | 17 modules and the top level proved (1 to 32 s each) | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 21 s | proved register by register in 22 s | `make pnr-equiv_synth-NAME` |
-| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 26 s | proved register by register in 29 s | `make pnr-equiv_layout-NAME` |
+| Layout run time of the flow steps, cores and peak memory | | 835 s on two cores (detailed routing 120 s), 5.0 GB | 931 s on three cores (detailed routing 134 s), 8.3 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 104 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 64 s each) | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 16 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 16 s | proved register by register in 18 s | `make pnr-equiv_layout-NAME` |
 | Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
+| Top-level `pi_checks` test on the routed netlist | PASS | no PI engine | PASS | `make pnr-gate_pi-enterprise_ioq64` |
 
-The full enterprise build at 512 queue pairs does not route with the config of the other two (`make pnr-grt-enterprise`, 1,008 s on three cores). On the present RTL (460,235 cells, -98 ps before layout) at a utilization of 45% the die is 736.3 x 736.3 um, the worst setup / hold slack after the clock tree step is WC 112.0 / 12.6 ps and BC 729.1 / 1.2 ps with a clock tree latency of 490 to 788 ps (298 ps of skew), and global routing stops with 48,948 tracks of overflow on 35,839 edges, 2,276 of them short of tracks. The tightest place, at 156% of what detailed routing can fill, lies among the macros of the tracker's state table (`u_trk.u_state_ram`). Taken on from the same clock tree with `-allow_congestion` added to `GLOBAL_ROUTE_ARGS` (1,140 s on three cores), the congested routes give WC -640.0 / 5.0 ps and BC 94.8 / -56.0 ps after repair, which are figures of detoured estimated wires, not of a layout. On earlier RTL, global routing overflowed by 33,163 tracks at 50% and by 6,235 tracks at 40% (781.0 x 781.0 um), most of it beside the same macros.
+The full enterprise build at 512 queue pairs does not route with the config of the boot build (`make pnr-grt-enterprise`, 1,008 s on three cores). On the RTL of release 1.0 (460,235 cells, -98 ps before layout), before end-to-end data protection, which adds 109,708 cells and 7 macros to this build (`make synth`), at a utilization of 45% the die is 736.3 x 736.3 um, the worst setup / hold slack after the clock tree step is WC 112.0 / 12.6 ps and BC 729.1 / 1.2 ps with a clock tree latency of 490 to 788 ps (298 ps of skew), and global routing stops with 48,948 tracks of overflow on 35,839 edges, 2,276 of them short of tracks. The tightest place, at 156% of what detailed routing can fill, lies among the macros of the tracker's state table (`u_trk.u_state_ram`). Taken on from the same clock tree with `-allow_congestion` added to `GLOBAL_ROUTE_ARGS` (1,140 s on three cores), the congested routes give WC -640.0 / 5.0 ps and BC 94.8 / -56.0 ps after repair, which are figures of detoured estimated wires, not of a layout. On earlier RTL, global routing overflowed by 33,163 tracks at 50% and by 6,235 tracks at 40% (781.0 x 781.0 um), most of it beside the same macros.
 
 ## Known issues
 
 No row of the test lists is marked as known to fail. Each line below is a missed target, a part not built or a weakness, with its reason.
 
-- The release checks have not been run on the RTL with end-to-end data protection: `make coverage`, `make formal-release`, `make pnr` and `make synth` of the enterprise build at 512 queue pairs. `make test-release` ran its PI row once (130.2 cycles per command) and not its other rows. The layout, macro and coverage figures of this README are of release 1.0.
-- `make synth` on the present RTL: the enterprise build at 64 queue pairs has 506,630 cells (123,202 registers), 236,541 um2 and 665 macros (555 fakeregfile_64x64, 9 fakeregfile_32x46), against 395,731 cells and 566 macros in release 1.0, with a worst setup slack of -121 ps on the existing SQ pipe path and -86 ps on the new host-byte conversion of `hn_prp` (`u_prp.g_host.u_host`), which has to be fixed in the RTL if it still fails after layout. The tracker's PI RAM (2,048 x 144 bits) takes 96 of the new macros, so the die and RAM plan of the enterprise layout have to grow, and the layout at 512 queue pairs, already congested among the tracker's macros, more so. The boot build gives 90,423 registers and 185 macros, as in release 1.0, and 359,157 cells against 357,920 (-37 ps against -71 ps). The cell counts of units whose RTL did not change moved by up to 637 between the two runs.
+- End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route.
 - Synthesis of each changed unit alone at 533 MHz, with estimated port delays: `hn_pi` +83 ps, the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable), with +13 ps or more on its new module.
 - Sequential writes with PI keep 96.3% of the host read port with DATA requests of 4 blocks of 512+8, but 90.2% with 15 blocks and 73.2% with 32 blocks a request (`+MD_PIECE=N` of `perf_pi_seq_write`). The target fixes no request size. The cause has not been traced.
-- In the enterprise build the tracker takes at most one DATA request every 4 cycles, because each waits three cycles for its metadata checks.
+- In the enterprise build the tracker takes at most one DATA request every 4 cycles, because each waits three cycles for its metadata checks, and a request waits one cycle more for each tracker record written while its PI word is due to be read, because the PI part of the record is a one-port RAM.
 - A PI lane takes two cycles for a buffer line that holds more than two metadata record ends (separate metadata of 8 bytes, or of 16 to 24 bytes at some alignments), about 1.5% of a 512+8 separate pass. Inserts share the to-buffer lane's port with its reads (0.936 lines a cycle with 512+8).
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
 - The tracker proof builds the boot configuration, so the tracker's PI RAM, its metadata checks and the queues beside its FIFOs are checked in simulation only. The PI engine has no proof besides its CRC step, and its unit test has no row with a random initial state or on the memory macro models.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 2 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
 
-- `make synth` misses 533 MHz on the present RTL by 71 ps (boot), 112 ps (enterprise at 64 queue pairs) and 98 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the fetch unit's deleting-ID flags, the level of the firmware event FIFO and stage C of the SQ and CQ pipes, where the RAM word, the forward select and the pointer sums share one cycle. Both layouts meet setup after routing with over 200 ps to spare, because layout repairs the paths that synthesis builds for area.
+- `make synth` misses 533 MHz on the present RTL by 37 ps (boot), 129 ps (enterprise at 64 queue pairs) and 124 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the level of the firmware event FIFO, stage C of the CQ pipe, where the RAM word, the forward select and the pointer sums share one cycle, and two paths of end-to-end data protection: the data mover's drain line through the buffer's bank grant into the PI engine's to-buffer lane (-69 ps at 64 queue pairs) and the host-byte conversion of the PRP engine (-54 ps at 512 queue pairs). Both layouts meet setup after routing, with 374 ps (boot) and 190 ps (enterprise at 64 queue pairs) to spare at the slow corner, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
-- The enterprise build at 512 queue pairs is not laid out. Its global routing ends with overflow at a utilization of 45% on the present RTL (48,948 tracks), and on earlier RTL at 50% (33,163 tracks) and 40% (6,235 tracks), most of it among the tracker's state macros. Macro columns facing routing channels, wider halos at the tracker's macros, and hardening its units as blocks of the flow were not tried.
+- The enterprise build at 512 queue pairs is not laid out, and `make pnr-grt-enterprise` has not been run on the RTL with end-to-end data protection. On the RTL of release 1.0 its global routing ended with overflow at a utilization of 45% (48,948 tracks), 50% (33,163 tracks) and 40% (6,235 tracks), most of it among the tracker's state macros. The settings that route the enterprise build at 64 queue pairs (35%, 0.50 and 4 um halos), macro columns facing routing channels, and hardening its units as blocks of the flow were not tried on it.
 - Because the fakeram7 views cover their pins and M4 power straps with one obstruction, the router does not check wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. This cannot be checked without a layout of the macros.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset.
 - A host that never answers a read holds back what waits for it: the flush-all of a controller reset (any request), a shutdown message (an open SQ read), and Delete I/O CQ or SQ of a PRP-list queue (its list or page walk read), with every later command of the queue management engine.
@@ -220,4 +233,4 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
-- Of the 68 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`).
+- Of the 84 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`).
