@@ -22,11 +22,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The enterprise build at 64 queue pairs takes a larger die, spreads its cells
-# further and leaves 4 um channels around its macros, because the wires among
-# the register files of its tracker and completion engine do not fit in the
-# room that the boot build's settings leave.
-ifeq ($(PNR_DESIGN),enterprise_ioq64)
+# The enterprise builds take a larger die, spread their cells further and leave
+# 4 um channels around their macros, because the wires among the register files
+# of the tracker and the completion engine do not fit in the room that the boot
+# build's settings leave.
+ifneq ($(filter enterprise enterprise_ioq64,$(PNR_DESIGN)),)
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.50
 export MACRO_PLACE_HALO = 4 4

@@ -1,10 +1,11 @@
 # LAYOUT
 # Each placed design runs synthesis, the flow from the synthesis netlist to GDS,
 # the report, the equivalence checks and two gate-level runs of the routed
-# netlist. The enterprise build adds a gate-level run of a PI test.
-PNR_DESIGNS = boot enterprise_ioq64
+# netlist. The enterprise builds add a gate-level run of a PI test.
+PNR_DESIGNS = boot enterprise_ioq64 enterprise
 PNR_STEPS = synth layout report equiv gate_smoke gate_xcheck
 PNR_STEPS_enterprise_ioq64 = gate_pi
+PNR_STEPS_enterprise = gate_pi
 PNR_NUM_CORES ?= $(shell nproc)
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_RESULTS = $(PNR_DIR)/$*/results/asap7/$*/base
@@ -45,8 +46,8 @@ pnr-layout-%:
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 	test -f $(PNR_RESULTS)/6_final.gds
 
-# The full enterprise build is taken through global routing alone, for its
-# slack at both corners (grt_corners.rpt).
+# A design taken through global routing alone, for its congestion and its slack
+# at both corners (grt_corners.rpt)
 pnr-grt-%:
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_RESULTS)

@@ -1,0 +1,2 @@
++define+HN_ENTERPRISE
+-F gate.f
