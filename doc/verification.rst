@@ -975,20 +975,19 @@ before the handshake, so the models have not yet updated their state for it.
 Figures
 ~~~~~~~
 
-The figures below are from ``make coverage`` on the release RTL (the RTL of
-commit ``9d8c59d``, which later commits leave unchanged), run with ``JOBS=3``
-on an eight-core machine that was running two layouts and ``make
-formal-release`` beside it. All 143 runs passed and the three coverage checks
-passed, so the run ended with ``146 passed, 0 failed``. The run took 5,855 s
-of wall clock. The two top-level builds took 333 s (enterprise) and 345 s
-(boot), and the longest runs were ``top_qlist_wrap_enterprise`` (2,651 s),
-``top_list_cq_order_enterprise`` (505 s) and ``top_sq_sleep_enterprise``
-(494 s).
+The figures below are from ``make coverage`` on the RTL of release 1.1, run
+with ``JOBS=4`` on an eight-core machine that was running ``.ci/run``,
+``make formal-release`` and a layout beside it. All 173 runs passed and the
+three coverage checks passed, so the run ended with ``176 passed, 0 failed``.
+The run took 4,121 s of wall clock. The two top-level builds took 267 s
+(enterprise) and 181 s (boot), and the longest runs were
+``top_qlist_wrap_enterprise`` (2,088 s), ``top_sq_sleep_enterprise`` (389 s)
+and ``top_list_cq_order_enterprise`` (370 s).
 
-It gave 99.3% of lines (5,307 of 5,345) and 97.8% of branch arms
-(2,352 of 2,404), and every one of the 91 covergroup bins was hit. Eleven lines and
-eleven branch arms are waived in ``dv/coverage_waivers.txt`` and left out of
-these counts.
+It gave 99.4% of lines (6,215 of 6,253) and 98.1% of branch arms
+(2,698 of 2,749), and every one of the 191 covergroup bins was hit, the 100
+bins of the five PI covergroups among them. Eleven lines and eleven branch
+arms are waived in ``dv/coverage_waivers.txt`` and left out of these counts.
 
 .. list-table::
    :header-rows: 1
@@ -1003,16 +1002,16 @@ these counts.
      - 96 of 96 (100.0%)
      - 0 / 0
    * - ``beif``
-     - 325 of 327 (99.4%)
-     - 151 of 156 (96.8%)
+     - 339 of 341 (99.4%)
+     - 157 of 162 (96.9%)
      - 0 / 0
    * - ``buf``
-     - 44 of 44 (100.0%)
-     - 15 of 15 (100.0%)
+     - 74 of 74 (100.0%)
+     - 29 of 29 (100.0%)
      - 0 / 0
    * - ``cmb``
      - 167 of 167 (100.0%)
-     - 54 of 57 (94.7%)
+     - 55 of 57 (96.5%)
      - 0 / 0
    * - ``common``
      - 60 of 60 (100.0%)
@@ -1023,12 +1022,12 @@ these counts.
      - 174 of 177 (98.3%)
      - 0 / 0
    * - ``dma``
-     - 439 of 439 (100.0%)
-     - 173 of 174 (99.4%)
+     - 441 of 441 (100.0%)
+     - 175 of 176 (99.4%)
      - 0 / 0
    * - ``fetch``
-     - 515 of 515 (100.0%)
-     - 217 of 217 (100.0%)
+     - 540 of 540 (100.0%)
+     - 234 of 234 (100.0%)
      - 2 / 2
    * - ``intr``
      - 203 of 204 (99.5%)
@@ -1038,9 +1037,13 @@ these counts.
      - 67 of 67 (100.0%)
      - 36 of 36 (100.0%)
      - 9 / 9
+   * - ``pi``
+     - 561 of 561 (100.0%)
+     - 210 of 210 (100.0%)
+     - 0 / 0
    * - ``prp``
-     - 800 of 803 (99.6%)
-     - 358 of 363 (98.6%)
+     - 998 of 1,001 (99.7%)
+     - 416 of 421 (98.8%)
      - 0 / 0
    * - ``qctx``
      - 725 of 735 (98.6%)
@@ -1063,12 +1066,12 @@ these counts.
      - 4 of 4 (100.0%)
      - 0 / 0
    * - ``trk``
-     - 453 of 454 (99.8%)
-     - 171 of 175 (97.7%)
+     - 531 of 532 (99.8%)
+     - 209 of 213 (98.1%)
      - 0 / 0
    * - overall
-     - 5,307 of 5,345 (99.3%)
-     - 2,352 of 2,404 (97.8%)
+     - 6,215 of 6,253 (99.4%)
+     - 2,698 of 2,749 (98.1%)
      - 11 / 11
 
 The waived lines are the nine case arms at lines 108 to 113 and 119 to 121
@@ -1085,14 +1088,14 @@ every arm counted with both kinds of argument.
 The line and branch holes of the run are in these files, and the full list
 is written to ``holes.txt`` in the build folder:
 
-- ``rtl/beif/hn_beif_apb.sv`` 378, 383, 452, 464, 465
-- ``rtl/cmb/hn_cmb.sv`` 268, 376, 395
+- ``rtl/beif/hn_beif_apb.sv`` 386, 391, 489, 501, 502
+- ``rtl/cmb/hn_cmb.sv`` 268, 376
 - ``rtl/cpl/hn_cpl.sv`` 593, 774
 - ``rtl/cpl/hn_cpl_wait.sv`` 258
-- ``rtl/dma/hn_dma.sv`` 140
+- ``rtl/dma/hn_dma.sv`` 141
 - ``rtl/intr/hn_intr.sv`` 545
 - ``rtl/prp/hn_prp_fill.sv`` 152, 224
-- ``rtl/prp/hn_prp_sgl.sv`` 272, 315, 533
+- ``rtl/prp/hn_prp_sgl.sv`` 274, 317, 535
 - ``rtl/qctx/hn_qctx_cqpipe.sv`` 333 to 335, 390, 452, 453
 - ``rtl/qctx/hn_qctx_pagewalk.sv`` 241
 - ``rtl/qctx/hn_qctx_pick.sv`` 43 to 45
@@ -1103,7 +1106,7 @@ is written to ``holes.txt`` in the build folder:
 - ``rtl/qm/hn_qm_walk.sv`` 253, 264
 - ``rtl/regs/hn_regs.sv`` 494
 - ``rtl/rst/hn_rst.sv`` 214, 216, 217, 228, 323, 326, 329, 349, 474
-- ``rtl/trk/hn_trk_update.sv`` 166, 183, 229, 306
+- ``rtl/trk/hn_trk_update.sv`` 178, 196, 242, 320
 
 Covergroup bins of the same run:
 
@@ -1114,62 +1117,118 @@ Covergroup bins of the same run:
    * - Coverpoint or cross
      - Bins and their counts
    * - ``cg_cmd.cp_dir``
-     - from_host 9,053, to_host 10,946
+     - from_host 9,833, to_host 12,124
    * - ``cg_cmd.cp_offset``
-     - offset 7,691, page 12,308
+     - offset 8,269, page 13,688
    * - ``cg_cmd.cp_shape``
-     - chained_list 866, list 3,143, prp1 11,870, prp2 4,054, sgl 66
+     - chained_list 875, list 3,282, prp1 13,198, prp2 4,167, sgl 435
    * - ``cg_cmd.x_dir_shape``
-     - from_host_x_chained_list 435, from_host_x_list 1,594, from_host_x_prp1 4,989, from_host_x_prp2 2,004, from_host_x_sgl 31, to_host_x_chained_list 431, to_host_x_list 1,549, to_host_x_prp1 6,881, to_host_x_prp2 2,050, to_host_x_sgl 35
+     - from_host_x_chained_list 459, from_host_x_list 1,656, from_host_x_prp1 5,385, from_host_x_prp2 2,114, from_host_x_sgl 219, to_host_x_chained_list 416, to_host_x_list 1,626, to_host_x_prp1 7,813, to_host_x_prp2 2,053, to_host_x_sgl 216
    * - ``cg_cq_entry.cp_bytes``
-     - bytes16 169,214, bytes32 281,682
+     - bytes16 172,509, bytes32 281,617
    * - ``cg_cq_entry.cp_full``
-     - full 3,917, room 446,979
+     - full 3,918, room 450,208
    * - ``cg_cq_entry.cp_phase``
-     - one 244,318, zero 206,578
+     - one 246,689, zero 207,437
    * - ``cg_cq_entry.cp_queue``
-     - admin 2,907, io 447,989
+     - admin 3,236, io 450,890
    * - ``cg_cq_entry.cp_status``
-     - abort_requested 40, abort_sq_deleted 385, data_xfer_error 123, invalid_field 35, other_error 655, success 449,658
+     - abort_requested 44, abort_sq_deleted 362, data_xfer_error 126, invalid_field 132, other_error 872, success 452,590
    * - ``cg_cq_entry.x_full_queue``
-     - full_x_admin 34, full_x_io 3,883, room_x_admin 2,873, room_x_io 444,106
+     - full_x_admin 34, full_x_io 3,884, room_x_admin 3,202, room_x_io 447,006
    * - ``cg_cq_entry.x_phase_bytes``
-     - one_x_bytes16 94,279, one_x_bytes32 150,039, zero_x_bytes16 74,935, zero_x_bytes32 131,643
+     - one_x_bytes16 96,729, one_x_bytes32 149,960, zero_x_bytes16 75,780, zero_x_bytes32 131,657
    * - ``cg_ctl.cp_kind``
-     - abort 40, flush_all 219, flush_sq 97, shutdown 5, shutdown_abrupt 4
+     - abort 47, flush_all 260, flush_sq 109, shutdown 5, shutdown_abrupt 4
    * - ``cg_done.cp_status``
-     - aborted 1,731, ok 86,598, xfer_err 1,053
+     - aborted 1,759, ok 94,972, xfer_err 1,400
    * - ``cg_fetch.cp_at_end``
-     - inside_queue 201,632, queue_end 1,044
+     - inside_queue 203,589, queue_end 1,107
    * - ``cg_fetch.cp_count``
-     - eight 7,496, one 85,626, some 109,554
+     - eight 7,720, one 87,912, some 109,064
    * - ``cg_fetch.cp_queue``
-     - admin 2,874, io 199,802
+     - admin 3,205, io 201,491
    * - ``cg_fetch.cp_wrap``
-     - after_wrap 999, first_lap 201,677
+     - after_wrap 1,062, first_lap 203,634
    * - ``cg_fetch.x_count_end``
-     - eight_x_inside_queue 7,449, eight_x_queue_end 47, one_x_inside_queue 85,002, one_x_queue_end 624, some_x_inside_queue 109,181, some_x_queue_end 373
+     - eight_x_inside_queue 7,675, eight_x_queue_end 45, one_x_inside_queue 87,239, one_x_queue_end 673, some_x_inside_queue 108,675, some_x_queue_end 389
    * - ``cg_list.cp_chain``
-     - chain_entry 7,657, entries 33,842
+     - chain_entry 7,905, entries 37,461
    * - ``cg_list.cp_client``
-     - data_list 37,234, queue_create 123, queue_walk 4,142
+     - data_list 41,103, queue_create 123, queue_walk 4,140
    * - ``cg_list.x_client_chain``
-     - data_list_x_chain_entry 7,622, data_list_x_entries 29,612, queue_create_x_chain_entry 7, queue_create_x_entries 116, queue_walk_x_chain_entry 28, queue_walk_x_entries 4,114
+     - data_list_x_chain_entry 7,870, data_list_x_entries 33,233, queue_create_x_chain_entry 7, queue_create_x_entries 116, queue_walk_x_chain_entry 28, queue_walk_x_entries 4,112
    * - ``cg_msix.cp_held``
-     - held 135,512, taken_at_once 314,530
+     - held 135,832, taken_at_once 317,422
    * - ``cg_pba.cp_set``
      - clear 10, set 12
+   * - ``cg_pi_cmd.cp_app``
+     - off 453, on 1,289
+   * - ``cg_pi_cmd.cp_dir``
+     - from_host 776, to_host 966
+   * - ``cg_pi_cmd.cp_ext``
+     - extended 682, separate 1,060
+   * - ``cg_pi_cmd.cp_guard``
+     - off 425, on 1,317
+   * - ``cg_pi_cmd.cp_lbads``
+     - b4k 883, b512 525, between 334
+   * - ``cg_pi_cmd.cp_md``
+     - m128 212, m16 128, m64 184, m8 951, none 121, other 146
+   * - ``cg_pi_cmd.cp_pif``
+     - first 343, last 1,399
+   * - ``cg_pi_cmd.cp_pit``
+     - none 236, type1 1,052, type2 242, type3 212
+   * - ``cg_pi_cmd.cp_pract``
+     - clear 1,425, set 317
+   * - ``cg_pi_cmd.cp_ref``
+     - off 454, on 1,288
+   * - ``cg_pi_cmd.x_ext_dir``
+     - extended_x_from_host 432, extended_x_to_host 250, separate_x_from_host 344, separate_x_to_host 716
+   * - ``cg_pi_cmd.x_ext_pif``
+     - extended_x_first 178, extended_x_last 504, separate_x_first 165, separate_x_last 895
+   * - ``cg_pi_cmd.x_pit_pract``
+     - none_x_clear 187, none_x_set 49, type1_x_clear 928, type1_x_set 124, type2_x_clear 165, type2_x_set 77, type3_x_clear 145, type3_x_set 67
+   * - ``cg_pi_cmd.x_pract_dir``
+     - clear_x_from_host 587, clear_x_to_host 838, set_x_from_host 189, set_x_to_host 128
+   * - ``cg_pi_dispatch.cp_why``
+     - compare 5, mptr_bits 59, psdt_10b 49, read 49, verify 4, write 59, write_zeroes 7
+   * - ``cg_pi_err.cp_dir``
+     - from_host 107, to_host 73
+   * - ``cg_pi_err.cp_pos``
+     - first 87, last 27, middle 66
+   * - ``cg_pi_err.cp_sc``
+     - app_tag 44, guard 90, ref_tag 46
+   * - ``cg_pi_err.cp_split``
+     - one_request 55, several 125
+   * - ``cg_pi_err.x_sc_dir``
+     - app_tag_x_from_host 25, app_tag_x_to_host 19, guard_x_from_host 51, guard_x_to_host 39, ref_tag_x_from_host 31, ref_tag_x_to_host 15
+   * - ``cg_pi_err.x_sc_pos``
+     - app_tag_x_first 20, app_tag_x_last 7, app_tag_x_middle 17, guard_x_first 46, guard_x_last 12, guard_x_middle 32, ref_tag_x_first 21, ref_tag_x_last 8, ref_tag_x_middle 17
+   * - ``cg_pi_escape.cp_esc``
+     - type1 18, type2 15, type3 8, type3_app_alone 11
+   * - ``cg_pi_req.cp_dir``
+     - from_host 3,721, to_host 1,539
+   * - ``cg_pi_req.cp_layout``
+     - extended 3,637, extended_stripped 68, separate 1,438, separate_stripped 117
+   * - ``cg_pi_req.cp_pass``
+     - bypass 410, check 4,426, insert 424
+   * - ``cg_pi_req.x_layout_dir``
+     - extended_stripped_x_from_host 57, extended_stripped_x_to_host 11, extended_x_from_host 3,029, extended_x_to_host 608, separate_stripped_x_from_host 69, separate_stripped_x_to_host 48, separate_x_from_host 566, separate_x_to_host 872
    * - ``cg_read.cp_error``
-     - okay 2,540,656, slverr 96
+     - okay 2,944,493, slverr 96
    * - ``cg_read.cp_interleaved``
-     - in_burst 2,230,441, interleaved 310,311
+     - in_burst 2,555,447, interleaved 389,142
    * - ``cg_read.x_error_interleaved``
-     - okay_x_in_burst 2,230,376, okay_x_interleaved 310,280, slverr_x_in_burst 65, slverr_x_interleaved 31
+     - okay_x_in_burst 2,555,381, okay_x_interleaved 389,112, slverr_x_in_burst 66, slverr_x_interleaved 30
    * - ``cg_sgl.cp_segments``
-     - data_block 2, one 11, three_or_more 16, two 37
+     - data_block 78, one 184, three_or_more 16, two 157
 
 The report also lists the design's own cover properties, which are not a
-check. Two were never hit in this run: ``hn_dma.ring_full_c`` and ``hn_trk.data_gate_cover_c``.
+check. Seven were never hit in this run: ``hn_dma.ring_full_c``,
+``hn_trk.data_gate_cover_c``, and in the from-buffer PI lane, which makes no
+buffer writes, ``port_write_waits_c`` (which it cannot hit) and
+``lines_full_c`` in both of its builds (its ID width differs between the top
+level and the unit test), and ``ring_full_c`` in one of them.
 
 
 Verilator notes

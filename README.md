@@ -22,7 +22,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 ## Release
 
-The last release is 1.0. End-to-end data protection has been added to the enterprise build since, with its specification, RTL and tests (see the CI run time for what CI gave on it). The checks of a release (`make release`, `make synth` and `make pnr`) have not been run on the present RTL, so the synthesis, layout and coverage figures below are those of release 1.0, and the known issues say what is open. On the RTL, tests and scripts of release 1.0 `.ci/run` passed (315 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage` and `make synth`, and every step of `make pnr` for the boot build and the enterprise build at 64 queue pairs: both layouts meet the pass criteria with a GDS, and their routed netlists are proved equal to the RTL. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. The enterprise build at 512 queue pairs is not laid out, and `make synth` misses 533 MHz before layout (see the known issues).
+The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (366 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. `make synth` misses 533 MHz before layout, and sequential writes with PI keep 73.2% of the host read port, under the 90% target, when the FTL asks for 32 blocks a DATA request (see the known issues).
 
 ## Features
 
@@ -56,7 +56,7 @@ make formal-release # every proof of formal/run.sh: the CQ pipe, the tracker and
 make release        # test-release, formal-release and coverage, each run even when one before it fails
 make model          # model check of the queue protocol (needs the rumur package)
 make synth          # synthesis and timing on the memory macros of the boot build and of the enterprise build at 64 and 512 queue pairs
-make pnr            # layout, equivalence and gate-level runs of the boot build and the enterprise build at 64 queue pairs
+make pnr            # layout, equivalence and gate-level runs of the boot build and the enterprise build at 64 and 512 queue pairs
 ```
 
 A test list row is `name file-list top seed status [plusargs]`. A row of `formal/run.sh` is `file task folder limit set`, where the set is `ci` (both proof targets) or `release` (`make formal-release` only), and any other set fails. The commands of the simulator, synthesis, layout and equivalence tools are kept in `tools/`, and `tools/README.rst` gives their versions and the tool that runs each step.
@@ -95,15 +95,15 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.3%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.4%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
 | 128 KiB sequential writes with PI, 512+8 type 1 extended, every check | 90% host read port use | 96.3% with DATA requests of 4 blocks | `make test` (`top_perf_seq_write_pi_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | not measured on the present RTL | `make coverage` |
-| CI wall time on two cores | half an hour | 1,670 s on two cores (`taskset -c 0,1`) shared with another job, 315 passed and 0 failed, 2,241 s of processor time (see the CI run time below) | `.ci/run` |
+| Line and branch coverage of `rtl/`, both builds | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
+| CI wall time on two cores | half an hour | 1,485 s on two cores (`taskset -c 6,7`), 366 passed and 0 failed, 2,886 s of processor time (see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -37 ps, enterprise at 64 queue pairs -129 ps, enterprise at 512 queue pairs -124 ps (missed) | `make synth` |
-| Layout of the boot build and the enterprise build at 64 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by both (see the layout results) | `make pnr` |
+| Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
@@ -129,15 +129,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran synthesis and single tests. It took 2,746 s and ended with 365 passed and 1 failed: the guard CRC proof, whose ABC engine did not start before the row's limit while a second engine held both job slots. That engine has since been removed, and `make formal` of the present scripts, run again in a clean clone with an empty `HOME` on two cores (`taskset -c 2,3`), passed 69 of 69 in 504 s, the CRC proof in a few seconds. The full run was of the commit before two later changes: the CRC proof's engines, and the boot build's FTL command queue in `hn_beif`, after which lint, elaboration, the 26 unit and top-level tests that pass through that queue (`unit_beif*`, the `smoke`, `rand_mix`, `en_clear`, `latency`, `reset_full` and `pi_table` rows of both builds with their macro rows, and `top_pi_rand_mix_enterprise`) and the `beif` mutant rows were run again and passed. The rest of `make test` and `make mutants` was not run again.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL, tests and scripts, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 6,7`) of an eight-core machine whose other cores ran `make coverage` and `make formal-release`. It took 1,485 s and ended with 366 passed and 0 failed.
 
 | Target | Entries | Processor time | Wall time, two cores |
 |---|---|---|---|
-| lint and elaboration | 9 | 77 s | 49 s |
-| `make test` | 212 tests | 2,385 s | 1,235 s |
-| `make mutants` | 76 mutant rows and equivalence proofs | 668 s | 383 s |
-| `make formal` | 57 proofs, 12 simulations | 1,557 s | 1,076 s |
-| `.ci/run` | 365 passed, 1 failed | 4,687 s | 2,746 s |
+| lint and elaboration | 9 | 33 s | 21 s |
+| `make test` | 212 tests | 1,176 s | 592 s |
+| `make mutants` | 76 mutant rows and equivalence proofs | 385 s | 221 s |
+| `make formal` | 56 proofs, 13 simulations | 1,292 s | 651 s |
+| `.ci/run` | 366 passed, 0 failed | 2,886 s | 1,485 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
@@ -145,18 +145,18 @@ What CI does not run is in `make release`, which every commit to be released pas
 - The tracker's `bmc` and `bmc_inv`, which check to 18 and 12 cycles what its induction groups prove without a bound in CI.
 - The completion engine's `prove_tags`, `prove_write` and `cover_deep` in both builds (the enterprise rows `ent_prove_tags`, `ent_prove_write` and `ent_cover`), each a few minutes, and the PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s).
 - The 14 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`), whose properties the PRP-list harness proves in CI on the same pipe.
-- The three tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (about 120 s), `top_perf_rand_read_full_enterprise` (132 s, which CI runs on 3,000 commands against the same limit) and `top_perf_seq_write_enterprise_macro` (35 s).
+- The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (58 s), `top_perf_rand_read_full_enterprise` (76 s) and `top_perf_rand_read_full_pi_enterprise` (82 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_enterprise_macro` (24 s).
 
-On the present RTL `make formal-release` passed every proof and simulation (88 passed, 0 failed: 78 proofs and 10 simulations, in 1,880 s with two jobs), `make test-release` its three tests (3 passed, 0 failed, with 129.0 cycles per command over 20,000 random reads) and `make coverage` its runs and checks (146 passed, 0 failed).
+On the present RTL `make formal-release` passed every proof and simulation (93 passed, 0 failed: 80 proofs, the guard CRC step among them, and 13 simulations, in 1,282 s with two jobs), `make test-release` its four tests (4 passed, 0 failed, in 158 s with two jobs, with 129.0 cycles per command over 20,000 random reads and 130.2 with PI) and `make coverage` its runs and checks (176 passed, 0 failed).
 
 ## Layout
 
-The boot build and the enterprise build at 64 queue pairs (`NAME` is `boot` or `enterprise_ioq64`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. The full enterprise build at 512 queue pairs is taken through global routing only (`make pnr-grt-enterprise`). All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise build the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step.
+The boot build and the enterprise build at 64 and at 512 queue pairs (`NAME` is `boot`, `enterprise_ioq64` or `enterprise`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise builds the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step, and `make pnr-grt-NAME` stops after global routing.
 
 These settings differ from the flow's defaults:
 
 - `CORE_UTILIZATION` 45 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave over half the core to routing and buffers around the macros, and `MACRO_PLACE_HALO` 2 2, the halo that the RAM plan counts.
-- The enterprise build at 64 queue pairs takes `CORE_UTILIZATION` 35, `PLACE_DENSITY` 0.50 and `MACRO_PLACE_HALO` 4 4, because the wires among the register files of its tracker and completion engine do not fit in less room: with the settings above, and at 40% and 0.55, global routing ended with congestion there, and at 35% and 0.50 with 2 um halos detailed routing left 686 violations on M6 over the completion engine's payload macros.
+- The enterprise builds take `CORE_UTILIZATION` 35, `PLACE_DENSITY` 0.50 and `MACRO_PLACE_HALO` 4 4, because the wires among the register files of the tracker and the completion engine do not fit in less room: at 64 queue pairs, with the settings above and at 40% and 0.55, global routing ended with congestion there, and at 35% and 0.50 with 2 um halos detailed routing left 686 violations on M6 over the completion engine's payload macros; at 512 queue pairs global routing ended with overflow at 40%, 45% and 50% with 2 um halos, most of it among the tracker's state macros.
 - `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
 - Recovery and removal checks are off in the floorplan and global placement steps (`syn/pnr/data_pins_only.tcl`), because the reset net stays unbuffered until repair_design after global placement.
 - The port delays, given against a virtual clock `clk_io` with separate minimum and maximum values on every port, are moved onto `clk` before the clock tree is built (`syn/pnr/ports_on_tree.tcl`), measured from the register nearest the middle of the core. Each corner then times the ports with its own insertion delay, which a virtual clock cannot do.
@@ -173,39 +173,37 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-Both layouts are of the present RTL and meet every pass criterion of `make pnr`. They ran side by side on a machine of eight cores that was running `make coverage` on three more: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, and the enterprise build on three cores as its steps `make pnr-layout-enterprise_ioq64` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report`, `pnr-equiv`, `pnr-gate_smoke`, `pnr-gate_xcheck` and `pnr-gate_pi`, from the netlist of `make pnr-synth-enterprise_ioq64`.
+The three layouts are of the present RTL and meet every pass criterion of `make pnr`. They ran on a machine of eight cores, each design as its own steps: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, the enterprise build at 64 queue pairs on three cores and the one at 512 queue pairs on four (its synthesis on two) as `make pnr-synth-NAME`, `pnr-layout-NAME` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report-NAME`, `pnr-equiv-NAME`, `pnr-gate_smoke-NAME`, `pnr-gate_xcheck-NAME` and `pnr-gate_pi-NAME`, beside `make coverage`, `.ci/run` or the other layout on the remaining cores.
 
-| Figure | Target | Boot | Enterprise, 64 queue pairs | Make target |
-|---|---|---|---|---|
-| Cells in the synthesis netlist | | 359,157 (90,423 registers), 185 macros | 502,510 (122,875 registers), 573 macros | `make pnr-synth-NAME` |
-| Worst setup slack of the synthesis netlist, before layout | | -37 ps | -129 ps | `make pnr-synth-NAME` |
-| Die | | 478.5 x 478.5 um | 813.5 x 813.5 um | `make pnr-layout-NAME` |
-| Clock tree latency and skew, as the clock tree step reports them | | 449 to 484 ps, 35.4 ps | 738 to 774 ps, 36.7 ps | `make pnr-layout-NAME` |
-| Hold buffers at the clock tree step and after global routing | | 2,219 and 1,554 | 3,957 and 1,374 | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 360.9 / 31.4 ps, BC 823.5 / 1.6 ps | WC 139.6 / 16.9 ps, BC 735.8 / 1.5 ps | `make pnr-report-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | WC 363.6 / 44.4 ps, BC 822.0 / 16.0 ps | WC 148.3 / 21.7 ps, BC 751.3 / 14.2 ps | `make pnr-report-NAME` |
-| Global routing overflow after repair | | 551 tracks on 502 edges, all with free tracks | 846 tracks on 838 edges, all with free tracks | `make pnr-layout-NAME` |
-| Router DRC violations | 0 | 28,497 after the first pass, 0 at the end | 42,969 after the first pass, 0 at the end | `make pnr-report-NAME` |
-| Unrouted nets | 0 | 0 | 0 | `make pnr-report-NAME` |
-| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 374.1 / 48.3 ps, BC 824.0 / 9.4 ps, no failing endpoint | WC 189.7 / 16.0 ps, BC 807.8 / 9.8 ps, no failing endpoint | `make pnr-report-NAME` |
-| Cells after routing, without fill and taps | | 390,269 and 185 macros | 605,529 and 573 macros | `make pnr-report-NAME` |
-| Cell and macro area after routing | | 104,516 um2 | 237,648 um2, of which 156,056 um2 of macros | `make pnr-report-NAME` |
-| GDS | written | written | written | `make pnr-layout-NAME` |
-| Layout run time of the flow steps, cores and peak memory | | 835 s on two cores (detailed routing 120 s), 5.0 GB | 931 s on three cores (detailed routing 134 s), 8.3 GB | `make pnr-layout-NAME` |
-| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 104 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 64 s each) | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 16 s | `make pnr-equiv_synth-NAME` |
-| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 16 s | proved register by register in 18 s | `make pnr-equiv_layout-NAME` |
-| Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
-| Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
-| Top-level `pi_checks` test on the routed netlist | PASS | no PI engine | PASS | `make pnr-gate_pi-enterprise_ioq64` |
-
-The full enterprise build at 512 queue pairs does not route with the config of the boot build (`make pnr-grt-enterprise`, 1,008 s on three cores). On the RTL of release 1.0 (460,235 cells, -98 ps before layout), before end-to-end data protection, which adds 109,708 cells and 7 macros to this build (`make synth`), at a utilization of 45% the die is 736.3 x 736.3 um, the worst setup / hold slack after the clock tree step is WC 112.0 / 12.6 ps and BC 729.1 / 1.2 ps with a clock tree latency of 490 to 788 ps (298 ps of skew), and global routing stops with 48,948 tracks of overflow on 35,839 edges, 2,276 of them short of tracks. The tightest place, at 156% of what detailed routing can fill, lies among the macros of the tracker's state table (`u_trk.u_state_ram`). Taken on from the same clock tree with `-allow_congestion` added to `GLOBAL_ROUTE_ARGS` (1,140 s on three cores), the congested routes give WC -640.0 / 5.0 ps and BC 94.8 / -56.0 ps after repair, which are figures of detoured estimated wires, not of a layout. On earlier RTL, global routing overflowed by 33,163 tracks at 50% and by 6,235 tracks at 40% (781.0 x 781.0 um), most of it beside the same macros.
+| Figure | Target | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs | Make target |
+|---|---|---|---|---|---|
+| Cells in the synthesis netlist | | 359,157 (90,423 registers), 185 macros | 502,510 (122,875 registers), 573 macros | 569,943 (129,760 registers), 706 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | -37 ps | -129 ps | -124 ps | `make pnr-synth-NAME` |
+| Die | | 478.5 x 478.5 um | 813.5 x 813.5 um | 884.3 x 884.3 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 449 to 484 ps, 35.4 ps | 738 to 774 ps, 36.7 ps | 940 to 992 ps, 52.3 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 2,219 and 1,554 | 3,957 and 1,374 | 4,210 and 5,526 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 360.9 / 31.4 ps, BC 823.5 / 1.6 ps | WC 139.6 / 16.9 ps, BC 735.8 / 1.5 ps | WC 93.4 / 14.4 ps, BC 632.1 / 0.4 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 363.6 / 44.4 ps, BC 822.0 / 16.0 ps | WC 148.3 / 21.7 ps, BC 751.3 / 14.2 ps | WC 88.4 / 48.4 ps, BC 663.0 / 1.0 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 551 tracks on 502 edges, all with free tracks | 846 tracks on 838 edges, all with free tracks | 6,488 tracks on 5,490 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 28,497 after the first pass, 0 at the end | 42,969 after the first pass, 0 at the end | 48,332 after the first pass, 0 at the end | `make pnr-report-NAME` |
+| Unrouted nets | 0 | 0 | 0 | 0 | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 374.1 / 48.3 ps, BC 824.0 / 9.4 ps, no failing endpoint | WC 189.7 / 16.0 ps, BC 807.8 / 9.8 ps, no failing endpoint | WC 127.8 / 48.5 ps, BC 769.1 / 7.8 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 390,269 and 185 macros | 605,529 and 573 macros | 709,488 and 706 macros | `make pnr-report-NAME` |
+| Cell and macro area after routing | | 104,516 um2 | 237,648 um2, of which 156,056 um2 of macros | 283,256 um2, of which 188,937 um2 of macros | `make pnr-report-NAME` |
+| GDS | written | written | written | written | `make pnr-layout-NAME` |
+| Layout run time of the flow steps, cores and peak memory | | 835 s on two cores (detailed routing 120 s), 5.0 GB | 931 s on three cores (detailed routing 134 s), 8.3 GB | 1,022 s on four cores (detailed routing 232 s), 9.3 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 104 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 64 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 59 s each) | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 16 s | proved register by register in 15 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 16 s | proved register by register in 18 s | proved register by register in 14 s | `make pnr-equiv_layout-NAME` |
+| Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
+| Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
+| Top-level `pi_checks` test on the routed netlist | PASS | no PI engine | PASS | PASS | `make pnr-gate_pi-NAME` |
 
 ## Known issues
 
 No row of the test lists is marked as known to fail. Each line below is a missed target, a part not built or a weakness, with its reason.
 
-- End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route.
+- End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route, and the build at 512 queue pairs one of 884.3 x 884.3 um.
 - Synthesis of each changed unit alone at 533 MHz, with estimated port delays: `hn_pi` +83 ps, the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable), with +13 ps or more on its new module.
 - Sequential writes with PI keep 96.3% of the host read port with DATA requests of 4 blocks of 512+8, but 90.2% with 15 blocks and 73.2% with 32 blocks a request (`+MD_PIECE=N` of `perf_pi_seq_write`). The target fixes no request size. The cause has not been traced.
 - In the enterprise build the tracker takes at most one DATA request every 4 cycles, because each waits three cycles for its metadata checks, and a request waits one cycle more for each tracker record written while its PI word is due to be read, because the PI part of the record is a one-port RAM.
@@ -213,11 +211,9 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
 - The tracker proof builds the boot configuration, so the tracker's PI RAM, its metadata checks and the queues beside its FIFOs are checked in simulation only. The PI engine has no proof besides its CRC step, and its unit test has no row with a random initial state or on the memory macro models.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 2 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
-
-- `make synth` misses 533 MHz on the present RTL by 37 ps (boot), 129 ps (enterprise at 64 queue pairs) and 124 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the level of the firmware event FIFO, stage C of the CQ pipe, where the RAM word, the forward select and the pointer sums share one cycle, and two paths of end-to-end data protection: the data mover's drain line through the buffer's bank grant into the PI engine's to-buffer lane (-69 ps at 64 queue pairs) and the host-byte conversion of the PRP engine (-54 ps at 512 queue pairs). Both layouts meet setup after routing, with 374 ps (boot) and 190 ps (enterprise at 64 queue pairs) to spare at the slow corner, because layout repairs the paths that synthesis builds for area.
+- `make synth` misses 533 MHz on the present RTL by 37 ps (boot), 129 ps (enterprise at 64 queue pairs) and 124 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the level of the firmware event FIFO, stage C of the CQ pipe, where the RAM word, the forward select and the pointer sums share one cycle, and two paths of end-to-end data protection: the data mover's drain line through the buffer's bank grant into the PI engine's to-buffer lane (-69 ps at 64 queue pairs) and the host-byte conversion of the PRP engine (-54 ps at 512 queue pairs). All three layouts meet setup after routing, with 374 ps (boot), 190 ps (enterprise at 64 queue pairs) and 128 ps (enterprise at 512 queue pairs) to spare at the slow corner, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
-- The enterprise build at 512 queue pairs is not laid out, and `make pnr-grt-enterprise` has not been run on the RTL with end-to-end data protection. On the RTL of release 1.0 its global routing ended with overflow at a utilization of 45% (48,948 tracks), 50% (33,163 tracks) and 40% (6,235 tracks), most of it among the tracker's state macros. The settings that route the enterprise build at 64 queue pairs (35%, 0.50 and 4 um halos), macro columns facing routing channels, and hardening its units as blocks of the flow were not tried on it.
 - Because the fakeram7 views cover their pins and M4 power straps with one obstruction, the router does not check wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. This cannot be checked without a layout of the macros.
 - On the macros, a write taken by a two-port wrapper in the cycle before `rst_ni` falls is lost with the pending-write register, while the flop array keeps it. No test writes a RAM in that cycle and reads the word after reset.
 - A host that never answers a read holds back what waits for it: the flush-all of a controller reset (any request), a shutdown message (an open SQ read), and Delete I/O CQ or SQ of a PRP-list queue (its list or page walk read), with every later command of the queue management engine.
