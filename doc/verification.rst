@@ -873,6 +873,10 @@ conflicts, six controller resets with both lanes inside a pass, and
 each line of a pass is read once, and the lane rate: 1.000 lines per cycle
 per lane on long requests, alone and with both lanes at once, and 0.936
 lines per cycle with 512+8 inserts, whose PI writes share the lane's port.
+``unit_pi_ent_macro`` runs the same test with the slot table on the memory
+macro models. At the top level ``pi_rand_mix`` and ``pi_checks`` also run
+from a random initial state of ``hn_top`` (``top_pi_random_init_enterprise``,
+``top_pi_checks_random_init_enterprise``).
 
 ``cg_pi_cmd``, ``cg_pi_err``, ``cg_pi_escape``, ``cg_pi_dispatch`` and
 ``cg_pi_req`` in ``tb_hn_cover`` sample the format, PI type, location,
@@ -982,7 +986,8 @@ three coverage checks passed, so the run ended with ``176 passed, 0 failed``.
 The run took 4,121 s of wall clock. The two top-level builds took 267 s
 (enterprise) and 181 s (boot), and the longest runs were
 ``top_qlist_wrap_enterprise`` (2,088 s), ``top_sq_sleep_enterprise`` (389 s)
-and ``top_list_cq_order_enterprise`` (370 s).
+and ``top_list_cq_order_enterprise`` (370 s). The two PI rows from a random
+initial state were added to the list after this run.
 
 It gave 99.4% of lines (6,215 of 6,253) and 98.1% of branch arms
 (2,698 of 2,749), and every one of the 191 covergroup bins was hit, the 100

@@ -209,7 +209,7 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - In the enterprise build the tracker takes at most one DATA request every 4 cycles, because each waits three cycles for its metadata checks, and a request waits one cycle more for each tracker record written while its PI word is due to be read, because the PI part of the record is a one-port RAM.
 - A PI lane takes two cycles for a buffer line that holds more than two metadata record ends (separate metadata of 8 bytes, or of 16 to 24 bytes at some alignments), about 1.5% of a 512+8 separate pass. Inserts share the to-buffer lane's port with its reads (0.936 lines a cycle with 512+8).
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
-- The tracker proof builds the boot configuration, so the tracker's PI RAM, its metadata checks and the queues beside its FIFOs are checked in simulation only. The PI engine has no proof besides its CRC step, and its unit test has no row with a random initial state or on the memory macro models.
+- The tracker proof builds the boot configuration, so the tracker's PI RAM, its metadata checks and the queues beside its FIFOs are checked in simulation only. The PI engine has no proof besides its CRC step. Its random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 2 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
 - `make synth` misses 533 MHz on the present RTL by 37 ps (boot), 129 ps (enterprise at 64 queue pairs) and 124 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the level of the firmware event FIFO, stage C of the CQ pipe, where the RAM word, the forward select and the pointer sums share one cycle, and two paths of end-to-end data protection: the data mover's drain line through the buffer's bank grant into the PI engine's to-buffer lane (-69 ps at 64 queue pairs) and the host-byte conversion of the PRP engine (-54 ps at 512 queue pairs). All three layouts meet setup after routing, with 374 ps (boot), 190 ps (enterprise at 64 queue pairs) and 128 ps (enterprise at 512 queue pairs) to spare at the slow corner, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
