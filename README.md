@@ -22,7 +22,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 ## Release
 
-The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (366 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. `make synth` misses 533 MHz before layout, and sequential writes with PI keep 73.2% of the host read port, under the 90% target, when the FTL asks for 32 blocks a DATA request (see the known issues).
+The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. `make synth` misses 533 MHz before layout, and sequential writes with PI keep 73.2% of the host read port, under the 90% target, when the FTL asks for 32 blocks a DATA request (see the known issues).
 
 ## Features
 
@@ -101,7 +101,7 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
-| CI wall time on two cores | half an hour | 1,485 s on two cores (`taskset -c 6,7`), 366 passed and 0 failed, 2,886 s of processor time (see the CI run time below) | `.ci/run` |
+| CI wall time on two cores | half an hour | 1,458 s on two cores (`taskset -c 0,1`), 369 passed and 0 failed, 2,834 s of processor time (see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -37 ps, enterprise at 64 queue pairs -129 ps, enterprise at 512 queue pairs -124 ps (missed) | `make synth` |
 | Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
 
@@ -129,15 +129,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL, tests and scripts, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 6,7`) of an eight-core machine whose other cores ran `make coverage` and `make formal-release`. It took 1,485 s and ended with 366 passed and 0 failed.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL, tests and scripts, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran `make pnr`. It took 1,458 s and ended with 369 passed and 0 failed.
 
 | Target | Entries | Processor time | Wall time, two cores |
 |---|---|---|---|
 | lint and elaboration | 9 | 33 s | 21 s |
-| `make test` | 212 tests | 1,176 s | 592 s |
-| `make mutants` | 76 mutant rows and equivalence proofs | 385 s | 221 s |
-| `make formal` | 56 proofs, 13 simulations | 1,292 s | 651 s |
-| `.ci/run` | 366 passed, 0 failed | 2,886 s | 1,485 s |
+| `make test` | 215 tests | 1,165 s | 588 s |
+| `make mutants` | 76 mutant rows and equivalence proofs | 374 s | 212 s |
+| `make formal` | 56 proofs, 13 simulations | 1,262 s | 637 s |
+| `.ci/run` | 369 passed, 0 failed | 2,834 s | 1,458 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
@@ -151,7 +151,7 @@ On the present RTL `make formal-release` passed every proof and simulation (93 p
 
 ## Layout
 
-The boot build and the enterprise build at 64 and at 512 queue pairs (`NAME` is `boot`, `enterprise_ioq64` or `enterprise`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise builds the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step, and `make pnr-grt-NAME` stops after global routing.
+The boot build and the enterprise build at 64 and at 512 queue pairs (`NAME` is `boot`, `enterprise_ioq64` or `enterprise`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise builds the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step, and `make pnr-grt-NAME` stops after global routing. The flow keeps the database of every step, about 10 GB for the boot build, 18 GB at 64 queue pairs and 24 GB at 512, so `make pnr` needs about 60 GB of free disk.
 
 These settings differ from the flow's defaults:
 
@@ -173,7 +173,7 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-The three layouts are of the present RTL and meet every pass criterion of `make pnr`. They ran on a machine of eight cores, each design as its own steps: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, the enterprise build at 64 queue pairs on three cores and the one at 512 queue pairs on four (its synthesis on two) as `make pnr-synth-NAME`, `pnr-layout-NAME` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report-NAME`, `pnr-equiv-NAME`, `pnr-gate_smoke-NAME`, `pnr-gate_xcheck-NAME` and `pnr-gate_pi-NAME`, beside `make coverage`, `.ci/run` or the other layout on the remaining cores.
+The three layouts are of the present RTL and meet every pass criterion of `make pnr`. They ran on a machine of eight cores, each design as its own steps: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, the enterprise build at 64 queue pairs on three cores and the one at 512 queue pairs on four (its synthesis on two) as `make pnr-synth-NAME`, `pnr-layout-NAME` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report-NAME`, `pnr-equiv-NAME`, `pnr-gate_smoke-NAME`, `pnr-gate_xcheck-NAME` and `pnr-gate_pi-NAME`, beside `make coverage`, `.ci/run` or the other layout on the remaining cores. `make pnr` was then run whole on the same RTL and scripts and passed every step with the same layout figures: the boot build and the enterprise build at 64 queue pairs with `PNR_NUM_CORES=6` (flow steps 272 s and 555 s), and the build at 512 queue pairs, whose first run there stopped when the disk filled, again with `PNR_DESIGNS=enterprise` on eight cores (7 passed, 0 failed).
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs | Make target |
 |---|---|---|---|---|---|
