@@ -156,7 +156,7 @@ The boot build and the enterprise build at 64 and at 512 queue pairs (`NAME` is 
 These settings differ from the flow's defaults:
 
 - `CORE_UTILIZATION` 45 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave over half the core to routing and buffers around the macros, and `MACRO_PLACE_HALO` 2 2, the halo that the RAM plan counts.
-- The enterprise builds take `CORE_UTILIZATION` 35, `PLACE_DENSITY` 0.50 and `MACRO_PLACE_HALO` 4 4, because the wires among the register files of the tracker and the completion engine do not fit in less room: at 64 queue pairs, with the settings above and at 40% and 0.55, global routing ended with congestion there, and at 35% and 0.50 with 2 um halos detailed routing left 686 violations on M6 over the completion engine's payload macros; at 512 queue pairs global routing ended with overflow at 40%, 45% and 50% with 2 um halos, most of it among the tracker's state macros.
+- The enterprise builds take `CORE_UTILIZATION` 35, `PLACE_DENSITY` 0.50 and `MACRO_PLACE_HALO` 4 4, because the wires among the register files of the tracker and the completion engine do not fit in less room: at 64 queue pairs, with the settings above and at 40% and 0.55, global routing ended with congestion there, and at 35% and 0.50 with 2 um halos detailed routing left 686 violations on M6 over the completion engine's payload macros; at 512 queue pairs, on the RTL of release 1.0 and before it, global routing ended with overflow at 40%, 45% and 50% with 2 um halos, most of it among the tracker's state macros.
 - `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
 - Recovery and removal checks are off in the floorplan and global placement steps (`syn/pnr/data_pins_only.tcl`), because the reset net stays unbuffered until repair_design after global placement.
 - The port delays, given against a virtual clock `clk_io` with separate minimum and maximum values on every port, are moved onto `clk` before the clock tree is built (`syn/pnr/ports_on_tree.tcl`), measured from the register nearest the middle of the core. Each corner then times the ports with its own insertion delay, which a virtual clock cannot do.
