@@ -62,7 +62,7 @@ include syn/synth.mk
 
 synth: $(addprefix synth-,$(SYN_RUNS))
 
-synth-%:
+synth-%: flow-check
 	@mkdir -p $(BUILD)/syn/$*
 	@echo "synthesizing $*, logs in $(BUILD)/syn/$*"
 	@$(SYN_ENV) $(SYNTH_RUN) $(SYN_F_$*) $(BUILD)/syn/$* $(SYN_DEFINES_$*) \

@@ -37,3 +37,20 @@ SYN_F_boot = syn/hn_boot.f
 SYN_F_enterprise_ioq64 = syn/hn_enterprise.f
 SYN_F_enterprise = syn/hn_enterprise.f
 SYN_DEFINES_enterprise_ioq64 = HN_NUM_IOQ=64
+
+# FLOW ENVIRONMENT
+# Synthesis and layout read the platform and the flow from FLOW_HOME. The check
+# runs before either, so a missing setting stops the run with its name rather
+# than with a file the tools cannot read.
+.PHONY: flow-check
+flow-check:
+	@if [ -z "$(FLOW_HOME)" ]; then \
+	  echo "FLOW_HOME is not set: it must name the flow folder of OpenROAD-flow-scripts," \
+	    "which holds Makefile and platforms/asap7"; exit 1; fi
+	@if [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "FLOW_HOME ($(FLOW_HOME)) holds no Makefile of OpenROAD-flow-scripts"; exit 1; fi
+	@for file in $(SYN_LIB_FILES) $(SYN_MACRO_LIBS) $(SYN_TECH_LEF) $(SYN_SC_LEF) \
+	    $(SYN_MACRO_LEFS) $(PLATFORM_DIR)/setRC.tcl; do \
+	  [ -f "$$file" ] || { echo "PLATFORM_DIR ($(PLATFORM_DIR)) lacks $$file of the ASAP7" \
+	    "platform: set FLOW_HOME, or PLATFORM_DIR, to a flow that holds it"; exit 1; }; \
+	done

@@ -17,7 +17,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   PNR_DESIGN=$* PNR_NETLIST=$(abspath $(BUILD))/syn/$*/hn_top.v \
   PNR_SDC=$(abspath syn/hn_top.sdc) PNR_MACROS="$(SYN_MACROS)" PNR_HOOKS=$(abspath syn/pnr)
 
-pnr:
+pnr: flow-check
 	@mkdir -p $(PNR_DIR)
 	@passed=0; failed=0; \
 	for design_step in $(foreach d,$(PNR_DESIGNS),$(addprefix $(d):,$(PNR_STEPS) $(PNR_STEPS_$(d)))); do \
@@ -33,12 +33,12 @@ pnr:
 	done; \
 	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
-pnr-synth-%:
+pnr-synth-%: flow-check
 	SYN_NUM_CORES=$(PNR_NUM_CORES) $(MAKE) --no-print-directory synth-$*
 
 # The netlist and constraints go in as the flow's synthesis results, and -o
 # keeps the flow from making them again.
-pnr-layout-%:
+pnr-layout-%: flow-check
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_RESULTS)
 	cp $(BUILD)/syn/$*/hn_top.v $(PNR_RESULTS)/1_2_yosys.v
@@ -48,7 +48,7 @@ pnr-layout-%:
 
 # A design taken through global routing alone, for its congestion and its slack
 # at both corners (grt_corners.rpt)
-pnr-grt-%:
+pnr-grt-%: flow-check
 	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_RESULTS)
 	cp $(BUILD)/syn/$*/hn_top.v $(PNR_RESULTS)/1_2_yosys.v
@@ -56,7 +56,7 @@ pnr-grt-%:
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc grt
 	cat $(PNR_REPORTS)/grt_corners.rpt
 
-pnr-report-%:
+pnr-report-%: flow-check
 	python3 syn/pnr/report.py $(PNR_REPORTS)
 
 # EQUIVALENCE
@@ -71,22 +71,22 @@ PNR_EQUIV_ENV = $(SYN_ENV) EQUIV_JOBS=$(PNR_EQUIV_JOBS) EQUIV_THREADS=1 EQUIV_WA
 PNR_EQUIV_GATES_ENV = LIB_FILES="$(SYN_LIB_FILES) $(SYN_MACRO_LIBS)" \
   EQUIV_THREADS=$(PNR_EQUIV_JOBS) EQUIV_WALL_S=3600
 
-pnr-equiv-%:
+pnr-equiv-%: flow-check
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-equiv_units-$* || status=1; \
 	$(MAKE) --no-print-directory pnr-equiv_synth-$* || status=1; \
 	$(MAKE) --no-print-directory pnr-equiv_layout-$* || status=1; \
 	exit $$status
 
-pnr-equiv_units-%:
+pnr-equiv_units-%: flow-check
 	@$(PNR_EQUIV_ENV) $(EQUIV_RUN) units $(SYN_F_$*) $(PNR_EQUIV_UNITS) $(PNR_DIR)/equiv_$*/units \
 	  $(SYN_DEFINES_$*)
 
-pnr-equiv_synth-%:
+pnr-equiv_synth-%: flow-check
 	@$(PNR_EQUIV_GATES_ENV) $(EQUIV_RUN) gates $(PNR_EQUIV_UNITS) $(BUILD)/syn/$*/hn_top.v \
 	  $(PNR_DIR)/equiv_$*/synth
 
-pnr-equiv_layout-%:
+pnr-equiv_layout-%: flow-check
 	@$(PNR_EQUIV_GATES_ENV) $(EQUIV_RUN) gates $(PNR_EQUIV_UNITS) $(PNR_EQUIV_NETLIST) \
 	  $(PNR_DIR)/equiv_$*/layout
 
@@ -99,26 +99,26 @@ PNR_GATE_NETLIST ?= $(PNR_RESULTS)/6_final.v
 PNR_GATE_SIM = cd $(PNR_DIR)/gate_$* && $(SIM_RUN) $(SIM_GATE_OPT) -F $(abspath dv/gate/gate_$*.f) \
   $(PNR_GATE_NETLIST) $(PNR_CELL_MODELS) $(SIM_SEED_OPT) 1
 
-pnr-gate_smoke-%:
+pnr-gate_smoke-%: flow-check
 	@mkdir -p $(PNR_DIR)/gate_$*
 	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_top +TEST=smoke </dev/null >$(PNR_DIR)/gate_$*/smoke.log 2>&1; \
 	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/smoke.log; \
 	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/smoke.log
 
 # The check failures, escapes and inserts of pi_checks, on the enterprise netlist
-pnr-gate_pi-%:
+pnr-gate_pi-%: flow-check
 	@mkdir -p $(PNR_DIR)/gate_$*
 	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_top +TEST=pi_checks </dev/null >$(PNR_DIR)/gate_$*/pi_checks.log 2>&1; \
 	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/pi_checks.log; \
 	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/pi_checks.log
 
-pnr-gate_xcheck-%:
+pnr-gate_xcheck-%: flow-check
 	@mkdir -p $(PNR_DIR)/gate_$*
 	$(PNR_GATE_SIM) $(SIM_TOP_OPT) tb_hn_xcheck </dev/null >$(PNR_DIR)/gate_$*/xcheck.log 2>&1; \
 	  status=$$?; tail -n 5 $(PNR_DIR)/gate_$*/xcheck.log; \
 	  [ $$status -eq 0 ] && grep -q '^PASS' $(PNR_DIR)/gate_$*/xcheck.log
 
 # Goes on from the last finished step of an earlier layout run
-pnr-resume-%:
+pnr-resume-%: flow-check
 	$(PNR_FLOW) -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc finish
 	test -f $(PNR_RESULTS)/6_final.gds

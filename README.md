@@ -153,6 +153,17 @@ On the present RTL `make formal-release` passed every proof and simulation (93 p
 
 The boot build and the enterprise build at 64 and at 512 queue pairs (`NAME` is `boot`, `enterprise_ioq64` or `enterprise`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise builds the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step, and `make pnr-grt-NAME` stops after global routing. The flow keeps the database of every step, about 10 GB for the boot build, 18 GB at 64 queue pairs and 24 GB at 512, so `make pnr` needs about 60 GB of free disk.
 
+`make synth`, `make pnr` and every `pnr-*` target read these variables, and stop at once with the variable's name when the flow or the platform is not where it points:
+
+| Variable | Must point at | Default |
+|---|---|---|
+| `FLOW_HOME` | the `flow` folder of OpenROAD-flow-scripts, which holds its `Makefile` and `platforms/asap7` | none, it must be set |
+| `PLATFORM_DIR` | the ASAP7 platform whose Liberty, LEF and `setRC.tcl` synthesis reads | `$(FLOW_HOME)/platforms/asap7` |
+| `PNR_NUM_CORES`, `SYN_NUM_CORES` | cores for layout and synthesis | `nproc` |
+| `PNR_DESIGNS` | the designs `make pnr` lays out | `boot enterprise_ioq64 enterprise` |
+
+The synthesis, layout and equivalence tools themselves are named in `tools/tools.mk`.
+
 These settings differ from the flow's defaults:
 
 - `CORE_UTILIZATION` 45 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave over half the core to routing and buffers around the macros, and `MACRO_PLACE_HALO` 2 2, the halo that the RAM plan counts.
