@@ -42,9 +42,9 @@ the shipped sizes.
    * - Tags, commands in flight (``NumTags``)
      - 512
      - 2,048
-   * - Tags held for the admin SQ (``NumAdminTags``)
+   * - Tags held for admin SQs (``NumAdminTags``)
      - 16 (tags 0 to 15)
-     - 16 (tags 0 to 15)
+     - 8 for each function (``AdminTagsPerFn``), tags 8 *f* to 8 *f* + 7 for function *f*, 256 in all (64 in the layout run)
    * - MSI-X vectors (``NumVectors``)
      - 33
      - 513 (65 in the layout run)
@@ -63,6 +63,12 @@ the shipped sizes.
    * - Controller memory buffer
      - none (CAP.CMBS 0)
      - 32 KiB, SQs and CQs, CMBLOC.CQPDS 0
+   * - Functions (``NumFunctions``)
+     - 1, no SR-IOV
+     - 32: the PF (function 0) and VFs 1 to 31 (8 in the layout run, VFs 1 to 7)
+   * - Function number width (``FnW``)
+     - 1, always 0
+     - 5 (3 in the layout run)
    * - CAP.MQES
      - FFFFh (65,536 entries)
      - FFFFh (65,536 entries)
@@ -147,6 +153,9 @@ AXI4 with 64-bit data, 18-bit address (BAR0 is 256 KiB) and 4-bit IDs.
    * - ``s_axi_r{id,data,resp,last}_o``, ``s_axi_rvalid_o``, ``s_axi_rready_i``
      - out/in
      - read data, ``rid`` equal to ``arid``
+   * - ``s_axi_awuser_i[FnW-1:0]``, ``s_axi_aruser_i[FnW-1:0]``
+     - in
+     - function whose BAR0 the burst addresses, taken with the address. Ignored in the boot build.
 
 Rules of the subordinate:
 
@@ -198,6 +207,9 @@ on every channel.
    * - ``m_axi_r{id,data,resp,last}_i``, ``m_axi_rvalid_i``, ``m_axi_rready_o``
      - in/out
      - read data
+   * - ``m_axi_awuser_o[FnW-1:0]``, ``m_axi_aruser_o[FnW-1:0]``
+     - out
+     - function that owns the transaction (see Isolation), valid with ``awvalid`` and ``arvalid``. The endpoint issues the request with that function's requester ID. Always 0 in the boot build.
 
 Every burst has ``size`` 5 (32-byte beats) and ``burst`` INCR. A burst is at
 most 16 beats (512 bytes) and never crosses a 4 KiB boundary. The address is
@@ -256,12 +268,21 @@ MSI-X and configuration inputs
    * - ``msix_addr_o[63:0]``, ``msix_data_o[31:0]``
      - out
      - message address and data from the vector's table entry
-   * - ``cfg_msix_enable_i``
+   * - ``msix_fn_o[FnW-1:0]``
+     - out
+     - function of the message, the owner of its vector. Always 0 in the boot build.
+   * - ``cfg_msix_enable_i[NumFunctions-1:0]``
      - in
-     - MSI-X Enable from configuration space, a level in the ``clk_i`` domain
-   * - ``cfg_msix_mask_i``
+     - MSI-X Enable of each function from configuration space, a level in the ``clk_i`` domain
+   * - ``cfg_msix_mask_i[NumFunctions-1:0]``
      - in
-     - MSI-X Function Mask from configuration space, a level in the ``clk_i`` domain
+     - MSI-X Function Mask of each function from configuration space, a level in the ``clk_i`` domain
+   * - ``cfg_flr_i[NumFunctions-1:0]``
+     - in
+     - Function Level Reset of each function, a level in the ``clk_i`` domain. The endpoint raises bit *f* to start an FLR of function *f*, holds it until ``cfg_flr_done_o[f]`` pulses, and lowers it after the pulse. It raises every VF's bit when VF Enable is cleared. Ignored in the boot build.
+   * - ``cfg_flr_done_o[NumFunctions-1:0]``
+     - out
+     - one-cycle pulse on bit *f* when the FLR of function *f* has ended (see Function reset). Always 0 in the boot build.
 
 FTL channels
 ~~~~~~~~~~~~
@@ -319,7 +340,10 @@ FTL channels
      - generation of the tag
    * - ``sqid``
      - ``QidW``
-     - SQ the command was fetched from
+     - SQ the command was fetched from, numbered as its function numbers it (the SQID of its CQ entry)
+   * - ``fn``
+     - ``FnW``
+     - function of that SQ, 0 in the boot build
    * - ``nvmset``
      - ``NvmSetW``
      - NVM Set of that SQ from Create I/O SQ, 0 for none and in the boot build
@@ -381,7 +405,11 @@ others are ignored):
    * - ``ack_sqid``
      - ``QidW``
      - ACK
-     - SQ of an acknowledged flush SQ
+     - SQ of an acknowledged flush SQ, as in its ``be_ctl`` message
+   * - ``ack_fn``
+     - ``FnW``
+     - ACK
+     - function of an acknowledged flush SQ, flush function or shutdown, as in its ``be_ctl`` message
 
 ``offset``, ``length`` and ``total`` are multiples of 4. The direction comes
 from opcode bits 1:0 of the command (01b host to controller, 10b controller to
@@ -416,7 +444,9 @@ order):
      - 15
      - ``hn_status_t`` of a ``DoneXferErr``: the status of the error that ended this request, or for a request refused without a host access because of an earlier error of the tag, the recorded status. Zero with the other outcomes and always zero in the boot build.
 
-``hn_be_ctl_t``:
+``hn_be_ctl_t`` has the fields ``kind`` (3 bits), ``tag`` (``TagW``),
+``gen`` (4), ``sqid`` (``QidW``) and ``fn`` (``FnW``). Fields a kind does not
+use are 0.
 
 .. list-table::
    :header-rows: 1
@@ -426,23 +456,29 @@ order):
      - Fields used
      - Meaning and answer
    * - ``CtlAbort`` 0
-     - ``tag``, ``gen``
-     - Abort command for that tag. No ACK. The FTL completes the command (any status, usually Command Abort Requested) or ignores the message if it no longer holds that tag and generation.
+     - ``tag``, ``gen``, ``fn``
+     - Abort command for that tag, whose command belongs to function ``fn``. No ACK. The FTL completes the command (any status, usually Command Abort Requested) or ignores the message if it no longer holds that tag and generation.
    * - ``CtlFlushSq`` 1
-     - ``sqid``
-     - Delete I/O SQ. The FTL sends COMPLETE for every command of that SQ it accepted on ``be_cmd`` before this message, then an ACK with ``ack_sqid``.
+     - ``sqid``, ``fn``
+     - Delete I/O SQ ``sqid`` of function ``fn``. The FTL sends COMPLETE for every command of that SQ it accepted on ``be_cmd`` before this message, then an ACK with ``ack_sqid`` and ``ack_fn``.
    * - ``CtlFlushAll`` 2
      - none
-     - controller reset. The FTL drops every command it accepted before this message and answers with an ACK. After the ACK it sends nothing for those commands.
+     - controller reset of the boot build, and the start after ``rst_ni`` in both builds. The FTL drops every command it accepted before this message and answers with an ACK. After the ACK it sends nothing for those commands.
    * - ``CtlShutdown`` 3
-     - none
-     - normal shutdown, ACK when the FTL's state is safe
+     - ``fn``
+     - normal shutdown of function ``fn``, ACK with ``ack_fn`` when the FTL's state for that function is safe
    * - ``CtlShutdownAbrupt`` 4
-     - none
-     - abrupt shutdown, ACK when the FTL's state is safe
+     - ``fn``
+     - abrupt shutdown of function ``fn``, ACK with ``ack_fn`` when the FTL's state for that function is safe
+   * - ``CtlFlushFn`` 5
+     - ``fn``
+     - function reset of ``fn``, enterprise build only. The FTL sends COMPLETE (any status) for every command of that function it accepted on ``be_cmd`` before this message, then an ACK with ``ack_fn``. After the ACK it sends nothing for those commands.
 
 The ACK travels on ``be_rsp`` behind every earlier response of the FTL, so
-the block knows that nothing older is still on its way.
+the block knows that nothing older is still on its way. ACKs of different
+messages may come in any order. An ACK that answers no message the block is
+waiting for is taken and ignored, without an event. Kinds 6 and 7 are never
+sent. In the boot build ``fn`` and ``ack_fn`` are always 0.
 
 ``hn_buf_req_t`` addresses the 64 KiB buffer by 32-byte line:
 
@@ -477,12 +513,15 @@ Tag generations
 
 Every tag has a 4-bit generation. It is 0 for every tag after ``rst_ni``,
 advances by one (modulo 16) when the tag is freed at the write response of its
-CQ entry, and advances by one for every tag when a controller reset clears
-the tables. Every message that names a tag carries the generation. A DATA or
+CQ entry, and advances by one for every tag when a controller reset of the
+boot build clears the tables. A function reset frees each tag of its function
+at its dropped post, so only the tags of that function advance. Every message that names a tag carries the generation. A DATA or
 COMPLETE whose generation differs from the current one is stale. It is dropped
 (a DATA gets ``DoneAborted``) and an ``EvtStaleGen`` event is queued. Tag
 numbers handed out are free for the design to choose. Admin SQ commands take
-tags 0 to ``NumAdminTags``-1 and I/O commands take the others.
+tags 0 to ``NumAdminTags``-1 and I/O commands take the others. In the
+enterprise build the admin SQ of function *f* takes only its own admin tags,
+8 *f* to 8 *f* + 7.
 
 Firmware APB
 ~~~~~~~~~~~~
@@ -533,7 +572,7 @@ APB rules:
    * - 000h
      - ``ApbId``
      - RO
-     - [31:16] 484Eh, [0] 1 in the enterprise build
+     - [31:16] 484Eh, [12:8] ``NumFunctions`` - 1, [0] 1 in the enterprise build
    * - 004h
      - ``ApbIrqStatus``
      - RW1C
@@ -553,7 +592,7 @@ APB rules:
    * - 018h
      - ``ApbMbxTag``
      - RO
-     - head command: [15:0] tag, [19:16] generation, [31:20] SQID (always 0). Zero when empty.
+     - head command: [15:0] tag, [19:16] generation, [26:20] SQID (always 0), [31:27] function. Zero when empty.
    * - 040h to 07Ch
      - ``ApbMbxSqe``
      - RO
@@ -609,11 +648,11 @@ APB rules:
    * - 100h
      - ``ApbArb``
      - RW
-     - as Set Features 01h DW11: [2:0] AB, [15:8] LPW, [23:16] MPW, [31:24] HPW. Reset: AB 3, weights 0.
+     - as Set Features 01h DW11: [2:0] AB, [15:8] LPW, [23:16] MPW, [31:24] HPW. Reset: AB 3, weights 0. In the enterprise build this is the setting of the PF, the same register as ``ApbFnArb`` of function 0.
    * - 104h
      - ``ApbCoalesce``
      - RW
-     - as Set Features 08h DW11: [7:0] THR (zero-based), [15:8] TIME (100 us units). Reset 0.
+     - as Set Features 08h DW11: [7:0] THR (zero-based), [15:8] TIME (100 us units). Reset 0. In the enterprise build this is the setting of the PF, the same register as ``ApbFnCoalesce`` of function 0.
    * - 108h
      - ``ApbTimerPrescale``
      - RW
@@ -633,7 +672,7 @@ APB rules:
    * - 204h
      - ``ApbEvtCode``
      - RO
-     - [7:0] code of the head event (``hn_evt_code_e``). Zero when empty.
+     - [7:0] code of the head event (``hn_evt_code_e``), [20:16] its function (see the event table). Zero when empty.
    * - 208h
      - ``ApbEvtArg``
      - RO
@@ -645,7 +684,7 @@ APB rules:
    * - 300h
      - ``ApbRstStatus``
      - RO
-     - [0] a reset event waits for acknowledgement. Reset 1.
+     - the waiting reset event: [0] a reset event waits for acknowledgement, [1] it is a whole-block reset (after ``rst_ni``, or a controller reset of the boot build), [2] it is an FLR, [20:16] the function of a function reset (0 for a whole-block reset). Reset 3h.
    * - 304h
      - ``ApbRstAck``
      - WO
@@ -654,11 +693,47 @@ APB rules:
      - ``ApbNsFmt``
      - RW
      - namespace format of NSID *n* at 400h + 4 (*n* - 1), enterprise build only (see Namespace formats). Reset 0. A value that breaks the rules of that section is ignored with ``pslverr`` 1. In the boot build the range is not in the map.
+   * - 4E0h
+     - ``ApbPartQueues``
+     - RW
+     - staged partition entry: [9:0] first physical queue pair, [25:16] number of queue pairs. Reset 0.
+   * - 4E4h
+     - ``ApbPartVectors``
+     - RW
+     - staged partition entry: [9:0] first physical vector, [25:16] number of vectors. Reset 0.
+   * - 4E8h
+     - ``ApbPartLimit``
+     - RW
+     - staged partition entry: [11:0] in-flight limit, the most I/O commands the function may have in flight. Reset 0.
+   * - 4ECh
+     - ``ApbPartCommit``
+     - WO
+     - [4:0] function. The write commits the three staged registers as the partition entry of that function, or is refused with ``pslverr`` 1 and changes nothing (see Partition).
+   * - 500h to 6FCh
+     - ``ApbPartEntry``
+     - RO
+     - committed partition entry of function *f* at 500h + 10h *f*: +0h queue pairs and +4h vectors (fields as ``ApbPartQueues``), +8h in-flight limit (as ``ApbPartLimit``), +Ch status: [0] enabled (CC.EN or CSTS.RDY of *f* is 1), [1] in reset (a function reset or FLR of *f* runs), [2] the vector initializer of a commit of *f* runs. Reset: see Partition.
+   * - 800h to 87Ch
+     - ``ApbFnArb``
+     - RW
+     - arbitration setting of function *f* at 800h + 4 *f*, fields and reset as ``ApbArb``
+   * - 880h to 8FCh
+     - ``ApbFnCoalesce``
+     - RW
+     - interrupt coalescing setting of function *f* at 880h + 4 *f*, fields and reset as ``ApbCoalesce``
+
+The registers from 4E0h to 8FCh exist in the enterprise build only, and only
+for functions below ``NumFunctions`` (500h to 57Ch, 800h to 81Ch and 880h to
+89Ch in the layout run). Other addresses of the range are not in the map.
 
 Settings in ``ApbArb``, ``ApbCoalesce``, ``ApbTimerPrescale``, ``ApbNvmSets``,
-``ApbVecCd`` and ``ApbNsFmt`` are kept across controller resets and return to their reset
-values only with ``rst_ni``. Firmware writes them when it runs Set Features
-01h, 08h and 09h and when it defines NVM Sets.
+``ApbVecCd``, ``ApbNsFmt``, ``ApbFnArb``, ``ApbFnCoalesce``, the staged and
+committed partition entries are kept across controller resets, function
+resets and FLRs, and return to their reset values only with ``rst_ni``.
+Firmware writes them when it runs Set Features 01h, 08h and 09h, when it
+defines NVM Sets and when it shares out the functions' resources. It sees
+every reset event and writes the settings again where the NVM Express Base
+Specification 2.2 asks for default values after a reset.
 
 .. list-table:: Event codes and arguments
    :header-rows: 1
@@ -681,18 +756,35 @@ values only with ``rst_ni``. Firmware writes them when it runs Set Features
      - [1:0] source: 0 SQ fetch, 1 CQ entry write, 2 queue page walk. [9:8] AXI response of the error: 10b SLVERR, 11b DECERR. Other bits are 0.
    * - ``EvtBadEnable``
      - 05h
-     - bits set for each failed check at CC.EN 0 to 1: [0] MPS, [1] CSS, [2] AMS, [3] ASQS 0, [4] ACQS 0
+     - bits set for each failed check at CC.EN 0 to 1: [0] MPS, [1] CSS, [2] AMS, [3] ASQS 0, [4] ACQS 0, [5] empty partition entry (enterprise build)
    * - ``EvtCmbError``
      - 06h
      - [14:0] address minus CBA, modulo 32 KiB, of a CMB queue access that fell outside the CMB. Other bits are 0.
 
-The queue holds 16 events. Sources are never held back by it. An event that
+In the enterprise build ``ApbEvtCode`` bits 20:16 name the function of the
+event, and they are 0 in the boot build:
+
+- ``EvtBadDoorbell``: the function whose BAR0 took the doorbell. Its
+  argument holds the queue number as that function numbers it.
+- ``EvtStaleGen`` and ``EvtProtocol``: the function of the command that holds
+  the tag when the request is checked, or 0 when the tag is free and for
+  cause 7.
+- ``EvtFatalAxi`` and ``EvtBadEnable``: the function whose CSTS.CFS is set.
+- ``EvtCmbError``: always 0, because only the PF has a CMB.
+
+The queue holds 16 events for all functions together. Sources are never held back by it. An event that
 finds the queue full is dropped and sets the overflow flag. Events of one
 source enter in the order they were raised, and the order between sources is
 free.
 
 BAR0
 ----
+
+In the enterprise build every function has a BAR0 of this layout, and the
+function of an access is the one on ``s_axi_awuser_i`` or ``s_axi_aruser_i``.
+CAP, VS and CRTO read the same in every function. Every other register, the
+doorbells, the MSI-X table and the PBA are the function's own. The CMB and
+its registers belong to the PF.
 
 .. list-table:: BAR0 map
    :header-rows: 1
@@ -709,7 +801,7 @@ BAR0
    * - 0C000h onward, one qword per 64 vectors
      - MSI-X PBA (boot 0C000h to 0C007h, enterprise 0C000h to 0C047h)
    * - 10000h to 17FFFh
-     - CMB in the enterprise build. In the boot build every access gets SLVERR.
+     - CMB of the PF in the enterprise build. A VF's accesses read 0 and its writes are dropped, with OKAY. In the boot build every access gets SLVERR.
    * - everything else
      - unmapped, DECERR, reads return 0 and writes have no effect
 
@@ -924,12 +1016,16 @@ Other registers:
      - 0000001Eh
      - RO, CRWMT equal to CAP.TO
 
+In a VF, CMBLOC, CMBSZ, CMBMSC and CMBSTS read 0 and ignore writes.
+
 Enable (CC.EN 0 to 1) checks CSS, MPS and AMS against the table above and
 AQA.ASQS and AQA.ACQS against 0. If a check fails, CSTS.CFS is set, CSTS.RDY
 stays 0 and ``EvtBadEnable`` is queued. Otherwise the admin SQ and CQ are
 created (contiguous, at ASQ and ACQ, sizes ASQS + 1 and ACQS + 1, vector 0,
 interrupts enabled) and CSTS.RDY is set. IOSQES and IOCQES are not checked at
-enable.
+enable. In the enterprise build the enable of a function also fails when its
+partition entry is empty (see Partition), and it waits while the vector
+initializer of a commit of that function runs.
 
 The CMB is at BAR0 offset 10000h and, while CMBMSC.CRE and CMBMSC.CMSE are 1
 and CMBSTS.CBAI is 0, at host addresses CBA to CBA + 7FFFh. A queue whose PRP1 falls in that
@@ -942,6 +1038,10 @@ Data pointers and PRP lists are never compared
 with the CMB range (CMBSZ.LISTS, RDS and WDS are 0) and always go to host
 memory. The BAR0 window of the CMB is always open in the enterprise build,
 whatever CMBMSC holds.
+
+Only queues of the PF can be CMB queues. A VF queue whose PRP1 falls in the
+CMB host range is a queue in host memory, and every access of a VF goes to
+the manager port whatever its address.
 
 Doorbells
 ~~~~~~~~~
@@ -957,7 +1057,9 @@ build.
 A doorbell write is forwarded only while CC.EN is 1 and CSTS.RDY is 1. At any
 other time it is ignored without an event, and a doorbell that follows a CC
 write clearing EN (in the same burst or later) is ignored. Doorbells keep
-being taken during a shutdown.
+being taken during a shutdown. In the enterprise build these are the CC and
+CSTS of the doorbell's function, and its queue *y* is the function's own
+queue *y*, physical queue pair *Q0* + *y* (see Functions).
 
 A forwarded doorbell is checked in queue order. A failing write is dropped,
 changes nothing and queues ``EvtBadDoorbell`` with the cause:
@@ -968,6 +1070,8 @@ changes nothing and queues ``EvtBadDoorbell`` with the cause:
 
    * - Check (*N* is the queue size, QSIZE + 1)
      - Failing case
+   * - queue in the function
+     - enterprise build: *y* >= *NQ*, the function's number of queue pairs (cause 0)
    * - queue exists
      - the SQ or CQ *y* is not created (cause 0). A queue being deleted still exists.
    * - value below the size
@@ -986,7 +1090,12 @@ ignored without an event.
 MSI-X table and PBA
 ~~~~~~~~~~~~~~~~~~~
 
-Each vector has 16 bytes at 8000h + 16 x vector.
+Each vector has 16 bytes at 8000h + 16 x vector. In the enterprise build the
+vector is the function's own vector *v*, which is physical vector *V0* + *v*
+(see Functions). An access of a function to an entry or PBA bit of a vector
+*v* >= *NV*, its number of vectors, reads 0 and its write is dropped, with
+OKAY. Firmware sets the MSI-X Table Size of each function in the endpoint to
+match *NV*.
 
 .. list-table::
    :header-rows: 1
@@ -1017,7 +1126,10 @@ The PBA holds one bit per vector, vector *v* at bit *v* mod 64 of the qword at
 0C000h + 8 x (*v* / 64). It is read-only, writes are ignored (OKAY), and bits
 at or above ``NumVectors`` read 0. The table keeps its values across
 controller resets and returns to reset values only with ``rst_ni``. The PBA
-is cleared by both resets.
+is cleared by both resets. In the enterprise build the entries and PBA bits of
+a function's vectors also return to reset values at an FLR of the function
+and when a partition commit gives the vectors to a function, and a
+function reset clears the PBA bits of its own vectors.
 
 Admin commands run in hardware
 ------------------------------

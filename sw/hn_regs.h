@@ -10,6 +10,8 @@
 #define HN_BOOT_TAGS             512u
 #define HN_ENTERPRISE_TAGS       2048u
 #define HN_ADMIN_TAGS            16u
+#define HN_ENTERPRISE_FUNCTIONS  32u
+#define HN_ADMIN_TAGS_PER_FN     8u
 #define HN_MAX_ABORT_CMDS        4u
 #define HN_NVM_SETS_MAX          32u
 #define HN_CMB_BYTES             0x8000u
@@ -214,6 +216,13 @@
 #define HN_APB_RST_STATUS        0x300u
 #define HN_APB_RST_ACK           0x304u
 #define HN_APB_NS_FMT            0x400u
+#define HN_APB_PART_QUEUES       0x4E0u
+#define HN_APB_PART_VECTORS      0x4E4u
+#define HN_APB_PART_LIMIT        0x4E8u
+#define HN_APB_PART_COMMIT       0x4ECu
+#define HN_APB_PART_ENTRY        0x500u
+#define HN_APB_FN_ARB            0x800u
+#define HN_APB_FN_COALESCE       0x880u
 
 #define HN_APB_MBX_SQE_DW(i)     (HN_APB_MBX_SQE + 4u * (uint32_t)(i))
 
@@ -221,12 +230,23 @@
 #define HN_NS_FMT_COUNT          32u
 #define HN_APB_NS_FMT_NSID(nsid) (HN_APB_NS_FMT + 4u * ((uint32_t)(nsid) - 1u))
 
+/* Per-function registers, enterprise build only */
+#define HN_APB_PART_ENTRY_FN(fn) (HN_APB_PART_ENTRY + 0x10u * (uint32_t)(fn))
+#define HN_PART_ENTRY_QUEUES     0x0u
+#define HN_PART_ENTRY_VECTORS    0x4u
+#define HN_PART_ENTRY_LIMIT      0x8u
+#define HN_PART_ENTRY_STATUS     0xCu
+#define HN_APB_FN_ARB_FN(fn)     (HN_APB_FN_ARB + 4u * (uint32_t)(fn))
+#define HN_APB_FN_COALESCE_FN(fn) (HN_APB_FN_COALESCE + 4u * (uint32_t)(fn))
+
 /* APB FIELDS */
 
 #define HN_ID_MAGIC_SHIFT        16u
 #define HN_ID_MAGIC_MASK         0xFFFFu
 #define HN_ID_MAGIC              0x484Eu
 #define HN_ID_ENTERPRISE         0x1u
+#define HN_ID_FUNCTIONS_SHIFT    8u
+#define HN_ID_FUNCTIONS_MASK     0x1Fu  /* number of functions minus one */
 
 #define HN_IRQ_MBX               0x1u
 #define HN_IRQ_DONE              0x2u
@@ -240,7 +260,9 @@
 #define HN_GEN_SHIFT             16u
 #define HN_GEN_MASK              0xFu
 #define HN_MBX_SQID_SHIFT        20u
-#define HN_MBX_SQID_MASK         0xFFFu
+#define HN_MBX_SQID_MASK         0x7Fu
+#define HN_MBX_FN_SHIFT          27u
+#define HN_MBX_FN_MASK           0x1Fu
 
 #define HN_RSP_KIND_DATA         0x0u
 #define HN_RSP_KIND_COMPLETE     0x1u
@@ -297,8 +319,24 @@
 #define HN_EVT_OVERFLOW          (1u << 31)
 #define HN_EVT_POP_CLEAR_OVERFLOW (1u << 31)
 #define HN_EVT_CODE_MASK         0xFFu
+#define HN_EVT_FN_SHIFT          16u
+#define HN_EVT_FN_MASK           0x1Fu
 
 #define HN_RST_PENDING           0x1u
+#define HN_RST_WHOLE_BLOCK       0x2u
+#define HN_RST_FLR               0x4u
+#define HN_RST_FN_SHIFT          16u
+#define HN_RST_FN_MASK           0x1Fu
+
+#define HN_PART_FIRST_SHIFT      0u
+#define HN_PART_FIRST_MASK       0x3FFu
+#define HN_PART_COUNT_SHIFT      16u
+#define HN_PART_COUNT_MASK       0x3FFu
+#define HN_PART_LIMIT_MASK       0xFFFu
+#define HN_PART_COMMIT_FN_MASK   0x1Fu
+#define HN_PART_STATUS_ENABLED   0x1u
+#define HN_PART_STATUS_IN_RESET  0x2u
+#define HN_PART_STATUS_INIT_BUSY 0x4u
 
 #define HN_NS_FMT_VALID          0x1u
 #define HN_NS_FMT_LBADS_SHIFT    1u
@@ -367,6 +405,7 @@
 #define HN_EVT_ENABLE_AMS        0x04u
 #define HN_EVT_ENABLE_ASQS       0x08u
 #define HN_EVT_ENABLE_ACQS       0x10u
+#define HN_EVT_ENABLE_PARTITION  0x20u
 
 #define HN_EVT_CMB_OFFSET_MASK   0x7FFFu
 
