@@ -106,8 +106,9 @@ or changes an offer before it is taken. Outputs without a ready
 (``be_buf_rsp_valid_o``) must be taken in the cycle they are offered.
 
 While ``rst_ni`` is low, and for the two clock edges of the synchronizer after
-it rises, every ready and valid output of the block is low, ``fw_apb_pready_o``
-and ``fw_irq_o`` are low, and no transfer is accepted on any port.
+it rises, every ready and valid output of the block is low, ``fw_apb_pready_o``,
+``fw_irq_o`` and ``cfg_flr_done_o`` are low, and no transfer is accepted on
+any port.
 
 Clock and reset
 ~~~~~~~~~~~~~~~
@@ -551,7 +552,8 @@ APB4 subordinate with 32-bit data and a 12-bit address, and a level interrupt.
 APB rules:
 
 - Settings registers take the strobed bytes. Registers with an action (pops,
-  ``ApbRspKind``, ``ApbRstAck``) act on any write, whatever the strobes.
+  ``ApbRspKind``, ``ApbRstAck``, ``ApbPartCommit``) act on any write,
+  whatever the strobes.
 - Reads of an action register return 0. Writes to a read-only register are
   ignored without error.
 - An address not in the map reads 0 and ignores writes, both with
@@ -727,8 +729,8 @@ for functions below ``NumFunctions`` (500h to 57Ch, 800h to 81Ch and 880h to
 89Ch in the layout run). Other addresses of the range are not in the map.
 
 Settings in ``ApbArb``, ``ApbCoalesce``, ``ApbTimerPrescale``, ``ApbNvmSets``,
-``ApbVecCd``, ``ApbNsFmt``, ``ApbFnArb``, ``ApbFnCoalesce``, the staged and
-committed partition entries are kept across controller resets, function
+``ApbVecCd``, ``ApbNsFmt``, ``ApbFnArb`` and ``ApbFnCoalesce``, and the staged
+and committed partition entries, are kept across controller resets, function
 resets and FLRs, and return to their reset values only with ``rst_ni``.
 Firmware writes them when it runs Set Features 01h, 08h and 09h, when it
 defines NVM Sets and when it shares out the functions' resources. It sees
@@ -1157,6 +1159,13 @@ checks of each command run in the order of its table, and the first that
 fails gives the status. Status types are generic (SCT 0h) and command
 specific (SCT 1h).
 
+In the enterprise build the engine takes the admin commands of every
+function from one queue, in arrival order. A command works on its own
+function's queues, allocation and CC: QID and CQID are the function's own
+numbers, IV is the function's own vector, and "the queue is in the CMB" can
+hold only in the PF (see Partition). Every count and check below is that of
+the command's function.
+
 Create I/O Completion Queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1199,7 +1208,7 @@ size *P* is 4 KiB << CC.MPS.
      - PRP1 mod *P* is not 0
      - PRP Offset Invalid (0h/13h)
    * - 10
-     - IV >= ``NumVectors`` (checked whatever IEN is)
+     - IV >= ``NumVectors``, in the enterprise build IV >= *NV* of the function (checked whatever IEN is)
      - Invalid Interrupt Vector (1h/08h)
    * - 11
      - PC is 0: a list entry has a nonzero offset (mod *P*)
@@ -1317,10 +1326,22 @@ every CQ slot reserved for a claim of the SQ has been used or given back
 to the CQ (see CQ slot reservation), and no page walk read of the SQ (a read
 of its PRP list on the queue page walk IDs) is open. The host may free the
 queue pages and the list once the Delete has completed.
-The SQ is then removed and its CQ counts one bound SQ less. The admin engine
-waits for this before it starts its next command. A host that never answers a
-page walk read of the SQ therefore holds back the Delete and every admin
-command behind it.
+The SQ is then removed and its CQ counts one bound SQ less. In the boot
+build the admin engine waits for this before it starts its next command, so
+a host that never answers a page walk read of the SQ holds back the Delete
+and every admin command behind it.
+
+In the enterprise build the engine goes on with its next command once the
+SQ is marked and its ``CtlFlushSq`` queued. The SQ keeps the wait in its own
+context (deleting mark, ACK seen, and the Delete's tag), and the Delete
+completes when the last of the conditions above is met, by whichever event
+meets it: the ACK, the retire that brings the outstanding count to 0, a
+give-back of a reservation or the return of a page walk read. Any number of
+Deletes can wait at once, in any functions, and their CQ entries may follow
+the entries of later admin commands of the same function. A deleting SQ
+still exists for every check of a later command: a Create I/O SQ of its QID
+gets Invalid Queue Identifier and a Delete I/O CQ of its CQ gets Invalid
+Queue Deletion.
 
 Delete I/O Completion Queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1404,6 +1425,13 @@ After ``rst_ni`` and after every controller reset the allocation is the build
 maximum (NSQA = NCQA = ``NumIoQueues`` - 1, so 31 or 511) until a Set
 succeeds, and the "queue created" condition of check 2 is cleared.
 
+In the enterprise build each function has its own allocation and "queue
+created" condition, which its own reset clears. Its maximum is *NQ* - 2
+(zero-based, so *NQ* - 1 I/O queues), taken from its partition entry, in
+place of ``NumIoQueues`` - 1 in the Success rule and in the default and saved
+values. A queue created in one function never gives Command Sequence Error in
+another.
+
 Abort
 ~~~~~
 
@@ -1416,7 +1444,9 @@ wait in its queue or run completes at once with Abort Command Limit Exceeded
 abort, because the target's CQ entry is not ordered ahead of the Abort's.
 
 The target is looked up by SQID and CID among the commands fetched and not yet
-completed. The effect on the target is best effort:
+completed. In the enterprise build the lookup is among the commands of the
+Abort's own function, and ``MaxAbortCmds`` counts the Aborts of that
+function alone. The effect on the target is best effort:
 
 - SQID 0, no match, or a command that did not fit in the abort index: nothing
   happens.
@@ -1450,11 +1480,15 @@ of these:
 - the entries up to the end of the 4 KiB block that holds the first entry
   (queue pages are aligned to the memory page size, so in a PRP-list queue
   this block lies inside its queue page)
-- 2^AB from ``ApbArb`` (AB 111b sets no limit)
+- 2^AB from ``ApbArb`` (AB 111b sets no limit), from the function's
+  ``ApbFnArb`` in the enterprise build
 - in weighted round robin, the class weight still unspent in this round
 - free tags of the right stream (admin tags for the admin SQ, I/O tags
-  otherwise)
+  otherwise), in the enterprise build the function's own admin tags for an
+  admin SQ
 - free slots of the bound CQ, for an I/O SQ (see CQ slot reservation)
+- in the enterprise build, for an I/O SQ, the in-flight limit of its function
+  less the function's in-flight count (see Admin tags and in-flight limits)
 
 The AR address is the address of the first entry and its length covers the
 batch (entry size 64 or 128 bytes from CC.IOSQES at Create, 64 bytes for the
@@ -1472,6 +1506,15 @@ class serves its SQs by round robin. A class that takes more than its weight
 in one round (possible because picks are pipelined) is charged the excess in
 the next round, so over many rounds every class gets its share.
 
+In the enterprise build the pick has two levels. Functions that have an
+eligible SQ share the claims by round robin in rising function number, one
+claim a turn. A function whose in-flight count has reached its limit takes
+part only while its admin SQ is eligible, and then only for its admin SQ.
+Inside the picked function its own CC.AMS and ``ApbFnArb`` apply as above,
+over its own SQs in rising QID order, with its own class counters, debts and
+round-robin pointers. The shares of weighted round robin therefore hold
+inside each function, whatever the other functions do.
+
 Dispatch
 ~~~~~~~~
 
@@ -1487,7 +1530,7 @@ and is never seen by the FTL, the admin engine or firmware.
      - Check fails when
      - Status
    * - 1
-     - the SQ has been marked deleting (see Delete I/O Submission Queue)
+     - the SQ has been marked deleting (see Delete I/O Submission Queue), or its function has been marked stopping (enterprise build, see Function reset, where the post is dropped)
      - Command Aborted due to SQ Deletion (0h/08h)
    * - 2
      - PSDT is 11b
@@ -1519,7 +1562,7 @@ addresses, moves the bytes between host memory and the buffer in bursts that
 never cross 4 KiB, and sends ``be_done``. Pointers are read and checked only
 when a DATA request needs them, so a command without DATA requests is never
 checked. The memory page size *P* is 4 KiB << CC.MPS at the time of the
-request.
+request, in the enterprise build from the CC of the command's function.
 
 A pointer error or an AXI error fails the DATA request with ``DoneXferErr``.
 Bytes before the failing point may already have moved. The first error of a
@@ -1991,6 +2034,14 @@ response returns. For each vector:
   it is first offered. An offer is never withdrawn, so a mask set while a
   message is offered does not stop that message.
 
+In the enterprise build each vector belongs to the function whose partition
+entry holds it. Vector 0 above is vector 0 of each function (physical *V0*),
+which serves its admin CQ. THR and TIME come from ``ApbFnCoalesce`` of the
+owning function, the enable and mask inputs are that function's bits of
+``cfg_msix_enable_i`` and ``cfg_msix_mask_i``, and ``msix_fn_o`` names it.
+The functions' vectors share one sweep, so the lateness bound above holds for
+all of them.
+
 Errors
 ------
 
@@ -2032,6 +2083,25 @@ message is offered, until the host clears CC.EN. DATA requests are still
 served and COMPLETEs accepted, so the FTL can drain. The controller reset
 that follows clears CSTS.CFS.
 
+In the enterprise build the fatal state, CSTS.CFS and ``EvtFatalAxi`` belong
+to one function, and the other functions keep running:
+
+- An AXI error on an SQ fetch, a queue page walk or a CQ entry write, and an
+  internal CMB access outside the CMB, stop the function that owns the
+  transaction (see Isolation).
+- An FTL or firmware protocol violation with the current generation stops
+  the function of the command that holds the tag. A request for a tag that
+  no command holds (cause 1) and a response of ``kind`` 3 stop the PF.
+- An enable that fails its checks sets CSTS.CFS of that function.
+
+The function's posts that wait while it is fatal stay in their wait lists
+until its reset drains them. The entries of an SQ fetch that got an AXI
+error are dropped and retire as dropped posts (see Function reset), so their
+SQ and function counts and CQ slots are given back before the reset waits on
+them. "While the controller runs" below means while
+that function runs, and ``EvtFatalAxi`` is queued once per run of each
+function.
+
 Apart from the enable check, the errors above set CSTS.CFS and the fatal
 state only while the controller runs, that is while CSTS.RDY is 1 and CC.EN
 has not been cleared. An error whose response or request is accepted at the
@@ -2068,20 +2138,26 @@ From then on:
 - BAR0 answers with reset values. CSTS is 0. A doorbell is ignored. A write
   of CC.EN = 1 is taken, but CSTS.RDY is set only after the two handshakes
   below have finished.
-- ``CtlFlushAll`` is offered on ``be_ctl`` and a reset event waits on APB.
-  ``ApbRstStatus`` bit 0 and ``ApbIrqStatus`` bit 3 have reset value 1, so
-  firmware sees the event in the first APB read.
+- ``CtlFlushAll`` is offered on ``be_ctl`` and a whole-block reset event
+  waits on APB. ``ApbRstStatus`` bits 0 and 1 and ``ApbIrqStatus`` bit 3
+  have reset value 1, so firmware sees the event in the first APB read.
 - Until the ACK of that flush-all has arrived and firmware has written
   ``ApbRstAck``, every FTL and firmware DATA request is taken and answered
   with ``DoneAborted``, and every COMPLETE is taken and dropped, without
   events. The ACK itself is taken.
 - ``be_cmd`` offers nothing until CSTS.RDY is 1.
 
+In the enterprise build this start covers every function: no function's
+CSTS.RDY is set before both handshakes have finished, and an FLR that starts
+meanwhile runs its steps after them (see Function reset).
+
 Controller reset (CC.EN 1 to 0)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A write that clears CC.EN, with or without the fatal state, starts the
-controller reset. The steps are visible in this order:
+This whole-block reset is the controller reset of the boot build. In the
+enterprise build a CC.EN clear runs a function reset instead (see Function
+reset). A write that clears CC.EN, with or without the fatal state, starts
+the controller reset. The steps are visible in this order:
 
 1. Fetching, posting and MSI-X stop. No fetch AR, CQ entry AW or MSI-X offer
    starts later than 16 cycles after the B of the clearing write. Offers
@@ -2122,6 +2198,10 @@ FTL or firmware request is dropped with ``EvtStaleGen``.
 
 Ports during and after a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The middle column is the controller reset of the boot build. During a
+function reset the ports carry the other functions' traffic as usual, and
+the traffic of the function in reset follows Function reset.
 
 .. list-table::
    :header-rows: 1
@@ -2178,7 +2258,10 @@ Shutdown
 ~~~~~~~~
 
 A write that changes CC.SHN from 00b while CSTS.RDY is 1 starts a shutdown
-and sets CSTS.SHST to 01b. Later SHN writes are ignored until the next
+and sets CSTS.SHST to 01b. In the enterprise build each function shuts down
+alone, with its own CC and CSTS. Only its own SQs, commands and SQ reads count
+below, its shutdown message carries ``fn``, the ACK with that ``ack_fn`` sets
+its SHST, and several functions may shut down at once. Later SHN writes are ignored until the next
 controller reset, and a SHN write while CSTS.RDY is 0 sets SHST to 10b at
 once. CSTS.ST is always 0.
 
@@ -2203,6 +2286,305 @@ fetched before it may still be dispatched after the message.
 Completions, MSI-X messages, doorbells and DATA requests keep working during
 and after a shutdown. Fetching resumes only after a controller reset and a
 new enable.
+
+Functions (enterprise build)
+----------------------------
+
+The enterprise build is a PCIe device with one physical function (PF,
+function 0) and ``NumFunctions`` - 1 virtual functions (VFs), as the PCI
+Express Base Specification describes in its chapter Single Root I/O
+Virtualization and Sharing. Each function is an NVMe controller of its own.
+It owns:
+
+- its BAR0 registers, doorbells, MSI-X table and PBA (see BAR0)
+- its admin queue pair and I/O queues, numbered from 0 as its host sees them
+- its Number of Queues allocation, arbitration and coalescing settings,
+  fatal state and shutdown
+- its admin tags (``AdminTagsPerFn``) and an in-flight limit of I/O commands
+- its bits of ``cfg_msix_enable_i``, ``cfg_msix_mask_i``, ``cfg_flr_i`` and
+  ``cfg_flr_done_o``.
+
+The endpoint decodes BARs and configuration space and names the function of
+every BAR0 access. The block names the owning function on every manager
+transaction, MSI-X message, ``be_cmd`` command, ``be_ctl`` message, mailbox
+command and event. The CMB belongs to the PF. One namespace format table
+serves the commands of every function, because an NSID names a namespace of
+the NVM subsystem. The block resolves the format of any NSID, and the FTL
+answers a command for a namespace that is not attached to its function
+(``be_cmd.fn``). ``ApbTimerPrescale``, ``ApbNvmSets`` and ``ApbVecCd`` are
+shared as well, and ``ApbVecCd`` names physical vectors.
+
+Firmware owns Identify, including the Primary Controller Capabilities and
+the Secondary Controller List. A Virtualization Management command reaches
+it through the mailbox like any other admin command, and firmware applies it
+by committing the partition entries of functions that are disabled.
+
+The boot build has one controller and none of this section. It ignores
+``s_axi_awuser_i``, ``s_axi_aruser_i`` and ``cfg_flr_i``, and drives
+``m_axi_awuser_o``, ``m_axi_aruser_o``, ``msix_fn_o`` and ``cfg_flr_done_o``
+with 0.
+
+We specify SR-IOV ahead of its RTL. The present enterprise RTL has one
+function.
+
+Partition
+~~~~~~~~~
+
+The ``NumQueues`` physical queue pairs, the ``NumVectors`` vectors and the
+I/O tags (``NumTags`` - ``NumAdminTags``, which is 1,792, or 1,984 in the
+layout run) are shared out by a partition table with one entry per function.
+The entry of a function holds:
+
+- *Q0* and *NQ*, its first physical queue pair and number of queue pairs.
+  Its queue *y* is physical pair *Q0* + *y*, and its queue 0 is its admin
+  pair, so it has at most *NQ* - 1 I/O queue pairs.
+- *V0* and *NV*, its first physical vector and number of vectors. Its vector
+  *v* is physical vector *V0* + *v*.
+- *L*, its in-flight limit, the most I/O commands it may have in flight.
+
+An entry is empty when *NQ*, *NV* and *L* are all 0, and nonempty otherwise.
+After ``rst_ni`` the PF's entry is *Q0* 0, *NQ* ``NumQueues``, *V0* 0, *NV*
+``NumVectors`` and *L* all I/O tags, and the entry of every VF is 0. A block
+that carries only PF traffic therefore behaves as one controller, except that
+the PF's admin SQ has fewer admin tags (see Builds).
+
+Firmware writes an entry by staging it in ``ApbPartQueues``,
+``ApbPartVectors`` and ``ApbPartLimit`` and writing the function number to
+``ApbPartCommit``. The commit is refused with ``pslverr`` 1, and no entry
+changes, when:
+
+1. the function number is ``NumFunctions`` or above
+2. the function is enabled (its CC.EN or CSTS.RDY is 1) or in reset (from the
+   start of a function reset or FLR until its CSTS.RDY clears in step 5)
+3. the staged entry is nonempty and has *NQ* < 2, *NV* = 0 or *L* = 0
+4. the staged entry is nonempty and *Q0* + *NQ* > ``NumQueues`` or *V0* +
+   *NV* > ``NumVectors``
+5. the staged entry is nonempty and its queue pairs overlap those of the
+   nonempty entry of another function, or its vectors overlap that entry's
+   vectors
+6. the in-flight limits of all functions, with the staged *L* in place of the
+   function's own, add up to more than the I/O tags.
+
+An accepted commit replaces the entry, which reads back at once at
+``ApbPartEntry``. The commit then starts the vector initializer over the new
+vector range, one vector a cycle. For each vector it sets the Mask bit,
+zeroes the message address and data, clears the PBA bit and clears the
+coalescing-disable bit of ``ApbVecCd``, so a function never inherits
+another's interrupt settings. While it runs, status bit 2 of the function is
+1, and a CC.EN = 1 written to the function is kept while its enable waits
+for the initializer to end. A commit written while the initializer runs is
+held with ``pready`` low until the initializer has ended, and its checks are
+made then.
+
+Because an entry changes only while its function is disabled and entries
+never overlap, every translation is the function's base plus its own index,
+checked against the count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Function's number
+     - Physical
+     - When it is not below the count
+   * - queue *y* of a doorbell
+     - pair *Q0* + *y*
+     - *y* >= *NQ*: ``EvtBadDoorbell`` cause 0 (see Doorbells)
+   * - QID and CQID of a Create or Delete
+     - pair *Q0* + QID
+     - QID or CQID above the function's allocation, which is below *NQ*: Invalid Queue Identifier, as the command's checks give
+   * - IV of Create I/O CQ
+     - vector *V0* + IV
+     - IV >= *NV*: Invalid Interrupt Vector (1h/08h)
+   * - vector *v* of an MSI-X table entry or PBA bit
+     - vector *V0* + *v*
+     - *v* >= *NV*: reads 0, writes dropped, OKAY
+   * - admin pair and its vector 0 at enable
+     - pair *Q0*, vector *V0*
+     - empty entry: CSTS.CFS and ``EvtBadEnable`` bit 5
+
+Queue contexts keep their function and own QID, and the tracker keeps the
+function of each command, so the SQID of a CQ entry, ``be_cmd.sqid`` and the
+queue number of ``EvtBadDoorbell`` are the function's own numbers, and no
+later step translates again. An SQ can only be bound to a CQ of its own
+function, so a command never completes on another function's CQ.
+
+Firmware gives a function its entry before its host enables it. Because the
+PF owns every resource after ``rst_ni``, firmware shrinks the PF's entry
+while the PF is disabled before it gives resources to a VF.
+
+Per-function settings
+~~~~~~~~~~~~~~~~~~~~~
+
+Each function's CC applies to its own queues and commands:
+
+- MPS: a DATA request uses the page size of its command's function for every
+  PRP and list rule, and a queue page walk uses that of its queue's function,
+  so functions with 4 KiB and 64 KiB pages run side by side.
+- IOSQES and IOCQES: each Create takes the entry size from its own
+  function's CC into the queue.
+- AMS: arbitration among the function's own SQs (see Arbitration and fetch).
+- SHN: shutdown of the function alone (see Shutdown).
+
+Number of Queues (Feature 07h), with its Command Sequence Error, is kept per
+function. Arbitration (Set Features 01h) and coalescing (08h) settings are
+per function in ``ApbFnArb`` and ``ApbFnCoalesce``. Per-vector coalescing
+disable (09h) stays per physical vector in ``ApbVecCd``.
+
+Admin tags and in-flight limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The admin SQ of function *f* claims only its own admin tags, 8 *f* to 8 *f*
++ 7, so Asynchronous Event Requests held by firmware in one function never
+stop another's admin commands. Firmware reports an AERL of at most 6 in each
+function's Identify Controller, so one admin tag of the function is always
+left for its other admin commands.
+
+The in-flight count of a function counts its I/O commands from their claim
+to the write response of their CQ entry, or to their dropped post, like the
+outstanding count of an SQ. A claim of an I/O SQ takes at most *L* less the
+count of its function. Because the limits add up to at most the I/O tags, a
+function below its limit always finds a free I/O tag. A function at its
+limit still takes part in arbitration with its admin SQ, so its admin
+commands (an Abort or a Delete, for example) are still fetched.
+
+Isolation
+~~~~~~~~~
+
+Every transaction on the manager port carries in ``m_axi_awuser_o`` or
+``m_axi_aruser_o`` the function that owns it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Transaction
+     - Function
+   * - SQ fetch, queue page walk read of an SQ
+     - the SQ's
+   * - CQ entry write, queue page walk read of a CQ
+     - the CQ's
+   * - data read and write, metadata run, data PRP list and SGL segment read
+     - the command's
+   * - queue list walk of a Create
+     - the Create's
+
+``msix_fn_o`` carries the function that owns the vector. Only accesses of
+the PF reach the CMB. A VF address inside the CMB host range goes to the
+manager port.
+
+A fatal error stops only the function it belongs to (see Errors).
+
+Function reset
+~~~~~~~~~~~~~~
+
+In the enterprise build a write that clears CC.EN of a function, with or
+without its fatal state, and an FLR reset that function alone, while the
+other functions keep running. The PF's reset is a function reset like any
+other. The whole-block reset under Controller reset runs in the enterprise
+build only as the start after ``rst_ni``. The boot build keeps it for every
+CC.EN clear.
+
+An FLR of *f* starts when ``cfg_flr_i[f]`` reads 1 in a cycle after a cycle
+in which it read 0. A 1 in the first cycle after the internal reset ends
+counts as such a rise. The start of a function reset is the B of the
+clearing write, or the first cycle of the FLR. The steps for function *f*:
+
+1. Stop. *f* is marked stopping. Doorbells of *f* are ignored from the start
+   on, without events. No fetch AR, page walk AR, CQ entry AW or MSI-X offer
+   of *f*, and no first offer of a command of *f* on ``be_cmd``, starts later
+   than 16 cycles after the start. Offers already made stay until taken. The
+   mark takes effect in the SQ pipeline's order, so a claim ordered after it
+   fetches nothing. Each item of *f* then goes as the table below says.
+2. Flush. When no command of *f* is offered on ``be_cmd`` any more (an offer
+   in progress has been taken), ``CtlFlushFn`` with ``fn`` *f* is offered on
+   ``be_ctl``, covering every command of *f* the FTL has accepted. Firmware
+   gets a reset event of *f* (``ApbRstStatus`` and ``ApbIrqStatus`` bit 3).
+   The FTL must keep taking ``be_done`` and answering for other functions
+   while it works on the flush.
+3. Wait. The reset waits for the ACK of the flush, for ``ApbRstAck``, for the
+   in-flight count of *f* to reach 0, for every admin tag of *f* to be free,
+   and for every page walk read of the queues of *f* to return.
+4. Clear. A ranged initializer returns the state of *f* to reset values, one
+   entry a cycle: its queue contexts, pending and sleep bits, CQ slot
+   reservations, wait lists, class counters and round-robin pointers, the
+   aggregation counts, timers and PBA bits of its vectors, its Number of
+   Queues allocation and "queue created" condition, and its shutdown state.
+   Tags need no pass, because each tag of *f* was freed at its dropped post
+   and its generation advanced then.
+5. End. CSTS.RDY, CSTS.CFS and CSTS.SHST of *f* clear together. After a CC.EN
+   clear, CC, AQA, ASQ, ACQ and the MSI-X table of *f* keep their values. After
+   an FLR they return to reset values, so every vector of *f* is masked, and
+   then ``cfg_flr_done_o[f]`` pulses for one cycle. The partition entry is
+   kept in both cases.
+
+A post is *dropped* when it writes no CQ entry and counts on no vector, but
+still retires: its tag is freed and its generation advances, and the
+outstanding count of its SQ, the in-flight count of its function and its CQ
+slot are given back. From the start to step 5 the items of *f* go as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Item of *f*
+     - Outcome
+   * - entry of an SQ not yet claimed
+     - never fetched
+   * - command fetched and still in the reorder buffer
+     - completes at release with Command Aborted due to SQ Deletion, and its post is dropped
+   * - command queued for ``be_cmd`` and not yet offered
+     - dropped at the head of the queue, never offered, post dropped
+   * - command the FTL accepted
+     - the FTL completes it after ``CtlFlushFn`` (any status), post dropped
+   * - DATA request not yet issued to AXI, waiting for a PI pass, or accepted after the start
+     - ends with ``DoneAborted``, without an event
+   * - DATA request partly issued, or in a PI pass
+     - issued AXI transactions finish (W beats of an issued AW are still sent) and their data is dropped, a pass stops at a line boundary, and the request ends with ``DoneAborted`` once its issued accesses have finished
+   * - COMPLETE of a command of *f*
+     - taken, post dropped once every DATA request of the tag has ended
+   * - post without an AW yet
+     - dropped
+   * - post whose AW was issued
+     - the entry is written and retires at its write response, with no MSI-X message
+   * - post waiting in a CQ wait list (admin CQ without room, PRP-list CQ without its page address, or held by the fatal state)
+     - retired as a dropped post by the drain of its CQ (see Queue protocol rules)
+   * - admin command queued for the admin engine
+     - completed without effect, post dropped
+   * - admin command that the admin engine runs
+     - runs to its end (a Create finishes its list walk), post dropped. A Delete I/O SQ that waits for its flush and outstanding count ends when both are done, post dropped.
+   * - admin command in the mailbox or held by firmware
+     - firmware completes it (any status) before it writes ``ApbRstAck``. Its DATA requests end with ``DoneAborted`` and its post is dropped.
+   * - MSI-X message due, or pending in the PBA
+     - never offered. The PBA bits clear in step 4.
+   * - shutdown of *f* in progress
+     - ends. A shutdown message not yet offered is never offered, and the ACK of one already offered is taken and ignored.
+   * - BAR0 access of *f*
+     - served as while running, doorbells ignored. A CC.EN = 1 written before step 5 is kept and the enable runs after step 5, except after an FLR, whose step 5 returns CC to reset values.
+
+Several functions can be in reset at once, each from its own start, and the
+stop of each takes effect at once. Steps 2 and 4 run for one function at a
+time, in the order of the starts, and starts in the same cycle are taken in
+rising function number. The reset event of the next function is raised, and
+its ``CtlFlushFn`` offered, after ``ApbRstAck`` of the one before, so one reset
+event at a time waits. Its step 4 follows the step 4 of the one before. The
+whole-block reset event after ``rst_ni`` comes before every function reset in
+this order.
+
+An FLR of *f* that starts while a reset of *f* runs joins that reset. No
+second reset event is raised, and step 5 then does what an FLR does and
+pulses ``cfg_flr_done_o[f]``. A CC.EN clear of *f* during its FLR changes CC
+and nothing else.
+
+When VF Enable is cleared, the endpoint raises ``cfg_flr_i`` of every VF,
+whether or not the VF was enabled, and every step runs for each of them. The
+PF is not touched. A reset of the PF does not touch the VFs, though an FLR
+of the PF clears VF Enable in the endpoint, which then raises the FLRs of the
+VFs.
+
+The ports carry the other functions' traffic throughout. While ``rst_ni`` is
+low, and during the start after it, the rules under Power-on reset apply to
+every function.
 
 Queue protocol rules
 --------------------
@@ -2234,6 +2616,19 @@ The model check of the queue protocol (``make model``, described in
   and reads the pointer of the next page when the tail enters a page. At
   wrap the first list entry is read again.
 
+The model covers one function. For the function reset of the enterprise
+build these rules hold as well:
+
+- The stopping mark of a function takes effect in the SQ pipeline's order, so
+  a claim ordered after it gets nothing and a claim ordered before it fetches
+  its batch, whose commands are then dropped at release.
+- At the stop, one drain operation per CQ of the function goes down the CQ
+  pipeline behind the refusals before it, and retires every waiting post of
+  that function as a dropped post: entries of its admin CQ waiting for room,
+  entries of a PRP-list CQ waiting for a page address, and posts held by the
+  fatal state. A post of the function that reaches the CQ after the drain is
+  dropped at once.
+
 Requests that meet
 ------------------
 
@@ -2254,7 +2649,7 @@ Requests that meet
    * - refused reservation and a head doorbell or give-back on one CQ
      - They are ordered in the CQ's pipeline. A doorbell or give-back after the refusal wakes the SQ, and one before it was counted in the refused room. The SQ's entries are fetched once either way.
    * - Delete I/O SQ, then Delete I/O CQ and Create I/O CQ of its CQ, while a claim of the SQ gives back its reservation
-     - Delete I/O SQ completes after the give-back has reached the CQ, and the commands run one at a time, so the give-back never reaches the new CQ. All three complete with Success and the new CQ takes *N* - 1 entries.
+     - Delete I/O SQ completes after the give-back has reached the CQ, and the commands run one at a time, so the give-back never reaches the new CQ. All three complete with Success and the new CQ takes *N* - 1 entries. In the enterprise build a Delete I/O CQ that the host sends before the Delete I/O SQ has completed gets Invalid Queue Deletion, so the same holds.
    * - MSI-X table write and a message on that vector
      - A message first offered after the write's B carries the new value. A message offered before the B may carry either value. A Mask set by a write whose B has returned holds every message not yet offered.
    * - two DATA requests on one buffer line
@@ -2266,13 +2661,33 @@ Requests that meet
    * - CC.EN cleared and a doorbell in the same burst
      - the doorbell is ignored
    * - two admin commands on one queue or feature
-     - the admin engine runs them one at a time in SQ order
+     - the admin engine runs them one at a time in SQ order. In the enterprise build a Delete I/O SQ that waits completes after the later ones, and they see its SQ as existing.
    * - ``ApbNsFmt`` write and the release of a command of that NSID
      - the command takes the old or the new entry, the order is free, and ``be_cmd.fmt`` names the one its DATA requests get. A command whose SQ tail doorbell is written after the APB write has completed takes the new entry.
    * - two DATA requests of one command with PI passes
      - a command's direction fixes its lane, so they meet only in one lane. They are checked one after another, and each ends with its own outcome. If both fail, the command completes with the status of the one whose ``be_done`` comes first.
    * - a PI pass and ``be_buf`` or another DATA request on the same bytes
      - the order is free. The FTL must not touch a request's buffer bytes between its DATA request and its ``be_done``.
+   * - a doorbell of a function and the start of that function's reset
+     - BAR0 order decides. A doorbell applied before the clearing CC write, or accepted before the first cycle of an FLR, takes effect, and commands it makes visible may be claimed before the mark and are then dropped at release. A later one is ignored without an event. No command of the function reaches the FTL after its ``CtlFlushFn``.
+   * - a CQ entry write of a function and the start of its reset
+     - an entry whose AW starts within 16 cycles of the start may be written, and one that has not started by then is never written. Either way its post retires exactly once, and no MSI-X message of the function is offered for it.
+   * - resets of two functions at once
+     - each stops at its own start. Reset events, ``CtlFlushFn`` messages and step 4 follow the order of the starts, and starts in one cycle go in rising function number. Commands of other functions are not touched.
+   * - a Delete I/O SQ that waits while its function resets
+     - its ``CtlFlushSq`` is still offered if it was queued, and the Delete ends when the ACK has come and the SQ's count is 0, with its post dropped. Step 3 waits for it, because its tag is an admin tag of the function.
+   * - ``CtlFlushSq`` and ``CtlFlushFn`` of one function
+     - the order on ``be_ctl`` is free. The FTL answers each and completes every command once, under whichever message reaches it first. The reset waits for the flush ACK and, through the Delete's tag, for the flush-SQ ACK.
+   * - partition commit of a function and CC.EN = 1 on that function
+     - a commit whose APB access starts after the B of the enabling write is refused. A commit whose ``pready`` comes before the AW handshake of that write is accepted, and the enable waits for its vector initializer and checks the new entry. In between either outcome is allowed, and in both the enable checks a committed entry whose initializer has ended.
+   * - partition commit of a function and its reset
+     - refused from the start of the reset until its CSTS.RDY clears
+   * - an FLR of a function during a CC.EN clear reset of the same function
+     - the FLR joins the running reset (see Function reset) and ``cfg_flr_done_o`` pulses once at its end
+   * - a CC.EN clear of a function during its FLR
+     - CC takes the write, and step 5 of the FLR returns CC to its reset value. No second reset runs.
+   * - CC.EN = 1 written during a reset of its function
+     - kept, and the enable runs after step 5, except during an FLR
 
 Resource and reset rules
 ------------------------
@@ -2288,8 +2703,12 @@ Resource and reset rules
   admin engine. Mailbox commands and entries waiting for a PRP-list CQ page
   are dropped at the next controller reset.
 - A CQ slot is reserved for every I/O command when it is claimed, and the
-  admin SQ has its own 16 tags, so a full CQ holds back only its own SQs and I/O
-  load never starves admin commands of tags.
+  admin SQ has its own tags (``NumAdminTags``, 8 for each function in the
+  enterprise build), so a full CQ holds back only its own SQs and I/O load
+  never starves admin commands of tags.
+- In the enterprise build a function below its in-flight limit always finds
+  a free I/O tag, and its admin SQ never waits for another function's admin
+  commands.
 - An SGL walk follows at most 8 Segment or Last Segment descriptors in a row
   that add no data bytes, and the next one fails the DATA request with
   Invalid SGL Segment Descriptor. The walk state is then released.
@@ -2328,5 +2747,18 @@ the top-level tests exist and have not been measured yet.
    * - 128 KiB sequential writes with PI
      - as 128 KiB sequential writes, on a 512+8 extended namespace of PI type 1, PRACT clear and PRCHK 111b (enterprise)
      - at least 90%
+   * - 4 KiB random reads on functions
+     - as 4 KiB random reads, over 8 functions of 8 queues each (enterprise)
+     - at most 170 cycles per completed command on average
+   * - weighted round robin inside a function
+     - as weighted round robin, in one function while the other functions saturate (enterprise)
+     - within 3% of the configured share
+   * - shares of functions
+     - share of fetched commands of each function, functions saturating with equal queue depths and batch sizes (enterprise)
+     - within 3% of an equal share
+   * - function reset under load
+     - a CC.EN clear or an FLR of one function with 1,000 commands in flight across functions (enterprise)
+     - every command of the other functions completed correctly, each exactly once
 
-The idle latency targets hold for commands without metadata.
+The idle latency targets hold for commands without metadata, and on a VF as
+on the PF. The rows of functions have not been measured.
