@@ -10,7 +10,10 @@ architecture found the five cases of the second table. The plan of end-to-end
 data protection got a round of its own before its design work, which found
 the six cases of the third table. Its budgets were recomputed too (about 130
 write beats and 129 lane lines per random read, 2.7 buffer accesses per cycle
-of 8 on sequential writes) and hold.
+of 8 on sequential writes) and hold. The plan of SR-IOV virtual functions
+got a round of its own before any of its design work, which found five cases,
+and a check of the admin tags against that plan found a sixth. They are the
+fourth table.
 
 Each finding names the test or run that covers it. A test that does not exist
 yet is named as not yet written.
@@ -158,3 +161,49 @@ End-to-end data protection
      - medium
      - PRACT and PRCHK are taken as 0 at release on a format of PI type 0.
      - ``make test``: ``top_pi_type0_enterprise`` (PRACT and PRCHK on PI type 0 namespaces, both directions) and ``unit_fetch_ent``
+
+SR-IOV virtual functions
+------------------------
+
+None of the covering tests of this table exists yet. Each is planned in the
+test plan's section on SR-IOV and has not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - VF 2's admin CQ of 2 entries is full and two admin completions wait for room. An FLR marks VF 2 stopping, so no head doorbell of VF 2 takes effect, the waiting posts never leave, its in-flight count stays at 2 and ``cfg_flr_done_o`` never pulses. Every later function reset waits behind it. Posts held by a fatal CQ write error hang the same way.
+     - high
+     - At the stop one drain operation per CQ of the function goes down the CQ pipeline and retires every waiting post of the function as a dropped post.
+     - not yet written: ``top_sriov_reset_drain_enterprise`` (FLR and CC.EN clear of a VF with a full admin CQ and waiting entries, with posts held by a CQ write error, and with a PRP-list CQ waiting for a page address)
+   * - 18
+     - Nine functions each delete an SQ while the FTL is slow to acknowledge the flushes. A table of eight waiting Deletes fills, the ninth holds the admin engine, its queue fills, and the admin fetches of every function stop until the FTL answers.
+     - high
+     - A waiting Delete keeps its state in the SQ's own context and is completed by the event that meets its last condition, so any number can wait and the admin engine goes on.
+     - not yet written: ``top_sriov_delete_wait_enterprise`` (Deletes of SQs in many functions at once with the FTL holding its flush ACKs, while another function creates and deletes queues)
+   * - 19
+     - The PF and every VF get an in-flight limit of 256, 8,192 in all against 2,048 tags. Functions with slow commands hold every tag, and a function below its limit finds no free tag and fetches nothing.
+     - high
+     - A partition commit is refused when the limits of all functions would add up to more than the I/O tags, so a function below its limit always finds one.
+     - not yet written: ``top_sriov_limits_enterprise`` (limit sums at and over the I/O tags, and a function held at its limit by a slow FTL while another runs at full rate)
+   * - 20
+     - VF 1 writes its own BAR0 at 10000h plus an offset. The decode sends the write to the CMB, where it overwrites an SQ entry of the PF, which the PF later fetches and runs.
+     - high
+     - The CMB window is decoded for the PF alone. A VF reads 0 there and its writes are dropped, and only PF queues can be CMB queues.
+     - not yet written: ``top_sriov_cmb_window_enterprise`` (VF reads and writes across the CMB window while the PF runs SQs in the CMB, checked against the PF's entries)
+   * - 21
+     - VF 2 programs and unmasks vectors 40 to 47 and is then disabled by a controller reset, which keeps the MSI-X table. Firmware gives vectors 40 to 47 to VF 1, whose vector 0 then sends its message to VF 2's address.
+     - high
+     - An accepted partition commit runs a vector initializer over the function's new vectors, which masks each and zeroes its table entry, PBA bit and coalescing-disable bit.
+     - not yet written: ``top_sriov_vector_move_enterprise`` (a partition rewrite that moves vectors from one VF to another, then interrupts of the new owner before and after it programs its table)
+   * - 22
+     - With 16 admin tags shared by every admin SQ, firmware holds four Asynchronous Event Requests from each of the PF and VFs 1 to 3. No admin tag is free, so VF 5's Create I/O CQ is never fetched, nor any later admin command of the PF.
+     - high
+     - Each function has 8 admin tags of its own, and its admin SQ claims only those. Firmware reports an AERL that leaves one of them free.
+     - not yet written: ``top_sriov_admin_tags_enterprise`` (every function holding its Asynchronous Event Requests at firmware while each creates and deletes queues)

@@ -884,6 +884,200 @@ layout, PRACT and each PRCHK bit of every command, each check failure at
 the first, a middle and the last block in both directions, each escape,
 each dispatch failure, and bypassed, checked and inserted requests.
 
+SR-IOV virtual functions
+------------------------
+
+This plan is written ahead of the RTL. None of its tests, models or cover
+points exists yet, and none has been run. The tests run in the enterprise
+build, most of them with 8 functions in use, and their
+``_boot`` rows check that the boot build has no SR-IOV registers, ignores
+the function inputs and drives the function outputs with 0. Once SR-IOV
+lands, the enterprise rows of the existing reset tests (``en_clear``,
+``reset_full``, ``reset_cmd_held`` and the PI reset tests) expect a function
+reset of the PF in place of the whole-block reset, with ``CtlFlushFn`` and
+COMPLETEs of dropped posts instead of ``CtlFlushAll``.
+
+The models add:
+
+- host driver: one driver per function, each with its own BAR0 through
+  ``s_axi_awuser_i`` and ``s_axi_aruser_i``, its own CC values (MPS, entry
+  sizes, AMS), queues, MSI-X table and CQ consumption
+- host memory: every page belongs to one function, and the address guard
+  also checks ``m_axi_awuser_o`` and ``m_axi_aruser_o`` against the owner of
+  the bytes, so a transaction of one function on another's memory fails
+- FTL model: ``be_cmd.fn``, ``CtlFlushFn`` answered with a COMPLETE for each
+  command of the function it holds and then the ACK, shutdown per function,
+  and ACKs of different messages in random order
+- firmware model: partition commits with the expected ``pslverr`` of each
+  refusal, reads of the committed entries and status, per-function
+  arbitration and coalescing registers, mailbox commands and events by
+  function, and reset events acknowledged only after every admin command of
+  that function it holds has been completed
+- MSI-X capture: ``msix_fn_o`` against the vector's owner, and the enable
+  and mask bits of that function
+- reference model: the partition table, the refusal rules in order, every
+  translation, the Number of Queues allocation and Abort lookup of each
+  function, the in-flight count of each function, and the steps of a
+  function reset with the outcome of each item of the function
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 52 28
+
+   * - Test
+     - Stimulus
+     - Rules checked
+   * - ``sriov_partition``
+     - each of the six refusals alone, commits at the pool ends, readback and
+       status bits, a commit held while the vector initializer runs, reset
+       values after ``rst_ni``, function numbers past ``NumFunctions``
+     - Partition
+   * - ``sriov_translate``
+     - doorbells at and past *NQ*, Create and Delete QIDs and CQIDs past the
+       allocation, IV at and past *NV*, MSI-X table and PBA accesses past
+       *NV*, an enable with an empty entry
+     - every translation and its error
+   * - ``sriov_rand_mix``
+     - ``rand_mix`` on 8 functions at once with random partitions, CC values
+       and queue shapes, PRP and SGL data, back-pressure
+     - all invariants per function, AXI user on every transaction
+   * - ``sriov_mps``
+     - functions with 4 KiB and 64 KiB pages and all entry sizes side by side,
+       PRP-list queues in each
+     - per-function CC fields in the data path
+   * - ``sriov_ams``
+     - round robin in some functions and weighted round robin in others, one
+       function at its in-flight limit with admin commands pending
+     - two-level pick, each function's AMS
+   * - ``sriov_msix``
+     - per-function MSI-X Enable and Function Mask, vector masks and
+       coalescing per function
+     - Interrupts per function, ``msix_fn_o``
+   * - ``sriov_fatal``
+     - AXI errors on a VF's SQ fetch, page walk and CQ entry write, protocol
+       violations on a VF's tag, a ``kind`` 3 response, with other functions
+       running
+     - which function's CSTS.CFS is set, other functions unaffected, the
+       failed fetch's entries retired
+   * - ``sriov_reset_steps``
+     - CC.EN clear and FLR of a VF held at each of steps 1 to 5 by the FTL
+       model and firmware model, with commands at every place of the table,
+       DATA requests open and partly issued, waiting posts and Deletes
+     - Function reset, each item's outcome, one ``be_done`` per DATA request
+   * - ``sriov_reset_drain``
+     - reset of a VF with a full admin CQ and waiting entries, with posts held
+       by a CQ write error, and with a PRP-list CQ waiting for a page address
+     - the drain, ``cfg_flr_done_o``
+   * - ``sriov_two_resets``
+     - two and then all functions stopping at once, in the same cycle and
+       overlapping, a reset joined by an FLR, CC.EN = 1 during a reset
+     - order of reset events, flushes and step 4
+   * - ``sriov_vf_enable_clear``
+     - FLR of every VF at once under PF traffic
+     - the PF unaffected, every ``cfg_flr_done_o`` pulsed
+   * - ``sriov_pf_reset``
+     - CC.EN clear and FLR of the PF while VFs run
+     - the VFs unaffected
+   * - ``sriov_shutdown``
+     - normal and abrupt shutdown of one function while the others run
+     - Shutdown per function
+   * - ``sriov_delete_wait``
+     - Deletes of SQs in many functions with the FTL holding its flush ACKs,
+       while another function creates and deletes queues
+     - waiting Deletes, no admin engine stall
+   * - ``sriov_limits``
+     - limit sums at and over the I/O tags, a function held at its limit by a
+       slow FTL while another runs at full rate
+     - in-flight limits
+   * - ``sriov_cmb_window``
+     - VF reads and writes across the CMB window and VF queues at CMB host
+       addresses, while the PF runs SQs in the CMB
+     - CMB for the PF alone
+   * - ``sriov_vector_move``
+     - a partition rewrite that moves vectors from one VF to another, then
+       interrupts of the new owner before and after it programs its table
+     - the vector initializer
+   * - ``sriov_admin_tags``
+     - every function holding its Asynchronous Event Requests at firmware
+       while each creates and deletes queues
+     - admin tags per function
+   * - ``sriov_races``
+     - a partition commit against CC.EN = 1, doorbells and CQ entry writes
+       against the start of their function's reset, ``CtlFlushSq`` before and
+       after ``CtlFlushFn``
+     - Requests that meet
+
+Cover points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Event
+   * - ``part_refused_enabled``, ``part_refused_in_reset``,
+       ``part_refused_minimum``, ``part_refused_pool_end``,
+       ``part_refused_overlap``, ``part_refused_limit_sum``,
+       ``part_refused_function``
+     - a commit refused for that reason alone
+   * - ``part_commit_held``
+     - a commit held while the vector initializer runs
+   * - ``xlate_db_queue``, ``xlate_create_qid``, ``xlate_create_iv``,
+       ``xlate_msix_past``, ``xlate_empty_enable``
+     - each translation error
+   * - ``fn_reset_step_N``, ``fn_flr_step_N`` (*N* 1 to 5)
+     - a CC.EN clear reset or an FLR seen in step *N* with commands, DATA
+       requests, waiting posts and a waiting Delete of the function
+   * - ``fn_reset_drain_admin``, ``fn_reset_drain_page``,
+       ``fn_reset_drain_fatal``
+     - a post retired by the drain, by kind of wait
+   * - ``fn_two_stops_same_cycle``, ``fn_flr_joins_reset``
+     - two functions starting their resets in one cycle, an FLR joining a
+       reset
+   * - ``fn_ams_rr``, ``fn_ams_wrr``
+     - functions of both arbitration modes fetching at once
+   * - ``fn_msix_function_masked``, ``fn_msix_disabled``
+     - a message held by one function's mask or enable while another's goes
+   * - ``fn_fatal_fetch``, ``fn_fatal_cpl``, ``fn_fatal_walk``,
+       ``fn_fatal_protocol``
+     - a VF's fatal error by cause, with another function running
+   * - ``fn_at_limit``
+     - a claim capped by the function's in-flight limit
+   * - ``fn_vf_enable_clear``, ``fn_pf_reset_vfs_running``,
+       ``fn_shutdown_one``
+     - those events under traffic of other functions
+   * - ``fn_flush_sq_after_flush_fn``
+     - a ``CtlFlushSq`` offered after the ``CtlFlushFn`` of its function
+
+Targets on functions, printed as ``FIGURE`` lines like the others:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Test
+     - Target
+   * - idle latencies of a VF
+     - ``sriov_latency``
+     - as ``latency``
+   * - cycles per command, 4 KiB random reads over 8 functions of 8 queues
+     - ``perf_sriov_rand_read``
+     - 170
+   * - weighted class shares inside one function while the others saturate
+     - ``sriov_wrr``
+     - within 3%
+   * - shares of saturating functions with equal depths and batches
+     - ``sriov_fn_shares``
+     - within 3%
+   * - a function reset and an FLR with 1,000 commands in flight across
+       functions
+     - ``sriov_reset_load``
+     - every other function's commands completed once and correctly
+
+Each test is planned as a top-level row ``top_NAME_enterprise`` with a
+``_boot`` row where the build matters.
+
 Coverage
 --------
 
