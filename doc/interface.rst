@@ -1876,7 +1876,8 @@ Completions
 When a COMPLETE has been accepted and every DATA request of the tag has
 ended, the completion engine takes a slot of the bound CQ and writes the
 entry with one AW of one beat whose strobes cover exactly the 16 or 32 entry
-bytes. Commands that the admin engine runs complete on CQ 0 the same way.
+bytes. Commands that the admin engine runs complete on CQ 0 (of their
+function, in the enterprise build) the same way.
 
 .. list-table:: CQ entry
    :header-rows: 1
@@ -2083,25 +2084,6 @@ message is offered, until the host clears CC.EN. DATA requests are still
 served and COMPLETEs accepted, so the FTL can drain. The controller reset
 that follows clears CSTS.CFS.
 
-In the enterprise build the fatal state, CSTS.CFS and ``EvtFatalAxi`` belong
-to one function, and the other functions keep running:
-
-- An AXI error on an SQ fetch, a queue page walk or a CQ entry write, and an
-  internal CMB access outside the CMB, stop the function that owns the
-  transaction (see Isolation).
-- An FTL or firmware protocol violation with the current generation stops
-  the function of the command that holds the tag. A request for a tag that
-  no command holds (cause 1) and a response of ``kind`` 3 stop the PF.
-- An enable that fails its checks sets CSTS.CFS of that function.
-
-The function's posts that wait while it is fatal stay in their wait lists
-until its reset drains them. The entries of an SQ fetch that got an AXI
-error are dropped and retire as dropped posts (see Function reset), so their
-SQ and function counts and CQ slots are given back before the reset waits on
-them. "While the controller runs" below means while
-that function runs, and ``EvtFatalAxi`` is queued once per run of each
-function.
-
 Apart from the enable check, the errors above set CSTS.CFS and the fatal
 state only while the controller runs, that is while CSTS.RDY is 1 and CC.EN
 has not been cleared. An error whose response or request is accepted at the
@@ -2118,6 +2100,25 @@ already entered for another cause, and further AXI errors queue none until
 the controller reset has ended. When several such errors are outstanding
 together, the event names one of them with that error's own response, and
 which one is free.
+
+In the enterprise build the fatal state, CSTS.CFS and ``EvtFatalAxi`` belong
+to one function, and the other functions keep running:
+
+- An AXI error on an SQ fetch, a queue page walk or a CQ entry write, and an
+  internal CMB access outside the CMB, stop the function that owns the
+  transaction (see Isolation).
+- An FTL or firmware protocol violation with the current generation stops
+  the function of the command that holds the tag. A request for a tag that
+  no command holds (cause 1) and a response of ``kind`` 3 stop the PF.
+- An enable that fails its checks sets CSTS.CFS of that function.
+
+The function's posts that wait while it is fatal stay in their wait lists
+until its reset drains them. The entries of an SQ fetch that got an AXI
+error are dropped and retire as dropped posts (see Function reset), so their
+SQ and function counts and CQ slots are given back before the reset waits on
+them. "While the controller runs" above means while that function runs (its
+CSTS.RDY is 1 and its reset has not started), and ``EvtFatalAxi`` is queued
+once per run of each function.
 
 Resets and mode changes
 -----------------------
@@ -2367,10 +2368,10 @@ changes, when:
 
 An accepted commit replaces the entry, which reads back at once at
 ``ApbPartEntry``. The commit then starts the vector initializer over the new
-vector range, one vector a cycle. For each vector it sets the Mask bit,
-zeroes the message address and data, clears the PBA bit and clears the
-coalescing-disable bit of ``ApbVecCd``, so a function never inherits
-another's interrupt settings. While it runs, status bit 2 of the function is
+vector range, one vector a cycle (none for an empty entry). For each vector
+it sets the Mask bit, zeroes the message address and data, clears the PBA
+bit and clears the coalescing-disable bit of ``ApbVecCd``, so a function
+never inherits another's interrupt settings. While it runs, status bit 2 of the function is
 1, and a CC.EN = 1 written to the function is kept while its enable waits
 for the initializer to end. A commit written while the initializer runs is
 held with ``pready`` low until the initializer has ended, and its checks are
@@ -2501,7 +2502,8 @@ clearing write, or the first cycle of the FLR. The steps for function *f*:
    ``be_ctl``, covering every command of *f* the FTL has accepted. Firmware
    gets a reset event of *f* (``ApbRstStatus`` and ``ApbIrqStatus`` bit 3).
    The FTL must keep taking ``be_done`` and answering for other functions
-   while it works on the flush.
+   while it works on the flush. No data, metadata, PRP list or SGL segment
+   AR or AW of *f* starts after ``CtlFlushFn`` is offered.
 3. Wait. The reset waits for the ACK of the flush, for ``ApbRstAck``, for the
    in-flight count of *f* to reach 0, for every admin tag of *f* to be free,
    and for every page walk read of the queues of *f* to return.
