@@ -44,6 +44,16 @@ package hn_pkg;
   localparam int unsigned MaxAbortCmds = 4;  // Identify Controller ACL is this minus one
   localparam bit PiEn = Enterprise;  // end-to-end data protection
 
+  // SR-IOV. The layout run at 64 queue pairs takes 8 functions, and the proofs
+  // shrink them through HN_NUM_FN.
+  localparam bit SriovEn = Enterprise;
+`ifdef HN_NUM_FN
+  localparam int unsigned NumFunctions = `HN_NUM_FN;
+`else
+  localparam int unsigned NumFunctions = !SriovEn ? 1 : (NumIoQueues >= 256) ? 32 : 8;
+`endif
+  localparam int unsigned AdminTagsPerFn = 8;  // tags 8f to 8f+7 of function f
+
   // ---------------------------------------------------------------------------
   // WIDTHS
   // ---------------------------------------------------------------------------
@@ -53,6 +63,9 @@ package hn_pkg;
   localparam int unsigned VecW = $clog2(NumVectors);
   localparam int unsigned ReqIdW = 8;
   localparam int unsigned NvmSetW = 6;  // set 32 needs six bits, 0 is none
+  localparam int unsigned FnW = (NumFunctions > 1) ? $clog2(NumFunctions) : 1;
+  localparam int unsigned PartCountW = $clog2(NumQueues + 1);  // pairs or vectors of an entry
+  localparam int unsigned PartLimitW = $clog2(NumTags + 1);
 
   localparam int unsigned QSizeW = 16;  // zero-based queue size, as in the command
   localparam int unsigned QIdxW = 16;  // slot index in a queue
@@ -250,6 +263,13 @@ package hn_pkg;
   localparam logic [ApbAddrW-1:0] ApbRstAck = 'h304;
 
   localparam logic [ApbAddrW-1:0] ApbNsFmtBase = 'h400;  // NSID 1 to 32, one word each
+  localparam logic [ApbAddrW-1:0] ApbPartQueues = 'h4E0;  // staged first pair and count
+  localparam logic [ApbAddrW-1:0] ApbPartVectors = 'h4E4;  // staged first vector and count
+  localparam logic [ApbAddrW-1:0] ApbPartLimit = 'h4E8;  // staged in-flight limit
+  localparam logic [ApbAddrW-1:0] ApbPartCommit = 'h4EC;  // function number, commits the stage
+  localparam logic [ApbAddrW-1:0] ApbPartEntryBase = 'h500;  // 16 bytes a function, read only
+  localparam logic [ApbAddrW-1:0] ApbFnArbBase = 'h800;  // one word a function, 0 is ApbArb
+  localparam logic [ApbAddrW-1:0] ApbFnCoalesceBase = 'h880;  // 0 is ApbCoalesce
 
   localparam int unsigned MbxDepth = 8;
   localparam int unsigned EvtDepth = 16;
@@ -885,6 +905,47 @@ package hn_pkg;
     logic [VecW-1:0] vector;
     logic            cd;  // coalescing disable
   } hn_vec_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // FUNCTIONS
+  // ---------------------------------------------------------------------------
+  // Every unit names a function with hn_fn_t and a physical queue or vector with
+  // QidW and VecW, translated once where a function's own number enters.
+  typedef logic [FnW-1:0] hn_fn_t;
+
+  // Partition entry of one function, empty when every count is zero
+  typedef struct packed {
+    logic [QidW-1:0]       first_qp;
+    logic [PartCountW-1:0] num_qp;
+    logic [VecW-1:0]       first_vec;
+    logic [PartCountW-1:0] num_vec;
+    logic [PartLimitW-1:0] limit;  // I/O commands in flight
+  } hn_part_t;
+
+  // After rst_ni the PF owns every queue pair, vector and I/O tag
+  function automatic hn_part_t part_reset(input int unsigned fn);
+    hn_part_t entry;
+    entry = '0;
+    if (fn == 0) begin
+      entry.num_qp  = PartCountW'(NumQueues);
+      entry.num_vec = PartCountW'(NumVectors);
+      entry.limit   = PartLimitW'(NumTags - (SriovEn ? AdminTagsPerFn * NumFunctions : NumAdminTags));
+    end
+    return entry;
+  endfunction
+
+  // Per-function controller state from hn_rst, the fields of hn_ctrl_t that
+  // each function sets with its own CC
+  typedef struct packed {
+    logic       ready;
+    logic       fetch_en;
+    logic       post_en;
+    logic       stopping;  // function reset or FLR from its start to its end
+    logic [3:0] mps;
+    logic [3:0] iosqes;
+    logic [3:0] iocqes;
+    logic [2:0] ams;
+  } hn_fn_ctrl_t;
 
 endpackage
 /* verilator lint_on UNUSEDPARAM */
