@@ -67,6 +67,8 @@ package hn_pkg;
   localparam int unsigned PartCountW = $clog2(NumQueues + 1);  // pairs or vectors of an entry
   localparam int unsigned PartLimitW = $clog2(NumTags + 1);
 
+  typedef logic [FnW-1:0] hn_fn_t;  // function number, 0 is the PF
+
   localparam int unsigned QSizeW = 16;  // zero-based queue size, as in the command
   localparam int unsigned QIdxW = 16;  // slot index in a queue
   localparam int unsigned QCntW = 17;  // entries, up to 65536
@@ -463,6 +465,7 @@ package hn_pkg;
   typedef struct packed {
     hn_evt_code_e code;
     logic [31:0]  arg;
+    hn_fn_t       fn;  // function the event belongs to
   } hn_event_t;
 
   // Event inputs of hn_beif, which also queues events of its own
@@ -659,6 +662,7 @@ package hn_pkg;
     logic [QidW-1:0]    sqid;
     logic [NvmSetW-1:0] nvmset;
     hn_ns_fmt_t         fmt;  // resolved namespace format, zero in the boot build
+    hn_fn_t             fn;  // zero in the boot build
   } hn_be_cmd_t;
 
   // Admin command run in hardware
@@ -699,6 +703,7 @@ package hn_pkg;
     logic [31:0]          dw1;  // COMPLETE
     hn_ctl_kind_e         ack_kind;  // ACK
     logic [QidW-1:0]      ack_sqid;  // ACK of flush SQ
+    hn_fn_t               ack_fn;  // ACK
   } hn_be_rsp_t;
 
   typedef enum logic [1:0] {
@@ -721,6 +726,7 @@ package hn_pkg;
     logic [TagW-1:0] tag;
     logic [GenW-1:0] gen;
     logic [QidW-1:0] sqid;
+    hn_fn_t          fn;
   } hn_be_ctl_t;
 
   typedef struct packed {
@@ -909,10 +915,8 @@ package hn_pkg;
   // ---------------------------------------------------------------------------
   // FUNCTIONS
   // ---------------------------------------------------------------------------
-  // Every unit names a function with hn_fn_t and a physical queue or vector with
-  // QidW and VecW, translated once where a function's own number enters.
-  typedef logic [FnW-1:0] hn_fn_t;
-
+  // Every unit names a physical queue or vector with QidW and VecW, translated
+  // once where a function's own number enters.
   // Partition entry of one function, empty when every count is zero
   typedef struct packed {
     logic [QidW-1:0]       first_qp;

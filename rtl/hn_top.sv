@@ -11,6 +11,7 @@ module hn_top
     input  logic [AxiLenW-1:0]   s_axi_awlen_i,
     input  logic [2:0]           s_axi_awsize_i,
     input  logic [1:0]           s_axi_awburst_i,
+    input  hn_fn_t               s_axi_awuser_i,
     input  logic                 s_axi_awvalid_i,
     output logic                 s_axi_awready_o,
     input  logic [SAxiDataW-1:0] s_axi_wdata_i,
@@ -27,6 +28,7 @@ module hn_top
     input  logic [AxiLenW-1:0]   s_axi_arlen_i,
     input  logic [2:0]           s_axi_arsize_i,
     input  logic [1:0]           s_axi_arburst_i,
+    input  hn_fn_t               s_axi_aruser_i,
     input  logic                 s_axi_arvalid_i,
     output logic                 s_axi_arready_o,
     output logic [SAxiIdW-1:0]   s_axi_rid_o,
@@ -42,6 +44,7 @@ module hn_top
     output logic [AxiLenW-1:0]   m_axi_awlen_o,
     output logic [2:0]           m_axi_awsize_o,
     output logic [1:0]           m_axi_awburst_o,
+    output hn_fn_t               m_axi_awuser_o,
     output logic                 m_axi_awvalid_o,
     input  logic                 m_axi_awready_i,
     output logic [MAxiDataW-1:0] m_axi_wdata_o,
@@ -58,6 +61,7 @@ module hn_top
     output logic [AxiLenW-1:0]   m_axi_arlen_o,
     output logic [2:0]           m_axi_arsize_o,
     output logic [1:0]           m_axi_arburst_o,
+    output hn_fn_t               m_axi_aruser_o,
     output logic                 m_axi_arvalid_o,
     input  logic                 m_axi_arready_i,
     input  logic [MAxiIdW-1:0]   m_axi_rid_i,
@@ -72,8 +76,11 @@ module hn_top
     input  logic                 msix_ready_i,
     output logic [63:0]          msix_addr_o,
     output logic [31:0]          msix_data_o,
-    input  logic                 cfg_msix_enable_i,
-    input  logic                 cfg_msix_mask_i,
+    output hn_fn_t               msix_fn_o,
+    input  logic [NumFunctions-1:0] cfg_msix_enable_i,
+    input  logic [NumFunctions-1:0] cfg_msix_mask_i,
+    input  logic [NumFunctions-1:0] cfg_flr_i,
+    output logic [NumFunctions-1:0] cfg_flr_done_o,
 
     // FTL
     output logic                 be_cmd_valid_o,
@@ -891,7 +898,7 @@ module hn_top
     assign cmb_b_valid = 1'b0;
     assign cmb_b = '0;
     assign evt_valid[EvtSrcCmb] = 1'b0;
-    assign evt[EvtSrcCmb] = '{code: EvtCmbError, arg: '0};
+    assign evt[EvtSrcCmb] = '{code: EvtCmbError, arg: '0, fn: '0};
 
     logic unused_cmb;
     assign unused_cmb = ^{cmb_ar_valid, cmb_ar, cmb_r_ready, cmb_aw_valid, cmb_aw, cmb_w_valid, cmb_w,
@@ -954,8 +961,8 @@ module hn_top
       .irq_valid_i      (irq_valid),
       .irq_ready_o      (irq_ready),
       .irq_i            (irq),
-      .cfg_msix_enable_i(cfg_msix_enable_i),
-      .cfg_msix_mask_i  (cfg_msix_mask_i),
+      .cfg_msix_enable_i(cfg_msix_enable_i[0]),
+      .cfg_msix_mask_i  (cfg_msix_mask_i[0]),
       .msix_valid_o     (msix_valid_o),
       .msix_ready_i     (msix_ready_i),
       .msix_addr_o      (msix_addr_o),
@@ -1042,6 +1049,24 @@ module hn_top
       .fatal_o            (fatal[FatalBeif]),
       .idle_o             (idle[IdleBeif])
   );
+
+  // ---------------------------------------------------------------------------
+  // FUNCTIONS
+  // ---------------------------------------------------------------------------
+  // The units run the PF alone so far, so every transaction and message carries
+  // function 0 and the function of a BAR0 access is not read.
+  assign m_axi_awuser_o = '0;
+  assign m_axi_aruser_o = '0;
+  assign msix_fn_o = '0;
+  assign cfg_flr_done_o = '0;
+
+  logic unused_fn;
+  assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i};
+
+  if (NumFunctions > 1) begin : g_vf_cfg
+    logic unused_vf_cfg;
+    assign unused_vf_cfg = ^{cfg_msix_enable_i[NumFunctions-1:1], cfg_msix_mask_i[NumFunctions-1:1]};
+  end
 
   // ---------------------------------------------------------------------------
   // CHECKS

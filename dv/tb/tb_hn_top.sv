@@ -87,6 +87,15 @@ module tb_hn_top;
   logic cfg_msix_enable = 1'b1;
   logic cfg_msix_mask = 1'b0;
 
+  // Functions: the PF alone
+  hn_fn_t s_awuser = '0;
+  hn_fn_t s_aruser = '0;
+  hn_fn_t m_awuser;
+  hn_fn_t m_aruser;
+  hn_fn_t msix_fn;
+  logic [NumFunctions-1:0] cfg_flr = '0;
+  logic [NumFunctions-1:0] cfg_flr_done;
+
   logic be_cmd_valid, be_cmd_ready;
   hn_be_cmd_t be_cmd;
   logic be_rsp_valid, be_rsp_ready;
@@ -117,6 +126,7 @@ module tb_hn_top;
       .s_axi_awlen_i     (s_awlen),
       .s_axi_awsize_i    (s_awsize),
       .s_axi_awburst_i   (s_awburst),
+      .s_axi_awuser_i    (s_awuser),
       .s_axi_awvalid_i   (s_awvalid),
       .s_axi_awready_o   (s_awready),
       .s_axi_wdata_i     (s_wdata),
@@ -133,6 +143,7 @@ module tb_hn_top;
       .s_axi_arlen_i     (s_arlen),
       .s_axi_arsize_i    (s_arsize),
       .s_axi_arburst_i   (s_arburst),
+      .s_axi_aruser_i    (s_aruser),
       .s_axi_arvalid_i   (s_arvalid),
       .s_axi_arready_o   (s_arready),
       .s_axi_rid_o       (s_rid),
@@ -146,6 +157,7 @@ module tb_hn_top;
       .m_axi_awlen_o     (m_awlen),
       .m_axi_awsize_o    (m_awsize),
       .m_axi_awburst_o   (m_awburst),
+      .m_axi_awuser_o    (m_awuser),
       .m_axi_awvalid_o   (m_awvalid),
       .m_axi_awready_i   (m_awready),
       .m_axi_wdata_o     (m_wdata),
@@ -162,6 +174,7 @@ module tb_hn_top;
       .m_axi_arlen_o     (m_arlen),
       .m_axi_arsize_o    (m_arsize),
       .m_axi_arburst_o   (m_arburst),
+      .m_axi_aruser_o    (m_aruser),
       .m_axi_arvalid_o   (m_arvalid),
       .m_axi_arready_i   (m_arready),
       .m_axi_rid_i       (m_rid),
@@ -174,8 +187,11 @@ module tb_hn_top;
       .msix_ready_i      (msix_ready),
       .msix_addr_o       (msix_addr),
       .msix_data_o       (msix_data),
-      .cfg_msix_enable_i (cfg_msix_enable),
-      .cfg_msix_mask_i   (cfg_msix_mask),
+      .msix_fn_o         (msix_fn),
+      .cfg_msix_enable_i ({NumFunctions{cfg_msix_enable}}),
+      .cfg_msix_mask_i   ({NumFunctions{cfg_msix_mask}}),
+      .cfg_flr_i         (cfg_flr),
+      .cfg_flr_done_o    (cfg_flr_done),
       .be_cmd_valid_o    (be_cmd_valid),
       .be_cmd_ready_i    (be_cmd_ready),
       .be_cmd_o          (be_cmd),

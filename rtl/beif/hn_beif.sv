@@ -110,10 +110,10 @@ module hn_beif
   hn_be_cmd_t cmd_offer_data_q;
   logic [$clog2(CmdDepth+1)-1:0] cmd_level;
 
-  // The boot build has no namespace format, so its queue leaves the field out
-  // rather than holding zeros in flops without reset.
+  // The boot build has no namespace format and no function, so its queue leaves
+  // the two last fields out rather than holding zeros in flops without reset.
   localparam int unsigned CmdW = $bits(hn_be_cmd_t);
-  localparam int unsigned CmdKeepW = PiEn ? CmdW : CmdW - $bits(hn_ns_fmt_t);
+  localparam int unsigned CmdKeepW = CmdW - (PiEn ? 0 : $bits(hn_ns_fmt_t)) - (SriovEn ? 0 : FnW);
   logic [CmdKeepW-1:0] cmd_head_kept;
 
   assign cmd_ready_o = rst_ni && cmd_push_ready && !abort;
@@ -140,6 +140,11 @@ module hn_beif
   if (!PiEn) begin : g_no_fmt
     logic unused_fmt;
     assign unused_fmt = ^cmd_i.fmt;
+  end
+
+  if (!SriovEn) begin : g_no_fn
+    logic unused_fn;
+    assign unused_fn = ^cmd_i.fn;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -575,6 +580,7 @@ module hn_beif
 
   always_comb begin
     bad_kind_evt.code = EvtProtocol;
+    bad_kind_evt.fn   = '0;
     bad_kind_evt.arg  = {4'd0, ProtoBadKind, 3'd0, 1'b0, rsp_head.gen, 16'(rsp_head.tag)};
   end
 
@@ -622,8 +628,8 @@ module hn_beif
       !ctl_q && apb_idle;
 
   logic unused_ctrl;
-  assign unused_ctrl = ^{ctrl_i, rsp_head.ack_kind, rsp_head.ack_sqid, cmd_level, rsp_level,
-                        evt_ready[EvtSlotBeif], rec_i.rec};
+  assign unused_ctrl = ^{ctrl_i, rsp_head.ack_kind, rsp_head.ack_sqid, rsp_head.ack_fn, cmd_level,
+                        rsp_level, evt_ready[EvtSlotBeif], rec_i.rec};
 
   // ---------------------------------------------------------------------------
   // CHECKS

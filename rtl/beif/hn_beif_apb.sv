@@ -485,7 +485,7 @@ module hn_beif_apb
         ApbNvmSets: rdata = 32'(nvm_sets_q);
         ApbVecCd: rdata = 32'(vec_cd_q);
         ApbEvtStatus: rdata = {overflow_q, 26'd0, 5'(evt_level_q)};
-        ApbEvtCode: rdata = evt_head_valid ? 32'(evt_head.code) : '0;
+        ApbEvtCode: rdata = evt_head_valid ? {11'd0, 5'(evt_head.fn), 8'd0, evt_head.code} : '0;
         ApbEvtArg: rdata = evt_head_valid ? evt_head.arg : '0;
         ApbRstStatus: rdata = 32'(fw_rst_event_i);
         ApbMbxPop, ApbRspKind, ApbDonePop, ApbEvtPop, ApbRstAck: rdata = '0;
@@ -529,7 +529,7 @@ module hn_beif_apb
   // Admin commands carry SQID 0 and no format, and the level of the done queue and
   // the NVMe status of a done are not shown
   logic unused_inputs;
-  assign unused_inputs = ^{ctrl_i, mbx_i.sqid, mbx_i.nvmset, mbx_i.fmt, done_level,
+  assign unused_inputs = ^{ctrl_i, mbx_i.sqid, mbx_i.nvmset, mbx_i.fmt, mbx_i.fn, done_level,
                            done_i.nvme_status};
 
   // ---------------------------------------------------------------------------

@@ -428,7 +428,7 @@ module hn_cmb
       wr_evt_q <= 1'b0;
       wr_evt_off_q <= '0;
       evt_valid_q <= 1'b0;
-      evt_q <= '{code: EvtCmbError, arg: '0};
+      evt_q <= '{code: EvtCmbError, arg: '0, fn: '0};
     end else begin
       if (rd_evt_set) begin
         rd_evt_q <= 1'b1;

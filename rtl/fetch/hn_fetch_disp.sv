@@ -358,7 +358,8 @@ module hn_fetch_disp
           gen: tag.gen,
           sqid: disp_q.entry.sqid,
           nvmset: NvmSetEn ? disp_q.entry.nvmset : '0,
-          fmt: disp_pi.fmt
+          fmt: disp_pi.fmt,
+          fn: '0
       };
   assign mbx_d = '{
           sqe: disp_q.entry.sqe,
@@ -366,7 +367,8 @@ module hn_fetch_disp
           gen: tag.gen,
           sqid: disp_q.entry.sqid,
           nvmset: NvmSetEn ? disp_q.entry.nvmset : '0,
-          fmt: '0
+          fmt: '0,
+          fn: '0
       };
   assign adm_d = '{sqe: disp_q.entry.sqe, tag: tag.tag, gen: tag.gen};
   assign cpl_d = '{tag: tag.tag, gen: tag.gen, status: disp_status, dw0: '0, dw1: '0};

@@ -754,6 +754,7 @@ module hn_qctx_sqpipe
 
   assign evt_valid_o = d_evt_q;
   assign evt_o.code = EvtBadDoorbell;
+  assign evt_o.fn = '0;
   always_comb begin
     evt_o.arg = '0;
     evt_o.arg[31] = 1'b0;

@@ -462,7 +462,7 @@ module hn_rst
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_valid_q <= 1'b0;
-      evt_q <= '{code: EvtBadEnable, arg: '0};
+      evt_q <= '{code: EvtBadEnable, arg: '0, fn: '0};
     end else if (enable_load) begin
       evt_valid_q <= 1'b1;
       evt_q.code  <= EvtBadEnable;

@@ -136,7 +136,7 @@ module hn_trk_update
       cpl_i.dw1
     );
     evt_push_o = 1'b0;
-    evt_o = '{code: EvtStaleGen, arg: '0};
+    evt_o = '{code: EvtStaleGen, arg: '0, fn: '0};
     active_inc_o = 1'b0;
     active_dec_o = 1'b0;
     free_push_o = 1'b0;

@@ -174,6 +174,11 @@ module tb_hn_beif;
   int unsigned rst_acks = 0;
   hn_ns_fmt_t [NumNsFormats-1:0] ns_fmt_at_pready;  // table as the access completes
 
+  // ApbEvtCode: the code in bits 7:0 and the function in bits 20:16
+  function automatic logic [31:0] code_word(input hn_event_t e);
+    return {11'd0, 5'(e.fn), 8'd0, e.code};
+  endfunction
+
   task automatic apb(input bit write, input logic [ApbAddrW-1:0] addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit err);
     int unsigned waited = 0;
@@ -446,6 +451,7 @@ module tb_hn_beif;
       c.sqid = QidW'($urandom());
       c.nvmset = NvmSetW'($urandom());
       c.fmt = PiEn ? hn_ns_fmt_t'($urandom()) : '0;
+      c.fn = SriovEn ? hn_fn_t'($urandom()) : '0;
       cmd_valid <= 1'b1;
       cmd <= c;
       @(posedge clk);
@@ -712,6 +718,8 @@ module tb_hn_beif;
       c.gen = 4'($urandom());
       c.sqid = '0;
       c.nvmset = '0;
+      c.fmt = '0;
+      c.fn = '0;
       cmds.push_back(c);
       mbx_valid <= 1'b1;
       mbx <= c;
@@ -957,6 +965,7 @@ module tb_hn_beif;
       for (int s = 0; s < NumEvtSrc; s++) begin
         want[s].code = hn_evt_code_e'(8'($urandom_range(6, 1)));
         want[s].arg = $urandom();
+        want[s].fn = SriovEn ? hn_fn_t'($urandom()) : '0;
         got[s] = 1'b0;
         evt_valid[s] <= 1'b1;
         evt[s] <= want[s];
@@ -972,7 +981,7 @@ module tb_hn_beif;
         apb_wr(ApbEvtPop, 32'h0);
         found = 1'b0;
         for (int s = 0; s < NumEvtSrc; s++) begin
-          if (!found && !got[s] && (code == 32'(want[s].code)) && (arg == want[s].arg)) begin
+          if (!found && !got[s] && (code == code_word(want[s])) && (arg == want[s].arg)) begin
             got[s] = 1'b1;
             found  = 1'b1;
           end
@@ -996,6 +1005,7 @@ module tb_hn_beif;
           hn_event_t e;
           e.code = hn_evt_code_e'(8'($urandom_range(6, 1)));
           e.arg = {4'(s), 12'(c), 16'($urandom())};
+          e.fn = SriovEn ? hn_fn_t'($urandom()) : '0;
           raised[s].push_back(e);
           evt_valid[s] <= 1'b1;
           evt[s] <= e;
@@ -1021,7 +1031,7 @@ module tb_hn_beif;
         s = int'(arg[31:28]);
         if ((s >= NumEvtSrc) || (raised[s].size() == 0)) begin
           fail($sformatf("event %h %h was not raised", code, arg));
-        end else if ((code != 32'(raised[s][0].code)) || (arg != raised[s][0].arg)) begin
+        end else if ((code != code_word(raised[s][0])) || (arg != raised[s][0].arg)) begin
           fail($sformatf("event %h %h of source %0d out of order, expected %h", code, arg, s,
                          raised[s][0].arg));
         end else begin
@@ -1038,6 +1048,7 @@ module tb_hn_beif;
       hn_event_t e;
       e.code = EvtFatalAxi;
       e.arg = $urandom();
+      e.fn = SriovEn ? hn_fn_t'($urandom()) : '0;
       evts.push_back(e);
       evt_valid[EvtSrcQctx] <= 1'b1;
       evt[EvtSrcQctx] <= e;
@@ -1048,7 +1059,7 @@ module tb_hn_beif;
     apb_expect(ApbIrqStatus, 32'h4, "ApbIrqStatus after events");
     while (evts.size() != 0) begin
       apb_expect(ApbEvtStatus, 32'(evts.size()), "ApbEvtStatus");
-      apb_expect(ApbEvtCode, 32'(evts[0].code), "ApbEvtCode");
+      apb_expect(ApbEvtCode, code_word(evts[0]), "ApbEvtCode");
       apb_expect(ApbEvtArg, evts[0].arg, "ApbEvtArg");
       apb_wr(ApbEvtPop, 32'h0);
       void'(evts.pop_front());

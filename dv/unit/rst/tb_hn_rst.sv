@@ -216,6 +216,7 @@ module tb_hn_rst;
     hn_event_t e;
     e.code = EvtFatalAxi;
     e.arg  = {22'd0, resp, 6'd0, 2'(source)};
+    e.fn   = '0;
     return e;
   endfunction
 
@@ -336,7 +337,7 @@ module tb_hn_rst;
     repeat (10) @(posedge clk);
     if (csts.cfs !== 1'b1 || csts.rdy !== 1'b0) fail("bad enable: CSTS.CFS or CSTS.RDY wrong");
     want.delete();
-    want.push_back('{code: EvtBadEnable, arg: 32'b01101});
+    want.push_back('{code: EvtBadEnable, arg: 32'b01101, fn: '0});
     expect_events(want, "bad enable");
     clear_enable();
 

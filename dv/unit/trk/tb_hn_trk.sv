@@ -259,6 +259,7 @@ module tb_hn_trk;
     hn_event_t e;
     e.code = code;
     e.arg  = arg;
+    e.fn   = '0;
     exp_evt.push_back(e);
   endtask
 
