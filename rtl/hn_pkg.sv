@@ -469,11 +469,12 @@ package hn_pkg;
   } hn_event_t;
 
   // Event inputs of hn_beif, which also queues events of its own
-  localparam int unsigned NumEvtSrc = 4;
+  localparam int unsigned NumEvtSrc = 5;
   localparam int unsigned EvtSrcQctx = 0;
   localparam int unsigned EvtSrcTrk = 1;
   localparam int unsigned EvtSrcRst = 2;
   localparam int unsigned EvtSrcCmb = 3;
+  localparam int unsigned EvtSrcRegs = 4;  // doorbells past the function's queue count
 
   // ---------------------------------------------------------------------------
   // REGISTER WINDOWS
@@ -937,6 +938,23 @@ package hn_pkg;
     end
     return entry;
   endfunction
+
+  // Per-function firmware settings, as Set Features 01h and 08h
+  typedef struct packed {
+    logic [2:0] arb_burst;
+    logic [7:0] arb_low;
+    logic [7:0] arb_mid;
+    logic [7:0] arb_high;
+    logic [7:0] coal_thr;
+    logic [7:0] coal_time;
+  } hn_fn_cfg_t;
+
+  // Ranged vector initializer, started by an accepted partition commit
+  typedef struct packed {
+    hn_fn_t                fn;
+    logic [VecW-1:0]       first;
+    logic [PartCountW-1:0] count;
+  } hn_vinit_t;
 
   // Per-function controller state from hn_rst, the fields of hn_ctrl_t that
   // each function sets with its own CC

@@ -1055,13 +1055,16 @@ module hn_top
   // ---------------------------------------------------------------------------
   // The units run the PF alone so far, so every transaction and message carries
   // function 0 and the function of a BAR0 access is not read.
+  assign evt_valid[EvtSrcRegs] = 1'b0;
+  assign evt[EvtSrcRegs] = '{code: EvtBadDoorbell, arg: '0, fn: '0};
+
   assign m_axi_awuser_o = '0;
   assign m_axi_aruser_o = '0;
   assign msix_fn_o = '0;
   assign cfg_flr_done_o = '0;
 
   logic unused_fn;
-  assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i};
+  assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i, evt_ready[EvtSrcRegs]};
 
   if (NumFunctions > 1) begin : g_vf_cfg
     logic unused_vf_cfg;
