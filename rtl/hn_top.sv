@@ -341,6 +341,12 @@ module hn_top
   logic [NumIdle-1:0] idle;
   logic fetch_quiet;
 
+  // functions
+  hn_part_t [NumFunctions-1:0] part;
+  logic [NumFunctions-1:0] fn_enabled;
+  hn_cc_t [NumFunctions-1:0] fn_cc;
+  hn_fn_t msix_win_fn;
+
   // ---------------------------------------------------------------------------
   // REGISTERS AND RESET CONTROL
   // ---------------------------------------------------------------------------
@@ -352,6 +358,7 @@ module hn_top
       .s_axi_awlen_i      (s_axi_awlen_i),
       .s_axi_awsize_i     (s_axi_awsize_i),
       .s_axi_awburst_i    (s_axi_awburst_i),
+      .s_axi_awuser_i     (s_axi_awuser_i),
       .s_axi_awvalid_i    (s_axi_awvalid_i),
       .s_axi_awready_o    (s_axi_awready_o),
       .s_axi_wdata_i      (s_axi_wdata_i),
@@ -368,6 +375,7 @@ module hn_top
       .s_axi_arlen_i      (s_axi_arlen_i),
       .s_axi_arsize_i     (s_axi_arsize_i),
       .s_axi_arburst_i    (s_axi_arburst_i),
+      .s_axi_aruser_i     (s_axi_aruser_i),
       .s_axi_arvalid_i    (s_axi_arvalid_i),
       .s_axi_arready_o    (s_axi_arready_o),
       .s_axi_rid_o        (s_axi_rid_o),
@@ -383,12 +391,19 @@ module hn_top
       .asq_o              (asq),
       .acq_o              (acq),
       .cmbmsc_o           (cmbmsc),
+      .part_i             (part),
+      .fn_enabled_o       (fn_enabled),
+      .fn_cc_o            (fn_cc),
+      .evt_valid_o        (evt_valid[EvtSrcRegs]),
+      .evt_ready_i        (evt_ready[EvtSrcRegs]),
+      .evt_o              (evt[EvtSrcRegs]),
       .db_valid_o         (db_valid),
       .db_ready_i         (db_ready),
       .db_o               (db),
       .msix_req_valid_o   (msix_win_req_valid),
       .msix_req_ready_i   (msix_win_req_ready),
       .msix_req_o         (msix_win_req),
+      .msix_req_fn_o      (msix_win_fn),
       .msix_rsp_valid_i   (msix_win_rsp_valid),
       .msix_rsp_i         (msix_win_rsp),
       .cmb_req_valid_o    (cmb_win_req_valid),
@@ -1054,9 +1069,10 @@ module hn_top
   // FUNCTIONS
   // ---------------------------------------------------------------------------
   // The units run the PF alone so far, so every transaction and message carries
-  // function 0 and the function of a BAR0 access is not read.
-  assign evt_valid[EvtSrcRegs] = 1'b0;
-  assign evt[EvtSrcRegs] = '{code: EvtBadDoorbell, arg: '0, fn: '0};
+  // function 0. The partition holds its state after rst_ni.
+  for (genvar f = 0; f < NumFunctions; f++) begin : g_part
+    assign part[f] = part_reset(f);
+  end
 
   assign m_axi_awuser_o = '0;
   assign m_axi_aruser_o = '0;
@@ -1064,7 +1080,7 @@ module hn_top
   assign cfg_flr_done_o = '0;
 
   logic unused_fn;
-  assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i, evt_ready[EvtSrcRegs]};
+  assign unused_fn = ^{cfg_flr_i, fn_enabled, fn_cc, msix_win_fn};
 
   if (NumFunctions > 1) begin : g_vf_cfg
     logic unused_vf_cfg;
