@@ -421,6 +421,7 @@ module hn_top
       .aqa_i        (aqa),
       .asq_i        (asq),
       .acq_i        (acq),
+      .part_i       (part[0]),
       .csts_o       (csts),
       .ctrl_o       (ctrl),
       .sq_op_valid_o(sq_op_valid[SqClRst]),

@@ -11,6 +11,7 @@ module hn_rst
     input  hn_aqa_t         aqa_i,
     input  logic     [63:0] asq_i,
     input  logic     [63:0] acq_i,
+    input  hn_part_t        part_i,      // partition entry of the PF
     output hn_csts_t        csts_o,
     output hn_ctrl_t        ctrl_o,
 
@@ -109,6 +110,7 @@ module hn_rst
   logic bad_ams;
   logic bad_asqs;
   logic bad_acqs;
+  logic bad_part;
   logic bad_enable;
 
   assign bad_mps = (cc_i.mps > MpsMax);
@@ -116,7 +118,9 @@ module hn_rst
   assign bad_ams = !((cc_i.ams == AmsRoundRobin) || (WrrEn && (cc_i.ams == AmsWrrUrgent)));
   assign bad_asqs = (aqa_i.asqs == '0);
   assign bad_acqs = (aqa_i.acqs == '0);
-  assign bad_enable = bad_mps || bad_css || bad_ams || bad_asqs || bad_acqs;
+  assign bad_part = SriovEn && (part_i.num_qp == '0) && (part_i.num_vec == '0) &&
+      (part_i.limit == '0);
+  assign bad_enable = bad_mps || bad_css || bad_ams || bad_asqs || bad_acqs || bad_part;
 
   // ---------------------------------------------------------------------------
   // ADMIN QUEUE CREATE
@@ -466,7 +470,7 @@ module hn_rst
     end else if (enable_load) begin
       evt_valid_q <= 1'b1;
       evt_q.code  <= EvtBadEnable;
-      evt_q.arg   <= {27'd0, bad_acqs, bad_asqs, bad_ams, bad_css, bad_mps};
+      evt_q.arg   <= {26'd0, bad_part, bad_acqs, bad_asqs, bad_ams, bad_css, bad_mps};
     end else if (axi_load) begin
       evt_valid_q <= 1'b1;
       evt_q.code  <= EvtFatalAxi;
@@ -485,7 +489,7 @@ module hn_rst
       ((ctl_o.kind == CtlShutdown) || (ctl_o.kind == CtlShutdownAbrupt));
 
   logic unused_inputs;
-  assign unused_inputs = ^{cc_write_i, cc_i, aqa_i, ack_i, sq_rsp_i, cq_rsp_i};
+  assign unused_inputs = ^{cc_write_i, cc_i, aqa_i, ack_i, sq_rsp_i, cq_rsp_i, part_i};
 
   // ---------------------------------------------------------------------------
   // CHECKS

@@ -28,6 +28,7 @@ module tb_hn_rst;
   // ---------------------------------------------------------------------------
   hn_cc_t cc = '0;
   hn_aqa_t aqa = '0;
+  hn_part_t pf_part = part_reset(0);
   hn_csts_t csts;
   hn_ctrl_t ctrl;
 
@@ -64,6 +65,7 @@ module tb_hn_rst;
       .aqa_i         (aqa),
       .asq_i         (64'h1000),
       .acq_i         (64'h2000),
+      .part_i        (pf_part),
       .csts_o        (csts),
       .ctrl_o        (ctrl),
       .sq_op_valid_o (sq_op_valid),
@@ -340,6 +342,29 @@ module tb_hn_rst;
     want.push_back('{code: EvtBadEnable, arg: 32'b01101, fn: '0});
     expect_events(want, "bad enable");
     clear_enable();
+
+    // An empty partition entry of the PF fails its enable in the enterprise build
+    pf_part = '0;
+    pf_part.first_qp = 1;
+    pf_part.first_vec = 1;
+    if (SriovEn) begin
+      cc.mps = 4'd0;
+      cc.css = 3'd0;
+      cc.ams = 3'd0;
+      aqa.asqs = 12'd31;
+      aqa.acqs = 12'd31;
+      cc.en = 1'b1;
+      repeat (10) @(posedge clk);
+      if (csts.cfs !== 1'b1 || csts.rdy !== 1'b0) fail("empty entry: CSTS.CFS or CSTS.RDY wrong");
+      want.delete();
+      want.push_back('{code: EvtBadEnable, arg: 32'h20, fn: '0});
+      expect_events(want, "enable on an empty entry");
+      clear_enable();
+    end else begin
+      enable();
+      clear_enable();
+    end
+    pf_part = part_reset(0);
 
     // After a full run the one-shot is armed again
     enable();
