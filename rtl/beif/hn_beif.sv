@@ -221,6 +221,7 @@ module hn_beif
   // FTL RESPONSES
   // ---------------------------------------------------------------------------
   logic rsp_push_ready;
+  hn_be_rsp_t rsp_push_data;
   logic rsp_head_valid;
   hn_be_rsp_t rsp_head;
   logic rsp_pop;
@@ -232,6 +233,12 @@ module hn_beif
 
   assign be_rsp_ready_o = rst_ni && rsp_push_ready;
 
+  // The boot build has one function, so its queue holds a constant in place of ack_fn
+  always_comb begin
+    rsp_push_data = be_rsp_i;
+    if (!SriovEn) rsp_push_data.ack_fn = '0;
+  end
+
   hn_fifo #(
       .Width($bits(hn_be_rsp_t)),
       .Depth(RspDepth)
@@ -241,7 +248,7 @@ module hn_beif
       .clear_i     (1'b0),
       .push_valid_i(be_rsp_valid_i && be_rsp_ready_o),
       .push_ready_o(rsp_push_ready),
-      .push_data_i (be_rsp_i),
+      .push_data_i (rsp_push_data),
       .pop_valid_o (rsp_head_valid),
       .pop_ready_i (rsp_pop),
       .pop_data_o  (rsp_head),
@@ -461,7 +468,16 @@ module hn_beif
   // An ACK leaves only behind every older DATA and COMPLETE of the FTL.
   logic ack_q;
   hn_be_rsp_t ack_data_q;
+  hn_be_rsp_t ack_head;
   logic ack_go;
+
+  // ack_fn counts for flush SQ, flush function and shutdown, and reads 0 otherwise
+  always_comb begin
+    ack_head = rsp_head;
+    if ((rsp_head.ack_kind == CtlFlushAll) || (rsp_head.ack_kind == CtlAbort)) begin
+      ack_head.ack_fn = '0;
+    end
+  end
 
   assign ack_go = head_ack && !data_q && !cpl_q;
   assign rsp_pop = data_take_ftl || cpl_take_ftl || done_take_abort || (head_cpl && abort) ||
@@ -478,7 +494,7 @@ module hn_beif
       bad_q <= 1'b0;
     end else begin
       ack_q <= ack_go;
-      if (ack_go) ack_data_q <= rsp_head;
+      if (ack_go) ack_data_q <= ack_head;
       bad_q <= head_bad;
     end
   end
