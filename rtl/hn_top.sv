@@ -341,6 +341,18 @@ module hn_top
   logic [NumIdle-1:0] idle;
   logic fetch_quiet;
 
+  // functions
+  hn_part_t [NumFunctions-1:0] part;
+  hn_fn_cfg_t [NumFunctions-1:0] fn_cfg;
+  logic vinit_valid;
+  logic vinit_ready;
+  hn_vinit_t vinit;
+  logic vinit_busy;
+  logic [NumFunctions-1:0] fn_enabled;
+  logic [NumFunctions-1:0] fn_in_reset;
+  hn_fn_t fw_rst_fn;
+  logic fw_rst_flr;
+
   // ---------------------------------------------------------------------------
   // REGISTERS AND RESET CONTROL
   // ---------------------------------------------------------------------------
@@ -1045,7 +1057,17 @@ module hn_top
       .vec_cfg_valid_o    (vec_cfg_valid),
       .vec_cfg_o          (vec_cfg),
       .fw_rst_event_i     (fw_rst_event),
+      .fw_rst_fn_i        (fw_rst_fn),
+      .fw_rst_flr_i       (fw_rst_flr),
       .fw_rst_ack_o       (fw_rst_ack),
+      .part_o             (part),
+      .fn_cfg_o           (fn_cfg),
+      .vinit_valid_o      (vinit_valid),
+      .vinit_ready_i      (vinit_ready),
+      .vinit_o            (vinit),
+      .vinit_busy_i       (vinit_busy),
+      .fn_enabled_i       (fn_enabled),
+      .fn_in_reset_i      (fn_in_reset),
       .fatal_o            (fatal[FatalBeif]),
       .idle_o             (idle[IdleBeif])
   );
@@ -1065,6 +1087,19 @@ module hn_top
 
   logic unused_fn;
   assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i, evt_ready[EvtSrcRegs]};
+
+  // The partition table and per-function settings have no reader yet. The vector
+  // initializer takes a request at once and finishes with it, only the PF reports
+  // its enable, and no function reset runs.
+  assign vinit_ready = 1'b1;
+  assign vinit_busy = 1'b0;
+  assign fn_enabled = NumFunctions'(cc.en || csts.rdy);
+  assign fn_in_reset = '0;
+  assign fw_rst_fn = '0;
+  assign fw_rst_flr = 1'b0;
+
+  logic unused_part;
+  assign unused_part = ^{part, fn_cfg, vinit_valid, vinit};
 
   if (NumFunctions > 1) begin : g_vf_cfg
     logic unused_vf_cfg;

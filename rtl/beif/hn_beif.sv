@@ -88,9 +88,21 @@ module hn_beif
     output logic                           vec_cfg_valid_o,
     output hn_vec_cfg_t                    vec_cfg_o,
     input  logic                           fw_rst_event_i,
+    input  hn_fn_t                         fw_rst_fn_i,
+    input  logic                           fw_rst_flr_i,
     output logic                           fw_rst_ack_o,
     output logic                           fatal_o,
-    output logic                           idle_o
+    output logic                           idle_o,
+
+    // partition and per-function settings
+    output hn_part_t   [NumFunctions-1:0] part_o,
+    output hn_fn_cfg_t [NumFunctions-1:0] fn_cfg_o,
+    output logic                          vinit_valid_o,
+    input  logic                          vinit_ready_i,
+    output hn_vinit_t                     vinit_o,
+    input  logic                          vinit_busy_i,
+    input  logic       [NumFunctions-1:0] fn_enabled_i,
+    input  logic       [NumFunctions-1:0] fn_in_reset_i
 );
   `include "hn_assert.svh"
 
@@ -635,7 +647,17 @@ module hn_beif
       .vec_cfg_valid_o (vec_cfg_valid_o),
       .vec_cfg_o       (vec_cfg_o),
       .fw_rst_event_i  (fw_rst_event_i),
+      .fw_rst_fn_i     (fw_rst_fn_i),
+      .fw_rst_flr_i    (fw_rst_flr_i),
       .fw_rst_ack_o    (fw_rst_ack_o),
+      .part_o          (part_o),
+      .fn_cfg_o        (fn_cfg_o),
+      .vinit_valid_o   (vinit_valid_o),
+      .vinit_ready_i   (vinit_ready_i),
+      .vinit_o         (vinit_o),
+      .vinit_busy_i    (vinit_busy_i),
+      .fn_enabled_i    (fn_enabled_i),
+      .fn_in_reset_i   (fn_in_reset_i),
       .idle_o          (apb_idle)
   );
 

@@ -43,8 +43,20 @@ module hn_beif_apb
     output logic                           vec_cfg_valid_o,
     output hn_vec_cfg_t                    vec_cfg_o,
     input  logic                           fw_rst_event_i,
+    input  hn_fn_t                         fw_rst_fn_i,
+    input  logic                           fw_rst_flr_i,
     output logic                           fw_rst_ack_o,
-    output logic                           idle_o
+    output logic                           idle_o,
+
+    // partition and per-function settings
+    output hn_part_t   [NumFunctions-1:0] part_o,
+    output hn_fn_cfg_t [NumFunctions-1:0] fn_cfg_o,
+    output logic                          vinit_valid_o,
+    input  logic                          vinit_ready_i,
+    output hn_vinit_t                     vinit_o,
+    input  logic                          vinit_busy_i,
+    input  logic       [NumFunctions-1:0] fn_enabled_i,
+    input  logic       [NumFunctions-1:0] fn_in_reset_i
 );
   `include "hn_assert.svh"
 
@@ -73,6 +85,14 @@ module hn_beif_apb
   assign sqe_idx = addr[5:2];
   assign done_access = access && !stall;
 
+  // In the enterprise build the PF's words of ApbFnArb and ApbFnCoalesce are
+  // ApbArb and ApbCoalesce
+  logic arb_hit;
+  logic coal_hit;
+
+  assign arb_hit  = (addr == ApbArb) || (SriovEn && (addr == ApbFnArbBase));
+  assign coal_hit = (addr == ApbCoalesce) || (SriovEn && (addr == ApbFnCoalesceBase));
+
   // Byte strobes: a register keeps the bits of wkeep and takes those of wnew
   logic [31:0] wkeep;
   logic [31:0] wnew;
@@ -99,22 +119,28 @@ module hn_beif_apb
   assign mbx_ready_o = rst_ni && (32'(mbx_count_q) < MbxDepth);
   assign mbx_push = mbx_valid_i && mbx_ready_o;
   assign mbx_pop = done_access && wr && (addr == ApbMbxPop) && (mbx_count_q != '0);
-  assign mbx_ent = '{sqe: mbx_i.sqe, tag: mbx_i.tag, gen: mbx_i.gen};
+  assign mbx_ent = '{sqe: mbx_i.sqe, tag: mbx_i.tag, gen: mbx_i.gen, fn: mbx_i.fn};
+
+  localparam int unsigned MbxEntW = $bits(hn_mbx_ent_t);
+  localparam int unsigned MbxKeepW = MbxEntW - (SriovEn ? 0 : FnW);
+  logic [MbxKeepW-1:0] mbx_head_kept;
 
   hn_ram_1r1w #(
       .Words(MbxDepth),
-      .Width($bits(hn_mbx_ent_t))
+      .Width(MbxKeepW)
   ) u_mbx_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (mbx_push),
       .waddr_i(mbx_wr_q),
-      .wdata_i(mbx_ent),
+      .wdata_i(mbx_ent[MbxEntW-1-:MbxKeepW]),
       .wmask_i(1'b1),
       .re_i   (1'b1),
       .raddr_i(mbx_rd_q),
-      .rdata_o(mbx_head)
+      .rdata_o(mbx_head_kept)
   );
+
+  assign mbx_head = hn_mbx_ent_t'(MbxEntW'(mbx_head_kept) << (MbxEntW - MbxKeepW));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,6 +383,9 @@ module hn_beif_apb
         irq_status_q <= irq_status_q | irq_set;
       end
 
+      if (done_access && wr && arb_hit) arb_q <= ((arb_q & wkeep) | wnew) & ArbMask;
+      if (done_access && wr && coal_hit) coal_q <= (coal_q & wkeep[15:0]) | wnew[15:0];
+
       if (done_access && wr) begin
         unique case (addr)
           ApbIrqEnable: irq_enable_q <= (irq_enable_q & wkeep[NumIrq-1:0]) | wnew[NumIrq-1:0];
@@ -377,8 +406,6 @@ module hn_beif_apb
           end
           ApbRspBuf: rsp_buf_q <= (rsp_buf_q & wkeep[BufAddrW-1:0]) | wnew[BufAddrW-1:0];
           ApbRspReqId: rsp_reqid_q <= (rsp_reqid_q & wkeep[ReqIdW-1:0]) | wnew[ReqIdW-1:0];
-          ApbArb: arb_q <= ((arb_q & wkeep) | wnew) & 32'hFFFF_FF07;
-          ApbCoalesce: coal_q <= (coal_q & wkeep[15:0]) | wnew[15:0];
           ApbTimerPrescale: begin
             prescale_q <= (prescale_q & wkeep[15:0]) | wnew[15:0];
           end
@@ -441,6 +468,91 @@ module hn_beif_apb
   end
 
   // ---------------------------------------------------------------------------
+  // FUNCTIONS
+  // ---------------------------------------------------------------------------
+  logic part_hit;
+  logic part_wait;
+  logic part_bad;
+  logic [ApbDataW-1:0] part_rdata;
+  logic fn_cfg_hit;
+  logic [ApbDataW-1:0] fn_cfg_rdata;
+  hn_fn_cfg_t pf_cfg;
+  logic rst_whole;  // the waiting reset event is the one after rst_ni
+
+  assign pf_cfg = '{
+          arb_burst: fw_cfg_o.arb_burst,
+          arb_low: fw_cfg_o.arb_low,
+          arb_mid: fw_cfg_o.arb_mid,
+          arb_high: fw_cfg_o.arb_high,
+          coal_thr: fw_cfg_o.coal_thr,
+          coal_time: fw_cfg_o.coal_time
+      };
+
+  if (SriovEn) begin : g_fn
+    logic rst_whole_q;
+
+    hn_beif_part u_part (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .read_i       (rd),
+        .write_i      (wr),
+        .done_i       (done_access),
+        .addr_i       (addr),
+        .wdata_i      (fw_apb_pwdata_i),
+        .wkeep_i      (wkeep),
+        .wnew_i       (wnew),
+        .hit_o        (part_hit),
+        .wait_o       (part_wait),
+        .bad_o        (part_bad),
+        .rdata_o      (part_rdata),
+        .fn_enabled_i (fn_enabled_i),
+        .fn_in_reset_i(fn_in_reset_i),
+        .part_o       (part_o),
+        .vinit_valid_o(vinit_valid_o),
+        .vinit_ready_i(vinit_ready_i),
+        .vinit_o      (vinit_o),
+        .vinit_busy_i (vinit_busy_i)
+    );
+
+    hn_beif_fncfg u_fn_cfg (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .write_i (done_access && wr),
+        .addr_i  (addr),
+        .wkeep_i (wkeep),
+        .wnew_i  (wnew),
+        .hit_o   (fn_cfg_hit),
+        .rdata_o (fn_cfg_rdata),
+        .pf_cfg_i(pf_cfg),
+        .fn_cfg_o(fn_cfg_o)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) rst_whole_q <= 1'b1;
+      else if (fw_rst_ack_o) rst_whole_q <= 1'b0;
+    end
+
+    assign rst_whole = rst_whole_q;
+  end else begin : g_no_fn
+    // One function, and every reset event is a whole-block reset
+    assign part_hit = 1'b0;
+    assign part_wait = 1'b0;
+    assign part_bad = 1'b0;
+    assign part_rdata = '0;
+    assign part_o = part_reset(0);
+    assign vinit_valid_o = 1'b0;
+    assign vinit_o = '0;
+    assign fn_cfg_hit = 1'b0;
+    assign fn_cfg_rdata = '0;
+    assign fn_cfg_o = pf_cfg;
+    assign rst_whole = 1'b1;
+
+    logic unused_fn;
+    assign unused_fn = ^{vinit_ready_i, vinit_busy_i, fn_enabled_i, fn_in_reset_i, fw_rst_fn_i,
+                         fw_rst_flr_i, mbx_ent.fn};
+  end
+
+  // ---------------------------------------------------------------------------
   // READ DATA AND RESPONSE
   // ---------------------------------------------------------------------------
   logic mapped;
@@ -456,13 +568,21 @@ module hn_beif_apb
       rdata = mbx_any ? mbx_head.sqe[32*sqe_idx+:32] : '0;
     end else if (ns_hit) begin
       rdata = ns_rdata;
+    end else if (part_hit) begin
+      rdata = part_rdata;
+    end else if (fn_cfg_hit) begin
+      rdata = fn_cfg_rdata;
+    end else if (arb_hit) begin
+      rdata = arb_q;
+    end else if (coal_hit) begin
+      rdata = 32'(coal_q);
     end else begin
       unique case (addr)
-        ApbId: rdata = {ApbIdValue, 15'd0, Enterprise};
+        ApbId: rdata = {ApbIdValue, 3'd0, 5'(NumFunctions - 1), 7'd0, Enterprise};
         ApbIrqStatus: rdata = 32'(irq_status_q);
         ApbIrqEnable: rdata = 32'(irq_enable_q);
         ApbMbxStatus: rdata = 32'(mbx_count_q);
-        ApbMbxTag: rdata = mbx_any ? {12'd0, mbx_head.gen, 16'(mbx_head.tag)} : '0;
+        ApbMbxTag: rdata = mbx_any ? {5'(mbx_head.fn), 7'd0, mbx_head.gen, 16'(mbx_head.tag)} : '0;
         ApbRspTag: rdata = 32'(rsp_tag_q);
         ApbRspDw0: rdata = rsp_dw0_q;
         ApbRspDw1: rdata = rsp_dw1_q;
@@ -479,15 +599,20 @@ module hn_beif_apb
             };
           end
         end
-        ApbArb: rdata = arb_q;
-        ApbCoalesce: rdata = 32'(coal_q);
         ApbTimerPrescale: rdata = 32'(prescale_q);
         ApbNvmSets: rdata = 32'(nvm_sets_q);
         ApbVecCd: rdata = 32'(vec_cd_q);
         ApbEvtStatus: rdata = {overflow_q, 26'd0, 5'(evt_level_q)};
         ApbEvtCode: rdata = evt_head_valid ? {11'd0, 5'(evt_head.fn), 8'd0, evt_head.code} : '0;
         ApbEvtArg: rdata = evt_head_valid ? evt_head.arg : '0;
-        ApbRstStatus: rdata = 32'(fw_rst_event_i);
+        ApbRstStatus: begin
+          if (fw_rst_event_i) begin
+            rdata[0] = 1'b1;
+            rdata[1] = rst_whole;
+            rdata[2] = !rst_whole && fw_rst_flr_i;
+            rdata[20:16] = rst_whole ? 5'd0 : 5'(fw_rst_fn_i);
+          end
+        end
         ApbMbxPop, ApbRspKind, ApbDonePop, ApbEvtPop, ApbRstAck: rdata = '0;
         default: mapped = 1'b0;
       endcase
@@ -501,12 +626,13 @@ module hn_beif_apb
     if (wr && (addr == ApbNvmSets) && NvmSetEn && nvm_bad) err = 1'b1;
     if (wr && (addr == ApbVecCd) && vec_bad) err = 1'b1;
     if (wr && ns_hit && ns_bad) err = 1'b1;
+    if (wr && part_hit && part_bad) err = 1'b1;
   end
 
   // A response write waits until its request is taken, and a mailbox read until the
   // RAM shows the current head.
   assign stall = (kind_write && kind_ok && !rsp_sent_q) ||
-      (rd && (sqe_hit || (addr == ApbMbxTag)) && !mbx_fresh_q);
+      (rd && (sqe_hit || (addr == ApbMbxTag)) && !mbx_fresh_q) || (part_hit && part_wait);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -35,11 +35,13 @@ package hn_beif_pkg;
   localparam int unsigned NsFmtPifBit = 16;
   localparam int unsigned NsFmtExtBit = 17;
 
-  // Mailbox entry, the SQID of an admin command is always 0
+  // Mailbox entry, the SQID of an admin command is always 0. The function comes
+  // last, so the boot build can leave it out of the RAM.
   typedef struct packed {
     logic [SqeBits-1:0] sqe;
     logic [TagW-1:0]    tag;
     logic [GenW-1:0]    gen;
+    hn_fn_t             fn;
   } hn_mbx_ent_t;
 
   // Firmware response built from the APB registers
@@ -65,6 +67,49 @@ package hn_beif_pkg;
     logic [ReqIdW-1:0] reqid;
     hn_done_e          status;
   } hn_fw_done_t;
+
+  // Partition registers: first in [9:0] and count in [25:16] of ApbPartQueues and
+  // ApbPartVectors, the limit in [11:0] of ApbPartLimit, the function in [4:0] of
+  // ApbPartCommit
+  localparam int unsigned PartFieldW = 10;
+  localparam int unsigned PartCountLsb = 16;
+  localparam int unsigned PartLimitFieldW = 12;
+  localparam int unsigned PartFnFieldW = 5;
+  localparam int unsigned PartEntryBytes = 16;  // ApbPartEntry stride
+  localparam int unsigned PartSumW = PartLimitFieldW + 1;  // limits in place plus a staged one
+  localparam int unsigned IoTags = NumTags - (SriovEn ? AdminTagsPerFn * NumFunctions : NumAdminTags);
+
+  // Words of one ApbPartEntry
+  localparam logic [1:0] PartWordQueues = 2'd0;
+  localparam logic [1:0] PartWordVectors = 2'd1;
+  localparam logic [1:0] PartWordLimit = 2'd2;
+  localparam logic [1:0] PartWordStatus = 2'd3;
+
+  // Partition entry at the widths of its APB fields, as staged and as read back
+  typedef struct packed {
+    logic [PartFieldW-1:0]      first_qp;
+    logic [PartFieldW-1:0]      num_qp;
+    logic [PartFieldW-1:0]      first_vec;
+    logic [PartFieldW-1:0]      num_vec;
+    logic [PartLimitFieldW-1:0] limit;
+  } hn_part_word_t;
+
+  typedef enum logic [1:0] {
+    CommitIdle,
+    CommitCompare,
+    CommitDecide
+  } hn_commit_e;
+
+  localparam logic [ApbDataW-1:0] ArbMask = 32'hFFFF_FF07;  // AB, LPW, MPW and HPW
+
+  function automatic logic [ApbDataW-1:0] part_range_word(input logic [PartFieldW-1:0] first,
+                                                          input logic [PartFieldW-1:0] count);
+    logic [ApbDataW-1:0] word;
+    word = '0;
+    word[0+:PartFieldW] = first;
+    word[PartCountLsb+:PartFieldW] = count;
+    return word;
+  endfunction
 
   function automatic logic [ApbDataW-1:0] ns_fmt_word(input hn_ns_fmt_t fmt);
     logic [ApbDataW-1:0] word;
