@@ -1,11 +1,11 @@
-// Self-checking testbench of the backend interface: firmware APB side, be_cmd and be_done.
+// Self-checking testbench of the backend interface: firmware APB side, partition table, be_cmd and be_done.
 `timescale 1ns / 1ps
 
 module tb_hn_beif;
   import hn_pkg::*;
 
   localparam int unsigned Responses = 400;
-  localparam longint unsigned Watchdog = 500000;
+  localparam longint unsigned Watchdog = 3000000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -84,7 +84,18 @@ module tb_hn_beif;
   logic vec_cfg_valid;
   hn_vec_cfg_t vec_cfg;
   logic fw_rst_event = 1'b0;
+  hn_fn_t fw_rst_fn = '0;
+  logic fw_rst_flr = 1'b0;
   logic fw_rst_ack;
+
+  hn_part_t [NumFunctions-1:0] part;
+  hn_fn_cfg_t [NumFunctions-1:0] fn_cfg;
+  logic vinit_valid;
+  logic vinit_ready = 1'b1;
+  hn_vinit_t vinit;
+  logic vinit_busy = 1'b0;
+  logic [NumFunctions-1:0] fn_enabled = '0;
+  logic [NumFunctions-1:0] fn_in_reset = '0;
   logic fatal;
   logic idle;
 
@@ -163,7 +174,17 @@ module tb_hn_beif;
       .vec_cfg_valid_o   (vec_cfg_valid),
       .vec_cfg_o         (vec_cfg),
       .fw_rst_event_i    (fw_rst_event),
+      .fw_rst_fn_i       (fw_rst_fn),
+      .fw_rst_flr_i      (fw_rst_flr),
       .fw_rst_ack_o      (fw_rst_ack),
+      .part_o            (part),
+      .fn_cfg_o          (fn_cfg),
+      .vinit_valid_o     (vinit_valid),
+      .vinit_ready_i     (vinit_ready),
+      .vinit_o           (vinit),
+      .vinit_busy_i      (vinit_busy),
+      .fn_enabled_i      (fn_enabled),
+      .fn_in_reset_i     (fn_in_reset),
       .fatal_o           (fatal),
       .idle_o            (idle)
   );
@@ -173,6 +194,8 @@ module tb_hn_beif;
   // ---------------------------------------------------------------------------
   int unsigned rst_acks = 0;
   hn_ns_fmt_t [NumNsFormats-1:0] ns_fmt_at_pready;  // table as the access completes
+  hn_part_t [NumFunctions-1:0] part_at_pready;
+  int unsigned wait_cycles;  // cycles of the last access with pready low
 
   // ApbEvtCode: the code in bits 7:0 and the function in bits 20:16
   function automatic logic [31:0] code_word(input hn_event_t e);
@@ -196,12 +219,14 @@ module tb_hn_beif;
       #0.5;
       if (pready) begin
         ns_fmt_at_pready = ns_fmt;
+        part_at_pready = part;
         break;
       end
       waited++;
       if (waited > 2000) $fatal(1, "APB access to %h got no pready", addr);
       @(negedge clk);
     end
+    wait_cycles = waited;
     rdata = prdata;
     err = pslverr;
     @(negedge clk);
@@ -652,6 +677,715 @@ module tb_hn_beif;
   endtask
 
   // ---------------------------------------------------------------------------
+  // VECTOR INITIALIZER
+  // ---------------------------------------------------------------------------
+  // Takes a request while vinit_ready is high and is busy from the next cycle, for
+  // one cycle a vector and init_extra cycles more.
+  hn_vinit_t vinit_seen[$];
+  hn_vinit_t vinit_expected[$];
+  int unsigned init_extra = 0;
+  int unsigned init_left = 0;
+  longint unsigned last_busy_cycle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_left  <= 0;
+      vinit_busy <= 1'b0;
+    end else if (vinit_valid && vinit_ready) begin
+      if (vinit_busy) fail("initializer request while the initializer runs");
+      vinit_seen.push_back(vinit);
+      init_left  <= int'(vinit.count) + init_extra;
+      vinit_busy <= 1'b1;
+    end else if (init_left > 1) begin
+      init_left <= init_left - 1;
+    end else begin
+      init_left  <= 0;
+      vinit_busy <= 1'b0;
+    end
+    if (vinit_busy) last_busy_cycle = cycle;
+    if (rst_n && !SriovEn && vinit_valid) fail("initializer request in the boot build");
+  end
+
+  // Every request the accepted commits asked for, in order, once the last is taken
+  task automatic vinit_check(input string what);
+    int unsigned waited = 0;
+    while (vinit_valid) begin
+      @(posedge clk);
+      if (++waited > 100) begin
+        fail($sformatf("%s: initializer request never taken", what));
+        break;
+      end
+    end
+    @(posedge clk);
+    if (vinit_seen.size() != vinit_expected.size()) begin
+      fail($sformatf("%s: %0d initializer requests, expected %0d", what, vinit_seen.size(),
+                     vinit_expected.size()));
+    end else begin
+      foreach (vinit_seen[i]) begin
+        if (vinit_seen[i] !== vinit_expected[i]) begin
+          fail($sformatf("%s: initializer request %p, expected %p", what, vinit_seen[i],
+                         vinit_expected[i]));
+        end
+      end
+    end
+    vinit_seen.delete();
+    vinit_expected.delete();
+  endtask
+
+  task automatic vinit_wait_idle();
+    int unsigned waited = 0;
+    while (vinit_valid || vinit_busy) begin
+      @(posedge clk);
+      if (++waited > 5000) $fatal(1, "vector initializer never ended");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PARTITION MODEL
+  // ---------------------------------------------------------------------------
+  // The rules of the partition commit, numbered as the specification lists them.
+  // The first rule that refuses is reported, and 0 means accepted.
+  typedef struct {
+    int unsigned q0;
+    int unsigned nq;
+    int unsigned v0;
+    int unsigned nv;
+    int unsigned limit;
+  } part_entry_t;
+
+  localparam int unsigned SpecIoTags = SriovEn ? NumTags - 8 * NumFunctions : NumTags - 16;
+  localparam logic [31:0] RangeFields = 32'h03FF_03FF;
+  localparam logic [31:0] LimitFields = 32'h0000_0FFF;
+
+  part_entry_t pm[NumFunctions];
+  logic [31:0] stage_queues_m = '0;
+  logic [31:0] stage_vectors_m = '0;
+  logic [31:0] stage_limit_m = '0;
+  int unsigned rule_hits[7];
+  int unsigned last_init_fn = 0;
+  logic [ApbAddrW-1:0] part_unmapped[$];
+
+  function automatic part_entry_t pe(input int unsigned q0, input int unsigned nq,
+                                     input int unsigned v0, input int unsigned nv,
+                                     input int unsigned limit);
+    part_entry_t e;
+    e.q0 = q0;
+    e.nq = nq;
+    e.v0 = v0;
+    e.nv = nv;
+    e.limit = limit;
+    return e;
+  endfunction
+
+  function automatic void pm_reset();
+    for (int f = 0; f < NumFunctions; f++) pm[f] = pe(0, 0, 0, 0, 0);
+    pm[0] = pe(0, NumQueues, 0, NumVectors, SpecIoTags);
+  endfunction
+
+  function automatic bit nonempty(input part_entry_t e);
+    return (e.nq != 0) || (e.nv != 0) || (e.limit != 0);
+  endfunction
+
+  function automatic bit ranges_meet(input int unsigned a0, input int unsigned an,
+                                     input int unsigned b0, input int unsigned bn);
+    return (an != 0) && (bn != 0) && (a0 < b0 + bn) && (b0 < a0 + an);
+  endfunction
+
+  function automatic int unsigned part_rule(input int unsigned fn, input part_entry_t s);
+    int unsigned sum;
+    if (fn >= NumFunctions) return 1;
+    if (fn_enabled[fn] || fn_in_reset[fn]) return 2;
+    if (nonempty(s)) begin
+      if ((s.nq < 2) || (s.nv == 0) || (s.limit == 0)) return 3;
+      if ((s.q0 + s.nq > NumQueues) || (s.v0 + s.nv > NumVectors)) return 4;
+      for (int g = 0; g < NumFunctions; g++) begin
+        if ((g != fn) && nonempty(pm[g]) &&
+            (ranges_meet(s.q0, s.nq, pm[g].q0, pm[g].nq) ||
+             ranges_meet(s.v0, s.nv, pm[g].v0, pm[g].nv))) begin
+          return 5;
+        end
+      end
+    end
+    sum = s.limit;
+    for (int g = 0; g < NumFunctions; g++) if (g != fn) sum += pm[g].limit;
+    if (sum > SpecIoTags) return 6;
+    return 0;
+  endfunction
+
+  function automatic hn_part_t part_port(input part_entry_t e);
+    hn_part_t p;
+    p.first_qp = QidW'(e.q0);
+    p.num_qp = PartCountW'(e.nq);
+    p.first_vec = VecW'(e.v0);
+    p.num_vec = PartCountW'(e.nv);
+    p.limit = PartLimitW'(e.limit);
+    return p;
+  endfunction
+
+  function automatic logic [31:0] range_word(input int unsigned first, input int unsigned count);
+    return {6'd0, 10'(count), 6'd0, 10'(first)};
+  endfunction
+
+  task automatic part_check_ports(input hn_part_t [NumFunctions-1:0] seen, input string what);
+    for (int f = 0; f < NumFunctions; f++) begin
+      if (seen[f] !== part_port(pm[f])) begin
+        fail($sformatf("%s: part_o[%0d] %p, expected %p", what, f, seen[f], part_port(pm[f])));
+      end
+    end
+  endtask
+
+  function automatic logic [ApbAddrW-1:0] entry_addr(input int unsigned fn, input int unsigned word);
+    return ApbAddrW'(32'(ApbPartEntryBase) + 16 * fn + 4 * word);
+  endfunction
+
+  // The status word expects no initializer run unless init_fn names a function
+  task automatic part_read_entry(input int unsigned fn, input string what, input int init_fn = -1);
+    logic [31:0] status;
+    status = {29'd0, (init_fn == int'(fn)), fn_in_reset[fn], fn_enabled[fn]};
+    apb_expect(entry_addr(fn, 0), range_word(pm[fn].q0, pm[fn].nq), $sformatf("%s: queues of %0d",
+                                                                             what, fn));
+    apb_expect(entry_addr(fn, 1), range_word(pm[fn].v0, pm[fn].nv), $sformatf("%s: vectors of %0d",
+                                                                             what, fn));
+    apb_expect(entry_addr(fn, 2), 32'(pm[fn].limit), $sformatf("%s: limit of %0d", what, fn));
+    apb_expect(entry_addr(fn, 3), status, $sformatf("%s: status of %0d", what, fn));
+  endtask
+
+  task automatic part_read_all(input string what);
+    for (int f = 0; f < NumFunctions; f++) part_read_entry(f, what);
+    part_check_ports(part, what);
+  endtask
+
+  task automatic part_stage(input part_entry_t s);
+    apb_wr(ApbPartQueues, range_word(s.q0, s.nq));
+    apb_wr(ApbPartVectors, range_word(s.v0, s.nv));
+    apb_wr(ApbPartLimit, 32'(s.limit));
+    stage_queues_m = range_word(s.q0, s.nq);
+    stage_vectors_m = range_word(s.v0, s.nv);
+    stage_limit_m = 32'(s.limit);
+  endtask
+
+  // Commit of the staged entry with random strobes, which an action register ignores.
+  // The rules are applied to the state seen as the access ends, and expect_rule, when
+  // given, checks that a directed case meets the rule it was written for.
+  task automatic part_commit(input logic [31:0] fn_word, input part_entry_t s, input string what,
+                             input int expect_rule = -1, input bit stage = 1'b1);
+    logic [31:0] unused_rdata;
+    int unsigned fn;
+    int unsigned rule;
+    bit err;
+    hn_vinit_t request;
+    if (stage) part_stage(s);
+    fn = int'(fn_word[4:0]);
+    apb(1'b1, ApbPartCommit, fn_word, 4'($urandom()), unused_rdata, err);
+    rule = part_rule(fn, s);
+    if ((expect_rule >= 0) && (rule != expect_rule)) begin
+      fail($sformatf("%s: the model gives rule %0d, the case was written for %0d", what, rule,
+                     expect_rule));
+    end
+    if (err != (rule != 0)) begin
+      fail($sformatf("%s: commit of %0d pslverr %0d, expected %0d (rule %0d)", what, fn, err,
+                     rule != 0, rule));
+    end
+    rule_hits[rule]++;
+    if (rule == 0) begin
+      pm[fn] = s;
+      if (s.nv != 0) begin
+        request.fn = hn_fn_t'(fn);
+        request.first = VecW'(s.v0);
+        request.count = PartCountW'(s.nv);
+        vinit_expected.push_back(request);
+        last_init_fn = fn;
+      end
+    end
+    part_check_ports(part_at_pready, what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PARTITION TESTS
+  // ---------------------------------------------------------------------------
+  task automatic part_directed();
+    int unsigned others;
+    int unsigned top;
+
+    // After rst_ni the PF owns everything and the stage is zero
+    part_read_all("after rst_ni");
+    apb_expect(ApbPartQueues, 32'h0, "ApbPartQueues after rst_ni");
+    apb_expect(ApbPartVectors, 32'h0, "ApbPartVectors after rst_ni");
+    apb_expect(ApbPartLimit, 32'h0, "ApbPartLimit after rst_ni");
+
+    // Rule 2: the function's own enable or reset, never another's
+    fn_enabled[0] <= 1'b1;
+    part_commit(0, pe(0, 8, 0, 8, 100), "PF shrink while CC.EN or RDY", 2);
+    part_read_entry(0, "PF refused while enabled");
+    fn_enabled[0] <= 1'b0;
+    fn_in_reset[0] <= 1'b1;
+    part_commit(0, pe(0, 8, 0, 8, 100), "PF shrink in reset", 2);
+    part_read_entry(0, "PF refused in reset");
+    fn_in_reset[0] <= 1'b0;
+    fn_enabled[1] <= 1'b1;
+    fn_in_reset[2] <= 1'b1;
+    part_commit(0, pe(0, 8, 0, 8, 100), "PF shrink with other functions busy", 0);
+    fn_enabled[1] <= 1'b0;
+    fn_in_reset[2] <= 1'b0;
+    vinit_check("PF shrink");
+
+    // Rule 3: a nonempty entry needs 2 pairs, a vector and a limit
+    part_commit(1, pe(NumQueues - 2, 1, NumVectors - 1, 1, 10), "one queue pair", 3);
+    part_commit(1, pe(NumQueues - 2, 2, NumVectors - 1, 0, 10), "no vector", 3);
+    part_commit(1, pe(NumQueues - 2, 2, NumVectors - 1, 1, 0), "limit 0", 3);
+    part_commit(1, pe(0, 0, 0, 0, 5), "limit alone", 3);
+    part_commit(1, pe(0, 0, 0, 3, 0), "vectors alone", 3);
+    part_commit(1, pe(40, 2, 0, 0, 0), "queue pairs alone", 3);
+
+    // Rule 4: exactly at the end of each pool, and one past it
+    part_commit(1, pe(NumQueues - 2, 3, NumVectors - 1, 1, 10), "one pair past the pool", 4);
+    part_commit(1, pe(NumQueues - 2, 2, NumVectors - 1, 2, 10), "one vector past the pool", 4);
+    part_commit(1, pe(1023, 1023, NumVectors - 1, 1, 10), "first and count at the field maximum", 4);
+    part_commit(1, pe(NumQueues - 2, 2, 1023, 1023, 10), "vector fields at the maximum", 4);
+    part_commit(1, pe(NumQueues - 2, 2, NumVectors - 1, 1, 10), "exactly at both pool ends", 0);
+    part_read_entry(1, "VF 1 at the pool ends");
+
+    // Rule 5: touching ranges are accepted, one shared pair or vector is not
+    part_commit(2, pe(8, 4, 8, 2, 10), "touching the PF", 0);
+    part_commit(3, pe(11, 4, 20, 2, 10), "one pair of VF 2", 5);
+    part_commit(3, pe(12, 4, 9, 2, 10), "one vector of VF 2", 5);
+    part_commit(3, pe(12, 4, 10, 2, 10), "touching VF 2", 0);
+    part_commit(4, pe(7, 2, 30, 1, 10), "last pair of the PF", 5);
+    part_commit(4, pe(NumQueues - 3, 2, 30, 1, 10), "first pair of VF 1", 5);
+    part_commit(4, pe(40, 2, NumVectors - 2, 2, 10), "the vector of VF 1", 5);
+    part_commit(4, pe(NumQueues - 4, 2, NumVectors - 2, 1, 10), "touching VF 1 from below", 0);
+
+    // An empty entry meets nothing, wherever its first pair and vector point
+    part_commit(5, pe(20, 0, 40, 0, 0), "empty with leftover ranges", 0);
+    part_commit(6, pe(18, 4, 39, 3, 10), "over the leftovers of VF 5", 0);
+
+    // A function's own entry does not count against it
+    part_commit(2, pe(8, 4, 8, 2, 10), "the same entry again", 0);
+    part_commit(2, pe(8, 3, 8, 1, 12), "shrunk inside its own range", 0);
+    part_commit(3, pe(11, 5, 10, 2, 10), "into the pair VF 2 gave back", 0);
+    vinit_check("range rules");
+    part_read_all("after the range rules");
+
+    // Rule 6: the limits add up to exactly the I/O tags, then one more
+    others = 0;
+    for (int f = 0; f < NumFunctions; f++) if (f != 7) others += pm[f].limit;
+    top = SpecIoTags - others;
+    part_commit(7, pe(30, 2, 50, 1, top), "limits exactly at the I/O tags", 0);
+    part_commit(5, pe(40, 2, 60, 1, 1), "one tag over", 6);
+    part_commit(7, pe(30, 2, 50, 1, top), "own limit replaced, not added", 0);
+    part_commit(7, pe(30, 2, 50, 1, top + 1), "own limit one over", 6);
+    part_commit(7, pe(30, 2, 50, 1, top - 1), "one tag under", 0);
+    part_commit(5, pe(40, 2, 60, 1, 1), "the last tag", 0);
+    part_commit(5, pe(40, 2, 60, 1, 2), "one past the last tag", 6);
+    part_commit(5, pe(40, 2, 60, 1, 4095), "limit at the field maximum", 6);
+    part_commit(5, pe(0, 0, 0, 0, 0), "emptied", 0);
+    part_commit(5, pe(40, 2, 60, 1, 1), "the freed tag", 0);
+    vinit_check("limit sum");
+
+    // Rule 1, and the bits above the function field
+    if (NumFunctions < 32) begin
+      part_commit(NumFunctions, pe(100 % NumQueues, 2, 100 % NumVectors, 1, 1), "first function past the last", 1);
+      part_commit(31, pe(0, 0, 0, 0, 0), "function 31", 1);
+    end
+    part_commit(32'hA5A5_A5A0 | 32'd6, pe(0, 0, 0, 0, 0), "reserved bits set", 0);
+    part_commit(NumFunctions - 1, pe(0, 0, 0, 0, 0), "last function", 0);
+    vinit_check("function numbers");
+    part_read_all("after the directed commits");
+
+    // A controller reset keeps the table and the stage
+    ctrl.data_abort <= 1'b1;
+    @(posedge clk);
+    ctrl.clear <= 1'b1;
+    @(posedge clk);
+    ctrl.clear <= 1'b0;
+    repeat (4) @(posedge clk);
+    ctrl.data_abort <= 1'b0;
+    part_read_all("after a controller reset");
+    apb_expect(ApbPartQueues, stage_queues_m, "ApbPartQueues after a controller reset");
+  endtask
+
+  // A commit written while the initializer runs waits for its end, and its checks see
+  // the state of that moment
+  task automatic part_init_hold();
+    longint unsigned ready_cycle;
+    vinit_wait_idle();
+    init_extra = 300;
+    part_commit(6, pe(18, 4, 39, 3, 10), "commit that starts a long initializer", 0);
+    repeat (2) @(posedge clk);
+    part_read_entry(6, "function whose initializer runs", 6);
+    part_read_entry(2, "function whose initializer does not run", 6);
+
+    // VF 5 enabled as its commit is written, disabled before the initializer ends
+    fn_enabled[5] <= 1'b1;
+    fork
+      begin
+        repeat (40) @(posedge clk);
+        fn_enabled[5] <= 1'b0;
+      end
+    join_none
+    part_commit(5, pe(40, 2, 60, 1, 1), "commit held, disabled meanwhile", 0);
+    ready_cycle = cycle;
+    if (ready_cycle <= last_busy_cycle + 1) begin
+      fail($sformatf("held commit answered in cycle %0d, initializer busy until %0d", ready_cycle,
+                     last_busy_cycle));
+    end
+    if (wait_cycles < 200) fail($sformatf("held commit waited only %0d cycles", wait_cycles));
+    part_read_entry(6, "after the initializer");
+
+    // VF 4 disabled as its commit is written, enabled before the initializer ends
+    init_extra = 100;
+    part_commit(3, pe(11, 5, 10, 2, 10), "commit that starts the next initializer", 0);
+    fork
+      begin
+        repeat (30) @(posedge clk);
+        fn_enabled[4] <= 1'b1;
+      end
+    join_none
+    part_commit(4, pe(NumQueues - 4, 2, NumVectors - 2, 1, 10), "commit held, enabled meanwhile", 2);
+    fn_enabled[4] <= 1'b0;
+
+    // An initializer request that is not taken holds the next commit as well
+    init_extra = 0;
+    vinit_wait_idle();
+    vinit_ready <= 1'b0;
+    part_commit(4, pe(NumQueues - 4, 2, NumVectors - 2, 1, 10), "commit whose request waits", 0);
+    fork
+      begin
+        repeat (60) @(posedge clk);
+        vinit_ready <= 1'b1;
+      end
+    join_none
+    part_commit(3, pe(11, 5, 10, 2, 10), "commit behind a waiting request", 0);
+    if (wait_cycles < 50) fail($sformatf("commit behind a waiting request waited %0d cycles",
+                                         wait_cycles));
+
+    // An empty entry asks for no initializer and holds nothing
+    vinit_wait_idle();
+    part_commit(4, pe(0, 0, 0, 0, 0), "empty entry", 0);
+    part_commit(4, pe(NumQueues - 4, 2, NumVectors - 2, 1, 10), "right behind an empty entry", 0);
+    if (wait_cycles > 4) fail($sformatf("commit behind an empty entry waited %0d cycles", wait_cycles));
+    vinit_check("initializer hold");
+  endtask
+
+  // Random commits against the model, with random enables and resets
+  task automatic part_random(input int unsigned count);
+    int unsigned span_q;
+    int unsigned span_v;
+    int unsigned span_l;
+    span_q = (2 * NumQueues) / NumFunctions + 2;
+    span_v = (2 * NumVectors) / NumFunctions + 1;
+    span_l = (2 * SpecIoTags) / NumFunctions + 1;
+    for (int i = 0; i < count; i++) begin
+      part_entry_t s;
+      logic [31:0] fn_word;
+      int unsigned pick;
+      fn_word = ($urandom_range(9, 0) == 0) ? $urandom() : 32'($urandom_range(NumFunctions - 1, 0));
+      pick = $urandom_range(19, 0);
+      if (pick < 3) begin
+        s = pe($urandom_range(1023, 0), 0, $urandom_range(1023, 0), 0, 0);
+      end else if (pick < 16) begin
+        s.nq = $urandom_range(span_q, 2);
+        s.nv = $urandom_range(span_v, 1);
+        s.q0 = $urandom_range(NumQueues - 1, 0);
+        s.v0 = $urandom_range(NumVectors - 1, 0);
+        if (s.q0 + s.nq > NumQueues && $urandom_range(1, 0)) s.q0 = NumQueues - s.nq;
+        if (s.v0 + s.nv > NumVectors && $urandom_range(1, 0)) s.v0 = NumVectors - s.nv;
+        s.limit = $urandom_range(span_l, 1);
+      end else begin
+        s = pe($urandom_range(1023, 0), $urandom_range(4, 0), $urandom_range(1023, 0),
+               $urandom_range(3, 0), $urandom_range(4095, 0));
+        if ($urandom_range(1, 0)) s.limit = $urandom_range(2, 0);
+      end
+      for (int f = 0; f < NumFunctions; f++) begin
+        fn_enabled[f] <= ($urandom_range(7, 0) == 0);
+        fn_in_reset[f] <= ($urandom_range(15, 0) == 0);
+      end
+      init_extra = $urandom_range(3, 0);
+      part_commit(fn_word, s, "random commit");
+      if ($urandom_range(3, 0) == 0) begin
+        vinit_wait_idle();
+        part_read_entry($urandom_range(NumFunctions - 1, 0), "random read");
+      end
+    end
+    fn_enabled <= '0;
+    fn_in_reset <= '0;
+    vinit_wait_idle();
+    vinit_check("random commits");
+    part_read_all("after the random commits");
+  endtask
+
+  // Staging registers take strobed bytes, the commit reads 0, entries ignore writes,
+  // and the words around the map are unmapped
+  task automatic part_register_tests();
+    logic [31:0] rdata;
+    logic [31:0] unused_rdata;
+    bit err;
+    for (int i = 0; i < 40; i++) begin
+      logic [31:0] wdata;
+      logic [3:0] strb;
+      wdata = $urandom();
+      strb = 4'($urandom());
+      apb(1'b1, ApbPartQueues, wdata, strb, unused_rdata, err);
+      if (err) fail("ApbPartQueues write refused");
+      stage_queues_m = ((stage_queues_m & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
+          RangeFields;
+      wdata = $urandom();
+      strb  = 4'($urandom());
+      apb(1'b1, ApbPartVectors, wdata, strb, unused_rdata, err);
+      if (err) fail("ApbPartVectors write refused");
+      stage_vectors_m = ((stage_vectors_m & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
+          RangeFields;
+      wdata = $urandom();
+      strb  = 4'($urandom());
+      apb(1'b1, ApbPartLimit, wdata, strb, unused_rdata, err);
+      if (err) fail("ApbPartLimit write refused");
+      stage_limit_m = ((stage_limit_m & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
+          LimitFields;
+      apb_expect(ApbPartQueues, stage_queues_m, "ApbPartQueues after a strobed write");
+      apb_expect(ApbPartVectors, stage_vectors_m, "ApbPartVectors after a strobed write");
+      apb_expect(ApbPartLimit, stage_limit_m, "ApbPartLimit after a strobed write");
+    end
+
+    // A commit of the strobed stage is checked as staged
+    part_commit(4, pe(stage_queues_m[9:0], stage_queues_m[25:16], stage_vectors_m[9:0],
+                      stage_vectors_m[25:16], stage_limit_m[11:0]), "commit of a strobed stage", -1,
+                1'b0);
+    vinit_wait_idle();
+    vinit_check("strobed stage");
+
+    apb_expect(ApbPartCommit, 32'h0, "ApbPartCommit read");
+    for (int i = 0; i < 20; i++) begin
+      int unsigned fn = $urandom_range(NumFunctions - 1, 0);
+      apb_wr(entry_addr(fn, $urandom_range(3, 0)), $urandom());
+    end
+    part_read_all("after writes to the read-only entries");
+
+    foreach (part_unmapped[i]) begin
+      apb_rd(part_unmapped[i], rdata, 1'b1);
+      if (rdata != 0) fail($sformatf("unmapped %h read %h", part_unmapped[i], rdata));
+      apb_wr(part_unmapped[i], 32'hFFFF_FFFF, 1'b1);
+    end
+    part_read_all("after writes to unmapped words");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // PER-FUNCTION SETTINGS
+  // ---------------------------------------------------------------------------
+  logic [31:0] arb_m[NumFunctions];
+  logic [31:0] coal_m[NumFunctions];
+
+  task automatic fn_cfg_check(input string what);
+    for (int f = 0; f < NumFunctions; f++) begin
+      hn_fn_cfg_t want;
+      want.arb_burst = arb_m[f][2:0];
+      want.arb_low = arb_m[f][15:8];
+      want.arb_mid = arb_m[f][23:16];
+      want.arb_high = arb_m[f][31:24];
+      want.coal_thr = coal_m[f][7:0];
+      want.coal_time = coal_m[f][15:8];
+      if (fn_cfg[f] !== want) fail($sformatf("%s: fn_cfg_o[%0d] %p, expected %p", what, f, fn_cfg[f], want));
+    end
+    if ((fw_cfg.arb_burst !== arb_m[0][2:0]) || (fw_cfg.coal_thr !== coal_m[0][7:0]) ||
+        (fw_cfg.arb_high !== arb_m[0][31:24]) || (fw_cfg.coal_time !== coal_m[0][15:8])) begin
+      fail($sformatf("%s: fw_cfg_o is not the PF's setting", what));
+    end
+  endtask
+
+  task automatic fn_cfg_read_all(input string what);
+    for (int f = 0; f < NumFunctions; f++) begin
+      apb_expect(ApbFnArbBase + ApbAddrW'(4 * f), arb_m[f], $sformatf("%s: ApbFnArb %0d", what, f));
+      apb_expect(ApbFnCoalesceBase + ApbAddrW'(4 * f), coal_m[f], $sformatf("%s: ApbFnCoalesce %0d",
+                                                                             what, f));
+    end
+    apb_expect(ApbArb, arb_m[0], $sformatf("%s: ApbArb", what));
+    apb_expect(ApbCoalesce, coal_m[0], $sformatf("%s: ApbCoalesce", what));
+    fn_cfg_check(what);
+  endtask
+
+  task automatic fn_cfg_tests();
+    logic [31:0] rdata;
+    logic [31:0] unused_rdata;
+    bit err;
+    apb_wr(ApbArb, 32'h3);
+    apb_wr(ApbCoalesce, 32'h0);
+    for (int f = 0; f < NumFunctions; f++) begin
+      arb_m[f]  = 32'h3;
+      coal_m[f] = 32'h0;
+    end
+    fn_cfg_read_all("settings at their reset values");
+    for (int i = 0; i < 300; i++) begin
+      int unsigned f;
+      bit coalesce;
+      logic [ApbAddrW-1:0] addr;
+      logic [31:0] wdata;
+      logic [3:0] strb;
+      f = $urandom_range(NumFunctions - 1, 0);
+      coalesce = $urandom_range(1, 0);
+      wdata = $urandom();
+      strb = ($urandom_range(1, 0) == 0) ? 4'hF : 4'($urandom());
+      if ((f == 0) && $urandom_range(1, 0)) addr = coalesce ? ApbCoalesce : ApbArb;
+      else addr = (coalesce ? ApbFnCoalesceBase : ApbFnArbBase) + ApbAddrW'(4 * f);
+      apb(1'b1, addr, wdata, strb, unused_rdata, err);
+      if (err) fail($sformatf("setting write to %h refused", addr));
+      if (coalesce) begin
+        coal_m[f] = ((coal_m[f] & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) & 32'hFFFF;
+      end else begin
+        arb_m[f] = ((arb_m[f] & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) & 32'hFFFF_FF07;
+      end
+      fn_cfg_check("after a setting write");
+      if ($urandom_range(7, 0) == 0) begin
+        f = $urandom_range(NumFunctions - 1, 0);
+        apb_expect(ApbFnArbBase + ApbAddrW'(4 * f), arb_m[f], "random ApbFnArb read");
+      end
+    end
+    fn_cfg_read_all("after random setting writes");
+    if (NumFunctions < 32) begin
+      apb_rd(ApbFnArbBase + ApbAddrW'(4 * NumFunctions), rdata, 1'b1);
+      apb_rd(ApbFnCoalesceBase + ApbAddrW'(4 * NumFunctions), rdata, 1'b1);
+      apb_wr(ApbFnArbBase + ApbAddrW'(4 * NumFunctions), 32'hFFFF_FFFF, 1'b1);
+    end
+    apb_rd(12'h900, rdata, 1'b1);
+    fn_cfg_read_all("after unmapped setting words");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // RESET EVENTS AND ACKNOWLEDGEMENTS
+  // ---------------------------------------------------------------------------
+  // A function reset shows its function and FLR bit in the enterprise build. The boot
+  // build has whole-block resets only.
+  task automatic rst_status_tests();
+    hn_fn_t fn;
+    int unsigned acks;
+    fn = SriovEn ? hn_fn_t'(NumFunctions - 1) : '0;
+    acks = rst_acks;
+    fw_rst_fn <= fn;
+    fw_rst_flr <= 1'b1;
+    fw_rst_event <= 1'b1;
+    @(posedge clk);
+    apb_expect(ApbRstStatus, SriovEn ? {11'd0, 5'(fn), 13'd0, 3'b101} : 32'h3, "ApbRstStatus of an FLR");
+    fw_rst_flr <= 1'b0;
+    @(posedge clk);
+    apb_expect(ApbRstStatus, SriovEn ? {11'd0, 5'(fn), 13'd0, 3'b001} : 32'h3,
+               "ApbRstStatus of a function reset");
+    apb_wr(ApbRstAck, 32'h0);
+    @(posedge clk);
+    if (rst_acks != acks + 1) fail("reset event of a function not acknowledged");
+    fw_rst_event <= 1'b0;
+    fw_rst_fn <= '0;
+    @(posedge clk);
+    apb_expect(ApbRstStatus, 32'h0, "ApbRstStatus with no event");
+    apb_wr(ApbIrqStatus, 32'hF);
+  endtask
+
+  // ack_fn counts on the ACK of a flush SQ, a shutdown and a flush function, and reads
+  // 0 on the ACK of a flush-all and always in the boot build
+  task automatic ack_fn_tests();
+    hn_ctl_kind_e kinds[5];
+    kinds = '{CtlFlushSq, CtlShutdown, CtlShutdownAbrupt, hn_ctl_kind_e'(3'd5), CtlFlushAll};
+    foreach (kinds[i]) begin
+      hn_be_rsp_t r;
+      int unsigned base;
+      int unsigned waited;
+      hn_fn_t want;
+      r = '0;
+      r.kind = RspAck;
+      r.ack_kind = kinds[i];
+      r.ack_sqid = QidW'($urandom());
+      r.ack_fn = hn_fn_t'($urandom_range((1 << FnW) - 1, 1));
+      want = (SriovEn && (kinds[i] != CtlFlushAll)) ? r.ack_fn : '0;
+      base = acks_seen;
+      ftl_send(r);
+      waited = 0;
+      while (acks_seen == base) begin
+        @(posedge clk);
+        if (++waited > 20) break;
+      end
+      if (acks_seen != base + 1) fail($sformatf("ACK of kind %0d not delivered", kinds[i]));
+      else if ((ack.ack_kind !== kinds[i]) || (ack.ack_sqid !== r.ack_sqid) || (ack.ack_fn !== want)) begin
+        fail($sformatf("ACK of kind %0d delivered as %p, ack_fn expected %0d", kinds[i], ack, want));
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // SR-IOV REGISTERS
+  // ---------------------------------------------------------------------------
+  task automatic sriov_tests();
+    rst_status_tests();
+    ack_fn_tests();
+    if (SriovEn) begin
+      part_unmapped = '{12'h4DC, 12'h4F0, 12'h4F4, 12'h4F8, 12'h4FC, 12'h700, 12'h7FC, 12'h900};
+      if (NumFunctions < 32) begin
+        part_unmapped.push_back(entry_addr(NumFunctions, 0));
+        part_unmapped.push_back(entry_addr(NumFunctions, 3));
+        part_unmapped.push_back(12'h6FC);
+      end
+      pm_reset();
+      part_directed();
+      part_init_hold();
+      part_register_tests();
+      part_random(400);
+      fn_cfg_tests();
+      $display("partition commits: %0d accepted, refused by rule 1 to 6: %0d %0d %0d %0d %0d %0d",
+               rule_hits[0], rule_hits[1], rule_hits[2], rule_hits[3], rule_hits[4], rule_hits[5],
+               rule_hits[6]);
+      for (int r = 0; r < 7; r++) begin
+        if ((rule_hits[r] == 0) && !((r == 1) && (NumFunctions == 32))) begin
+          fail($sformatf("no commit met rule %0d", r));
+        end
+      end
+    end else begin
+      // None of the SR-IOV offsets is in the boot build's map
+      logic [ApbAddrW-1:0] offsets[$];
+      logic [31:0] rdata;
+      offsets = '{ApbPartQueues, ApbPartVectors, ApbPartLimit, ApbPartCommit, ApbPartEntryBase,
+                  ApbPartEntryBase + 12'hC, 12'h6FC, ApbFnArbBase, ApbFnArbBase + 12'h4, 12'h87C,
+                  ApbFnCoalesceBase, ApbFnCoalesceBase + 12'h4, 12'h8FC};
+      apb_wr(ApbArb, 32'h3);
+      apb_wr(ApbCoalesce, 32'h0);
+      foreach (offsets[i]) begin
+        apb_wr(offsets[i], 32'hFFFF_FFFF, 1'b1);
+        apb_rd(offsets[i], rdata, 1'b1);
+        if (rdata != 0) fail($sformatf("boot build read %h from %h", rdata, offsets[i]));
+      end
+      apb_expect(ApbArb, 32'h3, "ApbArb after writes to ApbFnArb offsets");
+      apb_expect(ApbCoalesce, 32'h0, "ApbCoalesce after writes to ApbFnCoalesce offsets");
+      pm_reset();
+      part_check_ports(part, "boot build");
+      for (int f = 0; f < NumFunctions; f++) begin
+        arb_m[f]  = 32'h3;
+        coal_m[f] = 32'h0;
+      end
+      fn_cfg_check("boot build");
+    end
+  endtask
+
+  // After rst_ni the table, stage and settings are back at their reset values, and the
+  // reset event is a whole-block one whatever the function inputs say
+  task automatic sriov_after_reset();
+    fw_rst_event <= 1'b1;
+    fw_rst_fn <= '1;
+    fw_rst_flr <= 1'b1;
+    @(posedge clk);
+    apb_expect(ApbRstStatus, 32'h3, "ApbRstStatus after a second rst_ni");
+    apb_wr(ApbRstAck, 32'h0);
+    fw_rst_event <= 1'b0;
+    fw_rst_fn <= '0;
+    fw_rst_flr <= 1'b0;
+    if (SriovEn) begin
+      pm_reset();
+      part_read_all("after a second rst_ni");
+      apb_expect(ApbPartQueues, 32'h0, "ApbPartQueues after a second rst_ni");
+      apb_expect(ApbPartLimit, 32'h0, "ApbPartLimit after a second rst_ni");
+      for (int f = 0; f < NumFunctions; f++) begin
+        arb_m[f]  = 32'h3;
+        coal_m[f] = 32'h0;
+      end
+      fn_cfg_read_all("after a second rst_ni");
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // MAIN
   // ---------------------------------------------------------------------------
   initial begin
@@ -667,10 +1401,10 @@ module tb_hn_beif;
     repeat (2) @(posedge clk);
 
     // Reset values and the reset event
-    apb_expect(ApbId, {16'h484E, 15'd0, Enterprise}, "ApbId");
+    apb_expect(ApbId, {16'h484E, 3'd0, 5'(NumFunctions - 1), 7'd0, Enterprise}, "ApbId");
     apb_expect(ApbIrqStatus, 32'h8, "ApbIrqStatus after reset");
     apb_expect(ApbIrqEnable, 32'h0, "ApbIrqEnable after reset");
-    apb_expect(ApbRstStatus, 32'h1, "ApbRstStatus with a reset event");
+    apb_expect(ApbRstStatus, 32'h3, "ApbRstStatus with the reset event after rst_ni");
     apb_expect(ApbArb, 32'h3, "ApbArb after reset");
     apb_expect(ApbTimerPrescale, 32'd53300, "ApbTimerPrescale after reset");
     if (fw_irq) fail("fw_irq with every enable clear");
@@ -719,7 +1453,7 @@ module tb_hn_beif;
       c.sqid = '0;
       c.nvmset = '0;
       c.fmt = '0;
-      c.fn = '0;
+      c.fn = SriovEn ? hn_fn_t'($urandom()) : '0;
       cmds.push_back(c);
       mbx_valid <= 1'b1;
       mbx <= c;
@@ -732,7 +1466,7 @@ module tb_hn_beif;
     apb_expect(ApbIrqStatus, 32'h1, "ApbIrqStatus after mailbox pushes");
     while (cmds.size() != 0) begin
       apb_expect(ApbMbxStatus, 32'(cmds.size()), "ApbMbxStatus");
-      apb_expect(ApbMbxTag, {12'd0, cmds[0].gen, 16'(cmds[0].tag)}, "ApbMbxTag");
+      apb_expect(ApbMbxTag, {5'(cmds[0].fn), 7'd0, cmds[0].gen, 16'(cmds[0].tag)}, "ApbMbxTag");
       for (int d = 0; d < 16; d++) begin
         apb_expect(ApbMbxSqe + 12'(4 * d), cmds[0].sqe[32*d+:32], $sformatf("ApbMbxSqe %0d", d));
       end
@@ -1069,10 +1803,12 @@ module tb_hn_beif;
 
     send_cmds(40);
     ns_fmt_tests();
+    sriov_tests();
 
     repeat (10) @(posedge clk);
     if (!idle) fail("not idle at the end");
     ns_reset_test();
+    sriov_after_reset();
     if (cmd_seen != 40) fail($sformatf("%0d commands on be_cmd, 40 sent", cmd_seen));
     if (PiEn && (ns_refused == 0 || ns_taken == 0)) fail("format writes not both taken and refused");
     if (errors == 0) $display("PASS");
