@@ -346,6 +346,14 @@ module hn_top
   logic [NumFunctions-1:0] fn_enabled;
   hn_cc_t [NumFunctions-1:0] fn_cc;
   hn_fn_t msix_win_fn;
+  hn_fn_cfg_t [NumFunctions-1:0] fn_cfg;
+  logic vinit_valid;
+  logic vinit_ready;
+  hn_vinit_t vinit;
+  logic vinit_busy;
+  logic [NumFunctions-1:0] fn_in_reset;
+  hn_fn_t fw_rst_fn;
+  logic fw_rst_flr;
 
   // ---------------------------------------------------------------------------
   // REGISTERS AND RESET CONTROL
@@ -1061,7 +1069,17 @@ module hn_top
       .vec_cfg_valid_o    (vec_cfg_valid),
       .vec_cfg_o          (vec_cfg),
       .fw_rst_event_i     (fw_rst_event),
+      .fw_rst_fn_i        (fw_rst_fn),
+      .fw_rst_flr_i       (fw_rst_flr),
       .fw_rst_ack_o       (fw_rst_ack),
+      .part_o             (part),
+      .fn_cfg_o           (fn_cfg),
+      .vinit_valid_o      (vinit_valid),
+      .vinit_ready_i      (vinit_ready),
+      .vinit_o            (vinit),
+      .vinit_busy_i       (vinit_busy),
+      .fn_enabled_i       (fn_enabled),
+      .fn_in_reset_i      (fn_in_reset),
       .fatal_o            (fatal[FatalBeif]),
       .idle_o             (idle[IdleBeif])
   );
@@ -1070,18 +1088,25 @@ module hn_top
   // FUNCTIONS
   // ---------------------------------------------------------------------------
   // The units run the PF alone so far, so every transaction and message carries
-  // function 0. The partition holds its state after rst_ni.
-  for (genvar f = 0; f < NumFunctions; f++) begin : g_part
-    assign part[f] = part_reset(f);
-  end
-
+  // function 0.
   assign m_axi_awuser_o = '0;
   assign m_axi_aruser_o = '0;
   assign msix_fn_o = '0;
   assign cfg_flr_done_o = '0;
 
   logic unused_fn;
-  assign unused_fn = ^{cfg_flr_i, fn_enabled, fn_cc, msix_win_fn};
+  assign unused_fn = ^{cfg_flr_i, fn_cc, msix_win_fn};
+
+  // The per-function settings have no reader yet. The vector initializer takes a
+  // request at once and finishes with it, and no function reset runs.
+  assign vinit_ready = 1'b1;
+  assign vinit_busy = 1'b0;
+  assign fn_in_reset = '0;
+  assign fw_rst_fn = '0;
+  assign fw_rst_flr = 1'b0;
+
+  logic unused_part;
+  assign unused_part = ^{fn_cfg, vinit_valid, vinit};
 
   if (NumFunctions > 1) begin : g_vf_cfg
     logic unused_vf_cfg;

@@ -88,9 +88,21 @@ module hn_beif
     output logic                           vec_cfg_valid_o,
     output hn_vec_cfg_t                    vec_cfg_o,
     input  logic                           fw_rst_event_i,
+    input  hn_fn_t                         fw_rst_fn_i,
+    input  logic                           fw_rst_flr_i,
     output logic                           fw_rst_ack_o,
     output logic                           fatal_o,
-    output logic                           idle_o
+    output logic                           idle_o,
+
+    // partition and per-function settings
+    output hn_part_t   [NumFunctions-1:0] part_o,
+    output hn_fn_cfg_t [NumFunctions-1:0] fn_cfg_o,
+    output logic                          vinit_valid_o,
+    input  logic                          vinit_ready_i,
+    output hn_vinit_t                     vinit_o,
+    input  logic                          vinit_busy_i,
+    input  logic       [NumFunctions-1:0] fn_enabled_i,
+    input  logic       [NumFunctions-1:0] fn_in_reset_i
 );
   `include "hn_assert.svh"
 
@@ -221,6 +233,7 @@ module hn_beif
   // FTL RESPONSES
   // ---------------------------------------------------------------------------
   logic rsp_push_ready;
+  hn_be_rsp_t rsp_push_data;
   logic rsp_head_valid;
   hn_be_rsp_t rsp_head;
   logic rsp_pop;
@@ -232,6 +245,12 @@ module hn_beif
 
   assign be_rsp_ready_o = rst_ni && rsp_push_ready;
 
+  // The boot build has one function, so its queue holds a constant in place of ack_fn
+  always_comb begin
+    rsp_push_data = be_rsp_i;
+    if (!SriovEn) rsp_push_data.ack_fn = '0;
+  end
+
   hn_fifo #(
       .Width($bits(hn_be_rsp_t)),
       .Depth(RspDepth)
@@ -241,7 +260,7 @@ module hn_beif
       .clear_i     (1'b0),
       .push_valid_i(be_rsp_valid_i && be_rsp_ready_o),
       .push_ready_o(rsp_push_ready),
-      .push_data_i (be_rsp_i),
+      .push_data_i (rsp_push_data),
       .pop_valid_o (rsp_head_valid),
       .pop_ready_i (rsp_pop),
       .pop_data_o  (rsp_head),
@@ -461,7 +480,16 @@ module hn_beif
   // An ACK leaves only behind every older DATA and COMPLETE of the FTL.
   logic ack_q;
   hn_be_rsp_t ack_data_q;
+  hn_be_rsp_t ack_head;
   logic ack_go;
+
+  // ack_fn counts for flush SQ, flush function and shutdown, and reads 0 otherwise
+  always_comb begin
+    ack_head = rsp_head;
+    if ((rsp_head.ack_kind == CtlFlushAll) || (rsp_head.ack_kind == CtlAbort)) begin
+      ack_head.ack_fn = '0;
+    end
+  end
 
   assign ack_go = head_ack && !data_q && !cpl_q;
   assign rsp_pop = data_take_ftl || cpl_take_ftl || done_take_abort || (head_cpl && abort) ||
@@ -478,7 +506,7 @@ module hn_beif
       bad_q <= 1'b0;
     end else begin
       ack_q <= ack_go;
-      if (ack_go) ack_data_q <= rsp_head;
+      if (ack_go) ack_data_q <= ack_head;
       bad_q <= head_bad;
     end
   end
@@ -619,7 +647,17 @@ module hn_beif
       .vec_cfg_valid_o (vec_cfg_valid_o),
       .vec_cfg_o       (vec_cfg_o),
       .fw_rst_event_i  (fw_rst_event_i),
+      .fw_rst_fn_i     (fw_rst_fn_i),
+      .fw_rst_flr_i    (fw_rst_flr_i),
       .fw_rst_ack_o    (fw_rst_ack_o),
+      .part_o          (part_o),
+      .fn_cfg_o        (fn_cfg_o),
+      .vinit_valid_o   (vinit_valid_o),
+      .vinit_ready_i   (vinit_ready_i),
+      .vinit_o         (vinit_o),
+      .vinit_busy_i    (vinit_busy_i),
+      .fn_enabled_i    (fn_enabled_i),
+      .fn_in_reset_i   (fn_in_reset_i),
       .idle_o          (apb_idle)
   );
 
