@@ -9,10 +9,21 @@ module hn_intr
     input logic        vec_cfg_valid_i,
     input hn_vec_cfg_t vec_cfg_i,
 
+    // Partition and per-function settings
+    input hn_part_t   [NumFunctions-1:0] part_i,
+    input hn_fn_cfg_t [NumFunctions-1:0] fn_cfg_i,
+
+    // Vector initializer of a partition commit
+    input  logic      vinit_valid_i,
+    output logic      vinit_ready_o,
+    input  hn_vinit_t vinit_i,
+    output logic      vinit_busy_o,
+
     // BAR0 window
     input  logic        win_req_valid_i,
     output logic        win_req_ready_o,
     input  hn_win_req_t win_req_i,
+    input  hn_fn_t      win_fn_i,
     output logic        win_rsp_valid_o,
     output hn_win_rsp_t win_rsp_o,
 
@@ -22,12 +33,13 @@ module hn_intr
     input  hn_irq_req_t irq_i,
 
     // Messages
-    input  logic        cfg_msix_enable_i,
-    input  logic        cfg_msix_mask_i,
-    output logic        msix_valid_o,
-    input  logic        msix_ready_i,
-    output logic [63:0] msix_addr_o,
-    output logic [31:0] msix_data_o,
+    input  logic   [NumFunctions-1:0] cfg_msix_enable_i,
+    input  logic   [NumFunctions-1:0] cfg_msix_mask_i,
+    output logic                      msix_valid_o,
+    input  logic                      msix_ready_i,
+    output logic   [            63:0] msix_addr_o,
+    output logic   [            31:0] msix_data_o,
+    output hn_fn_t                    msix_fn_o,
 
     output logic idle_o
 );
@@ -42,8 +54,8 @@ module hn_intr
   localparam int unsigned FireDepth = 4;
   localparam int unsigned FireLevelW = $clog2(FireDepth + 1);
   localparam int unsigned EntryBits = 128;
-  localparam logic [WinAddrW-1:0] PbaOffset = WinAddrW'(MsixPbaBase - MsixTableBase);
-  localparam logic [WinAddrW-1:0] WinEnd = WinAddrW'({PbaOffset, 1'b0});
+  localparam int unsigned FireW = SriovEn ? VecW + FnW : VecW;  // due vector and its function
+  localparam int unsigned FnSpace = 1 << FnW;
 
   // Aggregation state of one vector
   typedef struct packed {
@@ -61,6 +73,29 @@ module hn_intr
 
   logic clear;
   assign clear = ctrl_i.clear;
+
+  // Function of each op and message, constant in the boot build
+  logic [FnSpace-1:0] fn_open;  // MSI-X enabled and the function unmasked
+  logic s0_first;  // vector 0 of its function
+  logic s0_time_zero;  // its function's TIME is 0
+  hn_fn_t s1_fn;
+  logic s1_owned;
+  logic [7:0] s1_coal_thr;
+  logic [7:0] s1_coal_time;
+  logic s1_void;  // the vector's aggregation state reads as zero
+  hn_fn_t fire_fn;
+  logic head_owned;  // the head's function still holds its vector
+  logic head_due;  // the head's vector was not initialized behind it
+  logic head_live;
+  hn_fn_t m1_fn;
+  logic vinit_active;
+  logic [VecW-1:0] vinit_vec;
+  logic table_hold;  // the initializer has or waits for the table port
+
+  always_comb begin
+    fn_open = '0;
+    fn_open[NumFunctions-1:0] = cfg_msix_enable_i & ~cfg_msix_mask_i;
+  end
 
   // ---------------------------------------------------------------------------
   // PER-VECTOR FLAGS
@@ -133,7 +168,7 @@ module hn_intr
 
   assign fire_room = (32'(fire_level) + 32'(s1_valid_q)) < (FireDepth - 1);
 
-  assign entry_direct = (irq_i.vector == '0) || cd_q[irq_i.vector] || (fw_cfg_i.coal_time == '0);
+  assign entry_direct = s0_first || cd_q[irq_i.vector] || s0_time_zero;
   assign irq_ready_o = !agg_init_q && fire_room && !clear && (&sweep_history_q);
   assign take_entry = irq_valid_i && irq_ready_o;
   assign take_sweep = !agg_init_q && fire_room && !clear && !take_entry;
@@ -194,7 +229,7 @@ module hn_intr
     end
   end
 
-  assign agg_cur = fwd_sel_q ? fwd_data_q : agg_rdata;
+  assign agg_cur = s1_void ? '0 : fwd_sel_q ? fwd_data_q : agg_rdata;
 
   // COUNT AND TIMER
   // The end tick is reached when the wrapping difference of the tick and the
@@ -231,10 +266,10 @@ module hn_intr
   ) : tick_reached(
       tick_q, agg_rdata.due
   );
-  assign count_full = fwd_sel_q ? (fwd_data_q.count >= fw_cfg_i.coal_thr) :
-      (agg_rdata.count >= fw_cfg_i.coal_thr);
+  assign count_full = s1_void ? (s1_coal_thr == '0) : fwd_sel_q ? (fwd_data_q.count >= s1_coal_thr) :
+      (agg_rdata.count >= s1_coal_thr);
   assign s1_due = s1_due_q;
-  assign vec_allowed = cfg_msix_enable_i && !cfg_msix_mask_i && !mask_q[s1_vec_q];
+  assign vec_allowed = s1_owned && fn_open[s1_fn] && !mask_q[s1_vec_q];
 
   // An entry that arrives while its vector has a message due is covered by
   // that message and leaves the count alone.
@@ -260,7 +295,7 @@ module hn_intr
               agg_new.count = count_inc[7:0];
               if (!agg_cur.armed) begin
                 agg_new.armed = 1'b1;
-                agg_new.due   = tick_q + TickW'(fw_cfg_i.coal_time);
+                agg_new.due   = tick_q + TickW'(s1_coal_time);
               end
             end
           end
@@ -298,12 +333,16 @@ module hn_intr
   logic fire_push;
   logic fire_push_ready;
   logic fire_pop;
+  logic [FireW-1:0] fire_push_data;
+  logic [FireW-1:0] fire_data;
   logic [VecW-1:0] fire_vec;
 
   assign fire_push = s1_fire || s1_resend;
+  assign fire_push_data = FireW'({s1_fn, s1_vec_q});
+  assign fire_vec = fire_data[VecW-1:0];
 
   hn_fifo #(
-      .Width(VecW),
+      .Width(FireW),
       .Depth(FireDepth)
   ) u_fire_fifo (
       .clk_i       (clk_i),
@@ -311,182 +350,86 @@ module hn_intr
       .clear_i     (clear),
       .push_valid_i(fire_push),
       .push_ready_o(fire_push_ready),
-      .push_data_i (s1_vec_q),
+      .push_data_i (fire_push_data),
       .pop_valid_o (fire_valid),
       .pop_ready_i (fire_pop),
-      .pop_data_o  (fire_vec),
+      .pop_data_o  (fire_data),
       .level_o     (fire_level)
   );
 
   // ---------------------------------------------------------------------------
   // MSI-X TABLE
   // ---------------------------------------------------------------------------
-  // Window writes read the entry and write back the strobed bytes a cycle
-  // later, because the table has no byte write mask.
-  logic tbl_init_q;
-  logic [VecW-1:0] tbl_init_idx_q;
-  logic tbl_req;
-  logic tbl_we;
-  logic [VecW-1:0] tbl_addr;
-  logic [EntryBits-1:0] tbl_wdata;
+  logic tbl_free;
   logic [EntryBits-1:0] tbl_rdata;
-
-  logic win_take;
-  logic win_table;
-  logic win_pba;
-  logic win_err;
-  logic [VecW-1:0] win_vec;
-  logic [11:0] win_entry;
-  logic [10:0] pba_idx;
-  logic [PbaIdxW-1:0] pba_word;
-
-  assign win_entry = win_req_i.addr[15:4];
-  assign pba_idx = 11'((win_req_i.addr - PbaOffset) >> 3);
-  assign pba_word = pba_idx[PbaIdxW-1:0];
-  assign pba_words = PbaBits'(pba_q);
-  assign win_vec = VecW'(win_entry);
-  assign win_table = (win_req_i.addr < PbaOffset) && (32'(win_entry) < NumVectors);
-  assign win_pba = (win_req_i.addr >= PbaOffset) && (win_req_i.addr < WinEnd) &&
-      (32'(pba_idx) < PbaWords);
-  assign win_err = !win_table && !win_pba;
-
-  logic w1_valid_q;
-  logic w1_table_q;
-  logic w1_we_q;
-  logic w1_half_q;
-  logic [VecW-1:0] w1_vec_q;
-  logic [SAxiDataW-1:0] w1_wdata_q;
-  logic [SAxiStrbW-1:0] w1_strb_q;
-  logic [SAxiDataW-1:0] w1_rdata_q;
-  logic w1_err_q;
-  logic w1_write;
-  logic [SAxiDataW-1:0] w1_old;
-  logic [SAxiDataW-1:0] w1_merged;
-  logic [EntryBits-1:0] w1_entry;
-
+  logic tbl_mask_write;
+  logic [VecW-1:0] tbl_mask_vec;
+  logic tbl_mask_value;
+  logic tbl_init;
+  logic tbl_busy;
   logic msg_issue;
   logic msg_read;
   logic [VecW-1:0] m1_vec_q;
   logic msix_valid_q;
   logic [VecW-1:0] msix_vec_q;
+  logic m1_offer;
   logic [63:0] msix_addr_q;
   logic [31:0] msix_data_q;
 
-  assign w1_write = w1_valid_q && w1_table_q && w1_we_q;
-  assign w1_old   = w1_half_q ? tbl_rdata[127:64] : tbl_rdata[63:0];
+  assign pba_words = PbaBits'(pba_q);
 
-  always_comb begin
-    for (int b = 0; b < SAxiStrbW; b++) begin
-      w1_merged[8*b+:8] = w1_strb_q[b] ? w1_wdata_q[8*b+:8] : w1_old[8*b+:8];
-    end
-    w1_entry = w1_half_q ? {w1_merged, tbl_rdata[63:0]} : {tbl_rdata[127:64], w1_merged};
-    // Message Address bits 1:0 and Vector Control bits 31:1 read as zero
-    w1_entry[1:0] = 2'b00;
-    w1_entry[127:97] = '0;
-  end
-
-  assign win_req_ready_o = !tbl_init_q && !w1_valid_q && !clear;
-  assign win_take = win_req_valid_i && win_req_ready_o;
-
-  always_comb begin
-    tbl_req = 1'b0;
-    tbl_we = 1'b0;
-    tbl_addr = win_vec;
-    tbl_wdata = w1_entry;
-    if (tbl_init_q) begin
-      tbl_req = 1'b1;
-      tbl_we = 1'b1;
-      tbl_addr = tbl_init_idx_q;
-      tbl_wdata = {32'h1, 96'h0};
-    end else if (w1_write) begin
-      tbl_req  = 1'b1;
-      tbl_we   = 1'b1;
-      tbl_addr = w1_vec_q;
-    end else if (win_take && win_table) begin
-      tbl_req = 1'b1;
-    end else if (msg_read) begin
-      tbl_req  = 1'b1;
-      tbl_addr = fire_vec;
-    end
-  end
-
-  hn_ram_1p #(
-      .Words(NumVectors),
-      .Width(EntryBits)
-  ) u_table_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (tbl_req),
-      .we_i   (tbl_we),
-      .addr_i (tbl_addr),
-      .wdata_i(tbl_wdata),
-      .wmask_i(1'b1),
-      .rdata_o(tbl_rdata)
+  hn_intr_table #(
+      .PbaWords(PbaWords),
+      .PbaIdxW (PbaIdxW),
+      .PbaBits (PbaBits)
+  ) u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .part_i         (part_i),
+      .win_req_valid_i(win_req_valid_i),
+      .win_req_ready_o(win_req_ready_o),
+      .win_req_i      (win_req_i),
+      .win_fn_i       (win_fn_i),
+      .win_rsp_valid_o(win_rsp_valid_o),
+      .win_rsp_o      (win_rsp_o),
+      .pba_i          (pba_words),
+      .hold_i         (table_hold),
+      .vinit_active_i (vinit_active),
+      .vinit_vec_i    (vinit_vec),
+      .port_free_o    (tbl_free),
+      .msg_read_i     (msg_read),
+      .msg_vec_i      (fire_vec),
+      .rdata_o        (tbl_rdata),
+      .mask_write_o   (tbl_mask_write),
+      .mask_vec_o     (tbl_mask_vec),
+      .mask_value_o   (tbl_mask_value),
+      .init_o         (tbl_init),
+      .busy_o         (tbl_busy)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_init_q <= 1'b1;
-      tbl_init_idx_q <= '0;
-    end else if (tbl_init_q) begin
-      tbl_init_idx_q <= tbl_init_idx_q + 1'b1;
-      if (tbl_init_idx_q == VecW'(NumVectors - 1)) tbl_init_q <= 1'b0;
-    end
-  end
-
-  // WINDOW RESPONSE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w1_valid_q <= 1'b0;
-      w1_table_q <= 1'b0;
-      w1_we_q <= 1'b0;
-      w1_half_q <= 1'b0;
-      w1_vec_q <= '0;
-      w1_wdata_q <= '0;
-      w1_strb_q <= '0;
-      w1_rdata_q <= '0;
-      w1_err_q <= 1'b0;
-    end else begin
-      w1_valid_q <= win_take;
-      if (win_take) begin
-        w1_table_q <= win_table;
-        w1_we_q <= win_req_i.we;
-        w1_half_q <= win_req_i.addr[3];
-        w1_vec_q <= win_vec;
-        w1_wdata_q <= win_req_i.wdata;
-        w1_strb_q <= win_req_i.strb;
-        w1_err_q <= win_err;
-        w1_rdata_q <= '0;
-        if (win_pba && !win_req_i.we) w1_rdata_q <= pba_words[pba_word*64+:64];
-      end
-    end
-  end
-
-  assign win_rsp_valid_o = w1_valid_q;
-  assign win_rsp_o.rdata = (w1_table_q && !w1_we_q) ? w1_old : w1_rdata_q;
-  assign win_rsp_o.err   = w1_err_q;
 
   // ---------------------------------------------------------------------------
   // MESSAGES
   // ---------------------------------------------------------------------------
   logic head_allowed;
   logic m1_allowed;
-  logic m1_offer;
   logic msix_take;
 
-  assign head_allowed = cfg_msix_enable_i && !cfg_msix_mask_i && !mask_q[fire_vec];
-  assign m1_allowed = cfg_msix_enable_i && !cfg_msix_mask_i && !mask_q[m1_vec_q];
+  assign head_allowed = fn_open[fire_fn] && !mask_q[fire_vec];
+  assign m1_allowed = fn_open[m1_fn] && !mask_q[m1_vec_q];
   assign msix_take = msix_valid_q && msix_ready_i;
 
   // A due message that may not go out parks in the PBA, and one that finds
   // posting stopped is dropped, its vector staying due until the clear. The
   // head's entry is read before its mask is known, so the table address does
   // not wait for the mask lookup. Nothing takes the data of a read that does
-  // not issue.
-  assign msg_read = fire_valid && ctrl_i.post_en && !tbl_init_q && !win_take && !w1_write &&
-      !m1_valid_q && (!msix_valid_q || msix_ready_i) && !clear;
+  // not issue. A head whose vector was initialized behind it is dropped.
+  assign head_live = head_owned && head_due;
+  assign msg_read = fire_valid && head_live && ctrl_i.post_en && tbl_free && !m1_valid_q &&
+      (!msix_valid_q || msix_ready_i) && !clear && !table_hold;
   assign msg_issue = msg_read && head_allowed;
-  assign fire_pop = msg_issue || (fire_valid && (!ctrl_i.post_en || !head_allowed) && !clear);
+  assign fire_pop = msg_issue ||
+      (fire_valid && (!ctrl_i.post_en || !head_live || !head_allowed) && !clear);
   assign m1_offer = m1_valid_q && m1_allowed && ctrl_i.post_en;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -515,14 +458,14 @@ module hn_intr
   assign msix_addr_o = msix_addr_q;
   assign msix_data_o = msix_data_q;
 
-  assign s0_due = (s1_fire && (s1_vec_q == s0_vec)) ||
-      (due_q[s0_vec] && !(m1_offer && (m1_vec_q == s0_vec)));
+  assign s0_due = !(vinit_active && (vinit_vec == s0_vec)) && ((s1_fire && (s1_vec_q == s0_vec)) ||
+      (due_q[s0_vec] && !(m1_offer && (m1_vec_q == s0_vec))));
 
   // A parked head is decoded per vector against that vector's own mask bit,
   // so the PBA write does not wait for the lookup of the head's mask.
   logic [VecSpace-1:0] vec_open;
 
-  assign vec_open = {VecSpace{cfg_msix_enable_i && !cfg_msix_mask_i}} & ~mask_q;
+  assign vec_open = {VecSpace{fn_open[fire_fn]}} & ~mask_q;
 
   // FLAG UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -539,16 +482,25 @@ module hn_intr
         // A newer due message of the vector keeps the bit until it goes out too.
         if (msix_take && !due_q[msix_vec_q]) pba_q[msix_vec_q] <= 1'b0;
         for (int v = 0; v < int'(NumVectors); v++) begin
-          if (fire_valid && ctrl_i.post_en && (fire_vec == VecW'(v)) && !vec_open[v])
+          if (fire_valid && ctrl_i.post_en && head_owned && (fire_vec == VecW'(v)) && !vec_open[v] &&
+              (!SriovEn || due_q[v]))
             pba_q[v] <= 1'b1;
         end
         if (m1_valid_q && ctrl_i.post_en && !m1_allowed) pba_q[m1_vec_q] <= 1'b1;
         if (m1_offer) due_q[m1_vec_q] <= 1'b0;
         if (s1_fire) due_q[s1_vec_q] <= 1'b1;
       end
-      if (w1_write && w1_half_q && w1_strb_q[4]) mask_q[w1_vec_q] <= w1_wdata_q[32];
+      if (tbl_mask_write) mask_q[tbl_mask_vec] <= tbl_mask_value;
       if (vec_cfg_valid_i && (32'(vec_cfg_i.vector) < NumVectors)) begin
         cd_q[vec_cfg_i.vector] <= vec_cfg_i.cd;
+      end
+
+      // initializer of a partition commit
+      if (vinit_active) begin
+        pba_q[vinit_vec]  <= 1'b0;
+        due_q[vinit_vec]  <= 1'b0;
+        mask_q[vinit_vec] <= 1'b1;
+        cd_q[vinit_vec]   <= 1'b0;
       end
 
       // padding past the last vector
@@ -562,29 +514,134 @@ module hn_intr
   end
 
   // The sweep never stops, so its ops do not count as work.
-  assign idle_o = !agg_init_q && !tbl_init_q && !(s1_valid_q && (s1_op_q != OpSweep)) &&
-      !fire_valid && !m1_valid_q && !w1_valid_q;
+  assign idle_o = !agg_init_q && !tbl_init && !(s1_valid_q && (s1_op_q != OpSweep)) &&
+      !fire_valid && !m1_valid_q && !tbl_busy && !table_hold;
+
+  // ---------------------------------------------------------------------------
+  // FUNCTIONS
+  // ---------------------------------------------------------------------------
+  if (SriovEn) begin : g_fn
+    hn_part_t head_part;
+    logic [VecW:0] head_offset;
+    hn_fn_t m1_fn_q;
+    hn_fn_t msix_fn_q;
+    logic [VecSpace-1:0] void_q;
+
+    // OWNER OF EACH OP
+    hn_intr_owner u_owner (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .part_i     (part_i),
+        .fn_cfg_i   (fn_cfg_i),
+        .vec_i      (s0_vec),
+        .first_o    (s0_first),
+        .time_zero_o(s0_time_zero),
+        .fn_o       (s1_fn),
+        .owned_o    (s1_owned),
+        .coal_thr_o (s1_coal_thr),
+        .coal_time_o(s1_coal_time)
+    );
+
+    // RANGED INITIALIZER
+    // It starts once the window and message reads have left the table port,
+    // and new ones wait while it is asked for or runs.
+    hn_intr_vinit u_vinit (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_ok_i   (!tbl_init && !tbl_busy && !m1_valid_q),
+        .vinit_valid_i(vinit_valid_i),
+        .vinit_ready_o(vinit_ready_o),
+        .vinit_i      (vinit_i),
+        .vinit_busy_o (vinit_busy_o),
+        .active_o     (vinit_active),
+        .vec_o        (vinit_vec)
+    );
+
+    assign table_hold = vinit_active || vinit_valid_i;
+
+    // An initialized vector keeps its stale aggregation word in the RAM until
+    // the next op writes it, because the pipeline owns the RAM's write port.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        void_q <= '0;
+      end else begin
+        if (agg_we) void_q[s1_vec_q] <= 1'b0;
+        if (vinit_active) void_q[vinit_vec] <= 1'b1;
+        for (int v = NumVectors; v < VecSpace; v++) void_q[v] <= 1'b0;
+      end
+    end
+
+    assign s1_void = void_q[s1_vec_q];
+
+    // FUNCTION OF EACH MESSAGE
+    assign fire_fn = fire_data[VecW+:FnW];
+    assign head_part = part_i[fire_fn];
+    assign head_offset = {1'b0, fire_vec} - {1'b0, head_part.first_vec};
+    assign head_owned = (head_offset < (VecW + 1)'(head_part.num_vec));
+    assign head_due = due_q[fire_vec];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        m1_fn_q   <= '0;
+        msix_fn_q <= '0;
+      end else begin
+        if (msg_issue) m1_fn_q <= fire_fn;
+        if (m1_offer && !clear) msix_fn_q <= m1_fn_q;
+      end
+    end
+
+    assign m1_fn = m1_fn_q;
+    assign msix_fn_o = msix_fn_q;
+
+    logic unused_fn;
+    assign unused_fn = ^{head_part.first_qp, head_part.num_qp, head_part.limit};
+
+    `HN_ASSERT(vinit_alone_a, vinit_active |-> !tbl_busy && !m1_valid_q)
+    `HN_COVER(stale_head_c, fire_valid && !head_live)
+  end else begin : g_pf
+    assign s0_first = (irq_i.vector == '0);
+    assign s0_time_zero = (fw_cfg_i.coal_time == '0);
+    assign s1_fn = '0;
+    assign s1_owned = 1'b1;
+    assign s1_coal_thr = fw_cfg_i.coal_thr;
+    assign s1_coal_time = fw_cfg_i.coal_time;
+    assign s1_void = 1'b0;
+    assign vinit_ready_o = 1'b0;
+    assign vinit_busy_o = 1'b0;
+    assign vinit_active = 1'b0;
+    assign vinit_vec = '0;
+    assign table_hold = 1'b0;
+    assign fire_fn = '0;
+    assign head_owned = 1'b1;
+    assign head_due = 1'b1;
+    assign m1_fn = '0;
+    assign msix_fn_o = '0;
+
+    logic unused_fn;
+    assign unused_fn = ^{part_i, fn_cfg_i, vinit_valid_i, vinit_i};
+
+    `HN_ASSERT(head_due_a, fire_valid |-> due_q[fire_vec])
+  end
 
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
   logic unused;
-  assign unused = ^{ctrl_i, fw_cfg_i, pba_idx, win_entry, fire_push_ready};
+  assign unused = ^{ctrl_i, fw_cfg_i, fire_push_ready, tbl_rdata[127:96], tbl_rdata[1:0]};
 
   `HN_ASSERT_STABLE(msix_stable_a, msix_valid_o, msix_ready_i, {msix_addr_o, msix_data_o})
-  `HN_ASSERT_STABLE(win_req_stable_a, win_req_valid_i, win_req_ready_o, win_req_i)
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_i, irq_ready_o, irq_i)
   `HN_ASSERT(irq_vector_in_range_a, irq_valid_i |-> (32'(irq_i.vector) < NumVectors))
   `HN_ASSERT(fire_fifo_never_overflows_a, fire_push |-> fire_push_ready)
-  `HN_ASSERT(one_rsp_per_req_a, win_take |=> win_rsp_valid_o)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
   `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
-  `HN_ASSERT(timer_done_a, s1_valid_q && (s1_op_q == OpSweep) |-> (timer_done == ($signed
-                           (TickW'(tick_q - agg_cur.due)) >= 0)))
+  `HN_ASSERT(timer_done_a,
+             s1_valid_q && (s1_op_q == OpSweep) && !s1_void |-> (timer_done == ($signed
+             (TickW'(tick_q - agg_cur.due)) >= 0)))
   `HN_ASSERT(fwd_sel_a, fwd_sel_q == (fwd_valid_q && (fwd_vec_q == s1_vec_q)))
   `HN_ASSERT(
       count_full_a,
-      s1_valid_q && (s1_op_q == OpEntry) |-> (count_full == (count_inc > {1'b0, fw_cfg_i.coal_thr})))
+      s1_valid_q && (s1_op_q == OpEntry) |-> (count_full == (count_inc > {1'b0, s1_coal_thr})))
   `HN_ASSERT(s1_due_lookup_a, s1_valid_q |-> (s1_due_q == due_q[s1_vec_q]))
   `HN_ASSERT(resend_only_parked_a, s1_resend |-> pba_q[s1_vec_q] && s1_due)
   `HN_COVER(park_c, fire_valid && ctrl_i.post_en && !head_allowed)

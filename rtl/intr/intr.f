@@ -1,1 +1,5 @@
+hn_intr_owner.sv
+hn_intr_window.sv
+hn_intr_table.sv
+hn_intr_vinit.sv
 hn_intr.sv
