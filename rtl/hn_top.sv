@@ -150,6 +150,7 @@ module hn_top
   hn_win_req_t msix_win_req;
   logic msix_win_rsp_valid;
   hn_win_rsp_t msix_win_rsp;
+  hn_fn_t msix_win_req_fn;
   logic cmb_win_req_valid;
   logic cmb_win_req_ready;
   hn_win_req_t cmb_win_req;
@@ -295,6 +296,14 @@ module hn_top
   hn_irq_req_t irq;
   logic vec_cfg_valid;
   hn_vec_cfg_t vec_cfg;
+
+  // partition
+  hn_part_t [NumFunctions-1:0] part;
+  hn_fn_cfg_t [NumFunctions-1:0] fn_cfg;
+  logic vinit_valid;
+  logic vinit_ready;
+  hn_vinit_t vinit;
+  logic vinit_busy;
   logic [TagW:0] active_cmds;
   logic [TagW:0] page_parked;
 
@@ -953,20 +962,28 @@ module hn_top
       .fw_cfg_i         (fw_cfg),
       .vec_cfg_valid_i  (vec_cfg_valid),
       .vec_cfg_i        (vec_cfg),
+      .part_i           (part),
+      .fn_cfg_i         (fn_cfg),
+      .vinit_valid_i    (vinit_valid),
+      .vinit_ready_o    (vinit_ready),
+      .vinit_i          (vinit),
+      .vinit_busy_o     (vinit_busy),
       .win_req_valid_i  (msix_win_req_valid),
       .win_req_ready_o  (msix_win_req_ready),
       .win_req_i        (msix_win_req),
+      .win_fn_i         (msix_win_req_fn),
       .win_rsp_valid_o  (msix_win_rsp_valid),
       .win_rsp_o        (msix_win_rsp),
       .irq_valid_i      (irq_valid),
       .irq_ready_o      (irq_ready),
       .irq_i            (irq),
-      .cfg_msix_enable_i(cfg_msix_enable_i[0]),
-      .cfg_msix_mask_i  (cfg_msix_mask_i[0]),
+      .cfg_msix_enable_i(cfg_msix_enable_i),
+      .cfg_msix_mask_i  (cfg_msix_mask_i),
       .msix_valid_o     (msix_valid_o),
       .msix_ready_i     (msix_ready_i),
       .msix_addr_o      (msix_addr_o),
       .msix_data_o      (msix_data_o),
+      .msix_fn_o        (msix_fn_o),
       .idle_o           (idle[IdleIntr])
   );
 
@@ -1060,16 +1077,33 @@ module hn_top
 
   assign m_axi_awuser_o = '0;
   assign m_axi_aruser_o = '0;
-  assign msix_fn_o = '0;
   assign cfg_flr_done_o = '0;
 
-  logic unused_fn;
-  assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i, evt_ready[EvtSrcRegs]};
-
-  if (NumFunctions > 1) begin : g_vf_cfg
-    logic unused_vf_cfg;
-    assign unused_vf_cfg = ^{cfg_msix_enable_i[NumFunctions-1:1], cfg_msix_mask_i[NumFunctions-1:1]};
+  // The partition stays as rst_ni leaves it, the PF's coalescing comes from the
+  // firmware settings and every MSI-X window access is the PF's.
+  for (genvar f = 0; f < NumFunctions; f++) begin : g_part
+    assign part[f] = part_reset(f);
+    if (f == 0) begin : g_pf
+      assign fn_cfg[f] = '{
+          arb_burst: fw_cfg.arb_burst,
+          arb_low: fw_cfg.arb_low,
+          arb_mid: fw_cfg.arb_mid,
+          arb_high: fw_cfg.arb_high,
+          coal_thr: fw_cfg.coal_thr,
+          coal_time: fw_cfg.coal_time
+      };
+    end else begin : g_vf
+      assign fn_cfg[f] = '0;
+    end
   end
+
+  assign msix_win_req_fn = '0;
+  assign vinit_valid = 1'b0;
+  assign vinit = '0;
+
+  logic unused_fn;
+  assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i, evt_ready[EvtSrcRegs], vinit_ready,
+                       vinit_busy};
 
   // ---------------------------------------------------------------------------
   // CHECKS
