@@ -5,7 +5,7 @@ module tb_hn_intr;
 
   localparam int NumUsed = 8;  // vectors 0 to 7 take entries
   localparam int CdVector = 5;  // coalescing disabled
-  localparam int MaxCycles = 300000;
+  localparam int MaxCycles = 1000000;
   localparam int Prescale = 40;
   localparam int TimerPrescale = 2000;
   localparam int StreamVector = 6;  // offered in every cycle the port is free
@@ -15,6 +15,8 @@ module tb_hn_intr;
   localparam int StreamTrials = 12;
   localparam int SweepLate = (4 * NumVectors + 2) / 3;  // ceil(4/3 x NumVectors)
   localparam int OfferLatency = 8;  // due to offer, as the TIME 0 phase allows
+  localparam int PbaWords = (NumVectors + 63) / 64;
+  localparam int PartRounds = 3;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -30,11 +32,20 @@ module tb_hn_intr;
   hn_win_req_t win_req;
   logic win_rsp_valid;
   hn_win_rsp_t win_rsp;
+  hn_fn_t win_fn;
+  hn_part_t [NumFunctions-1:0] part;
+  hn_fn_cfg_t [NumFunctions-1:0] fn_cfg;
+  hn_fn_cfg_t [NumFunctions-1:0] vf_cfg;  // settings of every function but the PF
+  logic vinit_valid;
+  logic vinit_ready;
+  hn_vinit_t vinit;
+  logic vinit_busy;
+  hn_fn_t msix_fn;
   logic irq_valid;
   logic irq_ready;
   hn_irq_req_t irq;
-  logic msix_enable;
-  logic msix_fmask;
+  logic [NumFunctions-1:0] msix_enable;
+  logic [NumFunctions-1:0] msix_fmask;
   logic msix_valid;
   logic msix_ready;
   logic [63:0] msix_addr;
@@ -48,9 +59,16 @@ module tb_hn_intr;
       .fw_cfg_i         (fw_cfg),
       .vec_cfg_valid_i  (vec_cfg_valid),
       .vec_cfg_i        (vec_cfg),
+      .part_i           (part),
+      .fn_cfg_i         (fn_cfg),
+      .vinit_valid_i    (vinit_valid),
+      .vinit_ready_o    (vinit_ready),
+      .vinit_i          (vinit),
+      .vinit_busy_o     (vinit_busy),
       .win_req_valid_i  (win_req_valid),
       .win_req_ready_o  (win_req_ready),
       .win_req_i        (win_req),
+      .win_fn_i         (win_fn),
       .win_rsp_valid_o  (win_rsp_valid),
       .win_rsp_o        (win_rsp),
       .irq_valid_i      (irq_valid),
@@ -62,8 +80,16 @@ module tb_hn_intr;
       .msix_ready_i     (msix_ready),
       .msix_addr_o      (msix_addr),
       .msix_data_o      (msix_data),
+      .msix_fn_o        (msix_fn),
       .idle_o           (idle)
   );
+
+  // The PF's coalescing setting is the firmware's one
+  always_comb begin
+    fn_cfg = vf_cfg;
+    fn_cfg[0].coal_thr = fw_cfg.coal_thr;
+    fn_cfg[0].coal_time = fw_cfg.coal_time;
+  end
 
   initial begin
     clk = 1'b0;
@@ -98,9 +124,24 @@ module tb_hn_intr;
   bit ready_random;
   bit ready_hold;
 
+  // partition as the model sees it
+  int m_first[NumFunctions];
+  int m_num[NumFunctions];
+
+  always_comb begin
+    for (int f = 0; f < NumFunctions; f++) begin
+      part[f] = '0;
+      part[f].first_vec = VecW'(m_first[f]);
+      part[f].num_vec = PartCountW'(m_num[f]);
+    end
+  end
+
   win_op_t win_queue[$];
+  hn_fn_t win_fn_queue[$];
+  hn_fn_t cur_fn;  // function of the window accesses queued next
   win_exp_t win_expect[$];
-  bit win_busy;
+  bit win_busy;  // a request is offered, or answers are outstanding
+  bit win_offered;
   hn_irq_req_t irq_queue[$];
   longint cycle;
   longint last_irq_time[NumVectors];
@@ -131,7 +172,24 @@ module tb_hn_intr;
     end
   endfunction
 
-  function automatic win_exp_t model_window(win_op_t op);
+  // Owner of a physical vector, or -1
+  function automatic int owner(int v);
+    for (int f = 0; f < NumFunctions; f++)
+    if (v >= m_first[f] && v < m_first[f] + m_num[f]) return f;
+    return -1;
+  endfunction
+
+  function automatic int coal_thr(int f);
+    return (f == 0) ? int'(fw_cfg.coal_thr) : int'(vf_cfg[f].coal_thr);
+  endfunction
+
+  function automatic int coal_time(int f);
+    return (f == 0) ? int'(fw_cfg.coal_time) : int'(vf_cfg[f].coal_time);
+  endfunction
+
+  // A function sees its own vectors from 0. Past its count they read 0 and
+  // writes are dropped, past the table they are unmapped.
+  function automatic win_exp_t model_window(win_op_t op, int f);
     win_exp_t e;
     int v;
     e.rdata = '0;
@@ -140,16 +198,20 @@ module tb_hn_intr;
     if (op.addr >= 16'h4000) begin
       int q;
       q = int'(op.addr - 16'h4000) >> 3;
-      if (op.addr >= 16'h8000 || q >= (NumVectors + 63) / 64) e.err = 1'b1;
+      if (op.addr >= 16'h8000 || q >= PbaWords) e.err = 1'b1;
       else if (!op.we) begin
-        for (int i = 0; i < 64; i++) if (q * 64 + i < NumVectors) e.rdata[i] = m_pba_expect[q*64+i];
+        for (int i = 0; i < 64; i++)
+        if (q * 64 + i < m_num[f]) e.rdata[i] = m_pba_expect[m_first[f]+q*64+i];
       end
     end else begin
       v = int'(op.addr[15:4]);
       if (v >= NumVectors) begin
         e.err = 1'b1;
+      end else if (v >= m_num[f]) begin
+        e.rdata = '0;
       end else if (op.we) begin
         logic [127:0] n;
+        v = m_first[f] + v;
         n = m_table[v];
         for (int b = 0; b < 8; b++) if (op.strb[b]) n[op.addr[3]*64+8*b+:8] = op.wdata[8*b+:8];
         n[1:0] = 2'b00;
@@ -158,6 +220,7 @@ module tb_hn_intr;
         m_table[v] = n;
         m_table_time[v] = cycle;
       end else begin
+        v = m_first[f] + v;
         e.rdata = op.addr[3] ? m_table[v][127:64] : m_table[v][63:0];
       end
     end
@@ -170,16 +233,22 @@ module tb_hn_intr;
   // counts are exact only when entries are spaced out.
   function automatic void model_entry(hn_irq_req_t r);
     int v;
+    int f;
     v = int'(r.vector);
     if (!r.ien) return;
+    f = owner(v);
+    if (f < 0) begin
+      fail($sformatf("entry on vector %0d, which no function holds", v));
+      return;
+    end
     last_irq_time[v] = cycle;
     entries_seen[v]++;
-    if (v == 0 || m_cd[v] || fw_cfg.coal_time == 0) begin
+    if (v == m_first[f] || m_cd[v] || coal_time(f) == 0) begin
       firings[v]++;
       return;
     end
     m_count[v]++;
-    if (m_count[v] > int'(fw_cfg.coal_thr)) begin
+    if (m_count[v] > coal_thr(f)) begin
       m_count[v] = 0;
       firings[v]++;
     end
@@ -196,13 +265,16 @@ module tb_hn_intr;
       irq_valid <= 1'b0;
       msix_ready <= 1'b0;
       win_busy = 1'b0;
+      win_offered = 1'b0;
       prev_msix_valid = 1'b0;
       prev_msix_take = 1'b0;
     end else begin
       // WINDOW DRIVER
+      // Half of the requests follow the one before without waiting for its answer.
       if (win_req_valid && win_req_ready) begin
-        win_expect.push_back(model_window(win_req));
+        win_expect.push_back(model_window(win_req, int'(win_fn)));
         win_req_valid <= 1'b0;
+        win_offered = 1'b0;
       end
       if (win_rsp_valid) begin
         if (win_expect.size() == 0) fail("window response without a request");
@@ -216,18 +288,21 @@ module tb_hn_intr;
           else if (!e.check && (win_rsp.rdata & e.rdata) !== e.rdata)
             fail($sformatf("PBA %h lacks pending bits %h", win_rsp.rdata, e.rdata));
         end
-        win_busy = 1'b0;
       end
-      if (!win_busy && win_queue.size() != 0) begin
+      if (!win_offered && win_queue.size() != 0 && (win_expect.size() == 0 || $urandom_range(
+              0, 1
+          ) == 0)) begin
         win_op_t op;
         op = win_queue.pop_front();
+        win_fn <= win_fn_queue.pop_front();
         win_req.we <= op.we;
         win_req.addr <= op.addr;
         win_req.wdata <= op.wdata;
         win_req.strb <= op.strb;
         win_req_valid <= 1'b1;
-        win_busy = 1'b1;
+        win_offered = 1'b1;
       end
+      win_busy = win_offered || win_expect.size() != 0;
 
       // ENTRY DRIVER
       if (irq_valid && irq_ready) begin
@@ -256,9 +331,12 @@ module tb_hn_intr;
       // presented, or the one just before a write accepted in the last cycles.
       if (msix_valid && (!prev_msix_valid || prev_msix_take)) begin
         int v;
+        int f;
         v = int'(msix_data[15:0]);
+        f = (v < NumVectors) ? owner(v) : -1;
         if (msix_data[31:16] != 16'hAB00 || v >= NumVectors)
           fail($sformatf("message data %h unknown", msix_data));
+        else if (f < 0) fail($sformatf("message of vector %0d, which no function holds", v));
         else begin
           logic [63:0] cur;
           logic [63:0] old;
@@ -266,8 +344,11 @@ module tb_hn_intr;
           old = {m_table_old[v][63:2], 2'b00};
           if (msix_addr !== cur && !(msix_addr === old && cycle - m_table_time[v] <= 3))
             fail($sformatf("vector %0d message address %h, table has %h", v, msix_addr, cur));
-          if (!msix_enable) fail("message while MSI-X is disabled");
-          if (msix_fmask) fail("message while the function is masked");
+          if (msix_fn !== hn_fn_t'(f))
+            fail($sformatf("message of vector %0d names function %0d, owner %0d", v, msix_fn, f));
+          if (!msix_enable[f])
+            fail($sformatf("message while MSI-X of function %0d is disabled", f));
+          if (msix_fmask[f]) fail($sformatf("message while function %0d is masked", f));
           if (m_table[v][96] && cycle - m_table_time[v] > 3)
             fail($sformatf("message of masked vector %0d", v));
           if (!ctrl.post_en) fail("message while post_en is 0");
@@ -289,8 +370,13 @@ module tb_hn_intr;
   task automatic settle();
     do
       @(negedge clk);
-    while (win_queue.size() != 0 || win_busy || irq_queue.size() != 0 || irq_valid);
+    while (win_queue.size() != 0 || win_busy || irq_queue.size() != 0 || irq_valid || vinit_busy);
     repeat (4 * NumVectors + 40) @(negedge clk);
+  endtask
+
+  task automatic push_window(win_op_t op);
+    win_queue.push_back(op);
+    win_fn_queue.push_back(cur_fn);
   endtask
 
   task automatic table_write(int v, int dword, logic [31:0] value);
@@ -299,7 +385,7 @@ module tb_hn_intr;
     op.addr = 16'(v * 16 + (dword / 2) * 8);
     op.wdata = (dword % 2) ? {value, 32'h0} : {32'h0, value};
     op.strb = (dword % 2) ? 8'hF0 : 8'h0F;
-    win_queue.push_back(op);
+    push_window(op);
   endtask
 
   task automatic window_read(logic [15:0] a);
@@ -308,7 +394,7 @@ module tb_hn_intr;
     op.addr = a;
     op.wdata = '0;
     op.strb = '0;
-    win_queue.push_back(op);
+    push_window(op);
   endtask
 
   task automatic set_mask(int v, bit m);
@@ -371,12 +457,427 @@ module tb_hn_intr;
     irq_queue.push_back(r);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // FUNCTIONS
+  // ---------------------------------------------------------------------------
+  // Commit of one function's vector range. The initializer must take exactly
+  // one cycle a vector.
+  task automatic commit(int f, int first, int num);
+    int busy_cycles;
+    m_first[f] = first;
+    m_num[f]   = num;
+    for (int v = first; v < first + num; v++) begin
+      m_table[v] = {32'h1, 96'h0};
+      m_table_old[v] = m_table[v];
+      m_table_time[v] = cycle;
+      m_pba_expect[v] = 1'b0;
+      m_cd[v] = 1'b0;
+      m_count[v] = 0;
+    end
+    vinit.fn = hn_fn_t'(f);
+    vinit.first = VecW'(first);
+    vinit.count = PartCountW'(num);
+    vinit_valid = 1'b1;
+    while (!vinit_ready) @(negedge clk);
+    @(negedge clk);
+    vinit_valid = 1'b0;
+    busy_cycles = 0;
+    while (vinit_busy) begin
+      busy_cycles++;
+      @(negedge clk);
+    end
+    if (busy_cycles != num)
+      fail($sformatf(
+           "initializer of %0d vectors of function %0d ran %0d cycles", num, f, busy_cycles));
+  endtask
+
+  // Every function is emptied first, as firmware must before ranges move. Then
+  // functions in random order take ranges with random gaps, and some stay empty.
+  task automatic random_partition();
+    int order[NumFunctions];
+    int next;
+    int most;
+    for (int f = 0; f < NumFunctions; f++) if (m_num[f] != 0) commit(f, 0, 0);
+    for (int f = 0; f < NumFunctions; f++) order[f] = f;
+    order.shuffle();
+    most = 2 * NumVectors / NumFunctions;
+    next = $urandom_range(0, 5);
+    foreach (order[i]) begin
+      int num;
+      if ($urandom_range(0, 3) == 0) continue;
+      num = $urandom_range(1, most);
+      if (next + num > NumVectors) break;
+      commit(order[i], next, num);
+      next += num + $urandom_range(0, 3);
+    end
+    if (m_num[0] == 0 && next < NumVectors) commit(0, next, 1);
+  endtask
+
+  task automatic program_function(int f, bit unmask);
+    cur_fn = hn_fn_t'(f);
+    for (int v = 0; v < m_num[f]; v++) begin
+      table_write(v, 0, $urandom() & 32'hFFFF_FFFC);
+      table_write(v, 1, $urandom());
+      table_write(v, 2, {16'hAB00, 16'(m_first[f] + v)});
+      if (unmask) set_mask(v, 1'b0);
+    end
+    cur_fn = '0;
+  endtask
+
+  task automatic program_functions(bit unmask);
+    for (int f = 0; f < NumFunctions; f++) program_function(f, unmask);
+  endtask
+
+  // Reads of the whole table and PBA of every function, one entry and one
+  // qword past its count
+  task automatic read_functions();
+    for (int f = 0; f < NumFunctions; f++) begin
+      cur_fn = hn_fn_t'(f);
+      for (int v = 0; v <= m_num[f] && v < NumVectors; v++)
+      for (int h = 0; h < 2; h++) window_read(16'(v * 16 + h * 8));
+      for (int q = 0; q <= (m_num[f] + 63) / 64 && q <= PbaWords; q++)
+      window_read(16'h4000 + 16'(8 * q));
+    end
+    cur_fn = '0;
+  endtask
+
+  task automatic read_pba();
+    for (int f = 0; f < NumFunctions; f++) begin
+      cur_fn = hn_fn_t'(f);
+      for (int q = 0; q < PbaWords; q++) window_read(16'h4000 + 16'(8 * q));
+    end
+    cur_fn = '0;
+  endtask
+
+  // Random accesses of random functions, in and past their counts and past the table
+  task automatic random_window_ops(int n);
+    repeat (n) begin
+      int f;
+      int v;
+      f = $urandom_range(0, NumFunctions - 1);
+      cur_fn = hn_fn_t'(f);
+      v = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 1023) : $urandom_range(0, m_num[f] + 3);
+      case ($urandom_range(
+          0, 4
+      ))
+        0: table_write(v, $urandom_range(0, 3), $urandom());
+        1, 2: window_read(16'(v * 16 + $urandom_range(0, 1) * 8));
+        3: window_read(16'h4000 + 16'(8 * $urandom_range(0, PbaWords)));
+        default: begin
+          win_op_t op;
+          op.we = 1'b1;
+          op.addr = 16'h4000 + 16'(8 * $urandom_range(0, PbaWords));
+          op.wdata = {$urandom(), $urandom()};
+          op.strb = 8'hFF;
+          push_window(op);
+        end
+      endcase
+    end
+    cur_fn = '0;
+  endtask
+
+  function automatic int random_owned_vector();
+    int f;
+    do f = $urandom_range(0, NumFunctions - 1); while (m_num[f] == 0);
+    return m_first[f] + $urandom_range(0, m_num[f] - 1);
+  endfunction
+
+  task automatic check_all_counts(string phase, bit exact);
+    for (int v = 0; v < NumVectors; v++) begin
+      if (exact && messages[v] != firings[v])
+        fail($sformatf(
+             "%s: vector %0d sent %0d messages for %0d firings", phase, v, messages[v], firings[v]
+             ));
+      if (!exact && messages[v] > firings[v])
+        fail($sformatf(
+             "%s: vector %0d sent %0d messages for %0d firings", phase, v, messages[v], firings[v]
+             ));
+      if (!exact && firings[v] > 0 && msg_time[v] < last_irq_time[v])
+        fail($sformatf("%s: vector %0d has an entry not covered by a message", phase, v));
+    end
+  endtask
+
+  task automatic set_cd(int v, bit cd);
+    vec_cfg.vector = VecW'(v);
+    vec_cfg.cd = cd;
+    vec_cfg_valid = 1'b1;
+    m_cd[v] = cd;
+    @(negedge clk);
+    vec_cfg_valid = 1'b0;
+  endtask
+
+  task automatic random_coalescing(int most_time);
+    fw_cfg.coal_thr  = 8'($urandom_range(0, 3));
+    fw_cfg.coal_time = 8'($urandom_range(0, most_time));
+    for (int f = 1; f < NumFunctions; f++) begin
+      vf_cfg[f].coal_thr  = 8'($urandom_range(0, 3));
+      vf_cfg[f].coal_time = 8'($urandom_range(0, most_time));
+    end
+  endtask
+
+  task automatic all_time_zero();
+    fw_cfg.coal_time = '0;
+    for (int f = 1; f < NumFunctions; f++) vf_cfg[f].coal_time = '0;
+  endtask
+
+  // Functions on random partitions: window translation and the count rule,
+  // per-function coalescing, enable and mask, and PBA views at unaligned bases.
+  task automatic function_rounds();
+    for (int round = 0; round < PartRounds; round++) begin
+      int closed[NumFunctions];
+      msix_enable = '0;
+      msix_fmask  = '0;
+      controller_clear();
+      fw_cfg.timer_prescale = '0;
+      random_partition();
+      for (int f = 0; f < NumFunctions; f++)
+      if (m_num[f] != 0)
+        $display(
+            "round %0d: function %0d holds vectors %0d to %0d",
+            round,
+            f,
+            m_first[f],
+            m_first[f] + m_num[f] - 1
+        );
+      read_functions();
+      random_window_ops(400);
+      settle();
+
+      // COALESCING PER FUNCTION, spaced entries and the timer stopped
+      program_functions(1'b1);
+      settle();
+      random_coalescing(5);
+      set_cd(random_owned_vector(), 1'b1);
+      msix_enable = '1;
+      reset_counters();
+      irq_gap = 12;
+      repeat (300) one_entry(random_owned_vector());
+      settle();
+      check_all_counts("functions", 1'b1);
+
+      // ENABLE AND MASK PER FUNCTION: closed functions park, the others send
+      reset_counters();
+      all_time_zero();
+      for (int f = 0; f < NumFunctions; f++) begin
+        closed[f] = (f == 0) ? round % 3 + 1 : $urandom_range(0, 3);
+        msix_enable[f] = (closed[f] != 1);
+        msix_fmask[f] = (closed[f] == 2);
+        if (closed[f] == 3) begin
+          cur_fn = hn_fn_t'(f);
+          for (int v = 0; v < m_num[f]; v += 2) set_mask(v, 1'b1);
+        end
+      end
+      cur_fn = '0;
+      settle();
+      for (int f = 0; f < NumFunctions; f++) begin
+        for (int v = m_first[f]; v < m_first[f] + m_num[f]; v++) begin
+          if ($urandom_range(0, 2) == 0) continue;
+          one_entry(v);
+          if (closed[f] == 1 || closed[f] == 2 || (closed[f] == 3 && (v - m_first[f]) % 2 == 0))
+            m_pba_expect[v] = 1'b1;
+        end
+      end
+      settle();
+      for (int v = 0; v < NumVectors; v++)
+      if (messages[v] != (firings[v] != 0 && !m_pba_expect[v]))
+        fail($sformatf("vector %0d of function %0d sent %0d messages", v, owner(v), messages[v]));
+      read_pba();
+      settle();
+
+      // The VFs open first, while the PF stays closed, then the PF opens
+      for (int step = 0; step < 2; step++) begin
+        for (int f = (step == 0) ? 1 : 0; f < ((step == 0) ? NumFunctions : 1); f++) begin
+          msix_enable[f] = 1'b1;
+          msix_fmask[f]  = 1'b0;
+          if (closed[f] == 3) begin
+            cur_fn = hn_fn_t'(f);
+            for (int v = 0; v < m_num[f]; v += 2) set_mask(v, 1'b0);
+          end
+        end
+        cur_fn = '0;
+        settle();
+        for (int v = 0; v < NumVectors; v++) begin
+          if (step == 0 && owner(v) == 0 && m_pba_expect[v] && messages[v] != 0)
+            fail($sformatf("vector %0d of the closed PF sent a message", v));
+          if ((step == 1 || owner(v) != 0) && firings[v] != 0 && messages[v] != 1)
+            fail($sformatf("vector %0d sent %0d messages once open", v, messages[v]));
+        end
+      end
+      for (int v = 0; v < NumVectors; v++) m_pba_expect[v] = 1'b0;
+      read_pba();
+      settle();
+    end
+  endtask
+
+  // Vectors move from function a to function b. Parked messages, counts and an
+  // armed timer of a must not reach b, whose vectors come up masked and zero.
+  task automatic move_vectors();
+    int a;
+    int b;
+    int a0;
+    int na;
+    msix_enable = '1;
+    msix_fmask  = '0;
+    do a = $urandom_range(0, NumFunctions - 1); while (m_num[a] < 4);
+    do b = $urandom_range(0, NumFunctions - 1); while (b == a);
+    a0 = m_first[a];
+    na = m_num[a];
+    $display("moving vectors %0d to %0d from function %0d to %0d", a0, a0 + na - 1, a, b);
+    program_functions(1'b1);
+    controller_clear();
+    fw_cfg.timer_prescale = 16'(Prescale);
+    if (a == 0) begin
+      fw_cfg.coal_thr  = 8'd3;
+      fw_cfg.coal_time = 8'd200;
+    end else begin
+      vf_cfg[a].coal_thr  = 8'd3;
+      vf_cfg[a].coal_time = 8'd200;
+    end
+    reset_counters();
+    irq_gap = 12;
+    msix_fmask[a] = 1'b1;
+    one_entry(a0);
+    for (int i = 0; i < 2; i++) one_entry(a0 + 1);
+    for (int i = 0; i < 4; i++) one_entry(a0 + 2);
+    settle();
+    m_pba_expect[a0]   = 1'b1;
+    m_pba_expect[a0+2] = 1'b1;
+    if (messages[a0] != 0 || messages[a0+2] != 0) fail("masked function sent a message");
+    read_pba();
+    settle();
+
+    msix_enable[a] = 1'b0;
+    commit(a, 0, 0);
+    if (m_num[b] != 0) commit(b, 0, 0);
+    commit(b, a0, na);
+    msix_enable[a] = 1'b1;
+    msix_fmask[a]  = 1'b0;
+    read_functions();
+    settle();
+
+    // The armed timer of a would end within 200 ticks
+    repeat (210 * Prescale) @(negedge clk);
+    for (int v = a0; v < a0 + na; v++)
+      if (messages[v] != 0) fail($sformatf("vector %0d sent a message after the move", v));
+    read_pba();
+    settle();
+
+    // An entry of b before it programs its table parks, because its vectors came up masked
+    fw_cfg.timer_prescale = '0;
+    if (b == 0) begin
+      fw_cfg.coal_thr  = 8'd1;
+      fw_cfg.coal_time = 8'd5;
+    end else begin
+      vf_cfg[b].coal_thr  = 8'd1;
+      vf_cfg[b].coal_time = 8'd5;
+    end
+    one_entry(a0);
+    settle();
+    if (messages[a0] != 0) fail("a masked vector of the new owner sent a message");
+    m_pba_expect[a0] = 1'b1;
+    read_pba();
+    settle();
+
+    // b programs its table, and its counts start from zero
+    program_functions(1'b1);
+    settle();
+    m_pba_expect[a0] = 1'b0;
+    if (messages[a0] != 1)
+      fail($sformatf("the parked vector of the new owner sent %0d messages", messages[a0]));
+    reset_counters();
+    one_entry(a0 + 1);
+    settle();
+    if (messages[a0+1] != 0) fail("a count of the old owner reached the new one");
+    for (int i = 0; i < 2; i++) one_entry(a0);
+    for (int i = 0; i < 2; i++) one_entry(a0 + 2);
+    for (int i = 0; i < 20; i++) one_entry(a0 + $urandom_range(0, na - 1));
+    settle();
+    check_all_counts("moved", 1'b1);
+  endtask
+
+  // A commit that moves the range of c to d while messages of c wait in the
+  // engine behind held messages of other functions, and windows are in use.
+  // The waiting messages of c must never go out, also once d has opened the
+  // vectors and made one of them due again.
+  task automatic commit_under_traffic(bit move);
+    int c;
+    int d;
+    int c0;
+    int nc;
+    do c = $urandom_range(0, NumFunctions - 1); while (m_num[c] == 0);
+    d = c;
+    for (int f = 0; f < NumFunctions; f++) if (move && m_num[f] == 0) d = f;
+    c0 = m_first[c];
+    nc = m_num[c];
+    $display("commit under traffic: vectors %0d to %0d from function %0d to %0d", c0, c0 + nc - 1,
+             c, d);
+    msix_enable = '1;
+    msix_fmask  = '0;
+    all_time_zero();
+    program_functions(1'b1);
+    settle();
+    reset_counters();
+    irq_gap = 0;
+
+    ready_hold = 1'b1;
+    begin
+      int v;
+      int w;
+      do v = random_owned_vector(); while (owner(v) == c);
+      do w = random_owned_vector(); while (owner(w) == c || w == v);
+      one_entry(v);
+      do @(negedge clk); while (!msix_valid);
+      one_entry(w);
+    end
+    one_entry(c0);
+    do @(negedge clk); while (irq_queue.size() != 0 || irq_valid);
+    repeat (10) @(negedge clk);
+    if (dut.fire_valid !== 1'b1) fail("no message waits behind the held offer");
+
+    for (int i = 0; i < 40; i++) begin
+      int f;
+      do f = $urandom_range(0, NumFunctions - 1); while (f == c || m_num[f] == 0);
+      cur_fn = hn_fn_t'(f);
+      window_read(16'($urandom_range(0, m_num[f]) * 16));
+      window_read(16'h4000 + 16'(8 * $urandom_range(0, PbaWords - 1)));
+    end
+    cur_fn = '0;
+    repeat (20) @(negedge clk);
+    if (d != c) commit(c, 0, 0);
+    commit(d, c0, nc);
+    firings[c0] = 0;
+    last_irq_time[c0] = -1;
+
+    program_function(d, 1'b1);
+    while (win_queue.size() != 0 || win_busy) @(negedge clk);
+    one_entry(c0);
+    do @(negedge clk); while (irq_queue.size() != 0 || irq_valid);
+    for (int i = 0; i < 300; i++) begin
+      int v;
+      do v = random_owned_vector(); while (owner(v) == d);
+      one_entry(v);
+    end
+    repeat (10) @(negedge clk);
+    ready_hold   = 1'b0;
+    ready_random = 1'b1;
+    settle();
+    ready_random = 1'b0;
+    check_all_counts("commit under traffic", 1'b0);
+    if (messages[c0] != 1)
+      fail($sformatf("vector %0d of the new owner sent %0d messages for one entry", c0, messages[c0]
+           ));
+    read_functions();
+    settle();
+  endtask
+
   initial begin
     cycle = 0;
     errors = 0;
     ready_random = 1'b0;
     ready_hold = 1'b0;
     win_busy = 1'b0;
+    win_offered = 1'b0;
     irq_gap = 0;
     gap_left = 0;
     stream_vector = -1;
@@ -393,6 +894,15 @@ module tb_hn_intr;
     irq_valid = 1'b0;
     msix_enable = 1'b0;
     msix_fmask = 1'b0;
+    vf_cfg = '0;
+    vinit = '0;
+    vinit_valid = 1'b0;
+    win_fn = '0;
+    cur_fn = '0;
+    for (int f = 0; f < NumFunctions; f++) begin
+      m_first[f] = 0;
+      m_num[f]   = (f == 0) ? NumVectors : 0;
+    end
     model_reset_table();
     model_clear();
     reset_counters();
@@ -424,7 +934,7 @@ module tb_hn_intr;
       op.addr = 16'h0070;
       op.wdata = 64'h1122_3344_5566_7788;
       op.strb = 8'b0110_0001;
-      win_queue.push_back(op);
+      push_window(op);
     end
     for (int v = 0; v < NumUsed; v++) for (int h = 0; h < 2; h++) window_read(16'(v * 16 + h * 8));
     vec_cfg.vector = VecW'(CdVector);
@@ -668,6 +1178,13 @@ module tb_hn_intr;
     entries(30, 1'b1);
     settle();
     ctrl.post_en = 1'b1;
+
+    if (SriovEn) begin
+      function_rounds();
+      move_vectors();
+      commit_under_traffic(1'b0);
+      commit_under_traffic(1'b1);
+    end
 
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL with %0d errors", errors);
