@@ -311,6 +311,9 @@ module hn_intr
               !m1_valid_q;
         end
       endcase
+
+      // The zero word of an initialized vector is written back by any op that reads it
+      if (s1_void && (s1_op_q != OpDirect)) agg_we = 1'b1;
     end
   end
 
@@ -482,7 +485,7 @@ module hn_intr
         // A newer due message of the vector keeps the bit until it goes out too.
         if (msix_take && !due_q[msix_vec_q]) pba_q[msix_vec_q] <= 1'b0;
         for (int v = 0; v < int'(NumVectors); v++) begin
-          if (fire_valid && ctrl_i.post_en && head_owned && (fire_vec == VecW'(v)) && !vec_open[v] &&
+          if (fire_valid && ctrl_i.post_en && (fire_vec == VecW'(v)) && !vec_open[v] &&
               (!SriovEn || due_q[v]))
             pba_q[v] <= 1'b1;
         end
@@ -561,17 +564,28 @@ module hn_intr
 
     // An initialized vector keeps its stale aggregation word in the RAM until
     // the next op writes it, because the pipeline owns the RAM's write port.
+    // The flag is looked up in stage 0 and cleared by every op that reads the
+    // word, whose write-back of a void word is forced, so neither the lookup
+    // nor the late write enable lies on the stage 1 path.
+    logic s1_void_q;
+    logic s1_reads;
+
+    assign s1_reads = s1_valid_q && (s1_op_q != OpDirect);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         void_q <= '0;
+        s1_void_q <= 1'b0;
       end else begin
-        if (agg_we) void_q[s1_vec_q] <= 1'b0;
+        if (s1_reads) void_q[s1_vec_q] <= 1'b0;
         if (vinit_active) void_q[vinit_vec] <= 1'b1;
         for (int v = NumVectors; v < VecSpace; v++) void_q[v] <= 1'b0;
+        s1_void_q <= (void_q[s0_vec] && !(s1_reads && (s1_vec_q == s0_vec))) ||
+            (vinit_active && (vinit_vec == s0_vec));
       end
     end
 
-    assign s1_void = void_q[s1_vec_q];
+    assign s1_void = s1_void_q;
 
     // FUNCTION OF EACH MESSAGE
     assign fire_fn = fire_data[VecW+:FnW];
@@ -597,6 +611,7 @@ module hn_intr
     assign unused_fn = ^{head_part.first_qp, head_part.num_qp, head_part.limit};
 
     `HN_ASSERT(vinit_alone_a, vinit_active |-> !tbl_busy && !m1_valid_q)
+    `HN_ASSERT(void_lookup_a, s1_valid_q |-> (s1_void_q == void_q[s1_vec_q]))
     `HN_COVER(stale_head_c, fire_valid && !head_live)
   end else begin : g_pf
     assign s0_first = (irq_i.vector == '0);
