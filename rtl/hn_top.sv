@@ -977,20 +977,28 @@ module hn_top
       .fw_cfg_i         (fw_cfg),
       .vec_cfg_valid_i  (vec_cfg_valid),
       .vec_cfg_i        (vec_cfg),
+      .part_i           (part),
+      .fn_cfg_i         (fn_cfg),
+      .vinit_valid_i    (vinit_valid),
+      .vinit_ready_o    (vinit_ready),
+      .vinit_i          (vinit),
+      .vinit_busy_o     (vinit_busy),
       .win_req_valid_i  (msix_win_req_valid),
       .win_req_ready_o  (msix_win_req_ready),
       .win_req_i        (msix_win_req),
+      .win_fn_i         (msix_win_fn),
       .win_rsp_valid_o  (msix_win_rsp_valid),
       .win_rsp_o        (msix_win_rsp),
       .irq_valid_i      (irq_valid),
       .irq_ready_o      (irq_ready),
       .irq_i            (irq),
-      .cfg_msix_enable_i(cfg_msix_enable_i[0]),
-      .cfg_msix_mask_i  (cfg_msix_mask_i[0]),
+      .cfg_msix_enable_i(cfg_msix_enable_i),
+      .cfg_msix_mask_i  (cfg_msix_mask_i),
       .msix_valid_o     (msix_valid_o),
       .msix_ready_i     (msix_ready_i),
       .msix_addr_o      (msix_addr_o),
       .msix_data_o      (msix_data_o),
+      .msix_fn_o        (msix_fn_o),
       .idle_o           (idle[IdleIntr])
   );
 
@@ -1091,27 +1099,15 @@ module hn_top
   // function 0.
   assign m_axi_awuser_o = '0;
   assign m_axi_aruser_o = '0;
-  assign msix_fn_o = '0;
   assign cfg_flr_done_o = '0;
 
   logic unused_fn;
-  assign unused_fn = ^{cfg_flr_i, fn_cc, msix_win_fn};
+  assign unused_fn = ^{cfg_flr_i, fn_cc};
 
-  // The per-function settings have no reader yet. The vector initializer takes a
-  // request at once and finishes with it, and no function reset runs.
-  assign vinit_ready = 1'b1;
-  assign vinit_busy = 1'b0;
+  // No function reset runs yet.
   assign fn_in_reset = '0;
   assign fw_rst_fn = '0;
   assign fw_rst_flr = 1'b0;
-
-  logic unused_part;
-  assign unused_part = ^{fn_cfg, vinit_valid, vinit};
-
-  if (NumFunctions > 1) begin : g_vf_cfg
-    logic unused_vf_cfg;
-    assign unused_vf_cfg = ^{cfg_msix_enable_i[NumFunctions-1:1], cfg_msix_mask_i[NumFunctions-1:1]};
-  end
 
   // ---------------------------------------------------------------------------
   // CHECKS
