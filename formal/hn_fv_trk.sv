@@ -75,6 +75,12 @@ module hn_fv_trk
   localparam int unsigned OpenW = 4;
   localparam int unsigned WaitW = 5;
   localparam int unsigned OfferBound = 3;  // free-list write, RAM read and output buffer
+`ifdef HN_ENTERPRISE
+  // Whole 4 KiB blocks, so that the range is legal in every namespace format
+  localparam int unsigned DataLength = 4096;
+`else
+  localparam int unsigned DataLength = 4;
+`endif
 
 
   // ---------------------------------------------------------------------------
@@ -200,6 +206,18 @@ module hn_fv_trk
   logic [OpenW-1:0] owed_q[NumTags];  // DATA of any generation taken, be_done not taken
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
+
+`ifdef HN_ENTERPRISE
+  hn_pi_cmd_t pi_q[NumTags];  // PI part of the record
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int t = 0; t < NumTags; t++) pi_q[t] <= '0;
+    end else if (rec_take && !clear_i) begin
+      pi_q[rec_wr_i.tag] <= rec_wr_i.rec.pi;
+    end
+  end
+`endif
 
   // The COMPLETE that counts, from whichever source took it
   logic cpl_in;
@@ -413,6 +431,21 @@ module hn_fv_trk
                                                   (rec_wr_i.rec.opcode[7:2] == '0) &&
                                                   (rec_wr_i.rec.psdt == PsdtPrp)))
   `HN_FV_ASSUME(abort_narrow_m, !abort_valid_i || (abort_i.cid[15:2] == '0))
+`ifdef HN_ENTERPRISE
+  // The PI part follows the rules of the format table and of release, with the
+  // tag fields narrow
+  function automatic logic pi_legal(input hn_pi_cmd_t pi);
+    return (pi == '0) ||
+        (pi.fmt.valid && (pi.fmt.md_units != '0) && (32'(pi.fmt.md_units) <= MdUnitMax) &&
+         (pi.ilbrt[31:2] == '0) && (pi.lbat[15:2] == '0) && (pi.lbatm[15:2] == '0) &&
+         (pi.mptr == '0) && ((pi.fmt.pi_type != 2'd0) || ((pi.prchk == '0) && !pi.pract)));
+  endfunction
+
+  `HN_FV_ASSUME(rec_pi_m, !rec_wr_valid_i || pi_legal(rec_wr_i.rec.pi))
+
+  // The data path ends a transfer with DoneOk, DoneXferErr or DoneAborted
+  `HN_FV_ASSUME(ddone_no_reject_m, !ddone_valid_i || (ddone_i.done != DoneReject))
+`endif
   `HN_FV_ASSUME(ftl_narrow_m, !ftl_cpl_valid_i || ((ftl_cpl_i.dw0[31:2] == '0) &&
                                                    (ftl_cpl_i.dw1 == '0) &&
                                                    (ftl_cpl_i.status[14:3] == '0)))
@@ -436,7 +469,7 @@ module hn_fv_trk
                                              (open_q[data_i.tag] < OpenW'(6))))
   `HN_FV_ASSUME(data_range_m, !data_valid_i || ((data_i.total == XferLenW'(4096)) &&
                                                (data_i.offset == '0) &&
-                                               (data_i.length == XferLenW'(4)) &&
+                                               (data_i.length == XferLenW'(DataLength)) &&
                                                (data_i.buf_addr == '0)))
 
   // A COMPLETE with the current generation comes once from the holder, and
@@ -865,8 +898,11 @@ module hn_fv_trk
                                     (u_trk.state_cur == state_mem[s1_tag]))
   `HN_FV_INV(2, inv_state_fwd_a, !rst_ni || !u_trk.fwd_valid_q ||
                                    (u_trk.fwd_data_q == state_mem[u_trk.fwd_tag_q]))
+  // A stale request may read a word never written, which is unknown on both
+  // sides in simulation.
   `HN_FV_INV(2, inv_rec_read_a, !rst_ni || !s1_valid || !s1_reads_rec ||
-                                  (u_trk.rec_rdata == rec_mem[s1_tag]))
+                                  (hn_trk_rec_t'({u_trk.rec_base_rdata, {$bits(hn_pi_cmd_t) {1'b0}}}) ===
+                                   rec_mem[s1_tag]))
   `HN_FV_INV(2, inv_s1_fields_a, !rst_ni || !s1_valid ||
                (((s1_kind != OpData) || ((u_trk.s1_data_q.tag == s1_tag) &&
                                          (u_trk.s1_data_q.gen == s1_gen))) &&
@@ -881,9 +917,10 @@ module hn_fv_trk
   `HN_FV_INV(2, inv_s1_data_a, !rst_ni || !s1_valid || (s1_kind != OpData) ||
                                  ((u_trk.s1_data_q.total == XferLenW'(4096)) &&
                                   (u_trk.s1_data_q.offset == '0) &&
-                                  (u_trk.s1_data_q.length == XferLenW'(4)) &&
+                                  (u_trk.s1_data_q.length == XferLenW'(DataLength)) &&
                                   (u_trk.s1_data_q.buf_addr == '0) &&
-                                  (u_trk.s1_end_q == (XferLenW + 1)'(4)) && !u_trk.s1_buf_over_q &&
+                                  (u_trk.s1_end_q == (XferLenW + 1)'(DataLength)) &&
+                                  !u_trk.s1_buf_over_q &&
                                   (u_trk.s1_fw_q == u_trk.s1_data_q.fw)))
   `HN_FV_INV(4, inv_stale_a, !rst_ni || (stale_q == (s1_valid && ((s1_kind == OpData) || s1_is_cpl) &&
                                                       (s1_gen != gen_q[s1_tag]))))
@@ -1043,6 +1080,77 @@ module hn_fv_trk
                                       ((cpl_slot[k].status == status_q[cpl_slot[k].tag]) &&
                                        (cpl_slot[k].dw0 == dw0_q[cpl_slot[k].tag])))))
   end
+
+`ifdef HN_ENTERPRISE
+  // ---------------------------------------------------------------------------
+  // PI PART OF THE RECORD
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BufRoomLeft = BufBytes - DataLength;
+  localparam logic [1:0] MdIdle = 2'd0;  // phases of the record read
+  localparam logic [1:0] MdRead = 2'd1;
+  localparam logic [1:0] MdReady = 2'd3;
+
+  hn_pi_cmd_t pi_mem[NumTags];
+  hn_pi_cmd_t pi_word;
+  logic data_live_now;
+  logic s1_data_live;
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_pi_mem
+    assign pi_mem[t] = u_trk.g_pi.u_md.u_pi_ram.g_flops.g_memory.mem_q[t];
+  end
+
+  assign pi_word = u_trk.g_pi.u_md.pi_word;
+  assign data_live_now = data_live && !clear_i;
+  assign s1_data_live = s1_valid && (s1_kind == OpData) && (s1_gen == gen_q[s1_tag]) &&
+      !u_trk.s1_abort_q;
+
+  // Every DATA request of the harness is legal in its format, and carries the
+  // PI part of its record to the data path
+  `HN_FV_INV(6, xfer_pi_a, !rst_ni || !xfer_valid_o || (xfer_o.pi == pi_q[xfer_o.req.tag]))
+  `HN_FV_INV(6, md_no_reject_a, !rst_ni || !done_valid_o || (done_o.status != DoneReject))
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_pi_tag
+    `HN_FV_INV(6, inv_pi_mem_a, !rst_ni || (phase_q[t] == ShFree) || (phase_q[t] == ShTaken) ||
+                                  ((pi_mem[t] == pi_q[t]) && pi_legal(pi_q[t])))
+  end
+
+  // The word read for the request on offer, its fields and the block figures
+  `HN_FV_INV(6, inv_md_word_a, !rst_ni || !data_live_now ||
+                                 (u_trk.g_pi.u_md.phase_q == MdIdle) ||
+                                 (pi_word == pi_q[data_i.tag]))
+  `HN_FV_INV(6, inv_md_fields_a, !rst_ni || !data_live_now ||
+               (u_trk.g_pi.u_md.phase_q == MdIdle) ||
+               (u_trk.g_pi.u_md.phase_q == MdRead) ||
+               ((u_trk.g_pi.u_md.valid_q == pi_q[data_i.tag].fmt.valid) &&
+                (u_trk.g_pi.u_md.ext_q == pi_q[data_i.tag].fmt.ext) &&
+                (u_trk.g_pi.u_md.pract_q == pi_q[data_i.tag].pract) &&
+                (u_trk.g_pi.u_md.lbads_q == pi_q[data_i.tag].fmt.lbads) &&
+                (u_trk.g_pi.u_md.md_units_q == pi_q[data_i.tag].fmt.md_units) &&
+                (32'(u_trk.g_pi.u_md.buf_room_q) == BufRoomLeft)))
+  `HN_FV_INV(6, inv_md_ready_a, !rst_ni || !data_live_now ||
+               (u_trk.g_pi.u_md.phase_q != MdReady) ||
+               (!u_trk.g_pi.u_md.unaligned_q && !u_trk.g_pi.u_md.host_over_q &&
+                (32'(u_trk.g_pi.u_md.buf_md_units_q) <= 8 * MdUnitMax)))
+  `HN_FV_INV(6, inv_md_s1_a, !rst_ni || !s1_data_live ||
+                               (!u_trk.g_pi.u_md.range_bad_q && !u_trk.g_pi.u_md.total_bad_q &&
+                                (pi_word == pi_q[s1_tag]) && has_data_q[s1_tag]))
+
+  `HN_FV_INV(6, inv_ddone_s1_a, !rst_ni || !s1_valid || (s1_kind != OpDone) ||
+                                  (u_trk.s1_ddone_q.done != DoneReject))
+
+  // PI parts of the waiting transfers
+  `HN_FV_INV(6, inv_pi_ptr_a, !rst_ni ||
+                                ((u_trk.u_out.g_pi.pi_rd_q == u_trk.u_out.u_xfer_fifo.rd_ptr_q) &&
+                                 (u_trk.u_out.g_pi.pi_wr_q == u_trk.u_out.u_xfer_fifo.wr_ptr_q)))
+  for (genvar k = 0; k < QueueDepth; k++) begin : g_pi_slot
+    `HN_FV_INV(6, inv_pi_slot_a, !rst_ni || !xfer_used[k] ||
+                                   (u_trk.u_out.g_pi.pi_slot_q[k] == pi_q[xfer_slot[k].req.tag]))
+    `HN_FV_INV(6, inv_done_no_reject_a, !rst_ni || !done_used[k] ||
+                                          (done_slot[k].done.status != DoneReject))
+  end
+
+  `HN_FV_COVER(md_xfer_c, rst_ni && xfer_take && (xfer_o.pi.fmt.md_units != '0))
+`endif
 
   // ---------------------------------------------------------------------------
   // REACHABILITY

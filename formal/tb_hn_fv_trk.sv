@@ -5,6 +5,11 @@ module tb_hn_fv_trk;
   import hn_fv_pkg::*;
 
   localparam int unsigned Cycles = 100000;
+`ifdef HN_ENTERPRISE
+  localparam int unsigned DataLength = 4096;  // whole blocks in every format
+`else
+  localparam int unsigned DataLength = 4;
+`endif
 
   typedef struct packed {
     logic [TagW-1:0]   tag;
@@ -325,7 +330,7 @@ module tb_hn_fv_trk;
     data.gen = next.gen - 1'b1;
     data.reqid = ReqIdW'(8'h5A);
     data.total = XferLenW'(4096);
-    data.length = XferLenW'(4);
+    data.length = XferLenW'(DataLength);
     data_valid = 1'b1;
     do @(posedge clk); while (!data_ready);
     @(negedge clk);
@@ -487,6 +492,24 @@ module tb_hn_fv_trk;
         rec.rec.cqid = QidW'($urandom);
         rec.rec.cid = 16'($urandom_range(0, 3));
         rec.rec.opcode = 8'($urandom_range(0, 3));
+`ifdef HN_ENTERPRISE
+        // A namespace format with metadata on most commands, the tag fields narrow
+        if ($urandom_range(0, 3) != 0) begin
+          rec.rec.pi.fmt.valid = 1'b1;
+          rec.rec.pi.fmt.ext = 1'($urandom);
+          rec.rec.pi.fmt.pi_first = 1'($urandom);
+          rec.rec.pi.fmt.lbads = 2'($urandom);
+          rec.rec.pi.fmt.md_units = MdUnitW'($urandom_range(1, MdUnitMax));
+          rec.rec.pi.fmt.pi_type = 2'($urandom);
+          if (rec.rec.pi.fmt.pi_type != 2'd0) begin
+            rec.rec.pi.prchk = 3'($urandom);
+            rec.rec.pi.pract = 1'($urandom);
+          end
+          rec.rec.pi.ilbrt = 32'($urandom_range(0, 3));
+          rec.rec.pi.lbat = 16'($urandom_range(0, 3));
+          rec.rec.pi.lbatm = 16'($urandom_range(0, 3));
+        end
+`endif
         unique case ($urandom_range(0, 5))
           0: rec.rec.dest = DestQm;
           1: rec.rec.dest = DestNone;
@@ -500,7 +523,7 @@ module tb_hn_fv_trk;
       if (!data_valid && ($urandom_range(0, 1) == 0)) begin
         data = '0;
         data.total = XferLenW'(4096);
-        data.length = XferLenW'(4);
+        data.length = XferLenW'(DataLength);
         data.reqid = ReqIdW'($urandom);
         if ($urandom_range(0, 19) == 0) begin
           data.tag = TagW'($urandom);
