@@ -102,6 +102,14 @@ proofs=(
   "hn_fv_cpl ent_prove_page $here 600 ci"
   "hn_fv_cpl ent_cover $here 900 release"
   "hn_fv_crc prove $here 300 ci"
+  "hn_fv_pi glue_prove $BUILD/pi 300 ci"
+  "hn_fv_pi lane_tb_prove $BUILD/pi 300 ci"
+  "hn_fv_pi lane_fb_prove $BUILD/pi 300 ci"
+  "hn_fv_pi glue_cover $BUILD/pi 600 ci"
+  "hn_fv_pi lane_tb_cover $BUILD/pi 900 release"
+  "hn_fv_pi lane_fb_cover $BUILD/pi 900 release"
+  "hn_fv_pi lane_tb_progress $BUILD/pi 1800 release"
+  "hn_fv_pi lane_fb_progress $BUILD/pi 1800 release"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
@@ -121,6 +129,8 @@ sims=(
   "hn_fv_cpl_ent.f tb_hn_fv_cpl_ent 2"
   "hn_fv_crc.f tb_hn_fv_crc 1"
   "hn_fv_crc.f tb_hn_fv_crc 2"
+  "hn_fv_pi.f tb_hn_fv_pi 1"
+  "hn_fv_pi.f tb_hn_fv_pi 2"
 )
 
 passed=0
@@ -152,6 +162,14 @@ rm -rf "$BUILD/eq"
 if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m09 m12 m82 >"$BUILD/eq_stage.log" 2>&1; then
   echo "FAIL  staging of the mutant miters, log $BUILD/eq_stage.log"
   sed 's/^/    /' "$BUILD/eq_stage.log"
+  failed=$((failed + 1))
+fi
+
+# The PI engine proof takes its packages with the slot and handle counts cut down
+rm -rf "$BUILD/pi"
+if ! "$here/hn_fv_pi_stage.sh" "$BUILD/pi" >"$BUILD/pi_stage.log" 2>&1; then
+  echo "FAIL  staging of the PI engine proof, log $BUILD/pi_stage.log"
+  sed 's/^/    /' "$BUILD/pi_stage.log"
   failed=$((failed + 1))
 fi
 
