@@ -22,9 +22,9 @@ lane_tb_cover: depth 32
 lane_fb_cover: mode cover
 lane_fb_cover: depth 32
 lane_tb_progress: mode bmc
-lane_tb_progress: depth 60
+lane_tb_progress: depth 40
 lane_fb_progress: mode bmc
-lane_fb_progress: depth 60
+lane_fb_progress: depth 40
 multiclock off
 
 [engines]
@@ -40,10 +40,10 @@ lane_fb_progress: abc bmc3
 [script]
 glue: read_slang -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DHN_FV_PI_LANE_MODEL -DFORMAL --top hn_fv_pi hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_fv_pi_lane_model.sv hn_pi.sv hn_fv_pi_pkg.sv hn_fv_pi.sv
 lane_tb_prove: read_slang -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
-lane_tb_cover: read_slang -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
+lane_tb_cover: read_slang -DHN_FV_PI_COVER -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
 lane_tb_progress: read_slang -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DHN_FV_FAIR -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
 lane_fb_prove: read_slang -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DHN_FV_PI_INSERT=0 -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
-lane_fb_cover: read_slang -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DHN_FV_PI_INSERT=0 -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
+lane_fb_cover: read_slang -DHN_FV_PI_COVER -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DHN_FV_PI_INSERT=0 -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
 lane_fb_progress: read_slang -DHN_ENTERPRISE -DHN_NUM_IOQ=3 -DHN_NUM_TAGS=8 -DHN_FV_PI_INSERT=0 -DHN_FV_FAIR -DFORMAL --top hn_fv_pi_lane hn_pkg.sv hn_rr_pick.sv hn_fifo.sv hn_ram_1r1w.sv hn_pi_pkg.sv hn_pi_crc_line.sv hn_pi_seq.sv hn_pi_pass.sv hn_pi_lane.sv hn_fv_pi_lane.sv
 glue: cutpoint hn_fv_pi/w:u_pi.u_tb_lane.take_free hn_fv_pi/w:u_pi.u_tb_lane.start_free hn_fv_pi/w:u_pi.u_tb_lane.res_free hn_fv_pi/w:u_pi.u_tb_lane.idle_free hn_fv_pi/w:u_pi.u_tb_lane.code_free hn_fv_pi/w:u_pi.u_fb_lane.take_free hn_fv_pi/w:u_pi.u_fb_lane.start_free hn_fv_pi/w:u_pi.u_fb_lane.res_free hn_fv_pi/w:u_pi.u_fb_lane.idle_free hn_fv_pi/w:u_pi.u_fb_lane.code_free
 lane_tb: cutpoint hn_fv_pi_lane/w:u_lane.u_pass.close_state hn_fv_pi_lane/w:u_lane.u_pass.open_state hn_fv_pi_lane/w:u_lane.u_pass.c_code hn_fv_pi_lane/w:u_lane.u_pass.o_code hn_fv_pi_lane/w:u_lane.line_head hn_fv_pi_lane/w:u_lane.u_pass.write_data

@@ -420,6 +420,7 @@ module hn_fv_pi
   // A controller reset ends every request still waiting for its pass as aborted
   `HN_FV_ASSERT(reset_aborted_a, !rst_ni || !ddone_valid_o || !doomed_q[do_id] ||
                                  ((ddone_o.done == DoneAborted) && (ddone_o.status == '0)))
+  `HN_FV_ASSERT(reset_no_pass_a, !rst_ni || !xfer_valid_o || !doomed_q[xo_id])
   `HN_FV_ASSERT(reset_no_read_a, !rst_ni || !abort_q ||
                                  ((!tb_buf_valid_o || tb_buf_o.we || tb_offer_q) &&
                                   (!fb_buf_valid_o || fb_offer_q)))

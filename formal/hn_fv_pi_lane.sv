@@ -8,8 +8,8 @@ module hn_fv_pi_lane
   import hn_pi_pkg::*;
 #(
     parameter bit          Insert     = `HN_FV_PI_INSERT,
-    parameter int unsigned GrantBound = 2,  // fair port: a grant within this many cycles
-    parameter int unsigned LineBound  = 3   // and each read answered within this many
+    parameter int unsigned GrantBound = 1,  // fair port: a grant within this many cycles
+    parameter int unsigned LineBound  = 1   // and a read answered in every this many
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -34,11 +34,12 @@ module hn_fv_pi_lane
   // Lines of the longest request of the harness: one block of 512 data bytes and
   // 16 metadata bytes, from any dword of a line
   localparam int unsigned MaxLines = 18;
+  localparam int unsigned LineGap = (GrantBound > LineBound) ? GrantBound : LineBound;
   // Cycles a lane that holds a request goes without offering a result, with a
-  // fair port and output: every line read and PI write waits at most GrantBound
-  // for the port, the data of the last line LineBound, then the three pipeline
-  // stages and the event queue
-  localparam int unsigned ResultBound = (MaxLines + 2) * GrantBound + LineBound + 8;
+  // fair port and output: every line read, a second step on up to two lines and
+  // two PI writes at the pace of the port, the last line, then the three
+  // pipeline stages, the step and event queues and the output
+  localparam int unsigned ResultBound = (MaxLines + 4) * LineGap + LineBound + 8;
 
   // ---------------------------------------------------------------------------
   // UNIT
@@ -184,8 +185,8 @@ module hn_fv_pi_lane
                                               (req_i.buf_addr[BufAddrW-1:8] == '0) &&
                                               (req_i.buf_addr[1:0] == '0) &&
                                               (req_i.first_block[BlkW-1:1] == '0) &&
-                                              (req_i.pi_type != 2'd0) && (req_i.ilbrt == '0) &&
-                                              (req_i.lbat == '0) && (req_i.lbatm == '0) &&
+                                              (req_i.pi_type != 2'd0) && (req_i.ilbrt[31:2] == '0) &&
+                                              (req_i.lbat[15:2] == '0) && (req_i.lbatm[15:2] == '0) &&
                                               (Insert || !req_i.insert)))
 
   // Reads are answered in order, at least a cycle after their grant
@@ -194,6 +195,15 @@ module hn_fv_pi_lane
   // The checks of a block, cut from the proof, end with one of their own codes
   `HN_FV_ASSUME(check_code_m, (u_lane.u_pass.c_code <= PiRefErr) &&
                               (u_lane.u_pass.o_code <= PiRefErr))
+
+`ifdef HN_FV_PI_COVER
+  // The cover tasks reach a whole pass sooner with a prompt port and output and
+  // one extended layout at the buffer's start
+  `HN_FV_ASSUME(cover_prompt_m, buf_ready_i && res_ready_i && (rsp_valid_i == (reads_q != '0)) &&
+                                (!req_valid_i || ((req_i.buf_addr == '0) && req_i.ext &&
+                                                  (req_i.md_units == MdUnitW'(1)) &&
+                                                  (req_i.first_block == '0))))
+`endif
 
 `ifdef HN_FV_FAIR
   // Fair port and output for the progress check

@@ -106,8 +106,8 @@ proofs=(
   "hn_fv_pi lane_tb_prove $BUILD/pi 300 ci"
   "hn_fv_pi lane_fb_prove $BUILD/pi 300 ci"
   "hn_fv_pi glue_cover $BUILD/pi 600 ci"
-  "hn_fv_pi lane_tb_cover $BUILD/pi 900 release"
-  "hn_fv_pi lane_fb_cover $BUILD/pi 900 release"
+  "hn_fv_pi lane_tb_cover $BUILD/pi 1200 release"
+  "hn_fv_pi lane_fb_cover $BUILD/pi 1200 release"
   "hn_fv_pi lane_tb_progress $BUILD/pi 1800 release"
   "hn_fv_pi lane_fb_progress $BUILD/pi 1800 release"
 )

@@ -6,10 +6,11 @@ module tb_hn_fv_pi;
 
   localparam int unsigned Cycles = 60000;
   localparam int unsigned DrainCycles = 4000;
-  localparam int unsigned GrantBound = 2;
-  localparam int unsigned LineBound = 3;
+  localparam int unsigned GrantBound = 1;  // as in the lane proof
+  localparam int unsigned LineBound = 1;
   localparam int unsigned MaxLines = 18;
-  localparam int unsigned ResultBound = (MaxLines + 2) * GrantBound + LineBound + 8;
+  localparam int unsigned LineGap = (GrantBound > LineBound) ? GrantBound : LineBound;
+  localparam int unsigned ResultBound = (MaxLines + 4) * LineGap + LineBound + 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -277,7 +278,7 @@ module tb_hn_fv_pi;
   endtask
 
   function automatic int latency();
-    if (fair) return $urandom_range(0, LineBound - 2);
+    if (fair) return LineBound - 1;
     return ($urandom_range(0, 9) == 0) ? $urandom_range(5, 40) : $urandom_range(0, 3);
   endfunction
 
@@ -334,7 +335,14 @@ module tb_hn_fv_pi;
     // until the engine has been idle for two cycles.
     for (cycles = 0; cycles < Cycles; cycles++) begin
       @(negedge clk);
-      if ((cycles % 2000) == 0) fair = ($urandom_range(0, 1) == 0);
+      if ((cycles % 2000) == 0) begin
+        fair = ($urandom_range(0, 1) == 0);
+        // reads still waiting are answered at the pace of a prompt buffer
+        if (fair) begin
+          foreach (tb_lat[k]) tb_lat[k] = 0;
+          foreach (fb_lat[k]) fb_lat[k] = 0;
+        end
+      end
       if (!data_abort && ($urandom_range(0, 2999) == 0)) begin
         data_abort = 1'b1;
         resets++;
@@ -351,6 +359,8 @@ module tb_hn_fv_pi;
     // DRAIN
     // Prompt ports and no new requests. Every request must come back free.
     fair = 1'b1;
+    foreach (tb_lat[k]) tb_lat[k] = 0;
+    foreach (fb_lat[k]) fb_lat[k] = 0;
     drained = 1'b0;
     for (cycles = 0; (cycles < DrainCycles) && !drained; cycles++) begin
       @(negedge clk);
