@@ -1,15 +1,17 @@
 Formal verification
 ===================
 
-Three units are proved in SymbiYosys: the command tracker (``hn_trk``), the CQ
-pipe of the queue context store (``hn_qctx_cqpipe``) and the completion engine
-(``hn_cpl`` with ``hn_cpl_wait``). The guard CRC step of the PI engine is
-proved against the bitwise CRC. Every proof runs at 4 queues and 8 tags,
-built with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``. That is the admin pair and
-three I/O queue pairs, admin tags 0 and 1, and I/O tags 2 to 7. The proofs
-build the boot configuration. The CQ pipe is also proved in the enterprise
-build, with contiguous CQs and, in a second harness, with PRP-list CQs. Two
-mutants of the SGL walker are proved equivalent to the unit with the same flow.
+Four units are proved in SymbiYosys: the command tracker (``hn_trk``), the CQ
+pipe of the queue context store (``hn_qctx_cqpipe``), the completion engine
+(``hn_cpl`` with ``hn_cpl_wait``) and the PI engine (``hn_pi``). The guard CRC
+step of the PI engine is proved against the bitwise CRC. Every proof runs at 4
+queues and 8 tags, built with ``HN_NUM_IOQ=3`` and ``HN_NUM_TAGS=8``. That is
+the admin pair and three I/O queue pairs, admin tags 0 and 1, and I/O tags 2 to
+7. The proofs build the boot configuration. The tracker, the completion engine
+and the CQ pipe are also proved in the enterprise build, the CQ pipe with
+contiguous CQs and, in a second harness, with PRP-list CQs. The PI engine
+exists in the enterprise build only. Two mutants of the SGL walker are proved
+equivalent to the unit with the same flow.
 
 Each harness instantiates one unit, drives every input through assumptions
 that follow the interface rules, keeps a shadow of what the unit's users can
@@ -36,19 +38,23 @@ The PRP-list harness ``hn_fv_cq_list.sv`` has its own package, checker,
 testbench and file list (``hn_fv_cq_list_pkg.sv`` and so on), and its tasks
 are the ``list_`` tasks of ``hn_fv_cq.sby``. ``hn_fv_pkg.sv``,
 ``hn_fv_cpl_pkg.sv`` and ``hn_fv_assert.svh`` hold the shadow types and the
-check and group macros, and ``formal/run.sh`` runs it all.
+check and group macros, and ``formal/run.sh`` runs it all. The PI engine
+proof keeps its files under ``hn_fv_pi`` (`PI engine proof`_).
 
 Running
 -------
 
 ``make formal`` runs the rows of ``formal/run.sh`` marked ``ci``, and ``make
 formal-release`` runs every row. The rows marked ``release`` are the tracker's
-``bmc`` and ``bmc_inv``, the completion engine's ``prove_tags``,
+``bmc``, ``bmc_inv``, ``ent_bmc`` and ``ent_cover``, the PI lanes'
+``lane_tb_cover``, ``lane_fb_cover``, ``lane_tb_progress`` and
+``lane_fb_progress``, the completion engine's ``prove_tags``,
 ``prove_write``, ``cover_deep``, ``ent_prove_tags``, ``ent_prove_write`` and
 ``ent_cover``, the PRP-list CQ pipe's ``list_prove_b_model`` and ``list_prove_c``, and the
 contiguous CQ pipe groups of the enterprise build (``ent_prove_*`` of
-``hn_fv_cq`` but ``ent_prove_progress``). Both targets also run the five
-testbenches on seeds 1 and 2. The tasks run side by side, at most
+``hn_fv_cq`` but ``ent_prove_progress``). Both targets also run the six
+testbenches on seeds 1 and 2, the tracker and completion engine testbenches in
+both builds. The tasks run side by side, at most
 ``FORMAL_JOBS`` at once, each under its own wall-clock limit. A task passes
 only when SymbiYosys reports PASS. FAIL, UNKNOWN, TIMEOUT, ERROR and a task
 stopped at its limit are failures, and so is a simulation that exits non-zero
@@ -165,6 +171,47 @@ table above.
 
 The tracker's own count of owed results is checked against the same sums by
 ``inv_rtl_owed_a`` in simulation only.
+
+Tracker in the enterprise build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``ent_`` tasks of ``hn_fv_trk.sby`` build the harness and the tracker with
+``HN_ENTERPRISE``, which adds the PI part of the record in its one-port RAM
+and the block checks of a DATA request (``hn_trk_md``). A DATA request waits
+three cycles there before it is admitted. Every group and property of the boot
+build is proved again, with these changes:
+
+- The record's PI part follows the rules of the format table and of release.
+  It is zero, or it has VALID set, MS of 1 to 16, PI type 0 with PRCHK and
+  PRACT clear or 1 to 3, MPTR zero and ILBRT, LBAT and LBATM of two bits.
+- Every DATA range is offset 0, 4,096 bytes, total 4,096, buffer address 0,
+  which is whole blocks in every format, fits the buffer with the largest
+  metadata and stays far below the host maximum.
+- The data path never answers ``DoneReject``.
+
+Group 6 (``ent_prove_md``) proves two properties of its own and the
+invariants they need. Every transfer offered carries the PI part of its tag's
+record (``xfer_pi_a``), and no ``be_done`` is ``DoneReject`` (``md_no_reject_a``),
+so no legal request is refused by the metadata checks. Its invariants tie the
+PI RAM word of every recorded tag to the shadow, the word on the RAM output
+and the registered format fields and block figures to the request on offer,
+the refusal flags to zero for a live request in the second stage, and the PI
+words beside the transfer queue to the transfers in it. The group also needs
+that a live DATA request in the second stage has a data opcode and that a data
+path end in the second stage is no rejection, which the boot build never had
+to state.
+
+The stale record read of ``inv_rec_read_a`` is compared with ``===``, because
+a stale request may read a record word never written, which is unknown on both
+sides in simulation. ``ent_bmc`` (bound 18, ABC ``bmc3``) checks the
+properties without the invariants, and ``ent_cover`` (bound 21) reaches every
+cover of the boot build and ``md_xfer_c``, a transfer of a tag whose format
+has metadata, at steps 10 to 18. The testbench runs in the enterprise build
+from ``hn_fv_trk_ent.f``, with a format with metadata on three records in four.
+
+Range violations with metadata are not exercised, for the same reason as in the
+boot build, and neither is the host total above 256 KiB, so the refusal side of
+the metadata checks is left to the unit and top-level tests.
 
 CQ pipe proof
 -------------
@@ -556,6 +603,141 @@ lines and register values, and checks that the bitwise model gives D0DBh for
 "123456789" and that the line step gives the same value with the string
 placed behind 23 zero bytes.
 
+PI engine proof
+---------------
+
+The PI engine is proved in two parts, both by k-induction of depth 2 with
+Bitwuzla. The first part proves the engine (``hn_pi``) with each lane replaced
+by a model of the lane, the second proves each lane (``hn_pi_lane`` with its
+sequencer and pass pipeline) against the behaviour the model allows. Both
+build the enterprise configuration.
+
+The engine runs at 2 slots and 2 request handles a lane. The slot and handle
+counts are package constants without a define, so ``hn_fv_pi_stage.sh`` copies
+``hn_pkg.sv`` and ``hn_pi_pkg.sv`` into the proof's folder with ``PiSlots`` set
+to 2 and ``HandleW`` to 1, after checking that both lines are still there, and
+``formal/run.sh`` runs every ``hn_fv_pi`` task in that folder. The shipped
+builds keep 32 slots and 4 handles, and the testbench runs them.
+
+The harness gives every request one of 8 numbers in the low bits of ``reqid``,
+and its tag, generation and firmware bit follow from that number, so every
+output can be checked against the request it names without storing the
+request. It keeps each number's state (free, in the engine, in the data path,
+its end back in the engine), its kind (no pass, to-buffer or from-buffer
+pass), the mark given on ``xfer_o``, whether its data landed for a pass, its
+place in its lane, whether its pass started and whether it waited through a
+controller reset. It also keeps the owner of each slot from the slot's naming
+on ``xfer_o`` to its release.
+
+The guard datapath is cut. The guard states of each segment
+(``close_state``, ``open_state``), the codes of each block's checks
+(``c_code``, ``o_code``), the line a lane takes from its read queue
+(``line_head``) and the PI data the to-buffer lane writes (``write_data``) are
+driven by free values in every cycle, and the codes are assumed to be among
+those the check returns (pass, guard, application tag, reference tag). The
+proofs therefore hold for every outcome of every block check and every word
+written, and say nothing about which outcome a block gets. The guard step
+itself is the CRC proof above, and the check outcomes are left to the unit and
+top-level tests.
+
+Environment
+~~~~~~~~~~~
+
+- ``rst_ni`` is low in the first cycle only.
+- ``data_abort`` may rise in any cycle and falls only in a cycle in which the
+  engine is idle and was idle in the cycle before, because the reset
+  controller clears the tables only once every unit is idle.
+- Every offer stays valid and unchanged until taken. The outputs are taken at
+  free times.
+- The tracker offers a request of a free number, unmarked, with the number's
+  tag, generation and firmware bit. It is one block of 512 bytes with 8 or 16
+  bytes of metadata (LBADS 0), at offset 0 or 512, from any dword of the
+  buffer's first 256 bytes, with any layout, PI position, PI type, PRCHK and
+  PRACT, and ILBRT, LBAT and LBATM of two bits.
+- The data path ends every request it was given once, in any order and after
+  any delay, with the mark it was given and ``DoneOk``, ``DoneXferErr`` with a
+  status, or ``DoneAborted``.
+- The buffer answers every granted read once, in order, at least one cycle
+  after the grant, with any data.
+
+Properties
+~~~~~~~~~~
+
+.. csv-table::
+   :header: "Property", "Meaning", "How proved", "Result", "Target"
+   :widths: 22, 42, 18, 8, 10
+
+   "``xfer_once_a``, ``xfer_fields_a``", "A request leaves on ``xfer_o`` only while it is in the engine, a read only after its pass has ended, with the tag, generation, firmware bit and direction it came with, and marked exactly when it takes a to-buffer pass.", "``glue_prove``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``done_once_a``, ``done_fields_a``", "A ``be_done`` leaves only for a request whose end came back from the data path, or for a read that never left, once, with its fields and no mark.", "``glue_prove``", "PASS", "``make formal``"
+   "``done_passthrough_a``, ``done_checked_a``", "An end without a pass leaves as the data path gave it. A checked end is ``DoneOk``, ``DoneAborted`` or ``DoneXferErr`` with the guard, application tag or reference tag status, and a read that ends on ``be_done`` is never ``DoneOk``.", "``glue_prove``", "PASS", "``make formal``"
+   "``slot_free_a``, ``slot_lane_a``, ``slot_pass_release_a``, ``slot_dma_release_a``", "A slot named on ``xfer_o`` is held by no other request. The pass of a slot is that of its holder, with its tag, generation, number and firmware bit, and a slot is freed only by its holder, at its pass result or at the pass-through of its end.", "``glue_prove``", "PASS", "``make formal``"
+   "``tb_order_a``, ``fb_order_a``", "Each lane returns its results in the order its requests reached it (to-buffer when the landed end is queued, from-buffer when the read is queued for its check), each after its pass started.", "``glue_prove``", "PASS", "``make formal``"
+   "``reset_aborted_a``, ``reset_no_pass_a``", "A request that waited for its pass while ``data_abort`` was high ends with ``DoneAborted`` and status 0, and a read among them never leaves on ``xfer_o``.", "``glue_prove``", "PASS", "``make formal``"
+   "``idle_empty_a``", "The engine reports idle only while no request is in it.", "``glue_prove``", "PASS", "``make formal``"
+   "``inv_places_a``", "Every request in the engine stands in exactly one place (a queue word, an output register, the slot read or a lane), and in a lane exactly while the shadow has it there, so none is lost or duplicated.", "``glue_prove``", "PASS", "``make formal``"
+   "``lane_ready_a``, ``lane_start_a``, ``lane_result_a``, ``lane_held_a``", "A lane takes a request only with a handle free, starts passes in order, offers one result per request in order with the request's identifier, only after its pass started, and holds it unchanged until taken.", "``lane_tb_prove``, ``lane_fb_prove``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
+   "``lane_code_a``", "A request that waited through a reset ends ``PiAborted``, one that met no reset never does, and every code is one of the lane's.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
+   "``lane_no_read_a``, ``lane_read_only_a``", "No line read is offered in a cycle after one with ``data_abort`` high, except one already on offer, and the from-buffer lane only reads.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
+   "``lane_idle_a``, ``lane_event_room_a``", "A lane reports idle only with no request, and its event queue never drops an event.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
+   "``lane_progress_a``", "With a port that grants every read or write in the cycle it is offered, answers a read in every cycle while one is owed and takes every result at once, a lane that holds a request offers a result within ``ResultBound`` (31) cycles.", "``lane_tb_progress``, ``lane_fb_progress``, bound 40, ABC ``bmc3``", "PASS", "``make formal-release``"
+   "``reset_doomed_c``, ``fb_result_c``, ``fb_pass_c``, ``reset_mid_pass_c``, ``tb_result_c``, ``tb_two_c``", "An aborted end of a read that waited through a reset, a read result and a passed read on ``xfer_o``, a reset during a to-buffer pass, a to-buffer result and a second one.", "``glue_cover``, bound 16, Boolector", "all 6 reached, steps 5 to 12", "``make formal``"
+   "``lane_aborted_c``, ``lane_two_c``, ``lane_stopped_c``, ``lane_result_c``", "A result of a request that waited through a reset, two results, a pass stopped by a reset, and a whole pass ended with a check code.", "``lane_tb_cover``, ``lane_fb_cover``, bound 32, Boolector", "all 4 reached in each, steps 9 to 27", "``make formal-release``"
+
+A request leaves at most once by the properties above, and none is lost, by
+``inv_places_a``, ``idle_empty_a`` and the progress bound of each lane. With a
+port that grants within ``GrantBound`` cycles and answers a read at least every
+``LineBound`` cycles while one is owed, the bound is (18 + 4) x max(``GrantBound``,
+``LineBound``) + ``LineBound`` + 8. It counts the 18 lines of the longest
+request of the harness (520 to 528 bytes from any dword of a line), up to two
+lines that take a second step and two PI writes, each at the pace of the port,
+the last line, and 8 cycles for the step queue, the three pipeline stages, the
+event queue and the output. The proof and the testbench use ``GrantBound`` and
+``LineBound`` of 1, which gives 31. The proof is bounded, to 40 cycles from
+reset, so it covers the first passes of a lane only, and the cover tasks show
+that a whole pass ends at step 27. The testbench checks the same bound over
+60,000 cycles in its prompt stretches. Outside them the port and the outputs
+are free, and the bound does not apply.
+
+The cover tasks narrow the lane's environment (``HN_FV_PI_COVER``) to a port
+that grants and answers at once and a request of the extended layout with 8
+bytes of metadata at buffer address 0, so that a whole pass is found within
+the bound.
+
+How the parts fit
+~~~~~~~~~~~~~~~~~
+
+The lane model (``hn_fv_pi_lane_model.sv``) is a module named ``hn_pi_lane``,
+which the ``glue_`` tasks read in place of the RTL lane, and its free choices
+are cut points of the proof script. It holds a ring of two requests. It
+takes an offered request, starts the oldest request not yet started and offers
+the oldest started request's result at free times, and its code is
+``PiAborted`` for a request that waited through a reset, any code for one that
+met a reset after its start, and any other code otherwise. Its buffer port
+offers nothing. The lane harness (``hn_fv_pi_lane.sv``) keeps the same ring
+beside the lane and proves the lane rules above, which are exactly what the
+model allows. Its environment is what the engine gives a lane: a held request
+of the engine's shape, a data abort that falls only while the lane is idle,
+reads answered in order. The lane proofs use identifiers of 3 bits, which the
+lane only stores and returns.
+
+Invariants
+~~~~~~~~~~
+
+The engine invariants (``inv_`` checks of ``hn_fv_pi.sv`` under
+``HN_FV_PI_LANE_MODEL``) state that every word of the input queue, the read
+queues, the end queue of the data path, the slot queue, the end queue of the
+to-buffer lane and the two output registers names a request in the matching
+state, with its fields, its place in its lane and its slot. The queue
+pointers are consistent, a busy slot is named on ``xfer_o`` or waiting there,
+its table word names its holder, the slot read and the lane rings hold the
+lane's requests in order, and a request that waited through a reset has a
+raised ``data_abort``. The lane invariants state that the accepted requests
+stand in the setup register, as the active pass or as one end step on its way
+through the step queue, the pipeline and the event queue, with the handles of
+their places, that every step belongs to a started request, that a stopped
+step is an end without a line, that the event count matches the events on
+their way, and that the written flags follow the head event.
+
 Simulation
 ----------
 
@@ -587,6 +769,21 @@ unless it reached every case listed.
   and fails if any tag has not come back free. It must reach refused posts,
   posts after a wake-up, two wraps of a 2-entry CQ, controller resets and
   entries written after one.
+- ``tb_hn_fv_pi`` runs the PI engine harness with the RTL lanes at the shipped
+  sizes (32 slots, 4 handles) for 60,000 cycles, then drains with prompt
+  ports. Requests of all three kinds come on random numbers, the data path
+  ends one request in 20 with an error and one in 20 aborted, reads are
+  answered 1 to 4 cycles after the grant (1 in 10 after 6 to 41), and a line is all
+  zeros, whose guard is zero, 3 times in 4, so checks pass as well as fail.
+  About one controller reset comes in 3,000 cycles, and its data abort is held
+  until the engine has been idle for two cycles. Every 2,000 cycles the ports
+  and outputs are made prompt (every offer taken at once, every read answered
+  in the next cycle) or random by a coin, and ``pi_tb_progress_a`` and
+  ``pi_fb_progress_a`` check ``ResultBound`` (31) in the prompt stretches. The checker ``hn_fv_pi_sim`` holds every
+  engine property as a concurrent assertion. The run fails unless every
+  request comes back free in the drain and it reached 100 to-buffer results,
+  100 passed reads, 20 failed reads, 5 controller resets, 3 of them during a
+  pass, and 5 aborted ends of requests that waited through one.
 
 Mutant equivalence
 ------------------
@@ -654,6 +851,24 @@ come from bounded runs to 12 steps that are no longer kept.
    "completion", "CID bit 0, the kept phase or SQHD wrong in the entry, a retire repeated, a tag also freed at its entry AW", "not run", "not run"
    "completion", "Head doorbells no longer unblock a CQ, a parked completion posted as well, no parking behind an older refused completion of the CQ", "beyond the depth", "not run"
 
+The PI engine faults below were each staged with ``hn_fv_pi_stage.sh`` into a
+folder outside the repository, and the proof task named ended UNKNOWN at the
+checks given.
+
+.. csv-table::
+   :header: "Fault", "Task", "Failing checks"
+   :widths: 40, 20, 40
+
+   "A lane returns the identifier at its write pointer", "``lane_tb_prove``", "``lane_result_a``"
+   "The sequencer never stops a pass for a reset", "``lane_fb_prove``", "``lane_no_read_a``"
+   "The slot pick ignores busy slots", "``glue_prove``", "``inv_busy_a``, ``inv_xo_a``"
+   "A read arriving during a reset ends ``DoneOk``", "``glue_prove``", "``done_checked_a``, ``inv_do_a``"
+   "A pass result frees the slot of the slot read", "``glue_prove``", "``slot_pass_release_a``"
+   "A read that passed its check goes out on ``xfer_o`` but stays in the read queue", "``glue_prove``", "``inv_places_a``, ``inv_xo_a``"
+
+The fault of the read arriving during a reset also fails ``tb_hn_fv_pi`` on
+seed 1 (``pi_done_checked_a``, ``pi_reset_aborted_a`` and the harness checks).
+
 Each completion engine fault failed its testbench on seed 1 (``entry_data_a``,
 ``sq_op_a``, ``free_after_b_a``, ``progress_a``, ``post_offer_a`` or
 ``post_order_a``), and so did every tracker and CQ pipe fault but the two of
@@ -699,13 +914,36 @@ What the proofs leave out
   a clear, for a completion taken before posting stopped, and the answer is
   dropped after the clear. Whether the SQ pipe takes an op in that cycle is
   not checked.
+- The PI engine proofs cut the guard states, the block check codes, the lines
+  a lane takes and the PI data it writes, so they do not show which code a
+  block gets or what is written. The guard step is the CRC proof, and the
+  codes and data are left to the unit and top-level tests.
+- The PI engine proofs run at 2 slots and 2 handles, from copies of the two
+  packages, on requests of one block of 512 bytes with 8 or 16 metadata bytes
+  in the buffer's first 256 bytes. Longer requests, other block sizes and the
+  end of the buffer are simulated only. The lane geometry matters to the
+  progress bound only, because every safety property of a lane holds for any
+  sequence of steps the sequencer takes.
+- The PI progress bound is a bounded proof to 40 cycles from reset, with a
+  port that grants and answers at once, so it covers the first passes of a
+  lane. Later passes are checked in simulation, and slower ports not at all.
+- A PI pass that has read its last line when a controller reset starts ends
+  with its own result, as a pass stops only at a line boundary. The proofs show
+  that no further line is read and that such a pass ends with its code or
+  aborted, not which.
+- The PI engine ignores ``clear``, and its proof keeps it low.
 - The harnesses and the miter read registers inside the units by name, so a
   rename there must be followed in the harness.
 
 Results
 -------
 
-The tracker figures come from one run of its tasks, 2 at a time at a load of
+The enterprise tracker and PI engine figures give the wall time and, in
+parentheses, the processor time. Their ``ci`` rows come from one run of those
+rows of ``formal/run.sh`` alone, one at a time, on 8 cores shared with other
+runs, and the other rows from runs of their tasks 2 or 3 at a time on the same
+machine. The tracker figures come
+from one run of its tasks, 2 at a time at a load of
 16 to 27 on 8 cores, and the tracker testbench was run alone with the command
 of ``make formal``. The contiguous CQ pipe figures come from its entries of
 ``formal/run.sh`` alone, 2 at a time at a load of 15 to 41. The PRP-list
@@ -742,6 +980,15 @@ load and are a guide only. Every task passed.
    "completion", "``prove_older``, ``prove_order``, ``prove_sqhd``, ``cover_deep``", "302 s (169 s), 322 s (187 s), 206 s (122 s), 481 s (276 s)"
    "completion", "testbench, seeds 1 and 2", "9 s and 8 s"
    "miter", "``m09``, ``m12``", "14 s to 61 s each, with the load"
+   "tracker, enterprise", "``ent_prove_list``, ``ent_prove_state``, ``ent_prove_count``", "59 s (25 s), 78 s (40 s), 197 s (70 s)"
+   "tracker, enterprise", "``ent_prove_out``, ``ent_prove_offer``, ``ent_prove_md``", "90 s (44 s), 26 s (18 s), 41 s (30 s)"
+   "tracker, enterprise", "``ent_cover``, ``ent_bmc``", "103 s, 93 s"
+   "tracker, enterprise", "testbench, seeds 1 and 2", "about 1 s each"
+   "PI engine", "``glue_prove``, ``glue_cover``", "31 s (21 s), 16 s (11 s)"
+   "PI engine", "``lane_tb_prove``, ``lane_fb_prove``", "11 s (6 s) each"
+   "PI engine", "``lane_tb_cover``, ``lane_fb_cover``", "452 s (232 s), 392 s (188 s)"
+   "PI engine", "``lane_tb_progress``, ``lane_fb_progress``", "697 s (382 s), 436 s (183 s)"
+   "PI engine", "testbench, seeds 1 and 2", "about 1 s each"
 
 The testbenches reached their cases as follows.
 
@@ -753,3 +1000,5 @@ The testbenches reached their cases as follows.
    "CQ pipe", "12,306 granted posts, 4,546 with phase 0, 4,290 admin posts, 4,050 full refusals, 10,319 refused doorbells", "11,584, 4,665, 4,341, 4,824 and 10,573"
    "PRP-list CQs", "75 list creates, 15,197 list posts, 9 page moves, 268 wraps of list CQs, 540 posts waiting on a page, 6 stale answers, 14 page size changes", "51, 11,968, 19, 296, 307, 2 and 7"
    "completion", "8,150 entries, 400 refused posts, 314 posts after a wake-up, 1,445 wraps of 2-entry CQs, 16 controller resets, longest prompt wait 28 cycles (admin) and 12 (I/O)", "11,266, 1,073, 776, 1,531, 13, 28 and 17"
+   "tracker, enterprise", "13,918 tags reused, 4,654 completions after DATA, 2,251 stale requests, 61 controller resets, 27 held frees", "13,554, 4,793, 2,339, 46 and 13"
+   "PI engine", "1,644 to-buffer results, 266 passed reads, 1,331 failed reads, 1,872 check failures, 13 controller resets (all during a pass), 204 aborted ends, 12 stopped passes", "1,649, 266, 1,250, 1,789, 14 (all during a pass), 233 and 12"
