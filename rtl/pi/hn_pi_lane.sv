@@ -108,16 +108,21 @@ module hn_pi_lane
   // ---------------------------------------------------------------------------
   // BUFFER PORT
   // ---------------------------------------------------------------------------
-  // One registered request, a pending PI write ahead of the next read. Each read
-  // holds a line credit until its step takes the line, so a returning line
-  // always finds room.
+  // A pending PI write goes ahead of the next read. Requests leave through a
+  // register with a skid register behind it, so the grant of the buffer's bank
+  // arbitration reaches no further than these two. Each read holds a line credit
+  // until its step takes the line, so a returning line always finds room.
   logic port_valid_q;
   hn_buf_req_t port_q;
-  logic port_free;
+  logic skid_valid_q;
+  hn_buf_req_t skid_q;
+  logic port_open;
   logic write_want;
   logic read_ok;
   logic load_read;
   logic load_write;
+  logic load;
+  hn_buf_req_t load_req;
   logic step_ready;
   logic [LineCntW-1:0] line_count_q;
   logic line_pop;
@@ -127,30 +132,40 @@ module hn_pi_lane
   logic event_issued_q;  // the head's write sits in the port or has gone
   logic event_written_q;
 
-  assign port_free = !port_valid_q || buf_ready_i;
+  assign port_open = !skid_valid_q;
   assign write_want = Insert && event_valid && event_head.wr && !event_issued_q;
-  assign read_ok = port_free && !write_want && (line_count_q != LineCntW'(LineDepth));
+  assign read_ok = port_open && !write_want && (line_count_q != LineCntW'(LineDepth));
   assign seq_take = seq_step_valid && step_ready && (!seq_read || read_ok);
   assign load_read = seq_take && seq_read;
-  assign load_write = port_free && write_want;
+  assign load_write = port_open && write_want;
+  assign load = load_read || load_write;
+
+  always_comb begin
+    load_req = '0;
+    if (load_write) begin
+      load_req.we = 1'b1;
+      load_req.line = event_head.line;
+      load_req.wdata = event_head.wdata;
+      load_req.den = event_head.den;
+    end else begin
+      load_req.line = seq_read_line;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_valid_q <= 1'b0;
       port_q <= '0;
-    end else if (port_free) begin
-      port_valid_q <= load_read || load_write;
-      if (load_write) begin
-        port_q.we <= 1'b1;
-        port_q.line <= event_head.line;
-        port_q.wdata <= event_head.wdata;
-        port_q.den <= event_head.den;
-      end else if (load_read) begin
-        port_q.we <= 1'b0;
-        port_q.line <= seq_read_line;
-        port_q.wdata <= '0;
-        port_q.den <= '0;
-      end
+      skid_valid_q <= 1'b0;
+      skid_q <= '0;
+    end else if (!port_valid_q || buf_ready_i) begin
+      port_valid_q <= skid_valid_q || load;
+      if (skid_valid_q) port_q <= skid_q;
+      else if (load) port_q <= load_req;
+      skid_valid_q <= 1'b0;
+    end else if (load) begin
+      skid_valid_q <= 1'b1;
+      skid_q <= load_req;
     end
   end
 
@@ -301,7 +316,8 @@ module hn_pi_lane
   end
 
   assign busy_o = seq_busy;
-  assign idle_o = (ring_count_q == '0) && !seq_busy && !port_valid_q && (line_count_q == '0)
+  assign idle_o = (ring_count_q == '0) && !seq_busy && !port_valid_q && !skid_valid_q
+                && (line_count_q == '0)
                 && !step_valid && !pass_busy && !event_valid;
 
   // ---------------------------------------------------------------------------
@@ -319,11 +335,14 @@ module hn_pi_lane
   `HN_ASSERT(result_in_order_a, res_valid_o |-> (event_head.handle == ring_rd_q))
   `HN_ASSERT(result_has_request_a, res_valid_o |-> (ring_count_q != '0))
   `HN_ASSERT(write_is_head_a, port_valid_q && port_q.we |-> event_valid && event_head.wr)
+  `HN_ASSERT(skid_write_is_head_a, skid_valid_q && skid_q.we |-> event_valid && event_head.wr)
+  `HN_ASSERT(skid_behind_port_a, skid_valid_q |-> port_valid_q)
   `HN_ASSERT(line_count_range_a, line_count_q <= LineCntW'(LineDepth))
   `HN_ASSERT(event_count_range_a, event_count_q <= EventCntW'(EventDepth))
   `HN_ASSERT_KNOWN(buf_valid_known_a, buf_valid_o)
   `HN_ASSERT_KNOWN(res_valid_known_a, res_valid_o)
   `HN_COVER(port_write_waits_c, buf_valid_o && buf_o.we && !buf_ready_i)
+  `HN_COVER(skid_used_c, skid_valid_q)
   `HN_COVER(lines_full_c, line_count_q == LineCntW'(LineDepth))
   `HN_COVER(ring_full_c, !ring_room)
 
