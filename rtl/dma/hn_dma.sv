@@ -42,6 +42,7 @@ module hn_dma
     input  logic        drain_rsp_valid_i,
     input  hn_buf_rsp_t drain_rsp_i,
 
+
     output logic idle_o
 );
   `include "hn_assert.svh"
@@ -231,12 +232,12 @@ module hn_dma
       cur_buf_dw_q <= cur_buf_dw_q + BufDwW'(split_bytes[BurstLenW-1:2]);
       page_hi_new_q <= 1'b0;
       if (cur_cross_q) begin
-        cur_page_lo_q <= cur_page_lo_q + 1'b1;
+        cur_page_lo_q  <= cur_page_lo_q + 1'b1;
         page_hi_step_q <= &cur_page_lo_q;
       end
     end else if (page_hi_step_q) begin
-      cur_page_hi_q <= page_hi_inc_q;
-      page_hi_new_q <= 1'b1;
+      cur_page_hi_q  <= page_hi_inc_q;
+      page_hi_new_q  <= 1'b1;
       page_hi_step_q <= 1'b0;
     end else begin
       page_hi_new_q <= 1'b0;
@@ -284,6 +285,7 @@ module hn_dma
   // ENGINES
   // ---------------------------------------------------------------------------
   logic staged_valid;
+  logic staged_two;
   logic [SlotW-1:0] staged_slot;
   logic rd_end_valid;
   logic [SlotW-1:0] rd_end_slot;
@@ -317,6 +319,7 @@ module hn_dma
       .drain_hint_valid_i(drain_hint_valid),
       .drain_hint_bank_i (drain_hint_bank),
       .staged_valid_o    (staged_valid),
+      .staged_two_o      (staged_two),
       .staged_slot_o     (staged_slot),
       .end_valid_o       (rd_end_valid),
       .end_slot_o        (rd_end_slot),
@@ -359,8 +362,11 @@ module hn_dma
   // ---------------------------------------------------------------------------
   // Engine events reach the counts a cycle late to keep the RAM-to-count path short.
   // The count cannot read zero early, because a line is staged no later than its
-  // burst ends and both are delayed alike, and issue is never delayed.
+  // burst ends and both are delayed alike, and issue is never delayed. A read burst
+  // ends when its ID returns, after its lines are written, so a request's end comes
+  // after the landing progress of its last burst.
   logic staged_valid_q;
+  logic staged_two_q;
   logic [SlotW-1:0] staged_slot_q;
   logic rd_end_valid_q;
   logic [SlotW-1:0] rd_end_slot_q;
@@ -374,6 +380,7 @@ module hn_dma
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       staged_valid_q <= 1'b0;
+      staged_two_q   <= 1'b0;
       staged_slot_q  <= '0;
       rd_end_valid_q <= 1'b0;
       rd_end_slot_q  <= '0;
@@ -385,6 +392,7 @@ module hn_dma
       wr_end_err_q   <= 1'b0;
     end else begin
       staged_valid_q <= staged_valid;
+      staged_two_q   <= staged_two;
       staged_slot_q  <= staged_slot;
       rd_end_valid_q <= rd_end_valid;
       rd_end_slot_q  <= rd_end_slot;
@@ -435,7 +443,8 @@ module hn_dma
         // The increment is written out bit by bit, so that it stays apart from
         // the event sum and the issue does not enter its carry chain.
         count = slot_count_q[slot];
-        if (staged_valid_q && (staged_slot_q == SlotW'(slot))) count = count + 1'b1;
+        if (staged_valid_q && (staged_slot_q == SlotW'(slot)))
+          count = count + (staged_two_q ? CountW'(2) : CountW'(1));
         if (rd_end_valid_q && (rd_end_slot_q == SlotW'(slot))) count = count - 1'b1;
         if (filled_valid_q && (filled_slot_q == SlotW'(slot))) count = count - 1'b1;
         if (wr_end_valid_q && (wr_end_slot_q == SlotW'(slot))) count = count - 1'b1;
@@ -543,15 +552,17 @@ module hn_dma
   `HN_ASSERT(
       burst_in_page_a,
       burst_valid_q && !burst_q.noop |-> ({1'b0, burst_q.host_addr[8:0]} + burst_q.bytes <= BurstLenW'(MaxBurstBytes)))
-  `HN_ASSERT(split_room_a, cur_valid_q |-> (cur_room_q == BurstLenW'(MaxBurstBytes) -
-                                             {1'b0, cur_off_q[8:0]}))
-  `HN_ASSERT(split_fits_a, cur_valid_q |-> (cur_fits_q == ({{(PageLenW - BurstLenW) {1'b0}}, cur_room_q}
-                                                           >= cur_rem_q)))
+  `HN_ASSERT(split_room_a,
+             cur_valid_q |-> (cur_room_q == BurstLenW'(MaxBurstBytes) - {1'b0, cur_off_q[8:0]}))
+  `HN_ASSERT(
+      split_fits_a,
+      cur_valid_q |-> (cur_fits_q == ({{(PageLenW - BurstLenW) {1'b0}}, cur_room_q} >= cur_rem_q)))
   `HN_ASSERT(split_cross_a, split_go && !split_final |-> (cur_cross_q == next_off[PageOffW]))
-  `HN_ASSERT(split_cross_final_a, split_go && cur_fits_q && !cur_noop_q && !abort
-                                  |-> (cur_cross_q == next_off[PageOffW]))
-  `HN_ASSERT(page_hi_inc_ready_a, page_hi_step_q && !desc_go
-                                  |-> (page_hi_inc_q == cur_page_hi_q + 1'b1))
+  `HN_ASSERT(
+      split_cross_final_a,
+      split_go && cur_fits_q && !cur_noop_q && !abort |-> (cur_cross_q == next_off[PageOffW]))
+  `HN_ASSERT(page_hi_inc_ready_a,
+             page_hi_step_q && !desc_go |-> (page_hi_inc_q == cur_page_hi_q + 1'b1))
   `HN_ASSERT(burst_not_empty_a, burst_valid_q && !burst_q.noop |-> (burst_q.bytes != '0))
   `HN_ASSERT(ring_not_overrun_a, desc_go && !open_q |-> !slot_valid_q[tail_q[SlotW-1:0]])
   `HN_ASSERT(retire_in_order_a, retire |-> slot_valid_q[head_slot])

@@ -26,6 +26,7 @@ module hn_dma_rd
 
     // Count events for the request slots
     output logic             staged_valid_o,
+    output logic             staged_two_o,    // a last beat and its residue at once
     output logic [SlotW-1:0] staged_slot_o,
     output logic             end_valid_o,
     output logic [SlotW-1:0] end_slot_o,
@@ -42,7 +43,9 @@ module hn_dma_rd
   localparam int unsigned PoolDepth = 16;
   localparam int unsigned PoolW = $clog2(PoolDepth);
   localparam int unsigned PoolCntW = $clog2(PoolDepth + 1);
-  localparam int unsigned PoolLimit = PoolDepth - 3;  // room for a beat, its residue and one in flight
+  localparam int unsigned PoolLimit = PoolDepth - 2;  // room for a beat and one in flight
+  localparam int unsigned NumSpill = 2;  // residues of last beats, beside the pool
+  localparam int unsigned SpillW = $clog2(NumSpill);
 
   typedef struct packed {
     logic [SlotW-1:0]    slot;
@@ -152,12 +155,12 @@ module hn_dma_rd
   logic b_first_q;
   logic [BeatW-1:0] b_beat_q;
   logic b_spill;
-  logic flush_valid_q;
+  logic spill_full;
   logic [PoolCntW-1:0] pool_used_q;
 
   assign a_id = r_i.id[IdW-1:0];
   assign b_spill = b_valid_q && b_last_q && residue_q[b_id_q];
-  assign r_ready_o = rst_ni && (pool_used_q <= PoolCntW'(PoolLimit)) && !b_spill;
+  assign r_ready_o = rst_ni && (pool_used_q <= PoolCntW'(PoolLimit)) && !spill_full;
   assign a_go = r_valid_i && r_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -297,37 +300,30 @@ module hn_dma_rd
   assign b_err = b_err_q || id_err_q[b_id_q];
   assign b_drop = b_err || slot_aborted_i[ctx.slot];
 
-  // Residue of the last beat, written to the pool the cycle after
-  logic [BufLineW-1:0] flush_line_q;
-  logic [LineDws-1:0] flush_den_q;
-  logic [LineBits-1:0] flush_data_q;
-  logic [SlotW-1:0] flush_slot_q;
-  logic flush_drop_q;
-  logic flush_err_q;
+  // Residue of the last beat, staged beside the pool in the same cycle as the beat. A
+  // beat is taken only while a residue entry will be free for it.
+  logic [NumSpill-1:0] spill_staged_q;
+  logic [NumSpill-1:0] spill_offered_q;
+  logic [NumSpill-1:0][BufLineW-1:0] spill_line_q;
+  logic [NumSpill-1:0][LineDws-1:0] spill_den_q;
+  logic [NumSpill-1:0][SlotW-1:0] spill_slot_q;
+  logic [NumSpill-1:0][LineBits-1:0] spill_data_q;
+  logic [NumSpill-1:0] spill_free;
+  logic spill_we;
+  logic [SpillW-1:0] spill_widx;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_valid_q <= 1'b0;
-      flush_line_q  <= '0;
-      flush_den_q   <= '0;
-      flush_slot_q  <= '0;
-      flush_drop_q  <= 1'b0;
-      flush_err_q   <= 1'b0;
-    end else begin
-      flush_valid_q <= b_spill;
-      if (b_spill) begin
-        flush_line_q <= line_addr + 1'b1;
-        flush_den_q  <= spill_den;
-        flush_slot_q <= ctx.slot;
-        flush_drop_q <= b_drop;
-        flush_err_q  <= b_err;
-      end
-    end
-  end
+  assign spill_free = ~(spill_staged_q | spill_offered_q);
+  assign spill_full = (spill_free == '0) || (b_spill && !(&spill_free));
+  assign spill_we   = b_spill && !b_drop;
+  assign spill_widx = spill_free[0] ? SpillW'(0) : SpillW'(1);
 
-  // Taken every cycle, because only the cycle after a spill reads it
   always_ff @(posedge clk_i) begin
-    flush_data_q <= rot_data;
+    if (spill_we) begin
+      spill_line_q[spill_widx] <= line_addr + 1'b1;
+      spill_den_q[spill_widx]  <= spill_den;
+      spill_slot_q[spill_widx] <= ctx.slot;
+      spill_data_q[spill_widx] <= rot_data;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -353,6 +349,14 @@ module hn_dma_rd
   logic [PoolW-1:0] pick_idx;
   logic [PoolW-1:0] pick_last_q;
   logic pick;
+  logic [NumSpill-1:0] spill_pref;
+  logic spill_pref_any;
+  logic spill_any;
+  logic [SpillW-1:0] spill_pick_idx;
+  logic use_spill;
+  logic offer_spill_q;  // the offer holds a residue entry
+  logic [SpillW-1:0] offer_spill_idx_q;
+  logic [LineBits-1:0] pool_rdata;
 
   logic offer_valid_q;
   logic [BufLineW-1:0] offer_line_q;
@@ -361,22 +365,11 @@ module hn_dma_rd
   logic [LineBits-1:0] offer_data;
   logic fill_go;
 
-  always_comb begin
-    pool_we = 1'b0;
-    pool_wline = line_addr;
-    pool_wden = line_den;
-    pool_wdata = line_data;
-    pool_wslot = ctx.slot;
-    if (flush_valid_q) begin
-      pool_we = !flush_drop_q;
-      pool_wline = flush_line_q;
-      pool_wden = flush_den_q;
-      pool_wdata = flush_data_q;
-      pool_wslot = flush_slot_q;
-    end else if (b_valid_q) begin
-      pool_we = !b_drop && (line_den != '0);
-    end
-  end
+  assign pool_we = b_valid_q && !b_drop && (line_den != '0);
+  assign pool_wline = line_addr;
+  assign pool_wden = line_den;
+  assign pool_wdata = line_data;
+  assign pool_wslot = ctx.slot;
 
   always_comb begin
     pool_widx = '0;
@@ -389,12 +382,25 @@ module hn_dma_rd
     end
   end
 
-  // Any staged line may go next. One whose bank the drain is not asking for is preferred.
+  // Any staged line may go next. One whose bank the drain is not asking for is
+  // preferred, and a residue before a pool line.
   always_comb begin
     for (int entry = 0; entry < PoolDepth; entry++) begin
       pick_pref[entry] = pool_valid_q[entry] &&
           !(drain_hint_valid_i && (pool_line_q[entry][BufBankW-1:0] == drain_hint_bank_i));
     end
+    for (int entry = 0; entry < NumSpill; entry++) begin
+      spill_pref[entry] = spill_staged_q[entry] &&
+          !(drain_hint_valid_i && (spill_line_q[entry][BufBankW-1:0] == drain_hint_bank_i));
+    end
+  end
+
+  assign spill_pref_any = |spill_pref;
+  assign spill_any = |spill_staged_q;
+  assign use_spill = spill_pref_any || (!pick_pref_any && spill_any);
+  always_comb begin
+    if (spill_pref_any) spill_pick_idx = spill_pref[0] ? SpillW'(0) : SpillW'(1);
+    else spill_pick_idx = spill_staged_q[0] ? SpillW'(0) : SpillW'(1);
   end
 
   hn_rr_pick #(
@@ -417,7 +423,7 @@ module hn_dma_rd
 
   assign pick_idx = pick_pref_any ? pick_pref_idx : pick_any_idx;
   assign fill_go = offer_valid_q && fill_ready_i;
-  assign pick = pick_any && (!offer_valid_q || fill_ready_i);
+  assign pick = (pick_any || spill_any) && (!offer_valid_q || fill_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -431,31 +437,45 @@ module hn_dma_rd
       offer_line_q <= '0;
       offer_den_q <= '0;
       offer_slot_q <= '0;
+      offer_spill_q <= 1'b0;
+      offer_spill_idx_q <= '0;
+      spill_staged_q <= '0;
+      spill_offered_q <= '0;
     end else begin
+      if (spill_we) spill_staged_q[spill_widx] <= 1'b1;
+      if (fill_go && offer_spill_q) spill_offered_q[offer_spill_idx_q] <= 1'b0;
       if (pool_we) begin
         pool_valid_q[pool_widx] <= 1'b1;
         pool_line_q[pool_widx]  <= pool_wline;
         pool_den_q[pool_widx]   <= pool_wden;
         pool_slot_q[pool_widx]  <= pool_wslot;
       end
-      if (pick) begin
+      if (pick && use_spill) begin
+        spill_staged_q[spill_pick_idx] <= 1'b0;
+        spill_offered_q[spill_pick_idx] <= 1'b1;
+        offer_line_q <= spill_line_q[spill_pick_idx];
+        offer_den_q <= spill_den_q[spill_pick_idx];
+        offer_slot_q <= spill_slot_q[spill_pick_idx];
+        offer_spill_idx_q <= spill_pick_idx;
+      end else if (pick) begin
         pool_valid_q[pick_idx] <= 1'b0;
         pick_last_q <= pick_idx;
         offer_line_q <= pool_line_q[pick_idx];
         offer_den_q <= pool_den_q[pick_idx];
         offer_slot_q <= pool_slot_q[pick_idx];
       end
+      if (pick) offer_spill_q <= use_spill;
       if (pick) offer_valid_q <= 1'b1;
       else if (fill_go) offer_valid_q <= 1'b0;
-      pool_used_q <= pool_used_q + PoolCntW'(pool_we) - PoolCntW'(pick);
+      pool_used_q <= pool_used_q + PoolCntW'(pool_we) - PoolCntW'(pick && !use_spill);
     end
   end
 
-  // Every beat and flush is written into a free entry, and pool_valid_q alone
-  // says whether it stays, so the RAM enable waits on no lane or drop decision.
+  // Every beat is written into a free entry, and pool_valid_q alone says whether
+  // it stays, so the RAM enable waits on no lane or drop decision.
   logic pool_ram_we;
 
-  assign pool_ram_we = (flush_valid_q || b_valid_q) && pool_has_free;
+  assign pool_ram_we = b_valid_q && pool_has_free;
 
   hn_ram_1r1w #(
       .Words(PoolDepth),
@@ -467,10 +487,12 @@ module hn_dma_rd
       .waddr_i(pool_widx),
       .wdata_i(pool_wdata),
       .wmask_i(1'b1),
-      .re_i   (pick),
+      .re_i   (pick && !use_spill),
       .raddr_i(pick_idx),
-      .rdata_o(offer_data)
+      .rdata_o(pool_rdata)
   );
+
+  assign offer_data = offer_spill_q ? spill_data_q[offer_spill_idx_q] : pool_rdata;
 
   assign fill_valid_o = offer_valid_q;
   assign fill_o = '{we: 1'b1, line: offer_line_q, wdata: offer_data, den: offer_den_q};
@@ -478,29 +500,30 @@ module hn_dma_rd
   // ---------------------------------------------------------------------------
   // EVENTS AND IDS
   // ---------------------------------------------------------------------------
-  logic b_end;
+  // A burst ends when its last beat leaves stage B, with its residue staged in the same
+  // cycle, and its ID is free then, because the residue no longer needs the context.
+  logic end_now;
 
-  assign b_end = b_valid_q && b_last_q && !residue_q[b_id_q];
-  assign staged_valid_o = pool_we;
+  assign end_now = b_valid_q && b_last_q;
+  assign id_release = end_now;
+  assign id_release_id = b_id_q;
+
+  assign staged_valid_o = pool_we || spill_we;
+  assign staged_two_o = pool_we && spill_we;
   assign staged_slot_o = pool_wslot;
-  assign end_valid_o = b_end || flush_valid_q;
-  assign end_slot_o = flush_valid_q ? flush_slot_q : ctx.slot;
-  assign end_err_o = flush_valid_q ? flush_err_q : b_err;
+  assign end_valid_o = end_now;
+  assign end_slot_o = ctx.slot;
+  assign end_err_o = b_err;
   assign filled_valid_o = fill_go;
   assign filled_slot_o = offer_slot_q;
-
-  // An ID is free once its last beat has left stage B, because the residue no longer
-  // needs the context.
-  assign id_release = b_valid_q && b_last_q;
-  assign id_release_id = b_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) inflight_q <= '0;
     else inflight_q <= inflight_q + (IdW + 1)'(issue) - (IdW + 1)'(id_release);
   end
 
-  assign idle_o = (inflight_q == '0) && !ar_valid_q && !b_valid_q && !flush_valid_q &&
-      (pool_valid_q == '0) && !offer_valid_q;
+  assign idle_o = (inflight_q == '0) && !ar_valid_q && !b_valid_q && (pool_valid_q == '0) &&
+      (spill_staged_q == '0) && !offer_valid_q;
 
   logic unused_level;
   assign unused_level = ^{id_free_level, r_i.id[MAxiIdW-1:IdW], burst_i.noop, burst_i.req_last,
@@ -519,11 +542,15 @@ module hn_dma_rd
   `HN_ASSERT(pool_count_a, pool_used_q <= PoolCntW'(PoolDepth))
   `HN_ASSERT(spill_matches_residue_a,
              b_valid_q && b_last_q && !b_drop |-> (residue_q[b_id_q] == (spill_den != '0)))
-  `HN_ASSERT(no_beat_during_flush_a, flush_valid_q |-> !b_valid_q)
+  `HN_ASSERT(spill_room_a, spill_we |-> spill_free[spill_widx])
+  `HN_ASSERT(spill_offer_one_a, $onehot0(spill_offered_q)
+             && ((offer_valid_q && offer_spill_q) == (spill_offered_q != '0)))
   `HN_ASSERT(beat_in_burst_a, b_valid_q |-> (b_last_q || (b_beat_q != '1)))
   `HN_ASSERT(fill_lanes_a, fill_valid_o |-> (fill_o.den != '0))
   `HN_COVER(interleaved_ids_c, b_valid_q && fwd_valid_q && (fwd_id_q != b_id_q) && !b_first_q)
   `HN_COVER(spill_c, b_spill)
+  `HN_COVER(spill_both_c, spill_staged_q == '1)
+  `HN_COVER(spill_beside_beat_c, spill_we && pool_we)
   `HN_COVER(pool_full_c, pool_used_q > PoolCntW'(PoolLimit))
 
 endmodule
