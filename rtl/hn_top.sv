@@ -248,6 +248,9 @@ module hn_top
   logic dma_done_valid;
   logic dma_done_ready;
   hn_data_done_t dma_done;
+  logic dma_land_valid;
+  logic [PiSlotW-1:0] dma_land_slot;
+  logic [BufLineW:0] dma_land_line;
   logic ddone_valid;
   logic ddone_ready;
   hn_data_done_t ddone;
@@ -662,6 +665,9 @@ module hn_top
         .ddone_valid_i     (dma_done_valid),
         .ddone_ready_o     (dma_done_ready),
         .ddone_i           (dma_done),
+        .land_valid_i      (dma_land_valid),
+        .land_slot_i       (dma_land_slot),
+        .land_line_i       (dma_land_line),
         .ddone_valid_o     (ddone_valid),
         .ddone_ready_i     (ddone_ready),
         .ddone_o           (ddone),
@@ -692,7 +698,7 @@ module hn_top
 
     logic unused_pi;
     assign unused_pi = ^{pi_tb_ready, pi_tb_rsp_valid, pi_tb_rsp, pi_fb_ready, pi_fb_rsp_valid,
-                         pi_fb_rsp};
+                         pi_fb_rsp, dma_land_valid, dma_land_slot, dma_land_line};
   end
 
   hn_prp u_prp (
@@ -747,6 +753,9 @@ module hn_top
       .drain_o          (drain),
       .drain_rsp_valid_i(drain_rsp_valid),
       .drain_rsp_i      (drain_rsp),
+      .land_valid_o     (dma_land_valid),
+      .land_slot_o      (dma_land_slot),
+      .land_line_o      (dma_land_line),
       .idle_o           (idle[IdleDma])
   );
 

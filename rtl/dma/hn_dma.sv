@@ -42,6 +42,10 @@ module hn_dma
     input  logic        drain_rsp_valid_i,
     input  hn_buf_rsp_t drain_rsp_i,
 
+    // Landing progress of requests with a PI pass
+    output logic               land_valid_o,
+    output logic [PiSlotW-1:0] land_slot_o,
+    output logic [ BufLineW:0] land_line_o,
 
     output logic idle_o
 );
@@ -107,6 +111,7 @@ module hn_dma
   logic cur_noop_q;
   logic cur_last_q;
   logic cur_to_host_q;
+  hn_pi_mark_t cur_mark_q;
 
   logic rec_we;
   record_t rec_wdata;
@@ -186,6 +191,7 @@ module hn_dma
     split_burst.noop = cur_noop_q || abort;
     split_burst.req_last = cur_last_q && split_final;
     split_burst.to_host = cur_to_host_q;
+    split_burst.mark = cur_mark_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,6 +211,7 @@ module hn_dma
       cur_noop_q <= 1'b0;
       cur_last_q <= 1'b0;
       cur_to_host_q <= 1'b0;
+      cur_mark_q <= '0;
     end else if (desc_go) begin
       cur_valid_q <= 1'b1;
       cur_slot_q <= desc_slot;
@@ -222,6 +229,7 @@ module hn_dma
       cur_noop_q <= desc_noop;
       cur_last_q <= desc_i.last;
       cur_to_host_q <= desc_i.to_host;
+      cur_mark_q <= PiEn ? desc_i.mark : '0;
     end else if (split_go) begin
       cur_valid_q <= !split_final;
       cur_off_q <= next_off[PageOffW-1:0];
@@ -326,6 +334,9 @@ module hn_dma
       .end_err_o         (rd_end_err),
       .filled_valid_o    (filled_valid),
       .filled_slot_o     (filled_slot),
+      .land_valid_o      (land_valid_o),
+      .land_slot_o       (land_slot_o),
+      .land_line_o       (land_line_o),
       .idle_o            (rd_idle)
   );
 

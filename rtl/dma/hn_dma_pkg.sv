@@ -21,6 +21,7 @@ package hn_dma_pkg;
     logic                 noop;       // no access, only closes the request
     logic                 req_last;   // last burst of the DATA request
     logic                 to_host;
+    hn_pi_mark_t          mark;       // PI slot of a host-to-controller request with a pass
   } hn_dma_burst_t;
 
   // Placement of a burst in host lines and buffer lines

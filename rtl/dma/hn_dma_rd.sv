@@ -34,6 +34,11 @@ module hn_dma_rd
     output logic             filled_valid_o,
     output logic [SlotW-1:0] filled_slot_o,
 
+    // Bursts of a PI request landed in issue order, and the lines below the bound they reach
+    output logic               land_valid_o,
+    output logic [PiSlotW-1:0] land_slot_o,
+    output logic [ BufLineW:0] land_line_o,
+
     output logic idle_o
 );
   `include "hn_assert.svh"
@@ -45,6 +50,11 @@ module hn_dma_rd
   localparam int unsigned PoolCntW = $clog2(PoolDepth + 1);
   localparam int unsigned PoolLimit = PoolDepth - 2;  // room for a beat and one in flight
   localparam int unsigned NumSpill = 2;  // residues of last beats, beside the pool
+  // Bursts of requests with a to-buffer PI pass that may be open at once. The pass reads
+  // lines in order, and the host may answer any open read first, so the pass trails the
+  // landed data by about this many bursts. Half the IDs still cover over 500 cycles of
+  // host latency.
+  localparam int unsigned PiReadIds = NumIds / 2;
   localparam int unsigned SpillW = $clog2(NumSpill);
 
   typedef struct packed {
@@ -69,6 +79,7 @@ module hn_dma_rd
   logic [IdW-1:0] id_free_head;
   logic id_free_pop;
   logic id_avail;
+  logic pi_room;
   logic [IdW-1:0] id_next;
   logic id_release;
   logic [IdW-1:0] id_release_id;
@@ -108,7 +119,7 @@ module hn_dma_rd
   logic [NumIds-1:0] id_err_q;  // an earlier beat of the burst had an error
 
   assign place = hn_dma_place(burst_i.host_addr[8:2], burst_i.bytes[BurstLenW-1:2], burst_i.buf_dw);
-  assign burst_ready_o = rst_ni && id_avail && (!ar_valid_q || ar_ready_i);
+  assign burst_ready_o = rst_ni && id_avail && pi_room && (!ar_valid_q || ar_ready_i);
   assign issue = burst_valid_i && burst_ready_o;
   assign id_free_pop = issue && id_fresh_q[IdW];
 
@@ -307,6 +318,7 @@ module hn_dma_rd
   logic [NumSpill-1:0][BufLineW-1:0] spill_line_q;
   logic [NumSpill-1:0][LineDws-1:0] spill_den_q;
   logic [NumSpill-1:0][SlotW-1:0] spill_slot_q;
+  logic [NumSpill-1:0][IdW-1:0] spill_id_q;
   logic [NumSpill-1:0][LineBits-1:0] spill_data_q;
   logic [NumSpill-1:0] spill_free;
   logic spill_we;
@@ -322,6 +334,7 @@ module hn_dma_rd
       spill_line_q[spill_widx] <= line_addr + 1'b1;
       spill_den_q[spill_widx]  <= spill_den;
       spill_slot_q[spill_widx] <= ctx.slot;
+      spill_id_q[spill_widx]   <= b_id_q;
       spill_data_q[spill_widx] <= rot_data;
     end
   end
@@ -333,12 +346,14 @@ module hn_dma_rd
   logic [PoolDepth-1:0][BufLineW-1:0] pool_line_q;
   logic [PoolDepth-1:0][LineDws-1:0] pool_den_q;
   logic [PoolDepth-1:0][SlotW-1:0] pool_slot_q;
+  logic [PoolDepth-1:0][IdW-1:0] pool_id_q;
   logic pool_we;
   logic [PoolW-1:0] pool_widx;
   logic [BufLineW-1:0] pool_wline;
   logic [LineDws-1:0] pool_wden;
   logic [LineBits-1:0] pool_wdata;
   logic [SlotW-1:0] pool_wslot;
+  logic [IdW-1:0] pool_wid;
   logic pool_has_free;
 
   logic [PoolDepth-1:0] pick_pref;
@@ -362,6 +377,7 @@ module hn_dma_rd
   logic [BufLineW-1:0] offer_line_q;
   logic [LineDws-1:0] offer_den_q;
   logic [SlotW-1:0] offer_slot_q;
+  logic [IdW-1:0] offer_id_q;
   logic [LineBits-1:0] offer_data;
   logic fill_go;
 
@@ -370,6 +386,7 @@ module hn_dma_rd
   assign pool_wden = line_den;
   assign pool_wdata = line_data;
   assign pool_wslot = ctx.slot;
+  assign pool_wid = b_id_q;
 
   always_comb begin
     pool_widx = '0;
@@ -431,12 +448,14 @@ module hn_dma_rd
       pool_line_q <= '0;
       pool_den_q <= '0;
       pool_slot_q <= '0;
+      pool_id_q <= '0;
       pool_used_q <= '0;
       pick_last_q <= '0;
       offer_valid_q <= 1'b0;
       offer_line_q <= '0;
       offer_den_q <= '0;
       offer_slot_q <= '0;
+      offer_id_q <= '0;
       offer_spill_q <= 1'b0;
       offer_spill_idx_q <= '0;
       spill_staged_q <= '0;
@@ -449,6 +468,7 @@ module hn_dma_rd
         pool_line_q[pool_widx]  <= pool_wline;
         pool_den_q[pool_widx]   <= pool_wden;
         pool_slot_q[pool_widx]  <= pool_wslot;
+        pool_id_q[pool_widx]    <= pool_wid;
       end
       if (pick && use_spill) begin
         spill_staged_q[spill_pick_idx] <= 1'b0;
@@ -456,6 +476,7 @@ module hn_dma_rd
         offer_line_q <= spill_line_q[spill_pick_idx];
         offer_den_q <= spill_den_q[spill_pick_idx];
         offer_slot_q <= spill_slot_q[spill_pick_idx];
+        offer_id_q <= spill_id_q[spill_pick_idx];
         offer_spill_idx_q <= spill_pick_idx;
       end else if (pick) begin
         pool_valid_q[pick_idx] <= 1'b0;
@@ -463,6 +484,7 @@ module hn_dma_rd
         offer_line_q <= pool_line_q[pick_idx];
         offer_den_q <= pool_den_q[pick_idx];
         offer_slot_q <= pool_slot_q[pick_idx];
+        offer_id_q <= pool_id_q[pick_idx];
       end
       if (pick) offer_spill_q <= use_spill;
       if (pick) offer_valid_q <= 1'b1;
@@ -500,26 +522,142 @@ module hn_dma_rd
   // ---------------------------------------------------------------------------
   // EVENTS AND IDS
   // ---------------------------------------------------------------------------
-  // A burst ends when its last beat leaves stage B, with its residue staged in the same
-  // cycle, and its ID is free then, because the residue no longer needs the context.
+  // A burst ends when its last beat leaves stage B, and its ID is free then, because the
+  // residue no longer needs the context. A burst of a request with a PI pass ends and frees
+  // its ID only once it has landed, in issue order, and waits a cycle for an end of another.
+  logic [NumIds-1:0] id_marked_q;  // the burst belongs to a request with a PI pass
   logic end_now;
+  logic plain_end;
+  logic land_retire;
+  logic [IdW-1:0] land_id;
+  logic [SlotW-1:0] land_dma_slot;
 
   assign end_now = b_valid_q && b_last_q;
-  assign id_release = end_now;
-  assign id_release_id = b_id_q;
+  assign plain_end = end_now && !id_marked_q[b_id_q];
+  assign id_release = plain_end || land_retire;
+  assign id_release_id = plain_end ? b_id_q : land_id;
 
   assign staged_valid_o = pool_we || spill_we;
   assign staged_two_o = pool_we && spill_we;
   assign staged_slot_o = pool_wslot;
-  assign end_valid_o = end_now;
-  assign end_slot_o = ctx.slot;
-  assign end_err_o = b_err;
+  assign end_valid_o = id_release;
+  assign end_slot_o = plain_end ? ctx.slot : land_dma_slot;
+  assign end_err_o = plain_end ? b_err : id_err_q[land_id];
   assign filled_valid_o = fill_go;
   assign filled_slot_o = offer_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) inflight_q <= '0;
     else inflight_q <= inflight_q + (IdW + 1)'(issue) - (IdW + 1)'(id_release);
+  end
+
+  // ---------------------------------------------------------------------------
+  // LANDING
+  // ---------------------------------------------------------------------------
+
+  if (PiEn) begin : g_land
+    localparam int unsigned LandW = $clog2(PiReadIds);
+
+    typedef struct packed {
+      logic [IdW-1:0]     id;
+      logic [SlotW-1:0]   dma_slot;
+      logic [PiSlotW-1:0] slot;
+      logic [BufLineW:0]  bound;     // lines below it are whole once the burst has landed
+    } land_t;
+
+    land_t [PiReadIds-1:0] ring_q;
+    logic [LandW-1:0] ring_wr_q;
+    logic [LandW-1:0] ring_rd_q;
+    logic [LandW:0] ring_count_q;
+    logic [NumIds-1:0] ended_q;  // every beat of the burst is staged or dropped
+    logic ring_push;
+    land_t head;
+    logic head_staged;
+    logic land_valid_q;
+    logic [PiSlotW-1:0] land_slot_q;
+    logic [BufLineW:0] land_line_q;
+    logic [BufDwW:LaneW] end_line;  // first line past the burst's last dword
+
+    assign end_line = (BufLineW + 1)'(({1'b0, burst_i.buf_dw}
+                                       + (BufDwW + 1)'(burst_i.bytes[BurstLenW-1:2])) >> LaneW);
+    assign pi_room = !burst_i.mark.valid || (ring_count_q != (LandW + 1)'(PiReadIds));
+    assign ring_push = issue && burst_i.mark.valid;
+    assign head = ring_q[ring_rd_q];
+
+    // The oldest burst has landed when it has ended and none of its lines waits in the
+    // pool, the residue entries or on the fill port. A line granted this cycle is in the
+    // bank next cycle.
+    always_comb begin
+      head_staged = offer_valid_q && (offer_id_q == head.id);
+      for (int entry = 0; entry < PoolDepth; entry++) begin
+        if (pool_valid_q[entry] && (pool_id_q[entry] == head.id)) head_staged = 1'b1;
+      end
+      for (int entry = 0; entry < NumSpill; entry++) begin
+        if (spill_staged_q[entry] && (spill_id_q[entry] == head.id)) head_staged = 1'b1;
+      end
+    end
+
+    assign land_retire = (ring_count_q != '0) && ended_q[head.id] && !head_staged && !plain_end;
+    assign land_id = head.id;
+    assign land_dma_slot = head.dma_slot;
+
+    always_ff @(posedge clk_i) begin
+      if (ring_push) begin
+        ring_q[ring_wr_q].id <= id_next;
+        ring_q[ring_wr_q].dma_slot <= burst_i.slot;
+        ring_q[ring_wr_q].slot <= burst_i.mark.slot;
+        ring_q[ring_wr_q].bound <= end_line;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_wr_q <= '0;
+        ring_rd_q <= '0;
+        ring_count_q <= '0;
+        ended_q <= '0;
+        id_marked_q <= '0;
+        land_valid_q <= 1'b0;
+        land_slot_q <= '0;
+        land_line_q <= '0;
+      end else begin
+        if (ring_push) ring_wr_q <= ring_wr_q + 1'b1;
+        if (land_retire) ring_rd_q <= ring_rd_q + 1'b1;
+        ring_count_q <= ring_count_q + (LandW + 1)'(ring_push) - (LandW + 1)'(land_retire);
+        if (end_now) ended_q[b_id_q] <= 1'b1;
+        if (issue) begin
+          ended_q[id_next] <= 1'b0;
+          id_marked_q[id_next] <= burst_i.mark.valid;
+        end
+        land_valid_q <= land_retire;
+        if (land_retire) begin
+          land_slot_q <= head.slot;
+          land_line_q <= head.bound;
+        end
+      end
+    end
+
+    assign land_valid_o = land_valid_q;
+    assign land_slot_o  = land_slot_q;
+    assign land_line_o  = land_line_q;
+
+    `HN_ASSERT(ring_bound_a, ring_count_q <= (LandW + 1)'(PiReadIds))
+    `HN_ASSERT(ring_head_marked_a, (ring_count_q != '0) |-> id_marked_q[head.id])
+    `HN_ASSERT(marked_end_once_a, end_now && id_marked_q[b_id_q] |-> !ended_q[b_id_q])
+    `HN_COVER(retire_waits_for_end_c,
+              (ring_count_q != '0) && ended_q[head.id] && !head_staged && plain_end)
+  end else begin : g_no_land
+    assign pi_room = 1'b1;
+    assign land_retire = 1'b0;
+    assign land_id = '0;
+    assign land_dma_slot = '0;
+    assign id_marked_q = '0;
+    assign land_valid_o = 1'b0;
+    assign land_slot_o = '0;
+    assign land_line_o = '0;
+
+    logic unused_land;
+    assign unused_land = ^{burst_i.mark, pool_id_q, offer_id_q, spill_id_q};
   end
 
   assign idle_o = (inflight_q == '0) && !ar_valid_q && !b_valid_q && (pool_valid_q == '0) &&

@@ -268,16 +268,16 @@ module hn_dma_wr
   logic slot_sel_q;  // slot of the burst being assembled
   logic load_slot;
 
-  assign load_slot = slot_valid_q[slot_sel_q] ? !slot_sel_q : slot_sel_q;
-  assign plan_load = plan_queued && !slot_valid_q[load_slot];
+  assign load_slot  = slot_valid_q[slot_sel_q] ? !slot_sel_q : slot_sel_q;
+  assign plan_load  = plan_queued && !slot_valid_q[load_slot];
   assign plan_valid = slot_valid_q[slot_sel_q];
-  assign plan_head = slot_plan_q[slot_sel_q];
+  assign plan_head  = slot_plan_q[slot_sel_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
-      slot_plan_q <= '0;
-      slot_sel_q <= 1'b0;
+      slot_plan_q  <= '0;
+      slot_sel_q   <= 1'b0;
     end else begin
       if (plan_load) begin
         slot_valid_q[load_slot] <= 1'b1;
@@ -396,7 +396,7 @@ module hn_dma_wr
 
   logic unused_misc;
   assign unused_misc = ^{id_free_level, line_level, plan_level, b_i.id[MAxiIdW-1:IdW],
-                         burst_i.req_last, burst_i.noop, burst_i.to_host};
+                         burst_i.req_last, burst_i.noop, burst_i.to_host, burst_i.mark};
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS

@@ -3,38 +3,42 @@ module hn_pi
   import hn_pkg::*;
   import hn_pi_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  hn_ctrl_t      ctrl_i,
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  hn_ctrl_t                    ctrl_i,
     // DATA requests from the tracker
-    input  logic          xfer_valid_i,
-    output logic          xfer_ready_o,
-    input  hn_xfer_t      xfer_i,
+    input  logic                        xfer_valid_i,
+    output logic                        xfer_ready_o,
+    input  hn_xfer_t                    xfer_i,
     // to the PRP and SGL engine
-    output logic          xfer_valid_o,
-    input  logic          xfer_ready_i,
-    output hn_xfer_t      xfer_o,
+    output logic                        xfer_valid_o,
+    input  logic                        xfer_ready_i,
+    output hn_xfer_t                    xfer_o,
     // request ends from the data mover
-    input  logic          ddone_valid_i,
-    output logic          ddone_ready_o,
-    input  hn_data_done_t ddone_i,
+    input  logic                        ddone_valid_i,
+    output logic                        ddone_ready_o,
+    input  hn_data_done_t               ddone_i,
+    // landing progress of to-buffer requests from the data mover
+    input  logic                        land_valid_i,
+    input  logic          [PiSlotW-1:0] land_slot_i,
+    input  logic          [ BufLineW:0] land_line_i,
     // request ends to the tracker
-    output logic          ddone_valid_o,
-    input  logic          ddone_ready_i,
-    output hn_data_done_t ddone_o,
+    output logic                        ddone_valid_o,
+    input  logic                        ddone_ready_i,
+    output hn_data_done_t               ddone_o,
     // to-buffer lane buffer port: reads and PI writes
-    output logic          tb_buf_valid_o,
-    input  logic          tb_buf_ready_i,
-    output hn_buf_req_t   tb_buf_o,
-    input  logic          tb_buf_rsp_valid_i,
-    input  hn_buf_rsp_t   tb_buf_rsp_i,
+    output logic                        tb_buf_valid_o,
+    input  logic                        tb_buf_ready_i,
+    output hn_buf_req_t                 tb_buf_o,
+    input  logic                        tb_buf_rsp_valid_i,
+    input  hn_buf_rsp_t                 tb_buf_rsp_i,
     // from-buffer lane buffer port: reads only
-    output logic          fb_buf_valid_o,
-    input  logic          fb_buf_ready_i,
-    output hn_buf_req_t   fb_buf_o,
-    input  logic          fb_buf_rsp_valid_i,
-    input  hn_buf_rsp_t   fb_buf_rsp_i,
-    output logic          idle_o
+    output logic                        fb_buf_valid_o,
+    input  logic                        fb_buf_ready_i,
+    output hn_buf_req_t                 fb_buf_o,
+    input  logic                        fb_buf_rsp_valid_i,
+    input  hn_buf_rsp_t                 fb_buf_rsp_i,
+    output logic                        idle_o
 );
   `include "hn_assert.svh"
 
@@ -42,7 +46,7 @@ module hn_pi
   localparam int unsigned FbOrderW = 2;
   localparam int unsigned NumDoneSrc = 4;
   localparam int unsigned DoneSrcW = $clog2(NumDoneSrc);
-  localparam int unsigned DoneDma = 0;  // pass-through from the data mover
+  localparam int unsigned DoneDma = 0;  // data mover ends of requests without a to-buffer pass
   localparam int unsigned DoneTb = 1;  // to-buffer results
   localparam int unsigned DoneFb = 2;  // failed or stopped reads
   localparam int unsigned DoneIn = 3;  // reads arriving during a controller reset
@@ -61,12 +65,9 @@ module hn_pi
   } held_t;
 
   typedef struct packed {
-    logic [TagW-1:0]   tag;
-    logic [GenW-1:0]   gen;
-    logic [ReqIdW-1:0] reqid;
-    logic              fw;
-    hn_pi_code_e       code;
-  } tb_end_t;
+    hn_done_e   done;
+    hn_status_t status;
+  } outcome_t;
 
   function automatic hn_data_done_t lane_done(
       input logic [TagW-1:0] tag, input logic [GenW-1:0] gen, input logic [ReqIdW-1:0] reqid,
@@ -193,9 +194,7 @@ module hn_pi
   logic slot_free;
   logic [PiSlotW-1:0] slot_pick;
   logic alloc;
-  logic dma_release;  // a data mover end frees its slot
-  logic [PiSlotW-1:0] dma_release_idx;
-  logic pass_release;  // a finished pass frees its slot
+  logic pass_release;  // a pass ended with its data mover end in, which frees its slot
   logic [PiSlotW-1:0] pass_release_idx;
 
   hn_rr_pick #(
@@ -216,12 +215,11 @@ module hn_pi
         busy_q[slot_pick] <= 1'b1;
         slot_last_q <= slot_pick;
       end
-      if (dma_release) busy_q[dma_release_idx] <= 1'b0;
       if (pass_release) busy_q[pass_release_idx] <= 1'b0;
     end
   end
 
-  // Written at the slot's issue, read when its data has landed
+  // Written at the slot's issue, read when the lane takes the pass
   logic table_re;
   logic [PiSlotW-1:0] table_raddr;
   slot_t table_wdata;
@@ -311,6 +309,9 @@ module hn_pi
   logic [FbOrderW-1:0] fb_order_q;
   logic [FbOrderW-1:0] fb_lane_order;
   logic [FbOrderW-1:0] fb_res_order;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FbOrderW-1:0] fb_act_order;  // its data is in the buffer before the pass
+  /* verilator lint_on UNUSEDSIGNAL */
   hn_pi_lreq_t fb_lreq;
   logic fb_res_ready;
   logic fb_busy;
@@ -365,24 +366,29 @@ module hn_pi
       .Insert(1'b0),
       .IdW   (FbOrderW)
   ) u_fb_lane (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .abort_i        (abort),
-      .req_valid_i    (fb_lreq_valid),
-      .req_ready_o    (fb_lane_ready),
-      .req_i          (fb_lreq),
-      .req_id_i       (fb_lane_order),
-      .buf_valid_o    (fb_buf_valid_o),
-      .buf_ready_i    (fb_buf_ready_i),
-      .buf_o          (fb_buf_o),
-      .buf_rsp_valid_i(fb_buf_rsp_valid_i),
-      .buf_rsp_i      (fb_buf_rsp_i),
-      .res_valid_o    (fb_res_valid),
-      .res_ready_i    (fb_res_ready),
-      .res_code_o     (fb_res_code),
-      .res_id_o       (fb_res_order),
-      .busy_o         (fb_busy),
-      .idle_o         (fb_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort),
+      .req_valid_i      (fb_lreq_valid),
+      .req_ready_o      (fb_lane_ready),
+      .req_i            (fb_lreq),
+      .req_id_i         (fb_lane_order),
+      .land_all_i       (1'b1),
+      .land_fail_i      (1'b0),
+      .land_line_valid_i(1'b0),
+      .land_line_i      ('0),
+      .act_id_o         (fb_act_order),
+      .buf_valid_o      (fb_buf_valid_o),
+      .buf_ready_i      (fb_buf_ready_i),
+      .buf_o            (fb_buf_o),
+      .buf_rsp_valid_i  (fb_buf_rsp_valid_i),
+      .buf_rsp_i        (fb_buf_rsp_i),
+      .res_valid_o      (fb_res_valid),
+      .res_ready_i      (fb_res_ready),
+      .res_code_o       (fb_res_code),
+      .res_id_o         (fb_res_order),
+      .busy_o           (fb_busy),
+      .idle_o           (fb_idle)
   );
 
   // ---------------------------------------------------------------------------
@@ -393,6 +399,7 @@ module hn_pi
   logic dd_push_ready;
   logic dd_valid;
   logic dd_pop;
+  logic dd_marked;
   hn_data_done_t dd_head;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] dd_level;
@@ -416,9 +423,72 @@ module hn_pi
       .level_o     (dd_level)
   );
 
-  // Landed writes queue by slot. The slot table read is held until the lane
-  // takes the pass, because the table keeps its read data until the next read.
-  logic to_lane;
+  // The data mover's end of a request with a pass is kept by slot until the pass
+  // ends. Ends can come in another order than the passes, because the SGL walk
+  // and the PRP list expansion can overtake each other.
+  logic [PiSlots-1:0] landed_q;  // every byte of the request is in the buffer
+  logic [PiSlots-1:0] queued_q;  // the pass has gone to the lane's queue
+  outcome_t [PiSlots-1:0] outcome_q;
+  logic dd_queue;  // a request without landing progress queues at its end
+  logic land_queue;
+
+  assign land_queue = land_valid_i && !queued_q[land_slot_i];
+  assign dd_queue   = dd_valid && dd_head.mark.valid && !queued_q[dd_head.mark.slot];
+  assign dd_marked  = dd_valid && dd_head.mark.valid && !(dd_queue && land_queue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= '0;
+      queued_q <= '0;
+    end else begin
+      if (alloc) begin
+        landed_q[slot_pick] <= 1'b0;
+        queued_q[slot_pick] <= 1'b0;
+      end
+      if (dd_marked) landed_q[dd_head.mark.slot] <= 1'b1;
+      if (land_queue) queued_q[land_slot_i] <= 1'b1;
+      else if (dd_marked) queued_q[dd_head.mark.slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dd_marked) begin
+      outcome_q[dd_head.mark.slot].done   <= dd_head.done;
+      outcome_q[dd_head.mark.slot].status <= dd_head.status;
+    end
+  end
+
+  // The last burst of a request that landed bounds the lines the lane may read. A
+  // slot taken again drops the bound its last owner left.
+  logic wm_valid_q;
+  logic [PiSlotW-1:0] wm_slot_q;
+  logic [BufLineW:0] wm_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wm_valid_q <= 1'b0;
+      wm_slot_q  <= '0;
+      wm_line_q  <= '0;
+    end else if (land_valid_i) begin
+      wm_valid_q <= 1'b1;
+      wm_slot_q  <= land_slot_i;
+      wm_line_q  <= land_line_i;
+    end else if (alloc && (slot_pick == wm_slot_q)) begin
+      wm_valid_q <= 1'b0;
+    end
+  end
+
+  // Passes queue by slot in the order the data mover lands them, at the first
+  // landing progress or at the end of a request that has none, and start before
+  // all their data has landed. Progress has the queue when both come at once, and
+  // the end waits a cycle. The slot table read is held until the lane takes the
+  // pass, because the table keeps its read data until the next read.
+  logic tbq_push;
+  logic [PiSlotW-1:0] tbq_push_slot;
+
+  assign tbq_push = land_queue || (dd_marked && dd_queue);
+  assign tbq_push_slot = land_queue ? land_slot_i : dd_head.mark.slot;
+
   logic tbq_ready;
   logic tbq_valid;
   logic [PiSlotW-1:0] tbq_head;
@@ -427,6 +497,9 @@ module hn_pi
   logic tb_lane_ready;
   hn_pi_owner_t tb_owner;
   hn_pi_owner_t tb_res_owner;
+  /* verilator lint_off UNUSEDSIGNAL */
+  hn_pi_owner_t tb_act_owner;  // only its slot is used
+  /* verilator lint_on UNUSEDSIGNAL */
   logic tb_res_valid;
   logic tb_res_ready;
   hn_pi_code_e tb_res_code;
@@ -436,8 +509,6 @@ module hn_pi
   logic [$clog2(PiSlots+1)-1:0] tbq_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign to_lane = dd_head.mark.valid && (dd_head.done == DoneOk) && !abort;
-
   hn_fifo #(
       .Width(PiSlotW),
       .Depth(PiSlots)
@@ -445,9 +516,9 @@ module hn_pi
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(dd_valid && to_lane),
+      .push_valid_i(tbq_push),
       .push_ready_o(tbq_ready),
-      .push_data_i (dd_head.mark.slot),
+      .push_data_i (tbq_push_slot),
       .pop_valid_o (tbq_valid),
       .pop_ready_i (table_re),
       .pop_data_o  (tbq_head),
@@ -477,61 +548,82 @@ module hn_pi
     tb_owner.fw = table_rdata.fw;
   end
 
+  // Landing state of the pass the lane is in
+  logic tb_land_all;
+  logic tb_land_fail;
+  logic tb_land_line_valid;
+
+  assign tb_land_all = landed_q[tb_act_owner.slot];
+  assign tb_land_fail = (outcome_q[tb_act_owner.slot].done != DoneOk);
+  assign tb_land_line_valid = wm_valid_q && (wm_slot_q == tb_act_owner.slot);
+
   hn_pi_lane #(
       .Insert(1'b1),
       .IdW   ($bits(hn_pi_owner_t))
   ) u_tb_lane (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .abort_i        (abort),
-      .req_valid_i    (tb_read_q),
-      .req_ready_o    (tb_lane_ready),
-      .req_i          (table_rdata.lreq),
-      .req_id_i       (tb_owner),
-      .buf_valid_o    (tb_buf_valid_o),
-      .buf_ready_i    (tb_buf_ready_i),
-      .buf_o          (tb_buf_o),
-      .buf_rsp_valid_i(tb_buf_rsp_valid_i),
-      .buf_rsp_i      (tb_buf_rsp_i),
-      .res_valid_o    (tb_res_valid),
-      .res_ready_i    (tb_res_ready),
-      .res_code_o     (tb_res_code),
-      .res_id_o       (tb_res_owner),
-      .busy_o         (tb_busy),
-      .idle_o         (tb_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .abort_i          (abort),
+      .req_valid_i      (tb_read_q),
+      .req_ready_o      (tb_lane_ready),
+      .req_i            (table_rdata.lreq),
+      .req_id_i         (tb_owner),
+      .land_all_i       (tb_land_all),
+      .land_fail_i      (tb_land_fail),
+      .land_line_valid_i(tb_land_line_valid),
+      .land_line_i      (wm_line_q),
+      .act_id_o         (tb_act_owner),
+      .buf_valid_o      (tb_buf_valid_o),
+      .buf_ready_i      (tb_buf_ready_i),
+      .buf_o            (tb_buf_o),
+      .buf_rsp_valid_i  (tb_buf_rsp_valid_i),
+      .buf_rsp_i        (tb_buf_rsp_i),
+      .res_valid_o      (tb_res_valid),
+      .res_ready_i      (tb_res_ready),
+      .res_code_o       (tb_res_code),
+      .res_id_o         (tb_res_owner),
+      .busy_o           (tb_busy),
+      .idle_o           (tb_idle)
   );
 
-  // A finished pass frees its slot at once. Its end waits here for the output,
-  // and there is room for one end per slot.
+  // A pass ends once the data mover's end of its request is in, and then frees its
+  // slot at once. The data mover's failure or stop decides over the check. The end
+  // waits here for the output, and there is room for one end per slot.
+  logic tb_join;
   logic tb_end_ready;
   logic tb_end_valid;
   logic tb_end_pop;
-  tb_end_t tb_end_new;
-  tb_end_t tb_end_head;
+  outcome_t tb_outcome;
+  hn_data_done_t tb_end_new;
+  hn_data_done_t tb_end_head;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(PiSlots+1)-1:0] tb_end_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign tb_outcome = outcome_q[tb_res_owner.slot];
+
   always_comb begin
-    tb_end_new.tag = tb_res_owner.tag;
-    tb_end_new.gen = tb_res_owner.gen;
-    tb_end_new.reqid = tb_res_owner.reqid;
-    tb_end_new.fw = tb_res_owner.fw;
-    tb_end_new.code = tb_res_code;
+    tb_end_new = lane_done(tb_res_owner.tag, tb_res_owner.gen, tb_res_owner.reqid, tb_res_owner.fw,
+                           tb_res_code);
+    if (tb_outcome.done != DoneOk) begin
+      tb_end_new.done   = tb_outcome.done;
+      tb_end_new.status = (tb_outcome.done == DoneXferErr) ? tb_outcome.status : '0;
+    end
   end
 
-  assign tb_res_ready = tb_end_ready;
-  assign pass_release = tb_res_valid && tb_end_ready;
+  assign tb_join = tb_res_valid && landed_q[tb_res_owner.slot];
+  assign tb_res_ready = tb_end_ready && landed_q[tb_res_owner.slot];
+  assign pass_release = tb_join && tb_end_ready;
   assign pass_release_idx = tb_res_owner.slot;
 
   hn_fifo #(
-      .Width($bits(tb_end_t)),
+      .Width($bits(hn_data_done_t)),
       .Depth(PiSlots)
   ) u_tb_end_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(tb_res_valid),
+      .push_valid_i(tb_join),
       .push_ready_o(tb_end_ready),
       .push_data_i (tb_end_new),
       .pop_valid_o (tb_end_valid),
@@ -555,19 +647,13 @@ module hn_pi
   logic [NumDoneSrc-1:0] done_take;
 
   always_comb begin
-    done_req[DoneDma] = dd_valid && !to_lane;
+    done_req[DoneDma] = dd_valid && !dd_head.mark.valid;
     done_req[DoneTb] = tb_end_valid;
     done_req[DoneFb] = fb_res_valid && (fb_res_code != PiPass);
     done_req[DoneIn] = live_q && in_valid && in_fb && abort;
 
     done_src[DoneDma] = dd_head;
-    done_src[DoneDma].mark = '0;
-    if (dd_head.mark.valid && (dd_head.done == DoneOk)) begin
-      done_src[DoneDma].done   = DoneAborted;
-      done_src[DoneDma].status = '0;
-    end
-    done_src[DoneTb] = lane_done(tb_end_head.tag, tb_end_head.gen, tb_end_head.reqid,
-                                 tb_end_head.fw, tb_end_head.code);
+    done_src[DoneTb] = tb_end_head;
     done_src[DoneFb] = lane_done(
       held_head.xfer.req.tag,
       held_head.xfer.req.gen,
@@ -612,14 +698,11 @@ module hn_pi
 
   assign ddone_valid_o = do_valid_q;
   assign ddone_o = do_q;
-  assign dd_pop = dd_valid && (to_lane ? tbq_ready : done_take[DoneDma]);
+  assign dd_pop = dd_marked || done_take[DoneDma];
   assign fb_res_ready = (fb_res_code == PiPass) ? take_pass : done_take[DoneFb];
   assign held_pop = fb_res_valid && fb_res_ready;
   assign tb_end_pop = done_take[DoneTb];
   assign in_pop = take_in || fb_push || done_take[DoneIn];
-
-  assign dma_release = done_take[DoneDma] && dd_head.mark.valid;
-  assign dma_release_idx = dd_head.mark.slot;
 
   logic queues_empty;
 
@@ -647,13 +730,14 @@ module hn_pi
   `HN_ASSERT(ddone_unmarked_a, ddone_valid_o |-> !ddone_o.mark.valid)
   `HN_ASSERT(fb_buf_reads_only_a, fb_buf_valid_o |-> !fb_buf_o.we)
   `HN_ASSERT(alloc_free_slot_a, alloc |-> !busy_q[slot_pick])
-  `HN_ASSERT(dma_release_busy_a, dma_release |-> busy_q[dma_release_idx])
   `HN_ASSERT(pass_release_busy_a, pass_release |-> busy_q[pass_release_idx])
-  `HN_ASSERT(release_once_a, dma_release && pass_release |-> (dma_release_idx != pass_release_idx))
-  `HN_ASSERT(mark_names_busy_a, dd_valid && dd_head.mark.valid |-> busy_q[dd_head.mark.slot])
+  `HN_ASSERT(mark_names_busy_a,
+             dd_marked |-> busy_q[dd_head.mark.slot] && !landed_q[dd_head.mark.slot])
+  `HN_ASSERT(land_names_busy_a, land_valid_i |-> busy_q[land_slot_i] && !landed_q[land_slot_i])
   `HN_ASSERT(queued_slot_busy_a, tbq_valid |-> busy_q[tbq_head])
   `HN_ASSERT(lane_slot_busy_a, tb_res_valid |-> busy_q[tb_res_owner.slot])
-  `HN_ASSERT(tb_queue_room_a, dd_valid && to_lane |-> tbq_ready)
+  `HN_ASSERT(tb_queue_room_a, tbq_push |-> tbq_ready)
+  `HN_ASSERT(queued_before_pass_a, tb_read_q |-> queued_q[tb_read_slot_q])
   `HN_ASSERT(fb_result_held_a, fb_res_valid |-> held_valid && (held_head.order == fb_res_order))
   `HN_ASSERT(fb_queues_together_a, held_valid || !fb_lreq_valid)
   `HN_ASSERT(one_end_a_cycle_a, $onehot0(done_take))
@@ -695,8 +779,9 @@ module hn_pi
   `HN_COVER(reset_during_fb_pass_c, abort && fb_busy)
   `HN_COVER(all_slots_busy_c, busy_q == '1)
   `HN_COVER(read_aborted_on_arrival_c, done_take[DoneIn])
-  `HN_COVER(landed_during_reset_c,
-            done_take[DoneDma] && dd_head.mark.valid && (dd_head.done == DoneOk))
+  `HN_COVER(landed_during_reset_c, dd_marked && abort && (dd_head.done == DoneOk))
+  `HN_COVER(pass_waits_for_end_c, tb_res_valid && !landed_q[tb_res_owner.slot])
+  `HN_COVER(pass_before_landing_c, tb_busy && !tb_land_all && tb_land_line_valid)
   `HN_COVER(fb_full_c, !held_ready)
 
 endmodule

@@ -6,24 +6,30 @@ module hn_pi_lane
     parameter bit          Insert = 1'b1,
     parameter int unsigned IdW    = 1
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  abort_i,
-    input  logic                  req_valid_i,
-    output logic                  req_ready_o,
-    input  hn_pi_lreq_t           req_i,
-    input  logic        [IdW-1:0] req_id_i,
-    output logic                  buf_valid_o,
-    input  logic                  buf_ready_i,
-    output hn_buf_req_t           buf_o,
-    input  logic                  buf_rsp_valid_i,
-    input  hn_buf_rsp_t           buf_rsp_i,
-    output logic                  res_valid_o,
-    input  logic                  res_ready_i,
-    output hn_pi_code_e           res_code_o,
-    output logic        [IdW-1:0] res_id_o,
-    output logic                  busy_o,           // a pass has started
-    output logic                  idle_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     abort_i,
+    input  logic                     req_valid_i,
+    output logic                     req_ready_o,
+    input  hn_pi_lreq_t              req_i,
+    input  logic        [   IdW-1:0] req_id_i,
+    // landing state of the active pass: every line, or the lines below a bound
+    input  logic                     land_all_i,
+    input  logic                     land_fail_i,        // its data mover end was not ok
+    input  logic                     land_line_valid_i,
+    input  logic        [BufLineW:0] land_line_i,
+    output logic        [   IdW-1:0] act_id_o,
+    output logic                     buf_valid_o,
+    input  logic                     buf_ready_i,
+    output hn_buf_req_t              buf_o,
+    input  logic                     buf_rsp_valid_i,
+    input  hn_buf_rsp_t              buf_rsp_i,
+    output logic                     res_valid_o,
+    input  logic                     res_ready_i,
+    output hn_pi_code_e              res_code_o,
+    output logic        [   IdW-1:0] res_id_o,
+    output logic                     busy_o,             // a pass has started
+    output logic                     idle_o
 );
   `include "hn_assert.svh"
 
@@ -87,12 +93,17 @@ module hn_pi_lane
   logic [BufLineW-1:0] seq_read_line;
   logic seq_busy;
 
+  // A pass whose data mover end failed stops at its next line, before it reads or
+  // writes it. An insert reads only once all its data has landed, so a failed one
+  // writes nothing.
+  logic seq_stop;
+
   hn_pi_seq #(
       .Insert(Insert)
   ) u_seq (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .abort_i     (abort_i),
+      .abort_i     (seq_stop),
       .req_valid_i (req_valid_i && ring_room),
       .req_ready_o (seq_req_ready),
       .req_i       (req_i),
@@ -118,6 +129,7 @@ module hn_pi_lane
   hn_buf_req_t skid_q;
   logic port_open;
   logic write_want;
+  logic landed;
   logic read_ok;
   logic load_read;
   logic load_write;
@@ -132,9 +144,23 @@ module hn_pi_lane
   logic event_issued_q;  // the head's write sits in the port or has gone
   logic event_written_q;
 
+  // Lines of the active pass that the data mover has written. The active handle is
+  // counted here, because the step's own handle passes through the stop.
+  logic [HandleW-1:0] act_handle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) act_handle_q <= '0;
+    else if (seq_take && seq_step.req_last) act_handle_q <= act_handle_q + 1'b1;
+  end
+
+  assign act_id_o = ids_q[act_handle_q];
+  assign seq_stop = abort_i || (land_all_i && land_fail_i);
+  assign landed = land_all_i || (!params_q[act_handle_q].insert && land_line_valid_i
+                                 && ({1'b0, seq_read_line} < land_line_i));
+
   assign port_open = !skid_valid_q;
   assign write_want = Insert && event_valid && event_head.wr && !event_issued_q;
-  assign read_ok = port_open && !write_want && (line_count_q != LineCntW'(LineDepth));
+  assign read_ok = port_open && !write_want && landed && (line_count_q != LineCntW'(LineDepth));
   assign seq_take = seq_step_valid && step_ready && (!seq_read || read_ok);
   assign load_read = seq_take && seq_read;
   assign load_write = port_open && write_want;
@@ -337,12 +363,16 @@ module hn_pi_lane
   `HN_ASSERT(write_is_head_a, port_valid_q && port_q.we |-> event_valid && event_head.wr)
   `HN_ASSERT(skid_write_is_head_a, skid_valid_q && skid_q.we |-> event_valid && event_head.wr)
   `HN_ASSERT(skid_behind_port_a, skid_valid_q |-> port_valid_q)
+  `HN_ASSERT(read_landed_a, load_read |-> landed)
+  `HN_ASSERT(active_handle_a, seq_step_valid |-> (seq_step.handle == act_handle_q))
   `HN_ASSERT(line_count_range_a, line_count_q <= LineCntW'(LineDepth))
   `HN_ASSERT(event_count_range_a, event_count_q <= EventCntW'(EventDepth))
   `HN_ASSERT_KNOWN(buf_valid_known_a, buf_valid_o)
   `HN_ASSERT_KNOWN(res_valid_known_a, res_valid_o)
   `HN_COVER(port_write_waits_c, buf_valid_o && buf_o.we && !buf_ready_i)
   `HN_COVER(skid_used_c, skid_valid_q)
+  `HN_COVER(read_waits_landing_c, seq_step_valid && seq_read && !landed)
+  `HN_COVER(stopped_by_data_mover_c, seq_step_valid && !abort_i && land_all_i && land_fail_i)
   `HN_COVER(lines_full_c, line_count_q == LineCntW'(LineDepth))
   `HN_COVER(ring_full_c, !ring_room)
 

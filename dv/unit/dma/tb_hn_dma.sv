@@ -117,6 +117,9 @@ module tb_hn_dma;
   logic cmb_w_valid;
   hn_w_t cmb_w;
   logic cmb_b_ready;
+  logic land_valid;
+  logic [PiSlotW-1:0] land_slot;
+  logic [BufLineW:0] land_line;
 
   hn_dma u_dma (
       .clk_i            (clk),
@@ -151,6 +154,9 @@ module tb_hn_dma;
       .drain_o          (drain),
       .drain_rsp_valid_i(drain_rsp_valid),
       .drain_rsp_i      (drain_rsp),
+      .land_valid_o     (land_valid),
+      .land_slot_o      (land_slot),
+      .land_line_o      (land_line),
       .idle_o           (dma_idle)
   );
 
@@ -300,6 +306,8 @@ module tb_hn_dma;
     int unsigned dws_written;
     int unsigned epoch;
     longint unsigned start;
+    int mark_slot = -1;  // PI slot of a marked host-to-controller request
+    int unsigned land_bound;
   endclass
 
   typedef struct {
@@ -876,6 +884,66 @@ module tb_hn_dma;
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // LANDING PROGRESS
+  // ---------------------------------------------------------------------------
+  // In the enterprise build host-to-controller requests that do not wrap the buffer are
+  // marked as PI requests while a slot is free. Each landing bound must rise, arrive before
+  // the request's done, and come only once every dword the request fills below it has
+  // been written through the fill port.
+  req_c marked[PiSlots];
+  bit filled[BufDws];
+  int unsigned land_events = 0;
+  int unsigned land_checked = 0;
+
+  function automatic void mark_request(input req_c req);
+    if (!PiEn || req.to_host || req.abort_class || (req.buf_lo + req.buf_dws > BufDws)) return;
+    foreach (marked[slot]) begin
+      if (marked[slot] == null) begin
+        marked[slot] = req;
+        req.mark_slot = slot;
+        req.land_bound = req.buf_lo / 8;
+        for (int unsigned k = 0; k < req.buf_dws; k++) filled[req.buf_lo+k] = 1'b0;
+        return;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && fill_valid && fill_ready) begin
+      for (int lane = 0; lane < 8; lane++) if (fill.den[lane]) filled[fill.line*8+lane] = 1'b1;
+    end
+    if (rst_n && land_valid) begin
+      req_c req;
+      req = marked[land_slot];
+      land_events++;
+      if (req == null) begin
+        fail($sformatf("landing progress of PI slot %0d, which holds no request", land_slot));
+      end else begin
+        if (land_line < req.land_bound)
+          fail($sformatf("landing bound of tag %0d fell from line %0d to %0d", req.tag,
+                         req.land_bound, land_line));
+        if (land_line * 8 > req.buf_lo + req.buf_dws + 7)
+          fail($sformatf("landing bound of tag %0d at line %0d, past its last line", req.tag, land_line));
+        req.land_bound = land_line;
+        if (!req.axi_err && !req.abort_touched) begin
+          land_checked++;
+          foreach (req.dlen[i]) begin
+            if (req.dbb[i]) continue;
+            for (int unsigned k = 0; k < req.dlen[i] / 4; k++) begin
+              int unsigned dw = req.dbuf[i] / 4 + k;
+              if (dw < land_line * 8 && !filled[dw]) begin
+                fail($sformatf("landing bound of tag %0d at line %0d before buffer dword %h was filled",
+                               req.tag, land_line, dw));
+                break;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   function automatic void drop_regions(input req_c req);
     for (int i = regions.size() - 1; i >= 0; i--) begin
       if (regions[i].owner == req) regions.delete(i);
@@ -894,6 +962,7 @@ module tb_hn_dma;
     req = live[d.tag];
     live.delete(d.tag);
     finished++;
+    if (req.mark_slot >= 0) marked[req.mark_slot] = null;
     if (d.gen != req.gen || d.reqid != req.reqid || d.fw != req.fw) begin
       fail($sformatf(
            "done for tag %0d carries gen %0d reqid %0d fw %0d", d.tag, d.gen, d.reqid, d.fw));
@@ -1053,6 +1122,7 @@ module tb_hn_dma;
     if (!req.to_host) begin
       for (int unsigned k = 0; k < req.buf_dws; k++) busy[(req.buf_lo+k)%BufDws] = 1'b1;
     end
+    mark_request(req);
 
     // Address guard ranges. An aborted request or a bit bucket must touch nothing.
     if (!req.abort_class) begin
@@ -1076,6 +1146,7 @@ module tb_hn_dma;
       item.d.reqid = ReqIdW'(req.reqid);
       item.d.fw = req.fw;
       item.d.to_host = req.to_host;
+      if (req.mark_slot >= 0) item.d.mark = '{valid: 1'b1, slot: PiSlotW'(req.mark_slot)};
       if (i < ndesc) begin
         item.d.host_addr = req.haddr[i];
         item.d.buf_addr = BufAddrW'(req.dbuf[i]);
@@ -1247,6 +1318,7 @@ module tb_hn_dma;
       end
     end
     live.delete();
+    foreach (marked[slot]) marked[slot] = null;
     regions.delete();
     desc_q.delete();
     ext_q.delete();
@@ -1461,6 +1533,9 @@ module tb_hn_dma;
         "cases: spill %0d, interleave %0d, prime %0d, tail %0d, R held %0d, abort %0d, clash %0d",
         cov_spill, cov_interleave, cov_prime, cov_tail, cov_pool_full, cov_abort_inflight,
         cov_bank_clash);
+    $display("landing progress: %0d bounds, %0d checked against the fills", land_events,
+             land_checked);
+    if (PiEn && land_checked == 0) fail("no landing progress checked");
     if (cov_spill == 0 || cov_interleave == 0 || cov_prime == 0 || cov_tail == 0 ||
         cov_pool_full == 0 || cov_abort_inflight == 0 || cov_bank_clash == 0)
       fail("a scenario was never reached");
