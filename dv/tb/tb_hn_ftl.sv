@@ -133,10 +133,16 @@ module tb_hn_ftl
   ftl_piece done_q[$];  // be_done taken this cycle
 
   // Buffer space. Requests without metadata take 2 KiB slots in FIFO order. Requests with
-  // metadata take runs of lines anywhere, and a slot is free only while all its lines are.
+  // metadata take runs of lines anywhere below ftl_lines, and a slot is free only while all
+  // its lines are. A waiting request is started once a run fits its largest skew. With
+  // ftl_whole_buffer set, when firmware moves no data, the FTL takes the whole buffer and
+  // waits only for the run it will take, so a request of the whole buffer can start.
   localparam int unsigned FtlLines = FtlSlots * SlotBytes / BufLineBytes;
+  localparam int unsigned BufLines = BufBytes / BufLineBytes;
   localparam int unsigned SlotLines = SlotBytes / BufLineBytes;
-  bit line_used[FtlLines];
+  bit ftl_whole_buffer;
+  int unsigned ftl_lines;
+  bit line_used[BufLines];
   bit slot_free[FtlSlots];
 
   // Kept for callers that wait on the model's progress
@@ -149,6 +155,7 @@ module tb_hn_ftl
   endfunction
 
   function automatic void reset_state();
+    ftl_lines = ftl_whole_buffer ? BufLines : FtlLines;
     held.delete();
     rsp_q.delete();
     done_seen.delete();
@@ -667,7 +674,7 @@ module tb_hn_ftl
   function automatic int scan_lines(int unsigned n, int unsigned from);
     int unsigned run;
     run = 0;
-    for (int unsigned l = from; l < FtlLines; l++) begin
+    for (int unsigned l = from; l < ftl_lines; l++) begin
       if (line_used[l]) run = 0;
       else begin
         run++;
@@ -679,7 +686,7 @@ module tb_hn_ftl
 
   function automatic bit space_free_for(ftl_piece p);
     if (!p.md) return free_slots.size() != 0;
-    return find_lines(md_lines(p, 28), 0) >= 0;
+    return find_lines(md_lines(p, (ftl_whole_buffer && ftl_fast) ? 0 : 28), 0) >= 0;
   endfunction
 
   function automatic bit take_space(ftl_piece p);
@@ -696,7 +703,7 @@ module tb_hn_ftl
       return 1;
     end
     skew = ftl_fast ? 0 : 4 * urange(0, 7);
-    l0 = find_lines(md_lines(p, skew), ftl_fast ? 0 : urange(0, FtlLines - 1));
+    l0 = find_lines(md_lines(p, skew), ftl_fast ? 0 : urange(0, ftl_lines - 1));
     if (l0 < 0) return 0;
     p.line0 = l0;
     p.lines = md_lines(p, skew);
@@ -704,7 +711,7 @@ module tb_hn_ftl
       int s;
       line_used[l] = 1;
       s = l / SlotLines;
-      if (slot_free[s]) begin
+      if (s < FtlSlots && slot_free[s]) begin
         slot_free[s] = 0;
         foreach (free_slots[i])
           if (free_slots[i] == s) begin
@@ -728,7 +735,7 @@ module tb_hn_ftl
       return;
     end
     for (int unsigned l = p.line0; l < p.line0 + p.lines; l++) line_used[l] = 0;
-    for (int unsigned s = p.line0 / SlotLines; s <= (p.line0 + p.lines - 1) / SlotLines; s++) begin
+    for (int unsigned s = p.line0 / SlotLines; s <= (p.line0 + p.lines - 1) / SlotLines && s < FtlSlots; s++) begin
       bit all_free;
       all_free = !slot_free[s];
       for (int unsigned l = 0; l < SlotLines && all_free; l++) if (line_used[s*SlotLines+l]) all_free = 0;

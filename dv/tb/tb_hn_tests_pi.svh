@@ -1151,6 +1151,8 @@
     pi_expect_all_done("slots");
   endtask
 
+`include "tb_hn_perf_probe.svh"
+
   // ---------------------------------------------------------------------------
   // PERFORMANCE WITH PROTECTION INFORMATION
   // ---------------------------------------------------------------------------
@@ -1196,29 +1198,50 @@
     if (real'(cycle - start) / real'(completed_count - done0) > 170.0) fail("random read target with PI missed");
   endtask
 
-  // As perf_seq_write, 128 KiB of data a command to a 512+8 type 1 extended namespace with
-  // every check on
+  // As perf_seq_write, 128 KiB of data a command to a type 1 namespace with 8 bytes of
+  // metadata and every check on: 512+8 extended by default, 4096-byte blocks with
+  // +LBA_BYTES=4096 and separate metadata with +SEPARATE. The FTL asks for +BLOCKS=N blocks a
+  // DATA request (4 by default, or +MD_PIECE buffer bytes), and with +FTL_FULL_BUFFER it may
+  // take the whole buffer, which the largest request needs. +NO_PI formats the namespace
+  // with PI type 0, so the same metadata moves without a pass.
   task automatic t_perf_pi_seq_write();
-    int unsigned count;
+    int unsigned count, lba_bytes, blocks, cmd_blocks;
+    bit ext, no_pi;
     longint unsigned start, beats0, lba;
+    real port_use;
     tb_cmd c;
     power_on();
     count = 64;
     void'($value$plusargs("COUNT=%d", count));
-    ftl_md_piece_bytes = 4 * (512 + 8);  // four blocks, near the 2 KiB requests of perf_seq_write
+    lba_bytes = 512;
+    void'($value$plusargs("LBA_BYTES=%d", lba_bytes));
+    ext = !$test$plusargs("SEPARATE");
+    no_pi = $test$plusargs("NO_PI");
+    blocks = 4;
+    void'($value$plusargs("BLOCKS=%d", blocks));
+    ftl_md_piece_bytes = blocks * (lba_bytes + 8);
     void'($value$plusargs("MD_PIECE=%d", ftl_md_piece_bytes));
+    if ($test$plusargs("FTL_FULL_BUFFER")) begin
+      u_ftl.ftl_whole_buffer = 1;
+      u_ftl.ftl_lines = BufBytes / BufLineBytes;
+    end
+    cmd_blocks = 128 * 1024 / lba_bytes;
+    note($sformatf("%0d+8 %s%s, DATA requests of %0d blocks, FTL buffer of %0d lines", lba_bytes,
+                   ext ? "extended" : "separate", no_pi ? " without PI" : "",
+                   ftl_md_piece_bytes / (lba_bytes + 8), u_ftl.ftl_lines));
     ctrl_enable(0, 6, 4, 8);
-    ns_format(1, fmt_word(512, 8, 1, 0, 1));
+    ns_format(1, fmt_word(lba_bytes, 8, no_pi ? 0 : 1, 0, ext));
     pair(1, 128);
     ftl_fast = 1;
     io_max_out = 64;
     lba = 64'h10_0000;
     start = cycle;
     beats0 = r_beats;
+    probe_on = 1;
     for (int unsigned i = 0; i < count; i++) begin
       tb_pi_shape_t s;
       while (outstanding.size() >= io_max_out) @(posedge clk_i);
-      s = pi_shape(NvmWrite, 1, 255);
+      s = pi_shape(NvmWrite, 1, cmd_blocks - 1);
       c = pi_new(sqs[1], s);
       c.lba = lba;
       c.sqe[32*10+:64] = lba;
@@ -1227,12 +1250,14 @@
       c.pi.dseed = 64'h5045_5357;
       c.pi.mseed = 64'h5045_534D;
       pi_submit(sqs[1], c);
-      lba += 256;
+      lba += cmd_blocks;
     end
     wait_idle(2_000_000);
-    $display("FIGURE pi_seq_write %0.1f%% of cycles with an R beat (target 90)",
-             100.0 * real'(r_beats - beats0) / real'(cycle - start));
-    if (real'(r_beats - beats0) / real'(cycle - start) < 0.9) fail("sequential write target with PI missed");
+    probe_on = 0;
+    probe_report();
+    port_use = real'(r_beats - beats0) / real'(cycle - start);
+    $display("FIGURE pi_seq_write %0.1f%% of cycles with an R beat (target 90)", 100.0 * port_use);
+    if (port_use < 0.9) fail("sequential write target with PI missed");
   endtask
 
   // ---------------------------------------------------------------------------
