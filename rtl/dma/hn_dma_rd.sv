@@ -164,10 +164,12 @@ module hn_dma_rd
   logic b_err_q;
   logic b_last_q;
   logic b_first_q;
+  logic b_marked_q;  // the beat's burst belongs to a request with a PI pass
   logic [BeatW-1:0] b_beat_q;
   logic b_spill;
   logic spill_full;
   logic [PoolCntW-1:0] pool_used_q;
+  logic [NumIds-1:0] id_marked_q;  // the burst belongs to a request with a PI pass
 
   assign a_id = r_i.id[IdW-1:0];
   assign b_spill = b_valid_q && b_last_q && residue_q[b_id_q];
@@ -184,6 +186,7 @@ module hn_dma_rd
       b_err_q <= 1'b0;
       b_last_q <= 1'b0;
       b_first_q <= 1'b0;
+      b_marked_q <= 1'b0;
       b_beat_q <= '0;
     end else begin
       if (b_valid_q && b_err_q) id_err_q[b_id_q] <= 1'b1;
@@ -200,6 +203,7 @@ module hn_dma_rd
         b_err_q <= (r_i.resp != AxiOkay);
         b_last_q <= r_i.last;
         b_first_q <= (beat_q[a_id] == '0);
+        b_marked_q <= id_marked_q[a_id];
         b_beat_q <= beat_q[a_id];
       end
     end
@@ -525,7 +529,6 @@ module hn_dma_rd
   // A burst ends when its last beat leaves stage B, and its ID is free then, because the
   // residue no longer needs the context. A burst of a request with a PI pass ends and frees
   // its ID only once it has landed, in issue order, and waits a cycle for an end of another.
-  logic [NumIds-1:0] id_marked_q;  // the burst belongs to a request with a PI pass
   logic end_now;
   logic plain_end;
   logic land_retire;
@@ -533,7 +536,7 @@ module hn_dma_rd
   logic [SlotW-1:0] land_dma_slot;
 
   assign end_now = b_valid_q && b_last_q;
-  assign plain_end = end_now && !id_marked_q[b_id_q];
+  assign plain_end = end_now && !b_marked_q;
   assign id_release = plain_end || land_retire;
   assign id_release_id = plain_end ? b_id_q : land_id;
 
@@ -572,7 +575,10 @@ module hn_dma_rd
     logic [NumIds-1:0] ended_q;  // every beat of the burst is staged or dropped
     logic ring_push;
     land_t head;
+    land_t head_q;
     logic head_staged;
+    logic head_landed;
+    logic landed_q;  // head_q has landed
     logic land_valid_q;
     logic [PiSlotW-1:0] land_slot_q;
     logic [BufLineW:0] land_line_q;
@@ -586,7 +592,9 @@ module hn_dma_rd
 
     // The oldest burst has landed when it has ended and none of its lines waits in the
     // pool, the residue entries or on the fill port. A line granted this cycle is in the
-    // bank next cycle.
+    // bank next cycle. The finding is registered with the head, and so is not made for
+    // the cycle after a retire, because the ring read and the ID compares do not fit in
+    // the cycle of the retire's ID and count updates.
     always_comb begin
       head_staged = offer_valid_q && (offer_id_q == head.id);
       for (int entry = 0; entry < PoolDepth; entry++) begin
@@ -597,9 +605,14 @@ module hn_dma_rd
       end
     end
 
-    assign land_retire = (ring_count_q != '0) && ended_q[head.id] && !head_staged && !plain_end;
-    assign land_id = head.id;
-    assign land_dma_slot = head.dma_slot;
+    assign head_landed = (ring_count_q != '0) && ended_q[head.id] && !head_staged;
+    assign land_retire = landed_q && !plain_end;
+    assign land_id = head_q.id;
+    assign land_dma_slot = head_q.dma_slot;
+
+    always_ff @(posedge clk_i) begin
+      head_q <= head;
+    end
 
     always_ff @(posedge clk_i) begin
       if (ring_push) begin
@@ -617,12 +630,14 @@ module hn_dma_rd
         ring_count_q <= '0;
         ended_q <= '0;
         id_marked_q <= '0;
+        landed_q <= 1'b0;
         land_valid_q <= 1'b0;
         land_slot_q <= '0;
         land_line_q <= '0;
       end else begin
         if (ring_push) ring_wr_q <= ring_wr_q + 1'b1;
         if (land_retire) ring_rd_q <= ring_rd_q + 1'b1;
+        landed_q <= head_landed && !land_retire;
         ring_count_q <= ring_count_q + (LandW + 1)'(ring_push) - (LandW + 1)'(land_retire);
         if (end_now) ended_q[b_id_q] <= 1'b1;
         if (issue) begin
@@ -631,8 +646,8 @@ module hn_dma_rd
         end
         land_valid_q <= land_retire;
         if (land_retire) begin
-          land_slot_q <= head.slot;
-          land_line_q <= head.bound;
+          land_slot_q <= head_q.slot;
+          land_line_q <= head_q.bound;
         end
       end
     end
@@ -644,8 +659,8 @@ module hn_dma_rd
     `HN_ASSERT(ring_bound_a, ring_count_q <= (LandW + 1)'(PiReadIds))
     `HN_ASSERT(ring_head_marked_a, (ring_count_q != '0) |-> id_marked_q[head.id])
     `HN_ASSERT(marked_end_once_a, end_now && id_marked_q[b_id_q] |-> !ended_q[b_id_q])
-    `HN_COVER(retire_waits_for_end_c,
-              (ring_count_q != '0) && ended_q[head.id] && !head_staged && plain_end)
+    `HN_ASSERT(landed_is_head_a, landed_q |-> (ring_count_q != '0) && (head_q == head))
+    `HN_COVER(retire_waits_for_end_c, landed_q && plain_end)
   end else begin : g_no_land
     assign pi_room = 1'b1;
     assign land_retire = 1'b0;
