@@ -761,15 +761,200 @@ failing and listed as a known issue.
      - ``perf_pi_rand_read``
      - 170
      - 130.2 over 20,000 commands, 130.4 over 3,000 (enterprise)
-   * - R beats per cycle, 128 KiB writes to a 512+8 type 1 extended namespace, PRCHK 111b
+   * - R beats per cycle, 128 KiB writes to a type 1 namespace with 8 bytes of metadata, PRCHK 111b
      - ``perf_pi_seq_write``
      - 90%
-     - 96.3% with DATA requests of 4 blocks (enterprise)
+     - 91.5% to 97.2% with DATA requests of 1 to 32 blocks, 73.3% with 126 blocks (missed), see below (enterprise)
 
 The list runs ``perf_rand_read`` and ``perf_pi_rand_read`` on 3,000
 commands to keep ``make test`` short. The same tests with ``+COUNT=20000``
 are the full measurements. All
 top-level tests of the list take under three minutes in the simulator.
+
+Sequential writes with PI
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``perf_pi_seq_write`` writes 32 commands of 128 KiB from PRP lists with every
+check on and the FTL model answering at once. The namespace is 512+8
+extended with PI type 1, and the FTL asks for 4 blocks a DATA request. These
+plusargs change that:
+
+- ``+BLOCKS=N`` sets the blocks of a DATA request
+- ``+SEPARATE`` selects separate metadata
+- ``+LBA_BYTES=4096`` selects 4096+8 blocks
+- ``+NO_PI`` formats the namespace with PI type 0, so the metadata moves without a pass
+- ``+FTL_FULL_BUFFER`` lets the FTL model take the whole 64 KiB buffer
+
+The largest request the buffer holds is 126 blocks of 512+8 (65,520 bytes)
+and 15 blocks of 4096+8. By default the FTL model keeps the last 4 KiB for
+firmware, so its largest requests are 118 and 14 blocks. When it answers at
+once it places requests line aligned, but a waiting request starts only once
+a free run would take it at any dword skew. With ``+FTL_FULL_BUFFER`` it
+takes the whole buffer and waits only for the run it will take, which a
+request of the whole buffer needs. A real FTL has neither limit. Firmware
+moves no data in this test.
+
+``dv/tb/tb_hn_perf_probe.svh`` counts, while the test runs, every cycle
+without an R beat by its first cause (the data mover's staging full, reads
+open at the host, a burst waiting for a read ID, the FTL waiting for buffer
+space, no request), and beside it the waits of the PI engine and the
+tracker. The counts are printed as ``PROBE`` lines.
+
+We traced the loss on the RTL of release 1.1 with the same sizes with and
+without PI. These figures were taken by ``dv/run_tests.sh`` on a list of
+the runs, not by a make target.
+
+.. list-table:: 512+8 extended, release 1.1 RTL
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Blocks a request
+     - Without PI
+     - With PI
+     - Largest cause with PI
+   * - 1
+     - 91.0%
+     - 90.6%
+     - R held for residue lines (7.2%)
+   * - 4
+     - 99.4%
+     - 96.5%
+     - R held (2.0%)
+   * - 15
+     - 94.5%
+     - 90.8%
+     - R held (5.6%)
+   * - 32
+     - 95.6%
+     - 73.2%
+     - FTL waiting for buffer space (24.1%)
+   * - 118
+     - 91.6%
+     - 47.7%
+     - FTL waiting for buffer space (50.1%)
+   * - 126, whole buffer
+     - 91.4%
+     - 47.6%
+     - FTL waiting for buffer space (50.1%)
+
+Without PI the port stays at 91% or more, so the loss at 32 blocks and up
+comes from the PI engine. The to-buffer pass started only once its request
+had landed whole, so every request held its buffer space through its fill
+and then through its whole pass, and the FTL model, which holds two or three
+requests of 32 blocks and one of 118, waited for space. At small sizes the
+loss was the data mover's own: the last beat of a burst whose dwords spill
+into one more buffer line took the staging pool's write port for a second
+cycle, and R was held for it. With 520-byte blocks nearly every burst
+spills. The other candidates were small. Under 0.1% of the cycles without a
+beat had a burst waiting for a read ID, the fill waited for a bank in under
+3% of the cycles, and the lane waited for a bank grant in under 2%. The
+tracker held DATA requests mostly at 1 block (84% of the cycles), because
+all 32 PI slots were taken. It takes one DATA request in 4 cycles, and the
+smallest request moves 17 beats, so its rate was not a limit.
+
+The RTL now does the following:
+
+- A burst of a request with a to-buffer pass keeps its read ID until every
+  line of it is in the buffer. These bursts retire in issue order, and each
+  retirement gives the PI engine the line below which its request has
+  landed. The pass joins the lane's queue at its request's first landed
+  burst, in landing order as before, and reads a line once it lies below
+  that bound or the whole request has landed.
+- An insert pass still waits until its request has landed whole, and a pass
+  whose request ended with an error or was stopped ends before its next
+  line. Its end goes out with the data mover's outcome, so both reach
+  ``be_done`` as before.
+- At most 32 bursts of requests with a pass are open at once. The pass reads
+  in order and the host model answers any open read first, so each open
+  burst adds to how far the pass trails the landed data.
+- The residue line of a spilling last beat goes to one of two registers
+  beside the staging pool in the same cycle, so R is no longer held for it.
+
+.. list-table:: ``make test`` rows, enterprise build
+   :header-rows: 1
+   :widths: 46 14 14 26
+
+   * - Row
+     - Blocks
+     - R beats per cycle
+     - Status
+   * - ``top_perf_seq_write_pi_b1_enterprise``
+     - 1
+     - 91.5%
+     - passes
+   * - ``top_perf_seq_write_pi_enterprise``
+     - 4
+     - 96.4%
+     - passes
+   * - ``top_perf_seq_write_pi_b15_enterprise``
+     - 15
+     - 92.1%
+     - passes
+   * - ``top_perf_seq_write_pi_b32_enterprise``
+     - 32
+     - 94.7%
+     - passes
+   * - ``top_perf_seq_write_pi_b126_enterprise``
+     - 126, whole buffer
+     - 73.3%
+     - known issue
+   * - ``top_perf_seq_write_pi_b118_enterprise``
+     - 118
+     - 70.9%
+     - known issue
+   * - ``top_perf_seq_write_pi_sep_b1_enterprise``
+     - 1, separate
+     - 95.7%
+     - passes
+   * - ``top_perf_seq_write_pi_sep_b4_enterprise``
+     - 4, separate
+     - 97.2%
+     - passes
+   * - ``top_perf_seq_write_pi_sep_b15_enterprise``
+     - 15, separate
+     - 96.4%
+     - passes
+   * - ``top_perf_seq_write_pi_sep_b32_enterprise``
+     - 32, separate
+     - 94.4%
+     - passes
+   * - ``top_perf_seq_write_pi_sep_b126_enterprise``
+     - 126, separate, whole buffer
+     - 74.5%
+     - known issue
+   * - ``top_perf_seq_write_pi_sep_b118_enterprise``
+     - 118, separate
+     - 71.1%
+     - known issue
+   * - ``top_perf_seq_write_pi_4k_sep_b1_enterprise``
+     - 1 of 4096+8, separate
+     - 96.6%
+     - passes
+   * - ``top_perf_seq_write_pi_4k_sep_b4_enterprise``
+     - 4 of 4096+8, separate
+     - 94.9%
+     - passes
+   * - ``top_perf_seq_write_pi_4k_sep_b15_enterprise``
+     - 15 of 4096+8, separate, whole buffer
+     - 72.4%
+     - known issue
+   * - ``top_perf_seq_write_pi_4k_sep_b14_enterprise``
+     - 14 of 4096+8, separate
+     - 69.8%
+     - known issue
+
+Requests of 32 blocks of 4096+8 do not fit the buffer, so the 4096+8 rows
+stop at 15 blocks. Without PI (``+NO_PI``, run by hand) the same sizes now
+keep 95.0% to 99.2% at 1 to 32 blocks and 91.5% at 126 blocks.
+
+The largest requests still miss the target. A request that fills the buffer
+lets the FTL start the next one only after its ``be_done``. When its last
+burst lands, the pass still trails by the lines of the bursts that the host
+answered late, up to 32 bursts of 16 lines, and it reads one line a cycle,
+so the port waits for buffer space in about 20% of the cycles. Shrinking the
+window further would cost the latency that the read IDs are there to cover.
+A lane that checks faster than the port fills, or checks blocks out of
+order, would be needed.
 
 End-to-end data protection
 --------------------------
