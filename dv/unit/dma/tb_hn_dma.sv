@@ -931,7 +931,8 @@ module tb_hn_dma;
           foreach (req.dlen[i]) begin
             if (req.dbb[i]) continue;
             for (int unsigned k = 0; k < req.dlen[i] / 4; k++) begin
-              int unsigned dw = req.dbuf[i] / 4 + k;
+              int unsigned dw;
+              dw = req.dbuf[i] / 4 + k;
               if (dw < land_line * 8 && !filled[dw]) begin
                 fail($sformatf("landing bound of tag %0d at line %0d before buffer dword %h was filled",
                                req.tag, land_line, dw));
