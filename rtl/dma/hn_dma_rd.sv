@@ -26,12 +26,18 @@ module hn_dma_rd
 
     // Count events for the request slots
     output logic             staged_valid_o,
+    output logic             staged_two_o,    // a last beat and its residue at once
     output logic [SlotW-1:0] staged_slot_o,
     output logic             end_valid_o,
     output logic [SlotW-1:0] end_slot_o,
     output logic             end_err_o,
     output logic             filled_valid_o,
     output logic [SlotW-1:0] filled_slot_o,
+
+    // Bursts of a PI request landed in issue order, and the lines below the bound they reach
+    output logic               land_valid_o,
+    output logic [PiSlotW-1:0] land_slot_o,
+    output logic [ BufLineW:0] land_line_o,
 
     output logic idle_o
 );
@@ -42,7 +48,14 @@ module hn_dma_rd
   localparam int unsigned PoolDepth = 16;
   localparam int unsigned PoolW = $clog2(PoolDepth);
   localparam int unsigned PoolCntW = $clog2(PoolDepth + 1);
-  localparam int unsigned PoolLimit = PoolDepth - 3;  // room for a beat, its residue and one in flight
+  localparam int unsigned PoolLimit = PoolDepth - 2;  // room for a beat and one in flight
+  localparam int unsigned NumSpill = 2;  // residues of last beats, beside the pool
+  // Bursts of requests with a to-buffer PI pass that may be open at once. The pass reads
+  // lines in order, and the host may answer any open read first, so the pass trails the
+  // landed data by about this many bursts. Half the IDs still cover over 500 cycles of
+  // host latency.
+  localparam int unsigned PiReadIds = NumIds / 2;
+  localparam int unsigned SpillW = $clog2(NumSpill);
 
   typedef struct packed {
     logic [SlotW-1:0]    slot;
@@ -66,6 +79,7 @@ module hn_dma_rd
   logic [IdW-1:0] id_free_head;
   logic id_free_pop;
   logic id_avail;
+  logic pi_room;
   logic [IdW-1:0] id_next;
   logic id_release;
   logic [IdW-1:0] id_release_id;
@@ -105,7 +119,7 @@ module hn_dma_rd
   logic [NumIds-1:0] id_err_q;  // an earlier beat of the burst had an error
 
   assign place = hn_dma_place(burst_i.host_addr[8:2], burst_i.bytes[BurstLenW-1:2], burst_i.buf_dw);
-  assign burst_ready_o = rst_ni && id_avail && (!ar_valid_q || ar_ready_i);
+  assign burst_ready_o = rst_ni && id_avail && pi_room && (!ar_valid_q || ar_ready_i);
   assign issue = burst_valid_i && burst_ready_o;
   assign id_free_pop = issue && id_fresh_q[IdW];
 
@@ -150,14 +164,16 @@ module hn_dma_rd
   logic b_err_q;
   logic b_last_q;
   logic b_first_q;
+  logic b_marked_q;  // the beat's burst belongs to a request with a PI pass
   logic [BeatW-1:0] b_beat_q;
   logic b_spill;
-  logic flush_valid_q;
+  logic spill_full;
   logic [PoolCntW-1:0] pool_used_q;
+  logic [NumIds-1:0] id_marked_q;  // the burst belongs to a request with a PI pass
 
   assign a_id = r_i.id[IdW-1:0];
   assign b_spill = b_valid_q && b_last_q && residue_q[b_id_q];
-  assign r_ready_o = rst_ni && (pool_used_q <= PoolCntW'(PoolLimit)) && !b_spill;
+  assign r_ready_o = rst_ni && (pool_used_q <= PoolCntW'(PoolLimit)) && !spill_full;
   assign a_go = r_valid_i && r_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,6 +186,7 @@ module hn_dma_rd
       b_err_q <= 1'b0;
       b_last_q <= 1'b0;
       b_first_q <= 1'b0;
+      b_marked_q <= 1'b0;
       b_beat_q <= '0;
     end else begin
       if (b_valid_q && b_err_q) id_err_q[b_id_q] <= 1'b1;
@@ -186,6 +203,7 @@ module hn_dma_rd
         b_err_q <= (r_i.resp != AxiOkay);
         b_last_q <= r_i.last;
         b_first_q <= (beat_q[a_id] == '0);
+        b_marked_q <= id_marked_q[a_id];
         b_beat_q <= beat_q[a_id];
       end
     end
@@ -297,37 +315,32 @@ module hn_dma_rd
   assign b_err = b_err_q || id_err_q[b_id_q];
   assign b_drop = b_err || slot_aborted_i[ctx.slot];
 
-  // Residue of the last beat, written to the pool the cycle after
-  logic [BufLineW-1:0] flush_line_q;
-  logic [LineDws-1:0] flush_den_q;
-  logic [LineBits-1:0] flush_data_q;
-  logic [SlotW-1:0] flush_slot_q;
-  logic flush_drop_q;
-  logic flush_err_q;
+  // Residue of the last beat, staged beside the pool in the same cycle as the beat. A
+  // beat is taken only while a residue entry will be free for it.
+  logic [NumSpill-1:0] spill_staged_q;
+  logic [NumSpill-1:0] spill_offered_q;
+  logic [NumSpill-1:0][BufLineW-1:0] spill_line_q;
+  logic [NumSpill-1:0][LineDws-1:0] spill_den_q;
+  logic [NumSpill-1:0][SlotW-1:0] spill_slot_q;
+  logic [NumSpill-1:0][IdW-1:0] spill_id_q;
+  logic [NumSpill-1:0][LineBits-1:0] spill_data_q;
+  logic [NumSpill-1:0] spill_free;
+  logic spill_we;
+  logic [SpillW-1:0] spill_widx;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      flush_valid_q <= 1'b0;
-      flush_line_q  <= '0;
-      flush_den_q   <= '0;
-      flush_slot_q  <= '0;
-      flush_drop_q  <= 1'b0;
-      flush_err_q   <= 1'b0;
-    end else begin
-      flush_valid_q <= b_spill;
-      if (b_spill) begin
-        flush_line_q <= line_addr + 1'b1;
-        flush_den_q  <= spill_den;
-        flush_slot_q <= ctx.slot;
-        flush_drop_q <= b_drop;
-        flush_err_q  <= b_err;
-      end
-    end
-  end
+  assign spill_free = ~(spill_staged_q | spill_offered_q);
+  assign spill_full = (spill_free == '0) || (b_spill && !(&spill_free));
+  assign spill_we   = b_spill && !b_drop;
+  assign spill_widx = spill_free[0] ? SpillW'(0) : SpillW'(1);
 
-  // Taken every cycle, because only the cycle after a spill reads it
   always_ff @(posedge clk_i) begin
-    flush_data_q <= rot_data;
+    if (spill_we) begin
+      spill_line_q[spill_widx] <= line_addr + 1'b1;
+      spill_den_q[spill_widx]  <= spill_den;
+      spill_slot_q[spill_widx] <= ctx.slot;
+      spill_id_q[spill_widx]   <= b_id_q;
+      spill_data_q[spill_widx] <= rot_data;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -337,12 +350,14 @@ module hn_dma_rd
   logic [PoolDepth-1:0][BufLineW-1:0] pool_line_q;
   logic [PoolDepth-1:0][LineDws-1:0] pool_den_q;
   logic [PoolDepth-1:0][SlotW-1:0] pool_slot_q;
+  logic [PoolDepth-1:0][IdW-1:0] pool_id_q;
   logic pool_we;
   logic [PoolW-1:0] pool_widx;
   logic [BufLineW-1:0] pool_wline;
   logic [LineDws-1:0] pool_wden;
   logic [LineBits-1:0] pool_wdata;
   logic [SlotW-1:0] pool_wslot;
+  logic [IdW-1:0] pool_wid;
   logic pool_has_free;
 
   logic [PoolDepth-1:0] pick_pref;
@@ -353,30 +368,29 @@ module hn_dma_rd
   logic [PoolW-1:0] pick_idx;
   logic [PoolW-1:0] pick_last_q;
   logic pick;
+  logic [NumSpill-1:0] spill_pref;
+  logic spill_pref_any;
+  logic spill_any;
+  logic [SpillW-1:0] spill_pick_idx;
+  logic use_spill;
+  logic offer_spill_q;  // the offer holds a residue entry
+  logic [SpillW-1:0] offer_spill_idx_q;
+  logic [LineBits-1:0] pool_rdata;
 
   logic offer_valid_q;
   logic [BufLineW-1:0] offer_line_q;
   logic [LineDws-1:0] offer_den_q;
   logic [SlotW-1:0] offer_slot_q;
+  logic [IdW-1:0] offer_id_q;
   logic [LineBits-1:0] offer_data;
   logic fill_go;
 
-  always_comb begin
-    pool_we = 1'b0;
-    pool_wline = line_addr;
-    pool_wden = line_den;
-    pool_wdata = line_data;
-    pool_wslot = ctx.slot;
-    if (flush_valid_q) begin
-      pool_we = !flush_drop_q;
-      pool_wline = flush_line_q;
-      pool_wden = flush_den_q;
-      pool_wdata = flush_data_q;
-      pool_wslot = flush_slot_q;
-    end else if (b_valid_q) begin
-      pool_we = !b_drop && (line_den != '0);
-    end
-  end
+  assign pool_we = b_valid_q && !b_drop && (line_den != '0);
+  assign pool_wline = line_addr;
+  assign pool_wden = line_den;
+  assign pool_wdata = line_data;
+  assign pool_wslot = ctx.slot;
+  assign pool_wid = b_id_q;
 
   always_comb begin
     pool_widx = '0;
@@ -389,12 +403,25 @@ module hn_dma_rd
     end
   end
 
-  // Any staged line may go next. One whose bank the drain is not asking for is preferred.
+  // Any staged line may go next. One whose bank the drain is not asking for is
+  // preferred, and a residue before a pool line.
   always_comb begin
     for (int entry = 0; entry < PoolDepth; entry++) begin
       pick_pref[entry] = pool_valid_q[entry] &&
           !(drain_hint_valid_i && (pool_line_q[entry][BufBankW-1:0] == drain_hint_bank_i));
     end
+    for (int entry = 0; entry < NumSpill; entry++) begin
+      spill_pref[entry] = spill_staged_q[entry] &&
+          !(drain_hint_valid_i && (spill_line_q[entry][BufBankW-1:0] == drain_hint_bank_i));
+    end
+  end
+
+  assign spill_pref_any = |spill_pref;
+  assign spill_any = |spill_staged_q;
+  assign use_spill = spill_pref_any || (!pick_pref_any && spill_any);
+  always_comb begin
+    if (spill_pref_any) spill_pick_idx = spill_pref[0] ? SpillW'(0) : SpillW'(1);
+    else spill_pick_idx = spill_staged_q[0] ? SpillW'(0) : SpillW'(1);
   end
 
   hn_rr_pick #(
@@ -417,7 +444,7 @@ module hn_dma_rd
 
   assign pick_idx = pick_pref_any ? pick_pref_idx : pick_any_idx;
   assign fill_go = offer_valid_q && fill_ready_i;
-  assign pick = pick_any && (!offer_valid_q || fill_ready_i);
+  assign pick = (pick_any || spill_any) && (!offer_valid_q || fill_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,37 +452,56 @@ module hn_dma_rd
       pool_line_q <= '0;
       pool_den_q <= '0;
       pool_slot_q <= '0;
+      pool_id_q <= '0;
       pool_used_q <= '0;
       pick_last_q <= '0;
       offer_valid_q <= 1'b0;
       offer_line_q <= '0;
       offer_den_q <= '0;
       offer_slot_q <= '0;
+      offer_id_q <= '0;
+      offer_spill_q <= 1'b0;
+      offer_spill_idx_q <= '0;
+      spill_staged_q <= '0;
+      spill_offered_q <= '0;
     end else begin
+      if (spill_we) spill_staged_q[spill_widx] <= 1'b1;
+      if (fill_go && offer_spill_q) spill_offered_q[offer_spill_idx_q] <= 1'b0;
       if (pool_we) begin
         pool_valid_q[pool_widx] <= 1'b1;
         pool_line_q[pool_widx]  <= pool_wline;
         pool_den_q[pool_widx]   <= pool_wden;
         pool_slot_q[pool_widx]  <= pool_wslot;
+        pool_id_q[pool_widx]    <= pool_wid;
       end
-      if (pick) begin
+      if (pick && use_spill) begin
+        spill_staged_q[spill_pick_idx] <= 1'b0;
+        spill_offered_q[spill_pick_idx] <= 1'b1;
+        offer_line_q <= spill_line_q[spill_pick_idx];
+        offer_den_q <= spill_den_q[spill_pick_idx];
+        offer_slot_q <= spill_slot_q[spill_pick_idx];
+        offer_id_q <= spill_id_q[spill_pick_idx];
+        offer_spill_idx_q <= spill_pick_idx;
+      end else if (pick) begin
         pool_valid_q[pick_idx] <= 1'b0;
         pick_last_q <= pick_idx;
         offer_line_q <= pool_line_q[pick_idx];
         offer_den_q <= pool_den_q[pick_idx];
         offer_slot_q <= pool_slot_q[pick_idx];
+        offer_id_q <= pool_id_q[pick_idx];
       end
+      if (pick) offer_spill_q <= use_spill;
       if (pick) offer_valid_q <= 1'b1;
       else if (fill_go) offer_valid_q <= 1'b0;
-      pool_used_q <= pool_used_q + PoolCntW'(pool_we) - PoolCntW'(pick);
+      pool_used_q <= pool_used_q + PoolCntW'(pool_we) - PoolCntW'(pick && !use_spill);
     end
   end
 
-  // Every beat and flush is written into a free entry, and pool_valid_q alone
-  // says whether it stays, so the RAM enable waits on no lane or drop decision.
+  // Every beat is written into a free entry, and pool_valid_q alone says whether
+  // it stays, so the RAM enable waits on no lane or drop decision.
   logic pool_ram_we;
 
-  assign pool_ram_we = (flush_valid_q || b_valid_q) && pool_has_free;
+  assign pool_ram_we = b_valid_q && pool_has_free;
 
   hn_ram_1r1w #(
       .Words(PoolDepth),
@@ -467,10 +513,12 @@ module hn_dma_rd
       .waddr_i(pool_widx),
       .wdata_i(pool_wdata),
       .wmask_i(1'b1),
-      .re_i   (pick),
+      .re_i   (pick && !use_spill),
       .raddr_i(pick_idx),
-      .rdata_o(offer_data)
+      .rdata_o(pool_rdata)
   );
+
+  assign offer_data = offer_spill_q ? spill_data_q[offer_spill_idx_q] : pool_rdata;
 
   assign fill_valid_o = offer_valid_q;
   assign fill_o = '{we: 1'b1, line: offer_line_q, wdata: offer_data, den: offer_den_q};
@@ -478,29 +526,157 @@ module hn_dma_rd
   // ---------------------------------------------------------------------------
   // EVENTS AND IDS
   // ---------------------------------------------------------------------------
-  logic b_end;
+  // A burst ends when its last beat leaves stage B, and its ID is free then, because the
+  // residue no longer needs the context. A burst of a request with a PI pass ends and frees
+  // its ID only once it has landed, in issue order, and waits a cycle for an end of another.
+  logic end_now;
+  logic plain_end;
+  logic land_retire;
+  logic [IdW-1:0] land_id;
+  logic [SlotW-1:0] land_dma_slot;
 
-  assign b_end = b_valid_q && b_last_q && !residue_q[b_id_q];
-  assign staged_valid_o = pool_we;
+  assign end_now = b_valid_q && b_last_q;
+  assign plain_end = end_now && !b_marked_q;
+  assign id_release = plain_end || land_retire;
+  assign id_release_id = plain_end ? b_id_q : land_id;
+
+  assign staged_valid_o = pool_we || spill_we;
+  assign staged_two_o = pool_we && spill_we;
   assign staged_slot_o = pool_wslot;
-  assign end_valid_o = b_end || flush_valid_q;
-  assign end_slot_o = flush_valid_q ? flush_slot_q : ctx.slot;
-  assign end_err_o = flush_valid_q ? flush_err_q : b_err;
+  assign end_valid_o = id_release;
+  assign end_slot_o = plain_end ? ctx.slot : land_dma_slot;
+  assign end_err_o = plain_end ? b_err : id_err_q[land_id];
   assign filled_valid_o = fill_go;
   assign filled_slot_o = offer_slot_q;
-
-  // An ID is free once its last beat has left stage B, because the residue no longer
-  // needs the context.
-  assign id_release = b_valid_q && b_last_q;
-  assign id_release_id = b_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) inflight_q <= '0;
     else inflight_q <= inflight_q + (IdW + 1)'(issue) - (IdW + 1)'(id_release);
   end
 
-  assign idle_o = (inflight_q == '0) && !ar_valid_q && !b_valid_q && !flush_valid_q &&
-      (pool_valid_q == '0) && !offer_valid_q;
+  // ---------------------------------------------------------------------------
+  // LANDING
+  // ---------------------------------------------------------------------------
+
+  if (PiEn) begin : g_land
+    localparam int unsigned LandW = $clog2(PiReadIds);
+
+    typedef struct packed {
+      logic [IdW-1:0]     id;
+      logic [SlotW-1:0]   dma_slot;
+      logic [PiSlotW-1:0] slot;
+      logic [BufLineW:0]  bound;     // lines below it are whole once the burst has landed
+    } land_t;
+
+    land_t [PiReadIds-1:0] ring_q;
+    logic [LandW-1:0] ring_wr_q;
+    logic [LandW-1:0] ring_rd_q;
+    logic [LandW:0] ring_count_q;
+    logic [NumIds-1:0] ended_q;  // every beat of the burst is staged or dropped
+    logic ring_push;
+    land_t head;
+    land_t head_q;
+    logic head_staged;
+    logic head_landed;
+    logic landed_q;  // head_q has landed
+    logic land_valid_q;
+    logic [PiSlotW-1:0] land_slot_q;
+    logic [BufLineW:0] land_line_q;
+    logic [BufDwW:LaneW] end_line;  // first line past the burst's last dword
+
+    assign end_line = (BufLineW + 1)'(({1'b0, burst_i.buf_dw}
+                                       + (BufDwW + 1)'(burst_i.bytes[BurstLenW-1:2])) >> LaneW);
+    assign pi_room = !burst_i.mark.valid || (ring_count_q != (LandW + 1)'(PiReadIds));
+    assign ring_push = issue && burst_i.mark.valid;
+    assign head = ring_q[ring_rd_q];
+
+    // The oldest burst has landed when it has ended and none of its lines waits in the
+    // pool, the residue entries or on the fill port. A line granted this cycle is in the
+    // bank next cycle. The finding is registered with the head, and so is not made for
+    // the cycle after a retire, because the ring read and the ID compares do not fit in
+    // the cycle of the retire's ID and count updates.
+    always_comb begin
+      head_staged = offer_valid_q && (offer_id_q == head.id);
+      for (int entry = 0; entry < PoolDepth; entry++) begin
+        if (pool_valid_q[entry] && (pool_id_q[entry] == head.id)) head_staged = 1'b1;
+      end
+      for (int entry = 0; entry < NumSpill; entry++) begin
+        if (spill_staged_q[entry] && (spill_id_q[entry] == head.id)) head_staged = 1'b1;
+      end
+    end
+
+    assign head_landed = (ring_count_q != '0) && ended_q[head.id] && !head_staged;
+    assign land_retire = landed_q && !plain_end;
+    assign land_id = head_q.id;
+    assign land_dma_slot = head_q.dma_slot;
+
+    always_ff @(posedge clk_i) begin
+      head_q <= head;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ring_push) begin
+        ring_q[ring_wr_q].id <= id_next;
+        ring_q[ring_wr_q].dma_slot <= burst_i.slot;
+        ring_q[ring_wr_q].slot <= burst_i.mark.slot;
+        ring_q[ring_wr_q].bound <= end_line;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ring_wr_q <= '0;
+        ring_rd_q <= '0;
+        ring_count_q <= '0;
+        ended_q <= '0;
+        id_marked_q <= '0;
+        landed_q <= 1'b0;
+        land_valid_q <= 1'b0;
+        land_slot_q <= '0;
+        land_line_q <= '0;
+      end else begin
+        if (ring_push) ring_wr_q <= ring_wr_q + 1'b1;
+        if (land_retire) ring_rd_q <= ring_rd_q + 1'b1;
+        landed_q <= head_landed && !land_retire;
+        ring_count_q <= ring_count_q + (LandW + 1)'(ring_push) - (LandW + 1)'(land_retire);
+        if (end_now) ended_q[b_id_q] <= 1'b1;
+        if (issue) begin
+          ended_q[id_next] <= 1'b0;
+          id_marked_q[id_next] <= burst_i.mark.valid;
+        end
+        land_valid_q <= land_retire;
+        if (land_retire) begin
+          land_slot_q <= head_q.slot;
+          land_line_q <= head_q.bound;
+        end
+      end
+    end
+
+    assign land_valid_o = land_valid_q;
+    assign land_slot_o  = land_slot_q;
+    assign land_line_o  = land_line_q;
+
+    `HN_ASSERT(ring_bound_a, ring_count_q <= (LandW + 1)'(PiReadIds))
+    `HN_ASSERT(ring_head_marked_a, (ring_count_q != '0) |-> id_marked_q[head.id])
+    `HN_ASSERT(marked_end_once_a, end_now && id_marked_q[b_id_q] |-> !ended_q[b_id_q])
+    `HN_ASSERT(landed_is_head_a, landed_q |-> (ring_count_q != '0) && (head_q == head))
+    `HN_COVER(retire_waits_for_end_c, landed_q && plain_end)
+  end else begin : g_no_land
+    assign pi_room = 1'b1;
+    assign land_retire = 1'b0;
+    assign land_id = '0;
+    assign land_dma_slot = '0;
+    assign id_marked_q = '0;
+    assign land_valid_o = 1'b0;
+    assign land_slot_o = '0;
+    assign land_line_o = '0;
+
+    logic unused_land;
+    assign unused_land = ^{burst_i.mark, pool_id_q, offer_id_q, spill_id_q};
+  end
+
+  assign idle_o = (inflight_q == '0) && !ar_valid_q && !b_valid_q && (pool_valid_q == '0) &&
+      (spill_staged_q == '0) && !offer_valid_q;
 
   logic unused_level;
   assign unused_level = ^{id_free_level, r_i.id[MAxiIdW-1:IdW], burst_i.noop, burst_i.req_last,
@@ -519,11 +695,15 @@ module hn_dma_rd
   `HN_ASSERT(pool_count_a, pool_used_q <= PoolCntW'(PoolDepth))
   `HN_ASSERT(spill_matches_residue_a,
              b_valid_q && b_last_q && !b_drop |-> (residue_q[b_id_q] == (spill_den != '0)))
-  `HN_ASSERT(no_beat_during_flush_a, flush_valid_q |-> !b_valid_q)
+  `HN_ASSERT(spill_room_a, spill_we |-> spill_free[spill_widx])
+  `HN_ASSERT(spill_offer_one_a, $onehot0(spill_offered_q)
+             && ((offer_valid_q && offer_spill_q) == (spill_offered_q != '0)))
   `HN_ASSERT(beat_in_burst_a, b_valid_q |-> (b_last_q || (b_beat_q != '1)))
   `HN_ASSERT(fill_lanes_a, fill_valid_o |-> (fill_o.den != '0))
   `HN_COVER(interleaved_ids_c, b_valid_q && fwd_valid_q && (fwd_id_q != b_id_q) && !b_first_q)
   `HN_COVER(spill_c, b_spill)
+  `HN_COVER(spill_both_c, spill_staged_q == '1)
+  `HN_COVER(spill_beside_beat_c, spill_we && pool_we)
   `HN_COVER(pool_full_c, pool_used_q > PoolCntW'(PoolLimit))
 
 endmodule
