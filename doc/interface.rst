@@ -1803,8 +1803,10 @@ the most significant bit of each byte first. The CRC of the ASCII string
 A request gets a PI pass when its command's PI type is not 0 and PRCHK is
 not 0, or PRACT is set on a host-to-controller command. Other requests
 bypass it. The pass of a host-to-controller request (Write, Compare) runs on
-the buffer after all of its bytes have landed with no error, before its
-``be_done``. The pass of a controller-to-host request (Read) runs on the
+the buffer while its bytes land, reading each line once it has landed, and
+ends before its ``be_done``. A request with PRACT set starts its pass only
+after all of its bytes have landed. A request whose transfer fails stops its
+pass and ends with the transfer's status, as if no pass had run. The pass of a controller-to-host request (Read) runs on the
 buffer before any byte moves to the host, and a request that fails its
 check moves nothing.
 
@@ -1853,11 +1855,13 @@ per cycle and reads each line of a request once. The lanes share the
 buffer banks with the data mover and ``be_buf`` in round-robin per bank, so
 none of them is starved. Requests of one direction are checked one after
 another in the order they reach their lane: a host-to-controller request
-when its last byte has landed, a controller-to-host request when the
-tracker passes it on. Up to 32 host-to-controller requests with a pass may
-wait for their bytes to land or for their pass at once, and a further one
-waits at the tracker until one of them has finished its pass. A request
-whose pass has ended no longer counts, even while its ``be_done`` waits.
+when the tracker passes it on, a controller-to-host request likewise. Up to
+32 host-to-controller requests with a pass may wait for their bytes to land
+or for their pass at once, and a further one waits at the tracker until one
+of them has ended. A request holds its place until both its pass and its
+data transfer have ended, even while its ``be_done`` waits. At most 32 read
+bursts of such requests are open on the manager port at once, so reads of
+other requests always find a read ID.
 
 When a controller reset starts, requests waiting for a pass, and requests
 that arrive during the reset, end with ``DoneAborted``. A pass in progress
