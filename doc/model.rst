@@ -2,26 +2,30 @@ Model check of the queue protocol
 =================================
 
 The queue protocol is checked in Murphi before the completion engine's
-hold-back and wake-up logic is written. ``model/`` holds two models:
+hold-back and wake-up logic is written. ``model/`` holds three models:
 
 - ``hn_queue.m`` follows the messages between the host, the controller
   units and the FTL, one atomic step per message.
 - ``hn_cqpipe.m`` follows the CQ pipe cycle by cycle, with the completion
   engine's wait list and the claims that wait for CQ room.
+- ``hn_function.m`` follows the messages of two SR-IOV functions, one of
+  which is reset (CC.EN cleared or FLR) while the other runs.
 
-Both are checked by rumur with ``make model``, which calls ``model/run.sh``.
-The script generates each checker, builds it with ``cc -O2 -mcx16``, runs it
-and fails when a model reports an error or runs for more than 5 minutes. It
-installs nothing and needs the Debian package ``rumur``. Idle fields are
-undefined so that equal states compare equal, and tags are a scalarset so
-that the checker folds states that differ only in tag numbers.
+All three are checked by rumur with ``make model``, which calls
+``model/run.sh``. The script generates each checker, builds it with
+``cc -O2 -mcx16``, runs it on one thread and fails when a model reports an
+error, does not build or runs for more than 5 minutes. It installs nothing
+and needs the Debian package ``rumur``. Idle fields are undefined so that
+equal states compare equal, and tags are a scalarset so that the checker
+folds states that differ only in tag numbers.
 
-Both models contain the design decision that a claim reserves one slot of
+All three models contain the design decision that a claim reserves one slot of
 its bound CQ before it takes the SQ entry. CQ room is the size minus 1, minus
 the entries posted and not yet released by the head doorbell, minus the
-reservations. A completion therefore waits only when the next page pointer of
-a PRP-list CQ has not arrived, and the room check at post time is kept as a
-safety net.
+reservations. An I/O completion therefore waits only when the next page
+pointer of a PRP-list CQ has not arrived, and the room check at post time is
+kept as a safety net. Admin completions reserve nothing, and in the function
+model they wait for room in the admin CQ.
 
 Message model
 -------------
@@ -124,10 +128,93 @@ model uses 3 tags, at which a missing wake is found. A
 refusal in cycle t followed by a head doorbell in cycle t+1 is reached
 directly, because any op can enter in any cycle.
 
+Function reset model
+--------------------
+
+The function model has two functions of the enterprise build. Each has an
+admin SQ and a contiguous admin CQ of 2 entries, one I/O SQ of 2 entries
+bound to one I/O CQ of 2 entries, one I/O tag (its in-flight limit) and three
+admin tags, which carry the admin CIDs. Admin commands go to firmware
+through the mailbox, except Delete I/O SQ, which runs in the admin engine
+that both functions share. The CQ pipe results of both functions reach the
+completion engine through one ordered queue, and ``be_ctl`` is one ordered
+queue to the FTL, so the functions meet there, in the admin engine and in the
+reset steps that run one function at a time.
+
+The host resets a function at most once. The reset is modelled as follows:
+
+- The stop mark is set at once. From then on the host leaves the function
+  alone, the arbiter picks none of its SQs, and the completion engine and the
+  interrupt engine read the mark.
+- The stop op goes to the SQ pipe behind the tail doorbell that BAR0 took
+  before the mark. A claim that passes the SQ pipe after the stop op gets
+  nothing.
+- One drain op per CQ of the function enters the CQ pipe at the mark. When
+  its result reaches the completion engine, every post of that CQ in the wait
+  list retires as a dropped post.
+- Step 2 sends flush-function on ``be_ctl`` and the reset event to firmware.
+  The FTL completes every command of the function it holds and then sends the
+  ACK. Firmware completes every admin command of the function it holds and
+  then acknowledges.
+- Step 3 waits for both acknowledgements, for the function's in-flight count
+  to reach zero and for its drain results.
+- Step 4 is the initializer. It clears the SQ side (contexts, pending, sleep
+  and pick state) in one step and the CQ side (contexts, reservations, wait
+  lists and their flags) in the next, while the other function runs.
+- Step 5 clears CSTS.RDY. The host then enables the function again and
+  creates its queues in one step, and may use them at once.
+
+The host has a budget of commands per function, and the model starts in one
+of three configurations. The checker explores all three in one run.
+
+.. list-table:: Function model configurations
+   :header-rows: 1
+
+   * - Start state
+     - Function 0
+     - Function 1
+   * - full admin CQ at the stop
+     - 3 admin commands, reset
+     - 1 I/O command
+   * - Delete SQ waiting at the stop
+     - 2 I/O commands, Delete I/O SQ, reset
+     - Delete I/O SQ of its idle SQ
+   * - two functions reset
+     - 1 I/O command, reset
+     - 1 I/O command, reset
+
+The first covers an admin CQ that is full with two admin completions
+waiting when the reset starts. The second covers a Delete that waits in the
+SQ context for its flush-SQ ACK or its outstanding count when its function is
+reset, Deletes of both functions in the admin engine, and a tail doorbell on
+its way to the SQ pipe when the mark is set. The third has both functions in
+reset at once, in either order.
+
+The checks are the slot ownership, phase, SQ head and exactly-once checks of
+the message model, the CQ overcommit and wait-list invariants of running
+functions, and these:
+
+- No CQ entry AW and no interrupt request of a function is issued once its
+  mark is set.
+- The in-flight count of a function equals its busy tags plus a pick that
+  holds a reservation, and the SQ outstanding count equals its busy I/O tag
+  plus the pick. A post that retired twice or not at all breaks one of them
+  or underflows a count.
+- The FTL never gets a command of a function after it took its
+  flush-function, and every ACK, acknowledgement and drain result finds the
+  state that expects it.
+- The initializer never runs while a tag of its function is in use.
+- The liveness property: from every state, a state can be reached where no
+  function is in reset and no command is in flight. A reset that never ends,
+  a command that never completes and a deadlock all break it. Because the
+  budgets end in a state with nothing to do, rumur's deadlock check is off
+  for this model and the liveness property takes its place.
+
 Results
 -------
 
-Runs are on 8 threads of a shared machine, so the times are upper bounds.
+Runs are on one thread of a shared machine, as ``make model`` runs them, so
+the times are upper bounds.
 
 .. list-table:: Measured runs
    :header-rows: 1
@@ -140,12 +227,17 @@ Runs are on 8 threads of a shared machine, so the times are upper bounds.
    * - ``hn_queue.m``
      - 6,046,234
      - 26,352,968
-     - 219 s
+     - 109 s
      - no error
    * - ``hn_cqpipe.m``
      - 934,558
      - 2,411,630
-     - 19 s
+     - 10 s
+     - no error
+   * - ``hn_function.m``
+     - 1,145,623
+     - 4,057,410
+     - 145 s
      - no error
 
 What the models leave out
@@ -176,6 +268,32 @@ by tests, not by the model:
   given back before Delete SQ completes is not checked here. The unit test
   ``unit_giveback`` runs Delete SQ, Delete CQ and Create CQ against a
   give-back held back by the CQ pipe.
+
+The first function model had both functions with I/O, admin commands,
+Delete SQ and a reset each, a PRP-list I/O CQ and aggregated MSI-X messages.
+It explored 17.9 million states in 10 minutes without finishing. It was cut down
+as follows:
+
+- Each function's full set of commands is not combined with the other's.
+  The three start states share out the cases instead, so their spaces add
+  rather than multiply.
+- The I/O CQ is contiguous. Entries waiting for a page address of a PRP-list
+  CQ are retired by the same drain as entries waiting for room, and step 3's
+  wait for open page walk reads is not modelled. The message model covers the
+  page walk of a running CQ.
+- An interrupt is requested at the CQ entry write response and is not
+  aggregated, so a message that is due but not yet offered at the mark is
+  not modelled. The interrupt engine clears it with the vector state in
+  step 4.
+- DATA requests, ``be_done``, Abort, tag generations and stale messages, AXI
+  errors and the fatal state, shutdown and the partition table with its
+  vector initializer are not modelled. Posts held by a fatal CQ write error
+  wait in the wait list like any other and are retired by the same drain.
+- One I/O tag per function stands for its in-flight limit, so the claim
+  cap, batches and the function pick are not modelled. The SQ entry read and
+  the release to ``be_cmd`` are one step.
+- The enable and the creation of the I/O queue pair are one step. No other
+  Create is modelled, and Delete I/O CQ is not modelled.
 
 Decisions for the specification
 -------------------------------
@@ -274,6 +392,163 @@ states), so the case matters only if successes and refusals reach the
 completion engine by different paths. The parked-count rule and the
 test are kept either way.
 
+Function reset decisions and counterexamples
+--------------------------------------------
+
+The architecture's function reset leaves the choices below open, or states a
+rule that the model showed to be too weak. The function model contains every
+decision in this list:
+
+1. The in-flight count of a function covers its admin commands as well as
+   its I/O commands, each from its claim (an I/O command from the pick that
+   reserves its CQ slot) to its CQ entry write response or its dropped post.
+   Step 3 waits for this count. The in-flight limit is compared with the I/O
+   commands alone, so the RTL keeps the admin part as a count of its own.
+2. The stop mark is set in the cycle the reset starts. BAR0 ignores
+   doorbells of the function from then on, and the stop op enters the SQ pipe
+   behind every doorbell of the function taken before the mark. A doorbell
+   then either takes effect ahead of the stop op or is ignored.
+3. The arbiter picks no SQ of a marked function. A claim picked before the
+   mark that reaches the SQ pipe after the stop op gets nothing and gives its
+   reservation back. A claim ahead of the stop op fetches, and its command is
+   aborted at release and dropped.
+4. The completion engine reads the mark at three points. A completion of a
+   marked function is dropped without a post op and gives back the
+   reservation of an I/O command. A slot taken before the mark whose AW has
+   not been issued is left unwritten, and its post retires with nothing to
+   give back. An entry whose write response returns after the mark requests
+   no interrupt.
+5. No post op and no re-post op of a marked function enters the CQ pipe
+   after its drain op, so the drain result is the last post result of its CQ
+   and the wait list it retires is complete.
+6. The drain op of each CQ enters the CQ pipe at the mark. A post refused
+   ahead of it reaches the wait list before the drain result, because the
+   results keep pipe order.
+7. Step 2 of a function starts after its stop op has passed the SQ pipe and
+   after the FTL has taken any command of the function offered on
+   ``be_cmd``. Step 2 of the next request starts once both acknowledgements
+   of the earlier one have arrived.
+8. Step 3 also waits until the drain results of every CQ of the function
+   have reached the completion engine.
+9. Step 4 runs for the oldest request first. A function whose step 3 has
+   ended waits behind an older request still in step 3, while step 2 of a
+   later request can run.
+10. A Delete I/O SQ waiting in its SQ context completes on whichever event
+    leaves the flush-SQ ACK seen and the outstanding count at zero: the ACK,
+    the retire op, a refused reservation or a claim that gets nothing.
+11. The admin engine completes a queued command of a marked function without
+    effect. A Delete already waiting in its SQ context at the mark completes
+    as usual, because its flush-SQ ACK comes ahead of the flush-function ACK
+    and its commands retire as dropped posts. Its own completion is then a
+    dropped post.
+12. An admin command released after the mark is aborted at release like an
+    I/O command. No command of the function reaches the mailbox or the admin
+    engine after the mark, so firmware acknowledges the reset event once it
+    has completed the commands it holds.
+13. On flush-function the FTL completes every command of the function that it
+    accepted before it, then sends the ACK. Decision 7 keeps it from getting
+    one later.
+
+Each counterexample below was found by running the model without the
+decision named, and each becomes a top-level test of the enterprise build
+once the RTL exists. VF 1 is the function that is reset, and the PF runs
+traffic throughout. In every test no CQ entry and no MSI-X message of VF 1
+may appear after the reset starts, ``cfg_flr_done_o`` (or CSTS.RDY clear for
+CC.EN) must follow, every PF command must get exactly one CQ entry, and after
+VF 1 is enabled again its new commands must complete normally.
+
+.. list-table:: Function reset counterexamples
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Case and fix
+     - Stimulus
+     - Expected
+   * - A waiting Delete never completes when a give-back brings the count to
+       zero (decision 10)
+     - VF 1 writes one entry to I/O SQ 1 and its tail doorbell, then Delete
+       I/O SQ 1. The command completes while its pending bit is still set,
+       so the SQ is picked again, and that claim is held in the SQ pipe by
+       back-pressure. The FTL acknowledges flush-SQ at once, then the claim
+       is released and gets nothing. Run once without and once with an FLR
+       of VF 1 after the ACK.
+     - Delete I/O SQ completes with Success right after the give-back, or is
+       dropped by the FLR, which then ends.
+   * - A reset with a full admin CQ never ends (drain op, decision 6)
+     - VF 1 has an admin CQ of 2 entries. Firmware completes three admin
+       commands of VF 1, the host leaves the first entry unconsumed, so two
+       completions wait for room. Then FLR of VF 1, and in a second run
+       CC.EN cleared.
+     - The reset ends, and the two waiting completions are never written.
+   * - Step 3 misses an admin command that straddles the mark (decisions 1,
+       7 and 12)
+     - VF 1 writes an admin SQ entry and its tail doorbell, and the FLR
+       arrives while the entry is being fetched. Host memory holds the read
+       for 500 cycles.
+     - The command is aborted at release, reaches neither firmware nor the
+       admin engine, and gets no CQ entry. The reset ends only after its tag
+       is free. Firmware sees the reset event after the command was claimed.
+   * - Flush-function overtakes a command offered on ``be_cmd`` (decision 7)
+     - The FTL holds ``be_cmd_ready`` low while an I/O command of VF 1 is
+       offered, and the FLR arrives. ``be_cmd_ready`` rises after 200
+       cycles.
+     - Flush-function is offered only after the FTL has taken the command.
+       The FTL model reports any command of VF 1 taken after flush-function.
+       The command gets no CQ entry.
+   * - A drain result lands after the initializer (decision 8)
+     - FLR of an idle VF 1 while PF head doorbells keep the CQ pipe results
+       busy, then VF 1 is enabled again at once and runs I/O.
+     - The reset ends after both drain results. Every later command of VF 1
+       completes exactly once.
+   * - A tail doorbell reaches the SQ pipe after the stop op (decision 2)
+     - VF 1 writes an SQ entry and its tail doorbell, and the FLR arrives in
+       the next cycle. After the reset the host enables VF 1, creates the SQ
+       again and writes one new entry with its tail doorbell.
+     - The old entry is fetched at most once and gets no CQ entry. After the
+       enable only the new entry is fetched, once.
+   * - A re-post after the mark races the drain (decision 5)
+     - VF 1's admin CQ is full with one completion waiting. The host consumes
+       an entry and rings the admin CQ head doorbell, and the FLR arrives in
+       the next cycle.
+     - The waiting completion is not written and retires. The reset ends.
+
+The model reported these cases as follows when the decision was taken out.
+
+.. list-table:: Reports without the decisions
+   :header-rows: 1
+
+   * - Case
+     - Report
+     - States
+   * - waiting Delete and give-back
+     - liveness property broken
+     - 1,162,401
+   * - full admin CQ, drain retires nothing
+     - liveness property broken
+     - 1,146,371
+   * - step 3 counts I/O commands only
+     - initializer with a tag of the function in use
+     - 24,464
+   * - step 2 before the stop op
+     - initializer with a tag of the function in use
+     - 27,795
+   * - flush-function before the offer is taken
+     - command for the FTL after its flush-function
+     - 13,136
+   * - step 3 does not wait for drain results
+     - drain of a running function
+     - 10,653
+   * - stop op passes the doorbell
+     - tail doorbell for a missing SQ
+     - 32,894
+   * - re-post after the mark
+     - drain with a re-post in flight
+     - 265,761
+
+The two-reset configuration found no fault beyond these. Steps 2 and 4 run
+one function at a time there, in request order, and neither function waits
+for the other's step 3.
+
 Deliberate test bugs
 --------------------
 
@@ -338,7 +613,17 @@ a model and the model was run. Each bug was reported.
        when both land in one cycle
      - quiescent CQ has no sleeping claim while it has room
      - 4,644
+   * - ``hn_function.m``
+     - CQ entry AW issued after the mark
+     - CQ entry write of a stopping function
+     - 13,088
+   * - ``hn_function.m``
+     - interrupt requested for an entry that lands after the mark
+     - MSI-X of a stopping function
+     - 20,323
 
-The state count at which a bug is reported changes from run to run with the
+The rows of ``hn_queue.m`` and ``hn_cqpipe.m`` were run on 8 threads, where
+the state count at which a bug is reported changes from run to run with the
 order in which the threads explore. In an earlier run the missing forward
-showed first as an underflow of the reserved count.
+showed first as an underflow of the reserved count. The rows of
+``hn_function.m`` were run on one thread.
