@@ -2622,18 +2622,48 @@ The model check of the queue protocol (``make model``, described in
   and reads the pointer of the next page when the tail enters a page. At
   wrap the first list entry is read again.
 
-The model covers one function. For the function reset of the enterprise
-build these rules hold as well:
+A second model runs two functions, one of which resets while the other runs.
+It settled these rules of the function reset in the enterprise build:
 
-- The stopping mark of a function takes effect in the SQ pipeline's order, so
-  a claim ordered after it gets nothing and a claim ordered before it fetches
-  its batch, whose commands are then dropped at release.
-- At the stop, one drain operation per CQ of the function goes down the CQ
-  pipeline behind the refusals before it, and retires every waiting post of
+- The stopping mark is set in the cycle the reset starts. From that cycle
+  BAR0 ignores the function's doorbells, and the stop operation enters the SQ
+  pipeline behind every doorbell of the function taken before the mark. No SQ
+  of the function is picked after the mark, and a claim that reaches the SQ
+  pipeline after the stop operation gets nothing and gives its CQ slot
+  reservation back. A claim ordered before it fetches its batch, whose
+  commands are then dropped at release.
+- A command of the function released after the mark, admin commands
+  included, completes at release with Command Aborted due to SQ Deletion and
+  is dropped. None reaches ``be_cmd``, the mailbox or the admin engine.
+- From the mark no post, CQ entry AW or interrupt request of the function is
+  issued. A slot taken before the mark is left unwritten, and an entry whose
+  write response returns after the mark requests no interrupt. An MSI-X
+  offer already made stays.
+- At the mark one drain operation per CQ of the function enters the CQ
+  pipeline, behind the refusals before it, and retires every waiting post of
   that function as a dropped post: entries of its admin CQ waiting for room,
   entries of a PRP-list CQ waiting for a page address, and posts held by the
   fatal state. A post of the function that reaches the CQ after the drain is
   dropped at once.
+- Step 2 starts only after the stop operation has passed the SQ pipeline and
+  the FTL has taken every command of the function offered on ``be_cmd``, so
+  ``CtlFlushFn`` never overtakes a command of its function.
+- Step 3 also waits for the drain result of every CQ of the function. Its
+  wait for the in-flight count and for the admin tags together covers every
+  command of the function from its claim to its CQ entry write response or
+  dropped post, admin commands included.
+- Step 4 runs one function at a time in the order of the starts. A later
+  reset whose step 3 has ended waits for the one before.
+- A Delete I/O SQ waiting in its SQ context completes on whichever event
+  leaves both its flush-SQ ACK seen and its outstanding count at zero: the
+  ACK, a retire operation, a refused reservation or a claim that gets
+  nothing. A Delete that waits when its function's reset starts completes as
+  usual, and its completion is a dropped post. The admin engine completes a
+  queued command of a stopping function without effect.
+
+``doc/model.rst`` lists what the two-function model leaves out (DATA
+requests, Abort, AXI errors, shutdown, the partition and the function pick
+among them).
 
 Requests that meet
 ------------------
