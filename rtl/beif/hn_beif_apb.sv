@@ -186,7 +186,9 @@ module hn_beif_apb
   logic [EvtPtrW-1:0] evt_wr_q;
   logic [EvtPtrW-1:0] evt_rd_q;
   logic [EvtCntW-1:0] evt_level_q;
-  logic [EvtCntW-1:0] evt_room;
+  logic [EvtCntW-1:0] evt_level_d;
+  logic [NumEvtSlots-1:0] evt_room_q;  // bit k: room for more than k events
+  logic [NumEvtSlots-1:0] evt_room_d;
   logic [EvtRankW-1:0] evt_rank[NumEvtSlots];
   logic [NumEvtSlots-1:0] evt_take;
   logic [EvtRankW-1:0] evt_count;
@@ -198,17 +200,19 @@ module hn_beif_apb
   logic evt_drop;
 
   assign evt_ready_o = {NumEvtSlots{rst_ni}};
-  assign evt_room = EvtCntW'(EvtDepth) - evt_level_q;
   assign evt_head_valid = (evt_level_q != '0);
   assign evt_head = evt_mem_q[evt_rd_q];
   assign evt_pop = done_access && wr && (addr == ApbEvtPop) && evt_head_valid;
 
-  // rank of each staged event among those of its cycle
+  // Rank of each staged event among the staged events before it. An event is
+  // taken when the queue has room for more than its rank. The room flags are
+  // registered, so the queue level stays off the take and word write paths.
   always_comb begin
     evt_count = '0;
     for (int s = 0; s < NumEvtSlots; s++) begin
-      evt_rank[s] = evt_count;
-      evt_take[s] = stage_valid_q[s] && (EvtCntW'(evt_count) < evt_room);
+      evt_rank[s] = '0;
+      for (int t = 0; t < s; t++) evt_rank[s] = evt_rank[s] + EvtRankW'(stage_valid_q[t]);
+      evt_take[s] = stage_valid_q[s] && evt_room_q[evt_rank[s]];
       evt_count   = evt_count + EvtRankW'(evt_take[s]);
     end
   end
@@ -216,18 +220,28 @@ module hn_beif_apb
   assign evt_push = (evt_count != '0);
   assign evt_drop = |(stage_valid_q & ~evt_take);
 
+  // next level and room flags
+  always_comb begin
+    evt_level_d = evt_level_q + EvtCntW'(evt_count) - EvtCntW'(evt_pop);
+    for (int k = 0; k < NumEvtSlots; k++) begin
+      evt_room_d[k] = (32'(evt_level_d) + 32'(k) < EvtDepth);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
       evt_wr_q <= '0;
       evt_rd_q <= '0;
       evt_level_q <= '0;
+      evt_room_q <= '1;
       overflow_q <= 1'b0;
     end else begin
       stage_valid_q <= evt_valid_i;
       evt_wr_q <= evt_wr_q + EvtPtrW'(evt_count);
       if (evt_pop) evt_rd_q <= evt_rd_q + 1'b1;
-      evt_level_q <= evt_level_q + EvtCntW'(evt_count) - EvtCntW'(evt_pop);
+      evt_level_q <= evt_level_d;
+      evt_room_q  <= evt_room_d;
       if (evt_drop) overflow_q <= 1'b1;
       else if (done_access && wr && (addr == ApbEvtPop) && fw_apb_pwdata_i[31]) begin
         overflow_q <= 1'b0;
@@ -545,6 +559,9 @@ module hn_beif_apb
   `HN_ASSERT(pready_in_access_a, fw_apb_pready_o |-> fw_apb_psel_i && fw_apb_penable_i)
   `HN_ASSERT(pready_one_cycle_a, fw_apb_pready_o |=> !fw_apb_pready_o)
   `HN_ASSERT(evt_level_a, 32'(evt_level_q) <= EvtDepth)
+  for (genvar k = 0; k < NumEvtSlots; k++) begin : g_evt_room_check
+    `HN_ASSERT(evt_room_a, evt_room_q[k] == (32'(evt_level_q) + k < EvtDepth))
+  end
   `HN_ASSERT(rsp_one_at_a_time_a, rsp_valid_q |-> !rsp_sent_q)
   `HN_ASSERT_KNOWN(irq_known_a, fw_irq_o)
   `HN_COVER(evt_overflow_c, evt_drop)

@@ -1032,6 +1032,53 @@ module tb_hn_beif;
       apb_wr(ApbIrqStatus, 32'hF);
     end
 
+    // Events of one cycle that find room for some of them: as many enter as fit
+    for (int left = 1; left < NumEvtSrc; left++) begin
+      hn_event_t raised[NumEvtSrc][$];
+      logic [31:0] code;
+      logic [31:0] arg;
+      foreach (raised[s]) raised[s].delete();
+      for (int c = 0; c < EvtDepth - left; c++) begin
+        hn_event_t e;
+        e.code = EvtFatalAxi;
+        e.arg = {4'(0), 12'(c), 16'($urandom())};
+        raised[0].push_back(e);
+        evt_valid[0] <= 1'b1;
+        evt[0] <= e;
+        @(posedge clk);
+      end
+      for (int s = 0; s < NumEvtSrc; s++) begin
+        hn_event_t e;
+        e.code = hn_evt_code_e'(8'($urandom_range(6, 1)));
+        e.arg = {4'(s), 12'hFFF, 16'($urandom())};
+        raised[s].push_back(e);
+        evt_valid[s] <= 1'b1;
+        evt[s] <= e;
+      end
+      @(posedge clk);
+      evt_valid <= '0;
+      repeat (4) @(posedge clk);
+      apb_expect(ApbEvtStatus, {1'b1, 26'd0, 5'(EvtDepth)},
+                 $sformatf("ApbEvtStatus with room for %0d of %0d events", left, NumEvtSrc));
+      for (int i = 0; i < EvtDepth; i++) begin
+        int s;
+        apb_rd(ApbEvtCode, code);
+        apb_rd(ApbEvtArg, arg);
+        apb_wr(ApbEvtPop, 32'h8000_0000);
+        s = int'(arg[31:28]);
+        if ((s >= NumEvtSrc) || (raised[s].size() == 0)) begin
+          fail($sformatf("event %h %h was not raised or entered twice", code, arg));
+        end else if ((code != 32'(raised[s][0].code)) || (arg != raised[s][0].arg)) begin
+          fail($sformatf("event %h %h of source %0d out of order, expected %h", code, arg, s,
+                         raised[s][0].arg));
+        end else begin
+          void'(raised[s].pop_front());
+        end
+      end
+      apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus after the partly taken events");
+      apb_wr(ApbIrqStatus, 32'hF);
+    end
+
     // Event queue
     apb_expect(ApbEvtStatus, 32'h0, "ApbEvtStatus empty");
     for (int i = 0; i < 3; i++) begin
