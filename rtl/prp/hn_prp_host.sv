@@ -47,6 +47,8 @@ module hn_prp_host
   take_t t_d;
   logic  a_valid_q;
   logic  a_ready;
+  logic  p_valid_q;
+  logic  p_ready;
   logic  b_valid_q;
   logic  b_ready;
 
@@ -87,11 +89,80 @@ module hn_prp_host
   end
 
   // ---------------------------------------------------------------------------
-  // PRODUCTS
+  // PARTIAL PRODUCTS
   // ---------------------------------------------------------------------------
   // The ranges are whole blocks, so the 512-byte count is the block count
   // shifted up by LBADS. It is multiplied as it is and the product shifted
-  // back in the next stage, which keeps the shift select off the multiply.
+  // back in the host byte stage, which keeps the shift select off the multiply.
+  // The metadata units are split at bit 3, and the two partial products are
+  // summed in the next stage, because the whole multiply does not fit a cycle.
+  localparam int unsigned MdSplit = 3;
+  localparam int unsigned LowW = SectorW + MdSplit;
+  localparam int unsigned HighW = SectorW + MdUnitW - MdSplit;
+
+  typedef struct packed {
+    logic [LowW-1:0]  low;
+    logic [HighW-1:0] high;
+  } partial_t;
+
+  typedef struct packed {
+    hn_data_req_t         req;
+    logic                 to_host;
+    logic [1:0]           psdt;
+    logic [HostAddrW-1:0] dptr1;
+    logic [HostAddrW-1:0] dptr2;
+    hn_pi_mark_t          mark;
+    logic [HostAddrW-1:0] mptr;
+    logic [1:0]           lbads;
+    hn_prp_map_e          map;
+    logic                 convert;
+    partial_t             total_part;
+    partial_t             offset_part;
+    partial_t             length_part;
+  } partial_prod_t;
+
+  function automatic partial_t multiply_part(input logic [SectorW-1:0] sectors,
+                                             input logic [MdUnitW-1:0] md_units);
+    partial_t part;
+    part.low  = LowW'(sectors) * LowW'(md_units[MdSplit-1:0]);
+    part.high = HighW'(sectors) * HighW'(md_units[MdUnitW-1:MdSplit]);
+    return part;
+  endfunction
+
+  partial_prod_t a_q;
+  partial_prod_t a_d;
+
+  always_comb begin
+    a_d.req = t_q.req;
+    a_d.to_host = t_q.to_host;
+    a_d.psdt = t_q.psdt;
+    a_d.dptr1 = t_q.dptr1;
+    a_d.dptr2 = t_q.dptr2;
+    a_d.mark = t_q.mark;
+    a_d.mptr = t_q.mptr;
+    a_d.lbads = t_q.lbads;
+    a_d.map = t_q.map;
+    a_d.convert = t_q.convert;
+    a_d.total_part = multiply_part(t_q.req.total[XferLenW-1:9], t_q.md_count);
+    a_d.offset_part = multiply_part(t_q.req.offset[XferLenW-1:9], t_q.md_count);
+    a_d.length_part = multiply_part(t_q.req.length[XferLenW-1:9], t_q.md_count);
+  end
+
+  assign a_ready = !a_valid_q || p_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+      a_q       <= '0;
+    end else if (a_ready) begin
+      a_valid_q <= t_valid_q;
+      if (t_valid_q) a_q <= a_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PRODUCTS
+  // ---------------------------------------------------------------------------
   typedef struct packed {
     hn_data_req_t         req;
     logic                 to_host;
@@ -108,34 +179,38 @@ module hn_prp_host
     logic [ProdW-1:0]     length_prod;
   } product_t;
 
-  product_t a_q;
-  product_t a_d;
+  function automatic logic [ProdW-1:0] product_sum(input partial_t part);
+    return ProdW'(part.low) + (ProdW'(part.high) << MdSplit);
+  endfunction
+
+  product_t p_q;
+  product_t p_d;
 
   always_comb begin
-    a_d.req = t_q.req;
-    a_d.to_host = t_q.to_host;
-    a_d.psdt = t_q.psdt;
-    a_d.dptr1 = t_q.dptr1;
-    a_d.dptr2 = t_q.dptr2;
-    a_d.mark = t_q.mark;
-    a_d.mptr = t_q.mptr;
-    a_d.lbads = t_q.lbads;
-    a_d.map = t_q.map;
-    a_d.convert = t_q.convert;
-    a_d.total_prod = ProdW'(t_q.req.total[XferLenW-1:9]) * ProdW'(t_q.md_count);
-    a_d.offset_prod = ProdW'(t_q.req.offset[XferLenW-1:9]) * ProdW'(t_q.md_count);
-    a_d.length_prod = ProdW'(t_q.req.length[XferLenW-1:9]) * ProdW'(t_q.md_count);
+    p_d.req = a_q.req;
+    p_d.to_host = a_q.to_host;
+    p_d.psdt = a_q.psdt;
+    p_d.dptr1 = a_q.dptr1;
+    p_d.dptr2 = a_q.dptr2;
+    p_d.mark = a_q.mark;
+    p_d.mptr = a_q.mptr;
+    p_d.lbads = a_q.lbads;
+    p_d.map = a_q.map;
+    p_d.convert = a_q.convert;
+    p_d.total_prod = product_sum(a_q.total_part);
+    p_d.offset_prod = product_sum(a_q.offset_part);
+    p_d.length_prod = product_sum(a_q.length_part);
   end
 
-  assign a_ready = !a_valid_q || b_ready;
+  assign p_ready = !p_valid_q || b_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      a_q       <= '0;
-    end else if (a_ready) begin
-      a_valid_q <= t_valid_q;
-      if (t_valid_q) a_q <= a_d;
+      p_valid_q <= 1'b0;
+      p_q       <= '0;
+    end else if (p_ready) begin
+      p_valid_q <= a_valid_q;
+      if (a_valid_q) p_q <= p_d;
     end
   end
 
@@ -166,11 +241,11 @@ module hn_prp_host
   logic [MdLowW-1:0] length_md;
 
   always_comb begin
-    total_md = md_bytes(a_q.total_prod, a_q.lbads);
-    offset_md = md_bytes(a_q.offset_prod, a_q.lbads);
-    length_md = md_bytes(a_q.length_prod, a_q.lbads);
-    md_low = {1'b0, a_q.mptr[MdLowW-1:0]} + {1'b0, offset_md};
-    md_high = a_q.mptr[HostAddrW-1:MdLowW];
+    total_md = md_bytes(p_q.total_prod, p_q.lbads);
+    offset_md = md_bytes(p_q.offset_prod, p_q.lbads);
+    length_md = md_bytes(p_q.length_prod, p_q.lbads);
+    md_low = {1'b0, p_q.mptr[MdLowW-1:0]} + {1'b0, offset_md};
+    md_high = p_q.mptr[HostAddrW-1:MdLowW];
     md_high_low_inc = md_high[MdHalfW-1:0] + 1'b1;
     md_high_up_inc = md_high[MdHighW-1:MdHalfW] + 1'b1;
     md_high_inc = {
@@ -178,28 +253,28 @@ module hn_prp_host
     };
 
     b_xfer_d = '0;
-    b_xfer_d.req = a_q.req;
-    if (a_q.convert) begin
-      b_xfer_d.req.total  = a_q.req.total + XferLenW'(total_md);
-      b_xfer_d.req.offset = a_q.req.offset + XferLenW'(offset_md);
-      b_xfer_d.req.length = a_q.req.length + XferLenW'(length_md);
+    b_xfer_d.req = p_q.req;
+    if (p_q.convert) begin
+      b_xfer_d.req.total  = p_q.req.total + XferLenW'(total_md);
+      b_xfer_d.req.offset = p_q.req.offset + XferLenW'(offset_md);
+      b_xfer_d.req.length = p_q.req.length + XferLenW'(length_md);
     end
-    b_xfer_d.to_host = a_q.to_host;
-    b_xfer_d.psdt = a_q.psdt;
-    b_xfer_d.dptr1 = a_q.dptr1;
-    b_xfer_d.dptr2 = a_q.dptr2;
-    b_xfer_d.mark = a_q.mark;
+    b_xfer_d.to_host = p_q.to_host;
+    b_xfer_d.psdt = p_q.psdt;
+    b_xfer_d.dptr1 = p_q.dptr1;
+    b_xfer_d.dptr2 = p_q.dptr2;
+    b_xfer_d.mark = p_q.mark;
 
     b_pi_d = '0;
-    b_pi_d.mark = a_q.mark;
-    b_pi_d.map = a_q.map;
-    b_pi_d.lbads = a_q.lbads;
-    if (a_q.map == MapMeta) begin
-      b_pi_d.base    = a_q.req.buf_addr + BufAddrW'(a_q.req.length);
+    b_pi_d.mark = p_q.mark;
+    b_pi_d.map = p_q.map;
+    b_pi_d.lbads = p_q.lbads;
+    if (p_q.map == MapMeta) begin
+      b_pi_d.base    = p_q.req.buf_addr + BufAddrW'(p_q.req.length);
       b_pi_d.md_host = {md_low[MdLowW] ? md_high_inc : md_high, md_low[MdLowW-1:0]};
       b_pi_d.md_len  = PageLenW'(length_md);
     end else begin
-      b_pi_d.base = a_q.req.buf_addr;
+      b_pi_d.base = p_q.req.buf_addr;
     end
   end
 
@@ -211,8 +286,8 @@ module hn_prp_host
       b_xfer_q  <= '0;
       b_pi_q    <= '0;
     end else if (b_ready) begin
-      b_valid_q <= a_valid_q;
-      if (a_valid_q) begin
+      b_valid_q <= p_valid_q;
+      if (p_valid_q) begin
         b_xfer_q <= b_xfer_d;
         b_pi_q   <= b_pi_d;
       end
@@ -222,7 +297,7 @@ module hn_prp_host
   assign out_valid_o = b_valid_q;
   assign out_o = b_xfer_q;
   assign out_pi_o = b_pi_q;
-  assign idle_o = !t_valid_q && !a_valid_q && !b_valid_q;
+  assign idle_o = !t_valid_q && !a_valid_q && !p_valid_q && !b_valid_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -244,8 +319,8 @@ module hn_prp_host
              out_valid_o |-> (out_o.req.offset + out_o.req.length <= out_o.req.total))
   `HN_ASSERT(md_dword_aligned_a,
              out_valid_o && (out_pi_o.map == MapMeta) |-> (out_pi_o.md_host[1:0] == 2'b00))
-  `HN_COVER(convert_c, a_valid_q && b_ready && a_q.convert)
-  `HN_COVER(stall_c, t_valid_q && a_valid_q && b_valid_q && !out_ready_i)
-  `HN_COVER(md_high_carry_c, a_valid_q && b_ready && (a_q.map == MapMeta) && md_low[MdLowW])
+  `HN_COVER(convert_c, p_valid_q && b_ready && p_q.convert)
+  `HN_COVER(stall_c, t_valid_q && a_valid_q && p_valid_q && b_valid_q && !out_ready_i)
+  `HN_COVER(md_high_carry_c, p_valid_q && b_ready && (p_q.map == MapMeta) && md_low[MdLowW])
 
 endmodule
