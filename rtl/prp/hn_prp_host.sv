@@ -93,8 +93,8 @@ module hn_prp_host
   // ---------------------------------------------------------------------------
   // The ranges are whole blocks, so the 512-byte count is the block count
   // shifted up by LBADS. It is multiplied as it is and the product shifted
-  // back in the host byte stage, which keeps the shift select off the multiply.
-  // The metadata units are split at bit 3, and the two partial products are
+  // back once summed, which keeps the shift select off the multiply. The
+  // metadata units are split at bit 3, and the two partial products are
   // summed in the next stage, because the whole multiply does not fit a cycle.
   localparam int unsigned MdSplit = 3;
   localparam int unsigned LowW = SectorW + MdSplit;
@@ -174,13 +174,16 @@ module hn_prp_host
     logic [1:0]           lbads;
     hn_prp_map_e          map;
     logic                 convert;
-    logic [ProdW-1:0]     total_prod;
-    logic [ProdW-1:0]     offset_prod;
-    logic [ProdW-1:0]     length_prod;
+    logic [MdLowW-1:0]    total_md;
+    logic [MdLowW-1:0]    offset_md;
+    logic [MdLowW-1:0]    length_md;
   } product_t;
 
-  function automatic logic [ProdW-1:0] product_sum(input partial_t part);
-    return ProdW'(part.low) + (ProdW'(part.high) << MdSplit);
+  // Metadata bytes of a range: its blocks times the metadata units times 8
+  function automatic logic [MdLowW-1:0] md_bytes(input partial_t part, input logic [1:0] lbads);
+    logic [ProdW-1:0] prod;
+    prod = ProdW'(part.low) + (ProdW'(part.high) << MdSplit);
+    return MdLowW'({prod >> lbads, 3'b000});
   endfunction
 
   product_t p_q;
@@ -197,9 +200,9 @@ module hn_prp_host
     p_d.lbads = a_q.lbads;
     p_d.map = a_q.map;
     p_d.convert = a_q.convert;
-    p_d.total_prod = product_sum(a_q.total_part);
-    p_d.offset_prod = product_sum(a_q.offset_part);
-    p_d.length_prod = product_sum(a_q.length_part);
+    p_d.total_md = md_bytes(a_q.total_part, a_q.lbads);
+    p_d.offset_md = md_bytes(a_q.offset_part, a_q.lbads);
+    p_d.length_md = md_bytes(a_q.length_part, a_q.lbads);
   end
 
   assign p_ready = !p_valid_q || b_ready;
@@ -217,16 +220,10 @@ module hn_prp_host
   // ---------------------------------------------------------------------------
   // HOST BYTES
   // ---------------------------------------------------------------------------
-  hn_xfer_t   b_xfer_q;
+  hn_xfer_t b_xfer_q;
   hn_prp_pi_t b_pi_q;
-  hn_xfer_t   b_xfer_d;
+  hn_xfer_t b_xfer_d;
   hn_prp_pi_t b_pi_d;
-
-  // Metadata bytes of a range: its blocks times the metadata units times 8
-  function automatic logic [MdLowW-1:0] md_bytes(input logic [ProdW-1:0] prod,
-                                                 input logic [1:0] lbads);
-    return MdLowW'({prod >> lbads, 3'b000});
-  endfunction
 
   // The metadata address adds the offset's metadata bytes to its low bits and
   // selects the upper part or its increment, prepared in halves beside the sum.
@@ -241,9 +238,9 @@ module hn_prp_host
   logic [MdLowW-1:0] length_md;
 
   always_comb begin
-    total_md = md_bytes(p_q.total_prod, p_q.lbads);
-    offset_md = md_bytes(p_q.offset_prod, p_q.lbads);
-    length_md = md_bytes(p_q.length_prod, p_q.lbads);
+    total_md = p_q.total_md;
+    offset_md = p_q.offset_md;
+    length_md = p_q.length_md;
     md_low = {1'b0, p_q.mptr[MdLowW-1:0]} + {1'b0, offset_md};
     md_high = p_q.mptr[HostAddrW-1:MdLowW];
     md_high_low_inc = md_high[MdHalfW-1:0] + 1'b1;
