@@ -45,7 +45,8 @@ Running
 formal-release`` runs every row. The rows marked ``release`` are the tracker's
 ``bmc`` and ``bmc_inv``, the completion engine's ``prove_tags``,
 ``prove_write``, ``cover_deep``, ``ent_prove_tags``, ``ent_prove_write`` and
-``ent_cover``, the PRP-list CQ pipe's ``list_prove_b_model`` and ``list_prove_c``, and the
+``ent_cover``, the PRP-list CQ pipe's ``list_prove_b_model``, ``list_prove_s_model`` and
+``list_prove_c``, and the
 contiguous CQ pipe groups of the enterprise build (``ent_prove_*`` of
 ``hn_fv_cq`` but ``ent_prove_progress``). Both targets also run the five
 testbenches on seeds 1 and 2. The tasks run side by side, at most
@@ -173,8 +174,10 @@ The harness holds a reference model of each CQ (created, size, head, tail,
 phase, reserved slots and bound SQs), written from the specification's rules
 for doorbells, posts and slot reservation. When an op enters the pipe the
 model predicts its response and updates itself, and the prediction travels
-with the op for the pipe's three cycles. The admin CQ takes no reservations,
-and a post to it is granted only while room is left.
+with the op for the pipe's four cycles. The pipe picks an op (stage A), reads
+its context (B), makes the pointer sums (S), writes the context (C) and
+answers (D). The admin CQ takes no reservations, and a post to it is granted
+only while room is left.
 
 Environment
 ~~~~~~~~~~~
@@ -210,7 +213,7 @@ Properties
    :header: "Property", "Meaning", "How proved", "Result", "Target"
    :widths: 22, 42, 18, 8, 10
 
-   "``one_rsp_a``, ``rsp_order_a``", "Every op gets exactly one response, three cycles after it entered, with its kind, source, queue and tag, so responses come in pipe order.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``one_rsp_a``, ``rsp_order_a``", "Every op gets exactly one response, four cycles after it entered, with its kind, source, queue and tag, so responses come in pipe order.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``post_room_a``", "No post is granted into a CQ whose occupied entries have reached size - 1.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``post_grant_a``, ``post_phase_a``", "A post is granted exactly when the model grants it, at the model's tail slot and with its phase, and the phase inverts when the tail wraps to 0.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``phase_wrap_a``", "The pipe writes the phase of a granted post inverted exactly when its new tail is 0.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
@@ -236,7 +239,8 @@ Invariants
    :widths: 10, 26, 64
 
    "1", "``prove_rsp``", "the response and post properties above"
-   "3", "``prove_b``", "``inv_b_model_a``, ``inv_b_read_a``, ``inv_b_expect_a``, ``inv_b_legal_a``, ``inv_b_valid_a``, ``inv_b_c_apart_a``, ``inv_init_a``, ``inv_last_a``"
+   "2", "``prove_s``", "``inv_s_model_a``, ``inv_s_read_a``, ``inv_s_expect_a``, ``inv_s_legal_a``, ``inv_s_valid_a``, ``inv_s_c_apart_a``, ``inv_b_after_c_a``"
+   "3", "``prove_b``", "``inv_b_model_a``, ``inv_b_read_a``, ``inv_b_expect_a``, ``inv_b_legal_a``, ``inv_b_valid_a``, ``inv_b_s_apart_a``, ``inv_init_a``, ``inv_last_a``"
    "4", "``prove_c``", "``inv_c_model_a``, ``inv_c_read_a``, ``inv_c_expect_a``, ``inv_c_legal_a``, ``inv_c_valid_a``, ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``"
    "5", "``prove_progress``", "``accept_bound_a``, ``inv_turn_a``, ``inv_wait_a``, and ``inv_no_walk_a`` in the enterprise build"
    "6", "``prove_count``", "the doorbell, reservation and binding properties above"
@@ -246,8 +250,11 @@ Invariants
    "20 to 23", "``prove_model0`` to ``prove_model3``", "``inv_valid_a``, ``inv_pending_a`` and ``inv_model_sane_a``, one CQ a group"
 
 The context RAMs and valid bits hold the model's state, or the state at entry
-of an op still in stage B or C, and the prediction travelling with an op is
-the model's outcome from that state. In the enterprise build ``inv_no_walk_a``
+of the oldest op of the queue still in stage B, S or C, and the prediction
+travelling with an op is the model's outcome from that state. Two ops of one
+queue can be in stages B and C together, and the state at entry of the op in
+stage B is then the model's state after the op in stage C
+(``inv_b_after_c_a``). In the enterprise build ``inv_no_walk_a``
 is needed because the walk's full flag could otherwise stand high from the
 first step and hold every op off. ``inv_c_sums_a`` allows a list flag in stage
 C for a missing CQ there, because the initializer clears the contiguous bit of
@@ -301,7 +308,7 @@ Properties
    "``post_grant_a``", "As in the contiguous harness, and a post to a list CQ is granted only while the page of its tail is held.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``list_post_addr_a``", "A granted post to a list CQ carries the pointer of its page plus the offset of its slot in that page.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``page_wake_a``", "The response to an answer is ok exactly when the answer fills a page of its own walk.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
-   "``list_read_a``, ``list_read_addr_a``", "Exactly the ops that need a list read send one, three cycles after they entered, to the list base + 8 x page, with the create count and reset epoch of the walk.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``list_read_a``, ``list_read_addr_a``", "Exactly the ops that need a list read send one, four cycles after they entered, to the list base + 8 x page, with the create count and reset epoch of the walk.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
    "``read_room_a``", "At most 8 list reads are in flight.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
    "``head_check_a``, ``reserve_grant_a``, ``unreserve_a``, ``bound_count_a``", "As in the contiguous harness.", "``list_prove_count``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``reserve_rule_a``", "As in the contiguous harness.", "``list_prove_ram0`` to ``list_prove_ram3``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
@@ -324,7 +331,7 @@ Invariants
 
    "1", "``list_prove_rsp``", "the response and post properties above"
    "2", "``list_prove_walk``", "the list read properties above, ``inv_epoch_a``, ``inv_walks_a``, ``inv_walks_room_a``, ``inv_req_a``, ``inv_old_reads_a``, ``inv_old_pending_a``, ``inv_no_err_a``"
-   "3", "``list_prove_b``", "``inv_b_read_a``, ``inv_b_walk_a``, ``inv_b_c_apart_a``, ``inv_b_valid_a``, ``inv_init_a``, ``inv_last_a``"
+   "3", "``list_prove_b``", "``inv_b_read_a``, ``inv_b_s_apart_a``, ``inv_b_valid_a``, ``inv_init_a``, ``inv_last_a``"
    "4", "``list_prove_c``", "``inv_c_read_a``, ``inv_c_expect_a``, ``inv_c_legal_a``, ``inv_c_model_a``, ``inv_c_valid_a``, ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``"
    "5", "``list_prove_b_model``", "``inv_b_expect_a``, ``inv_b_legal_a``, ``inv_b_model_a``"
    "6", "``list_prove_count``", "the doorbell, reservation and binding properties above"
@@ -332,10 +339,12 @@ Invariants
    "8", "``list_prove_write_count``", "``inv_c_write_count_a``"
    "9", "``list_prove_write``", "``inv_c_write_a``"
    "10 to 13", "``list_prove_ram0`` to ``list_prove_ram3``", "``reserve_rule_a`` and ``inv_ram_a``, one CQ a group"
+   "14", "``list_prove_s``", "``inv_s_read_a``, ``inv_s_walk_a``, ``inv_s_c_apart_a``, ``inv_s_valid_a``"
+   "15", "``list_prove_s_model``", "``inv_s_expect_a``, ``inv_s_legal_a``, ``inv_s_model_a``, ``inv_b_after_c_a``"
    "20 to 23", "``list_prove_model0`` to ``list_prove_model3``", "``inv_valid_a``, ``inv_pending_a`` and ``inv_model_sane_a``, one CQ a group"
    "30 to 33", "``list_prove_walk0`` to ``list_prove_walk3``", "``inv_walk_ram_a``, ``inv_walk_init_a``, ``inv_live_a`` and ``list_read_owed_a``, one CQ a group"
 
-Groups 4 and 5 are the longest and run in ``make formal-release`` only, so a
+Groups 4, 5 and 15 are the longest and run in ``make formal-release`` only, so a
 CI run proves the other groups on invariants that only a release run proves.
 
 Completion engine proof
@@ -352,7 +361,7 @@ in the enterprise build (`Enterprise build`_).
 The modelled CQ pipe answers as the CQ pipe proof shows for this client
 (``one_rsp_a``, ``rsp_order_a``, ``post_grant_a``, ``post_room_a``,
 ``post_phase_a``, ``phase_wrap_a``, ``head_check_a``). A post gets its
-response exactly 3 cycles after it was taken, alone in that cycle. An admin
+response exactly 4 cycles after it was taken, alone in that cycle. An admin
 post is granted when occupied + 1 is below the size and an I/O post when its
 CQ holds a reservation, at the tail slot and phase. Head doorbell values are
 free, so the host may also free slots whose entries are not yet written.

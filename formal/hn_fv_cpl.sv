@@ -248,21 +248,21 @@ module hn_fv_cpl
     end
   end
 
-  // Posts leave the CQ pipe in order, PipeLatency cycles after they were
+  // Posts leave the CQ pipe in order, CqPipeLatency cycles after they were
   // taken (one_rsp_a, rsp_order_a of the CQ pipe proof)
-  hn_fv_pipe_op_t cq_line_q[PipeLatency];
+  hn_fv_pipe_op_t cq_line_q[CqPipeLatency];
   hn_fv_pipe_op_t at_post;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < PipeLatency; s++) cq_line_q[s] <= '0;
+      for (int s = 0; s < CqPipeLatency; s++) cq_line_q[s] <= '0;
     end else begin
       cq_line_q[0] <= {cq_take, 4'(cq_op.kind), cq_op.qid, cq_op.tag};
-      for (int s = 1; s < PipeLatency; s++) cq_line_q[s] <= cq_line_q[s-1];
+      for (int s = 1; s < CqPipeLatency; s++) cq_line_q[s] <= cq_line_q[s-1];
     end
   end
 
-  assign at_post = cq_line_q[PipeLatency-1];
+  assign at_post = cq_line_q[CqPipeLatency-1];
 
   // In the enterprise build every I/O CQ is taken to be a PRP-list CQ. The
   // page of its tail is held from an answer that fills a page until a grant
@@ -381,22 +381,22 @@ module hn_fv_cpl
   // ---------------------------------------------------------------------------
   // SQ ops are answered in order after the same latency. A head read returns
   // the SQ's head, which the environment moves on freely.
-  hn_fv_pipe_op_t sq_line_q[PipeLatency];
+  hn_fv_pipe_op_t sq_line_q[SqPipeLatency];
   hn_fv_pipe_op_t at_sq;
   logic [QIdxW-1:0] sq_head_q[NumQueues];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < PipeLatency; s++) sq_line_q[s] <= '0;
+      for (int s = 0; s < SqPipeLatency; s++) sq_line_q[s] <= '0;
       for (int q = 0; q < NumQueues; q++) sq_head_q[q] <= '0;
     end else begin
       sq_line_q[0] <= {sq_take, 4'(sq_op.kind), sq_op.qid, TagW'(0)};
-      for (int s = 1; s < PipeLatency; s++) sq_line_q[s] <= sq_line_q[s-1];
+      for (int s = 1; s < SqPipeLatency; s++) sq_line_q[s] <= sq_line_q[s-1];
       for (int q = 0; q < NumQueues; q++) sq_head_q[q] <= sq_head_q[q] + QIdxW'(sq_consume_i[q]);
     end
   end
 
-  assign at_sq = sq_line_q[PipeLatency-1];
+  assign at_sq = sq_line_q[SqPipeLatency-1];
 
   always_comb begin
     sq_rsp_valid = at_sq.valid;
@@ -736,8 +736,8 @@ module hn_fv_cpl
   logic [RingW-1:0] ring_age[RingDepth];  // distance of each slot from the head
   logic [RingDepth-1:0] ring_posting;  // issued, not parked and not answered
   logic [3:0] posting_count;
-  logic [1:0] line_count;
-  hn_fv_pipe_op_t line_old[PipeLatency];  // valid pipe entries, oldest first
+  logic [2:0] line_count;
+  hn_fv_pipe_op_t line_old[CqPipeLatency];  // valid pipe entries, oldest first
   hn_cpl_track_t track_at[TrackDepth];  // track FIFO entries, oldest first
   hn_cq_op_t out_at[2];  // post FIFO entries, oldest first
   hn_cq_op_t out_expect[2];
@@ -757,8 +757,8 @@ module hn_fv_cpl
     end
 
     line_count = '0;
-    for (int k = 0; k < PipeLatency; k++) line_old[k] = '0;
-    for (int s = PipeLatency - 1; s >= 0; s--) begin
+    for (int k = 0; k < CqPipeLatency; k++) line_old[k] = '0;
+    for (int s = CqPipeLatency - 1; s >= 0; s--) begin
       if (cq_line_q[s].valid) begin
         line_old[line_count] = cq_line_q[s];
         line_count = line_count + 1'b1;
@@ -823,7 +823,7 @@ module hn_fv_cpl
                       ((j + 1 >= TrackDepth) || (32'(track_level) <= j + 1) ||
                        (ring_age[track_at[j].idx] < ring_age[track_at[(j+1)%TrackDepth].idx]))))
   end
-  for (genvar k = 0; k < PipeLatency; k++) begin : g_line_inv
+  for (genvar k = 0; k < CqPipeLatency; k++) begin : g_line_inv
     `HN_FV_CPL_CHECK(5, inv_line_entry_a, !rst_ni || (32'(line_count) <= k) ||
                      ((line_old[k].kind == 4'(CqOpPost)) &&
                       (line_old[k].tag == u_cpl.ring_q[track_at[k].idx].tag) &&
@@ -836,7 +836,7 @@ module hn_fv_cpl
   // SQ track entries: at most the oldest is left from before a clear, and the
   // head reads of the current epoch match the ring slots read and not answered
   logic [1:0] sq_line_count;
-  hn_fv_pipe_op_t sq_line_old[PipeLatency];
+  hn_fv_pipe_op_t sq_line_old[SqPipeLatency];
   hn_cpl_track_t sq_at[TrackDepth];
   logic [TrackPtrW:0] sq_level;
   logic [TrackDepth-1:0] sq_current_read;
@@ -846,8 +846,8 @@ module hn_fv_cpl
 
   always_comb begin
     sq_line_count = '0;
-    for (int k = 0; k < PipeLatency; k++) sq_line_old[k] = '0;
-    for (int s = PipeLatency - 1; s >= 0; s--) begin
+    for (int k = 0; k < SqPipeLatency; k++) sq_line_old[k] = '0;
+    for (int s = SqPipeLatency - 1; s >= 0; s--) begin
       if (sq_line_q[s].valid) begin
         sq_line_old[sq_line_count] = sq_line_q[s];
         sq_line_count = sq_line_count + 1'b1;
@@ -879,7 +879,7 @@ module hn_fv_cpl
                      (((j == 0) || (sq_at[j].epoch == u_cpl.epoch_q)) &&
                       (!sq_current_read[j] || ring_reading[sq_at[j].idx]) &&
                       ((32'(sq_line_count) <= j) ||
-                       (sq_line_old[(j < PipeLatency) ? j : 0].kind ==
+                       (sq_line_old[(j < SqPipeLatency) ? j : 0].kind ==
                         (sq_at[j].retire ? 4'(SqOpRetire) : 4'(SqOpHeadRead)))) &&
                       ((32'(sq_line_count) != j) ||
                        (u_cpl.sq_op_q.kind == (sq_at[j].retire ? SqOpRetire : SqOpHeadRead)))))
@@ -1027,7 +1027,7 @@ module hn_fv_cpl
       end
     end
     in_line = '0;
-    for (int s = 0; s < PipeLatency; s++) begin
+    for (int s = 0; s < CqPipeLatency; s++) begin
       if (cq_line_q[s].valid) in_line[cq_line_q[s].tag] = 1'b1;
     end
   end
@@ -1091,8 +1091,8 @@ module hn_fv_cpl
   end
   // tags in the pipe are posts of the ring, and no other tag is marked
   `HN_FV_CPL_CHECK(6, inv_in_pipe_a, !rst_ni || (in_pipe_q == in_line))
-  for (genvar k = 0; k < PipeLatency; k++) begin : g_line_tag_inv
-    for (genvar n = k + 1; n < PipeLatency; n++) begin : g_pair
+  for (genvar k = 0; k < CqPipeLatency; k++) begin : g_line_tag_inv
+    for (genvar n = k + 1; n < CqPipeLatency; n++) begin : g_pair
       `HN_FV_CPL_CHECK(6, inv_line_unique_a, !rst_ni || !cq_line_q[k].valid || !cq_line_q[n].valid ||
                        (cq_line_q[k].tag != cq_line_q[n].tag))
     end
@@ -1411,7 +1411,7 @@ module hn_fv_cpl
   for (genvar j = 0; j < TrackDepth; j++) begin : g_sq_qid_inv
     `HN_FV_CPL_CHECK(10, inv_sq_qid_a, !rst_ni || !sq_current_read[j] ||
                      ((32'(sq_line_count) > j) ?
-                      (sq_line_old[(j < PipeLatency) ? j : 0].qid == u_cpl.ring_q[sq_at[j].idx].sqid) :
+                      (sq_line_old[(j < SqPipeLatency) ? j : 0].qid == u_cpl.ring_q[sq_at[j].idx].sqid) :
                       ((32'(sq_line_count) != j) || (u_cpl.sq_op_q.qid == u_cpl.ring_q[sq_at[j].idx].sqid))))
   end
 

@@ -2,7 +2,8 @@
 package hn_fv_cpl_pkg;
   import hn_pkg::*;
 
-  localparam int unsigned PipeLatency = 3;  // op taken to response, both queue pipes
+  localparam int unsigned CqPipeLatency = 4;  // op taken to response, CQ pipe
+  localparam int unsigned SqPipeLatency = 3;  // op taken to response, SQ pipe
   localparam int unsigned WrIdW = $clog2(CplIds);
   localparam int unsigned WaitW = 6;
   localparam int unsigned CreditW = 4;

@@ -55,8 +55,8 @@ module hn_fv_cpl_sim
   `HN_ASSERT(cpl_post_offer_a, cq_op_valid_i |-> (cq_op_i.kind == CqOpPost) && (cq_op_i.src == SrcCpl) &&
              offer_ok_i[cq_op_i.tag] && (cq_op_i.qid == tag_cqid_i[cq_op_i.tag]))
   `HN_ASSERT(cpl_post_stable_a, cq_op_valid_i && !cq_op_ready_i |=> cq_op_valid_i && $stable(cq_op_i))
-  `HN_ASSERT(cpl_post_rsp_a, cq_op_valid_i && cq_op_ready_i |-> ##PipeLatency cq_rsp_valid_i &&
-             (cq_rsp_i.src == SrcCpl) && (cq_rsp_i.tag == $past(cq_op_i.tag, PipeLatency)))
+  `HN_ASSERT(cpl_post_rsp_a, cq_op_valid_i && cq_op_ready_i |-> ##CqPipeLatency cq_rsp_valid_i &&
+             (cq_rsp_i.src == SrcCpl) && (cq_rsp_i.tag == $past(cq_op_i.tag, CqPipeLatency)))
   `HN_ASSERT(cpl_clear_quiet_a, clear_i |-> !cq_op_valid_i)
   `HN_ASSERT(cpl_post_order_a, grant_i |-> (older_taken_i == '0))
   for (genvar q = 0; q < NumQueues; q++) begin : g_room

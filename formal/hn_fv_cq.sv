@@ -19,7 +19,7 @@ module hn_fv_cq
 );
   `include "hn_fv_assert.svh"
 
-  localparam int unsigned Latency = 3;  // accept to response
+  localparam int unsigned Latency = 4;  // accept to response
   localparam int unsigned BoundCntW = BoundW;
   localparam int unsigned DiffW = QCntW + 1;
 
@@ -387,6 +387,8 @@ module hn_fv_cq
   logic pending;  // initializer due or running, no op enters
   logic b_valid;
   hn_cq_op_t b_op;
+  logic s_valid;
+  hn_cq_op_t s_op;
   logic c_valid;
   hn_cq_op_t c_op;
   hn_cq_cfg_t cfg_mem[NumQueues];
@@ -395,6 +397,8 @@ module hn_fv_cq
   assign pending = u_cq.init_waiting || u_cq.init_busy;
   assign b_valid = u_cq.b_valid_q;
   assign b_op = u_cq.b_op_q;
+  assign s_valid = u_cq.s_valid_q;
+  assign s_op = u_cq.s_op_q;
   assign c_valid = u_cq.c_valid_q;
   assign c_op = u_cq.c_op_q;
   for (genvar q = 0; q < NumQueues; q++) begin : g_mem
@@ -468,16 +472,19 @@ module hn_fv_cq
   logic [NumQueues-1:0] rule;  // reservation rule of each queue, as the RAMs hold it
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
-    // State the RAMs must hold: before the op of the queue still in stage B
-    // or C, else the model
+    // State the RAMs must hold: before the oldest op of the queue still in
+    // stage B, S or C, else the model
     logic in_b;
+    logic in_s;
     logic in_c;
     hn_fv_cq_state_t ram_state;
     logic [QCntW-1:0] ram_occupied;
 
     assign in_b = b_valid && (b_op.qid == QidW'(q));
+    assign in_s = s_valid && (s_op.qid == QidW'(q));
     assign in_c = c_valid && (c_op.qid == QidW'(q));
-    assign ram_state = in_b ? before_of(expect_q[0]) : in_c ? before_of(expect_q[1]) : model_q[q];
+    assign ram_state = in_c ? before_of(expect_q[2]) : in_s ? before_of(expect_q[1]) :
+        in_b ? before_of(expect_q[0]) : model_q[q];
     assign ram_occupied = (ptr_mem[q].tail >= ptr_mem[q].head) ?
         QCntW'(ptr_mem[q].tail) - QCntW'(ptr_mem[q].head) :
         QCntW'(ptr_mem[q].tail) + QCntW'(cfg_mem[q].qsize) + 1'b1 - QCntW'(ptr_mem[q].head);
@@ -503,7 +510,11 @@ module hn_fv_cq
     `HN_FV_PROVE(ModelGroup + q, inv_model_sane_a, !rst_ni || cq_sane(model_q[q], q == 0))
   end
 
-  // Stage B holds the RAM words of its queue, forwarded or read
+  // Stage B holds the RAM words of its queue, forwarded or read. An op of the
+  // same queue may be in stage C, and the state of stage B follows from it.
+  logic b_after_c;
+  assign b_after_c = b_valid && c_valid && (b_op.qid == c_op.qid);
+
   `HN_FV_PROVE(3, inv_b_read_a, !rst_ni || !b_valid ||
                                 ((u_cq.b_cfg == cfg_mem[b_op.qid]) && (u_cq.b_ptr == ptr_mem[b_op.qid])))
   `HN_FV_PROVE(3, inv_b_expect_a, !rst_ni || (b_valid ? (expect_q[0] ==
@@ -512,25 +523,43 @@ module hn_fv_cq
                                                          cq_sane(before_of(expect_q[0]), b_op.qid == '0)))
   `HN_FV_PROVE(3, inv_b_model_a, !rst_ni || pending || !b_valid ||
                                  (model_q[b_op.qid] == cq_next(b_op, before_of(expect_q[0]))))
-  `HN_FV_PROVE(3, inv_b_c_apart_a, !rst_ni || !b_valid || !c_valid || (b_op.qid != c_op.qid))
-  `HN_FV_PROVE(3, inv_b_valid_a, !rst_ni || !b_valid || (expect_q[0].qvalid ==
-                                                         u_cq.valid_q[b_op.qid]))
+  `HN_FV_PROVE(3, inv_b_s_apart_a, !rst_ni || !b_valid || !s_valid || (b_op.qid != s_op.qid))
+  `HN_FV_PROVE(2, inv_b_after_c_a, !rst_ni || !b_after_c ||
+                                   (before_of(expect_q[0]) == cq_next(c_op, before_of(expect_q[2]))))
+  `HN_FV_PROVE(3, inv_b_valid_a, !rst_ni || !b_valid || b_after_c ||
+                                 (expect_q[0].qvalid == u_cq.valid_q[b_op.qid]))
+
+  // Stage S holds the RAM words of its queue, forwarded or held
+  `HN_FV_PROVE(2, inv_s_read_a, !rst_ni || !s_valid ||
+                                ((u_cq.s_cfg == cfg_mem[s_op.qid]) && (u_cq.s_ptr == ptr_mem[s_op.qid])))
+  `HN_FV_PROVE(2, inv_s_expect_a, !rst_ni || (s_valid ? (expect_q[1] ==
+                                  cq_expect(s_op, before_of(expect_q[1]))) : !expect_q[1].valid))
+  `HN_FV_PROVE(2, inv_s_legal_a, !rst_ni || !s_valid || (cq_legal(s_op, before_of(expect_q[1])) &&
+                                                         cq_sane(before_of(expect_q[1]), s_op.qid == '0)))
+  `HN_FV_PROVE(2, inv_s_model_a, !rst_ni || pending || !s_valid ||
+                                 (model_q[s_op.qid] == cq_next(s_op, before_of(expect_q[1]))))
+  `HN_FV_PROVE(2, inv_s_c_apart_a, !rst_ni || !s_valid || !c_valid || (s_op.qid != c_op.qid))
+  `HN_FV_PROVE(2, inv_s_valid_a, !rst_ni || !s_valid || (expect_q[1].qvalid ==
+                                                         u_cq.valid_q[s_op.qid]))
 
   // Stage C holds the RAM words of its queue and sums made from them
   `HN_FV_PROVE(4, inv_c_read_a, !rst_ni || !c_valid ||
                                 ((u_cq.c_cfg_q == cfg_mem[c_op.qid]) &&
                                  (u_cq.c_ptr_q == ptr_mem[c_op.qid])))
-  `HN_FV_PROVE(4, inv_c_expect_a, !rst_ni || (c_valid ? (expect_q[1] ==
-                                  cq_expect(c_op, before_of(expect_q[1]))) : !expect_q[1].valid))
-  `HN_FV_PROVE(4, inv_c_legal_a, !rst_ni || !c_valid || (cq_legal(c_op, before_of(expect_q[1])) &&
-                                                         cq_sane(before_of(expect_q[1]), c_op.qid == '0)))
-  `HN_FV_PROVE(4, inv_c_model_a, !rst_ni || pending || !c_valid ||
-                                 (model_q[c_op.qid] == cq_next(c_op, before_of(expect_q[1]))))
-  `HN_FV_PROVE(4, inv_c_valid_a, !rst_ni || !c_valid || ((u_cq.c_qvalid_q == expect_q[1].qvalid) &&
+  `HN_FV_PROVE(4, inv_c_expect_a, !rst_ni || (c_valid ? (expect_q[2] ==
+                                  cq_expect(c_op, before_of(expect_q[2]))) : !expect_q[2].valid))
+  `HN_FV_PROVE(4, inv_c_legal_a, !rst_ni || !c_valid || (cq_legal(c_op, before_of(expect_q[2])) &&
+                                                         cq_sane(before_of(expect_q[2]), c_op.qid == '0)))
+  `HN_FV_PROVE(4, inv_c_model_a, !rst_ni || pending || !c_valid || b_after_c ||
+                                 (model_q[c_op.qid] == cq_next(c_op, before_of(expect_q[2]))))
+  `HN_FV_PROVE(4, inv_c_valid_a, !rst_ni || !c_valid || ((u_cq.c_qvalid_q == expect_q[2].qvalid) &&
                                                          (u_cq.c_qvalid_q == u_cq.valid_q[c_op.qid])))
   `HN_FV_PROVE(4, inv_c_sums_a, !rst_ni || !c_valid ||
                                 ((u_cq.c_size_q == QCntW'(u_cq.c_cfg_q.qsize) + 1'b1) &&
                                  (u_cq.c_tail_inc_q == QCntW'(u_cq.c_ptr_q.tail) + 1'b1) &&
+                                 (u_cq.c_reserved_dec_q == u_cq.c_ptr_q.reserved - 1'b1) &&
+                                 (u_cq.c_bound_up_q == u_cq.c_ptr_q.bound + 1'b1) &&
+                                 (u_cq.c_bound_down_q == u_cq.c_ptr_q.bound - 1'b1) &&
                                  (u_cq.c_want_total_q == DiffW'(u_cq.c_ptr_q.reserved) +
                                                          DiffW'(c_op.value)) &&
                                  (u_cq.c_unreserved_q == DiffW'(u_cq.c_ptr_q.reserved) -
@@ -559,7 +588,7 @@ module hn_fv_cq
   // the grant and wrap sums out of the RAM groups, and the reserved count,
   // which carries the grant, has a group of its own.
   hn_fv_cq_state_t c_after;
-  assign c_after = cq_next(c_op, before_of(expect_q[1]));
+  assign c_after = cq_next(c_op, before_of(expect_q[2]));
   `HN_FV_PROVE(8, inv_c_write_count_a, !rst_ni || !c_valid || !c_after.valid ||
                                        (u_cq.c_ptr_new.reserved == c_after.reserved))
   `HN_FV_PROVE(9, inv_c_write_a, !rst_ni || !c_valid ||
@@ -574,7 +603,7 @@ module hn_fv_cq
                                     u_cq.c_cfg_new.pc))))
 
   `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
-                                                           !c_valid))
+                                                           !s_valid && !c_valid))
 
   // ---------------------------------------------------------------------------
   // REACHABILITY

@@ -27,7 +27,7 @@ module hn_fv_cq_list
 );
   `include "hn_fv_assert.svh"
 
-  localparam int unsigned Latency = 3;
+  localparam int unsigned Latency = 4;
   localparam int unsigned BoundCntW = BoundW;
   localparam int unsigned DiffW = QCntW + 1;
 
@@ -485,6 +485,7 @@ module hn_fv_cq_list
   logic [ReadCntW-1:0] old_reads;
   logic [ReadCntW-1:0] new_reads;
   logic b_page_new;
+  logic s_page_new;
   logic c_page_new;
 
   always_comb begin
@@ -497,12 +498,16 @@ module hn_fv_cq_list
   end
 
   hn_walk_tag_t b_page_tag;
+  hn_walk_tag_t s_page_tag;
   hn_walk_tag_t c_page_tag;
 
   assign b_page_tag = hn_walk_tag_t'(u_cq.b_op_q.value[3:0]);
+  assign s_page_tag = hn_walk_tag_t'(u_cq.s_op_q.value[3:0]);
   assign c_page_tag = hn_walk_tag_t'(u_cq.c_op_q.value[3:0]);
   assign b_page_new = u_cq.b_valid_q && (u_cq.b_op_q.kind == CqOpPage) &&
       (b_page_tag.epoch == epoch_q);
+  assign s_page_new = u_cq.s_valid_q && (u_cq.s_op_q.kind == CqOpPage) &&
+      (s_page_tag.epoch == epoch_q);
   assign c_page_new = u_cq.c_valid_q && (u_cq.c_op_q.kind == CqOpPage) &&
       (c_page_tag.epoch == epoch_q);
 
@@ -519,7 +524,7 @@ module hn_fv_cq_list
   // queue exists and the pipe is empty, as CC.MPS is written while disabled
   logic quiet;
   always_comb begin
-    quiet = !u_cq.b_valid_q && !u_cq.c_valid_q && !take;
+    quiet = !u_cq.b_valid_q && !u_cq.s_valid_q && !u_cq.c_valid_q && !take;
     for (int q = 0; q < NumQueues; q++) quiet &= !model_q[q].valid;
   end
   `HN_FV_ASSUME(mps_range_m, mps_i <= 4'd4)
@@ -638,6 +643,8 @@ module hn_fv_cq_list
   // ---------------------------------------------------------------------------
   logic b_valid;
   hn_cq_op_t b_op;
+  logic s_valid;
+  hn_cq_op_t s_op;
   logic c_valid;
   hn_cq_op_t c_op;
   hn_cq_cfg_t cfg_mem[NumQueues];
@@ -647,6 +654,8 @@ module hn_fv_cq_list
 
   assign b_valid = u_cq.b_valid_q;
   assign b_op = u_cq.b_op_q;
+  assign s_valid = u_cq.s_valid_q;
+  assign s_op = u_cq.s_op_q;
   assign c_valid = u_cq.c_valid_q;
   assign c_op = u_cq.c_op_q;
   for (genvar q = 0; q < NumQueues; q++) begin : g_mem
@@ -658,10 +667,12 @@ module hn_fv_cq_list
   // Walks in flight and the room the pick keeps for them
   logic [WalkCntW-1:0] walks;
   logic b_starts;
+  logic s_starts;
   logic c_starts;
   assign walks = u_cq.g_walk.u_walk.walks_q;
   assign b_starts = b_valid && expect_q[0].read && (b_op.kind != CqOpPage);
-  assign c_starts = c_valid && expect_q[1].read && (c_op.kind != CqOpPage);
+  assign s_starts = s_valid && expect_q[1].read && (s_op.kind != CqOpPage);
+  assign c_starts = c_valid && expect_q[2].read && (c_op.kind != CqOpPage);
 
   logic [NumQueues-1:0] list_valid;
   always_comb begin
@@ -671,15 +682,15 @@ module hn_fv_cq_list
   `HN_FV_PROVE(2, inv_epoch_a, !rst_ni || (u_cq.g_walk.u_walk.epoch_q == epoch_q))
   `HN_FV_PROVE(2, inv_walks_a, !rst_ni || (32'(walks) == 32'(new_reads) +
                                            32'(u_cq.g_walk.u_walk.req_valid_q) +
-                                           32'(b_page_new) + 32'(c_page_new)))
-  `HN_FV_PROVE(2, inv_walks_room_a, !rst_ni || (32'(walks) + 32'(b_starts) + 32'(c_starts) <=
-                                                MaxWalks))
+                                           32'(b_page_new) + 32'(s_page_new) + 32'(c_page_new)))
+  `HN_FV_PROVE(2, inv_walks_room_a, !rst_ni || (32'(walks) + 32'(b_starts) + 32'(s_starts) +
+                                                32'(c_starts) <= MaxWalks))
   `HN_FV_PROVE(2, inv_req_a, !rst_ni || !u_cq.g_walk.u_walk.req_valid_q ||
                              (u_cq.g_walk.u_walk.req_q.tag.epoch == epoch_q))
   `HN_FV_PROVE(2, inv_old_reads_a, !rst_ni || (old_reads == '0) ||
                                    ((new_reads == '0) && !u_cq.g_walk.u_walk.req_valid_q &&
-                                    (walks == '0) && !b_page_new && !c_page_new &&
-                                    !b_starts && !c_starts && (list_valid == '0)))
+                                    (walks == '0) && !b_page_new && !s_page_new && !c_page_new &&
+                                    !b_starts && !s_starts && !c_starts && (list_valid == '0)))
   `HN_FV_PROVE(2, inv_old_pending_a, !rst_ni || !u_cq.init_waiting || (old_reads == '0))
   // Every list read of the current epoch belongs to the walk of its queue as
   // it stands, so no create of a list CQ meets a read that is still held
@@ -714,6 +725,7 @@ module hn_fv_cq_list
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_queue
     logic in_b;
+    logic in_s;
     logic in_c;
     hn_fv_cq_state_t ram_state;
     hn_fv_walk_state_t ram_walk;
@@ -722,9 +734,12 @@ module hn_fv_cq_list
     logic live_addr_ok;
 
     assign in_b = b_valid && (b_op.qid == QidW'(q));
+    assign in_s = s_valid && (s_op.qid == QidW'(q));
     assign in_c = c_valid && (c_op.qid == QidW'(q));
-    assign ram_state = in_b ? before_of(expect_q[0]) : in_c ? before_of(expect_q[1]) : model_q[q];
-    assign ram_walk = in_b ? expect_q[0].walk : in_c ? expect_q[1].walk : mwalk_q[q];
+    assign ram_state = in_c ? before_of(expect_q[2]) : in_s ? before_of(expect_q[1]) :
+        in_b ? before_of(expect_q[0]) : model_q[q];
+    assign ram_walk = in_c ? expect_q[2].walk : in_s ? expect_q[1].walk :
+        in_b ? expect_q[0].walk : mwalk_q[q];
     assign ram_occupied = (ptr_mem[q].tail >= ptr_mem[q].head) ?
         QCntW'(ptr_mem[q].tail) - QCntW'(ptr_mem[q].head) :
         QCntW'(ptr_mem[q].tail) + QCntW'(cfg_mem[q].qsize) + 1'b1 - QCntW'(ptr_mem[q].head);
@@ -748,7 +763,8 @@ module hn_fv_cq_list
         if (walk_o.addr != list_entry(mwalk_q[q].base, mwalk_q[q].walk)) live_addr_ok = 1'b0;
       end
       if (in_b && expect_q[0].read) live += 1'b1;
-      if (in_c && expect_q[1].read) live += 1'b1;
+      if (in_s && expect_q[1].read) live += 1'b1;
+      if (in_c && expect_q[2].read) live += 1'b1;
     end
 
     `HN_FV_PROVE(RamGroup + q, reserve_rule_a, !rst_ni || pending || !u_cq.valid_q[q] || rule[q])
@@ -771,9 +787,9 @@ module hn_fv_cq_list
                                                    walk_sane(mwalk_q[q], model_q[q], q == 0, mps_i)))
 
     // The walk word holds the model walk. While an initialization is due the
-    // model has dropped every queue, but ops in stages B and C still read
+    // model has dropped every queue, but ops in stages B, S and C still read
     // the walks of theirs.
-    `HN_FV_PROVE(WalkGroup + q, inv_walk_ram_a, !rst_ni || (pending && !in_b && !in_c) ||
+    `HN_FV_PROVE(WalkGroup + q, inv_walk_ram_a, !rst_ni || (pending && !in_b && !in_s && !in_c) ||
                                                 walk_match(walk_mem[q], flags_mem[q], ram_walk,
                                                            ram_state, mps_i, key_i))
     `HN_FV_PROVE(WalkGroup + q, inv_walk_init_a, !rst_ni || !u_cq.init_busy ||
@@ -797,13 +813,14 @@ module hn_fv_cq_list
                                                                      mwalk_q[q].wide, mps_i)))
   end
 
-  // Stage B
+  // Stage B. An op of the same queue may be in stage C, and the state of
+  // stage B follows from it.
+  logic b_after_c;
+  assign b_after_c = b_valid && c_valid && (b_op.qid == c_op.qid);
+
   `HN_FV_PROVE(3, inv_b_read_a, !rst_ni || !b_valid ||
                                 ((u_cq.b_cfg == cfg_mem[b_op.qid]) &&
                                  (u_cq.b_ptr == ptr_mem[b_op.qid])))
-  `HN_FV_PROVE(3, inv_b_walk_a, !rst_ni || !b_valid ||
-                                ((u_cq.b_walk == walk_mem[b_op.qid]) &&
-                                 (u_cq.b_wflags == flags_mem[b_op.qid])))
   `HN_FV_PROVE(5, inv_b_expect_a, !rst_ni || (b_valid ?
                                   (expect_q[0] == cq_expect(b_op, before_of(expect_q[0]),
                                                             expect_q[0].walk, expect_q[0].wide,
@@ -819,9 +836,38 @@ module hn_fv_cq_list
   `HN_FV_PROVE(5, inv_b_model_a, !rst_ni || pending || !b_valid ||
                                  ((model_q[b_op.qid] == cq_next(b_op, expect_q[0])) &&
                                   (mwalk_q[b_op.qid] == walk_next(b_op, expect_q[0], mps_i))))
-  `HN_FV_PROVE(3, inv_b_c_apart_a, !rst_ni || !b_valid || !c_valid || (b_op.qid != c_op.qid))
-  `HN_FV_PROVE(3, inv_b_valid_a, !rst_ni || !b_valid || (expect_q[0].cq.qvalid ==
-                                                         u_cq.valid_q[b_op.qid]))
+  `HN_FV_PROVE(15, inv_b_after_c_a, !rst_ni || !b_after_c ||
+                                   ((before_of(expect_q[0]) == cq_next(c_op, expect_q[2])) &&
+                                    (expect_q[0].walk == walk_next(c_op, expect_q[2], mps_i))))
+  `HN_FV_PROVE(3, inv_b_s_apart_a, !rst_ni || !b_valid || !s_valid || (b_op.qid != s_op.qid))
+  `HN_FV_PROVE(3, inv_b_valid_a, !rst_ni || !b_valid || b_after_c ||
+                                 (expect_q[0].cq.qvalid == u_cq.valid_q[b_op.qid]))
+
+  // Stage S
+  `HN_FV_PROVE(14, inv_s_read_a, !rst_ni || !s_valid ||
+                                ((u_cq.s_cfg == cfg_mem[s_op.qid]) &&
+                                 (u_cq.s_ptr == ptr_mem[s_op.qid])))
+  `HN_FV_PROVE(14, inv_s_walk_a, !rst_ni || !s_valid ||
+                                ((u_cq.s_walk == walk_mem[s_op.qid]) &&
+                                 (u_cq.s_wflags == flags_mem[s_op.qid])))
+  `HN_FV_PROVE(15, inv_s_expect_a, !rst_ni || (s_valid ?
+                                  (expect_q[1] == cq_expect(s_op, before_of(expect_q[1]),
+                                                            expect_q[1].walk, expect_q[1].wide,
+                                                            mps_i, key_i, epoch_q)) &&
+                                  (expect_q[1].wide == u_cq.s_wide_q) :
+                                  !expect_q[1].cq.valid))
+  `HN_FV_PROVE(15, inv_s_legal_a, !rst_ni || !s_valid ||
+                                 (cq_legal(s_op, before_of(expect_q[1]), mps_i) &&
+                                  cq_sane(before_of(expect_q[1]), s_op.qid == '0) &&
+                                  walk_sane(expect_q[1].walk, before_of(expect_q[1]),
+                                            s_op.qid == '0, mps_i) &&
+                                  answer_legal(s_op, expect_q[1], key_i)))
+  `HN_FV_PROVE(15, inv_s_model_a, !rst_ni || pending || !s_valid ||
+                                 ((model_q[s_op.qid] == cq_next(s_op, expect_q[1])) &&
+                                  (mwalk_q[s_op.qid] == walk_next(s_op, expect_q[1], mps_i))))
+  `HN_FV_PROVE(14, inv_s_c_apart_a, !rst_ni || !s_valid || !c_valid || (s_op.qid != c_op.qid))
+  `HN_FV_PROVE(14, inv_s_valid_a, !rst_ni || !s_valid || (expect_q[1].cq.qvalid ==
+                                                         u_cq.valid_q[s_op.qid]))
 
   // Stage C
   hn_walk_view_t c_view;
@@ -842,26 +888,29 @@ module hn_fv_cq_list
                                  (u_cq.c_walk_q == walk_mem[c_op.qid]) &&
                                  (u_cq.c_wflags_q == flags_mem[c_op.qid])))
   `HN_FV_PROVE(4, inv_c_expect_a, !rst_ni || (c_valid ?
-                                  (expect_q[1] == cq_expect(c_op, before_of(expect_q[1]),
-                                                            expect_q[1].walk, expect_q[1].wide,
+                                  (expect_q[2] == cq_expect(c_op, before_of(expect_q[2]),
+                                                            expect_q[2].walk, expect_q[2].wide,
                                                             mps_i, key_i, epoch_q)) &&
-                                  (expect_q[1].wide == u_cq.c_wide_q) :
-                                  !expect_q[1].cq.valid))
+                                  (expect_q[2].wide == u_cq.c_wide_q) :
+                                  !expect_q[2].cq.valid))
   `HN_FV_PROVE(4, inv_c_legal_a, !rst_ni || !c_valid ||
-                                 (cq_legal(c_op, before_of(expect_q[1]), mps_i) &&
-                                  cq_sane(before_of(expect_q[1]), c_op.qid == '0) &&
-                                  walk_sane(expect_q[1].walk, before_of(expect_q[1]),
+                                 (cq_legal(c_op, before_of(expect_q[2]), mps_i) &&
+                                  cq_sane(before_of(expect_q[2]), c_op.qid == '0) &&
+                                  walk_sane(expect_q[2].walk, before_of(expect_q[2]),
                                             c_op.qid == '0, mps_i) &&
-                                  answer_legal(c_op, expect_q[1], key_i)))
-  `HN_FV_PROVE(4, inv_c_model_a, !rst_ni || pending || !c_valid ||
-                                 ((model_q[c_op.qid] == cq_next(c_op, expect_q[1])) &&
-                                  (mwalk_q[c_op.qid] == walk_next(c_op, expect_q[1], mps_i))))
+                                  answer_legal(c_op, expect_q[2], key_i)))
+  `HN_FV_PROVE(4, inv_c_model_a, !rst_ni || pending || !c_valid || b_after_c ||
+                                 ((model_q[c_op.qid] == cq_next(c_op, expect_q[2])) &&
+                                  (mwalk_q[c_op.qid] == walk_next(c_op, expect_q[2], mps_i))))
   `HN_FV_PROVE(4, inv_c_valid_a, !rst_ni || !c_valid ||
-                                 ((u_cq.c_qvalid_q == expect_q[1].cq.qvalid) &&
+                                 ((u_cq.c_qvalid_q == expect_q[2].cq.qvalid) &&
                                   (u_cq.c_qvalid_q == u_cq.valid_q[c_op.qid])))
   `HN_FV_PROVE(4, inv_c_sums_a, !rst_ni || !c_valid ||
                                 ((u_cq.c_size_q == QCntW'(u_cq.c_cfg_q.qsize) + 1'b1) &&
                                  (u_cq.c_tail_inc_q == QCntW'(u_cq.c_ptr_q.tail) + 1'b1) &&
+                                 (u_cq.c_reserved_dec_q == u_cq.c_ptr_q.reserved - 1'b1) &&
+                                 (u_cq.c_bound_up_q == u_cq.c_ptr_q.bound + 1'b1) &&
+                                 (u_cq.c_bound_down_q == u_cq.c_ptr_q.bound - 1'b1) &&
                                  (u_cq.c_want_total_q == DiffW'(u_cq.c_ptr_q.reserved) +
                                                          DiffW'(c_op.value)) &&
                                  (u_cq.c_unreserved_q == DiffW'(u_cq.c_ptr_q.reserved) -
@@ -893,9 +942,9 @@ module hn_fv_cq_list
   hn_walk_t c_walk_word;
   hn_walk_flags_t c_flags_word;
 
-  assign c_after = cq_next(c_op, expect_q[1]);
-  assign c_walk_after = walk_next(c_op, expect_q[1], mps_i);
-  assign c_before = before_of(expect_q[1]);
+  assign c_after = cq_next(c_op, expect_q[2]);
+  assign c_walk_after = walk_next(c_op, expect_q[2], mps_i);
+  assign c_before = before_of(expect_q[2]);
   assign c_walk_word = u_cq.g_walk.u_walk.c_we ? u_cq.g_walk.u_walk.c_walk_new : u_cq.c_walk_q;
   assign c_flags_word = u_cq.g_walk.u_walk.c_we ? u_cq.g_walk.u_walk.c_flags_new :
       u_cq.c_wflags_q;
@@ -919,7 +968,7 @@ module hn_fv_cq_list
                                       walk_match(c_walk_word, c_flags_word, c_walk_after, c_after,
                                                  mps_i, key_i))
   `HN_FV_PROVE(7, inv_c_walk_read_a, !rst_ni || !c_valid ||
-                                     (u_cq.g_walk.u_walk.c_read == expect_q[1].read))
+                                     (u_cq.g_walk.u_walk.c_read == expect_q[2].read))
 
   // A CQ list needs no chain entry, because Create takes a list that starts
   // on a page and a CQ of 65,536 entries of 32 bytes has 512 pages at 4 KiB
@@ -927,7 +976,7 @@ module hn_fv_cq_list
                                    !u_cq.c_page_live || !u_cq.c_view_q.chain)
 
   `HN_FV_PROVE(3, inv_init_a, !rst_ni || !u_cq.init_busy || ((u_cq.valid_q == '0) && !b_valid &&
-                                                           !c_valid))
+                                                           !s_valid && !c_valid))
 
   // ---------------------------------------------------------------------------
   // REACHABILITY

@@ -5,7 +5,7 @@ module hn_fv_cq_list_sim
   import hn_fv_pkg::*;
   import hn_fv_cq_list_pkg::*;
 #(
-    parameter int unsigned Latency = 3
+    parameter int unsigned Latency = 4
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,

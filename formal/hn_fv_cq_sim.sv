@@ -4,7 +4,7 @@ module hn_fv_cq_sim
   import hn_qctx_pkg::*;
   import hn_fv_pkg::*;
 #(
-    parameter int unsigned Latency = 3
+    parameter int unsigned Latency = 4
 ) (
     input logic             clk_i,
     input logic             rst_ni,

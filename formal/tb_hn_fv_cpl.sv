@@ -281,7 +281,7 @@ module tb_hn_fv_cpl;
       drain = (cycle >= Cycles);
       req_taken = req_valid && req_ready;
       b_taken = b_valid && u_fv.b_ready;
-      if (u_fv.cq_line_q[PipeLatency-1].valid && !u_fv.post_ok) parks++;
+      if (u_fv.cq_line_q[CqPipeLatency-1].valid && !u_fv.post_ok) parks++;
       if (u_fv.grant && u_fv.refused_q[u_fv.grant_tag]) wakes++;
       if (u_fv.u_cpl.page_park) page_parks++;
       if (u_fv.grant && u_fv.refused_q[u_fv.grant_tag] && (u_fv.post_q != '0)) begin

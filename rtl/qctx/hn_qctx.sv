@@ -39,8 +39,10 @@ module hn_qctx
   localparam int unsigned EvtDepthPipe = 8;
   localparam int unsigned EvtLevelW = $clog2(EvtDepthPipe + 1);
   // A doorbell is taken only while its event FIFO has room for every doorbell
-  // that may already be in the pipe (stages A to D).
-  localparam int unsigned EvtHoldLevel = EvtDepthPipe - 4;
+  // that may already be in the pipe (stages A to D of the SQ pipe, A to D with
+  // S of the CQ pipe).
+  localparam int unsigned SqEvtHoldLevel = EvtDepthPipe - 4;
+  localparam int unsigned CqEvtHoldLevel = EvtDepthPipe - 5;
 
   // ---------------------------------------------------------------------------
   // PIPE INPUTS
@@ -85,12 +87,12 @@ module hn_qctx
     sq_in_valid = {sq_page_valid, db_valid_i && !db_i.is_cq, sq_op_valid_i};
     sq_in = {sq_page_op, db_sq_op, sq_op_i};
     sq_hold = '0;
-    sq_hold[InDoorbell] = (sq_evt_level > EvtLevelW'(EvtHoldLevel));
+    sq_hold[InDoorbell] = (sq_evt_level > EvtLevelW'(SqEvtHoldLevel));
 
     cq_in_valid = {cq_page_valid, db_valid_i && db_i.is_cq, cq_op_valid_i};
     cq_in = {cq_page_op, db_cq_op, cq_op_i};
     cq_hold = '0;
-    cq_hold[InDoorbell] = (cq_evt_level > EvtLevelW'(EvtHoldLevel));
+    cq_hold[InDoorbell] = (cq_evt_level > EvtLevelW'(CqEvtHoldLevel));
   end
 
   assign sq_op_ready_o = sq_in_ready[NumSqClients-1:0];

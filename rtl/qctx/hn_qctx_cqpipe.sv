@@ -111,7 +111,7 @@ module hn_qctx_cqpipe
   );
 
   // ---------------------------------------------------------------------------
-  // STAGE B: READ AND FIRST HALF
+  // STAGE B: READ
   // ---------------------------------------------------------------------------
   logic d_valid_q;
   logic [QidW-1:0] d_qid_q;
@@ -120,73 +120,103 @@ module hn_qctx_cqpipe
 
   hn_cq_cfg_t b_cfg;
   hn_cq_ptr_t b_ptr;
-  logic b_fwd;
   logic b_fwd_q;  // stage D will hold the queue of stage B
-  logic b_qvalid;
-  logic [SizeW-1:0] b_size;
-  logic [SizeW-1:0] b_occupied;
-  logic [DiffW-1:0] b_fill_limit;
-  logic [DiffW-1:0] b_room;
-  logic b_short;
-  logic [SizeW-1:0] b_released;
-  logic b_head_ok;
-  logic [DiffW-1:0] b_want_total;
-  logic [DiffW-1:0] b_unreserved;
-  logic [SizeW-1:0] b_tail_inc;
-  logic [20:0] b_offset;
-  logic [32:0] b_addr_lo;
-  logic [21:0] b_addr_low;
-  logic [11:0] b_base_inc;
+  logic b_after_c;  // stage C holds the queue of stage B
 
   // Stage D holds the context as it is after its op, written or not, so the
   // copy is taken whenever the queue matches and the select is a flop alone.
-  assign b_fwd = b_fwd_q;
-  assign b_cfg = b_fwd ? d_cfg_q : cfg_rdata;
-  assign b_ptr = b_fwd ? d_ptr_q : ptr_rdata;
+  assign b_cfg = b_fwd_q ? d_cfg_q : cfg_rdata;
+  assign b_ptr = b_fwd_q ? d_ptr_q : ptr_rdata;
+
+  // Stage S registers
+  logic s_valid_q;
+  hn_cq_op_t s_op_q;
+  logic s_wide_q;
+  hn_cq_cfg_t s_cfg_q;
+  hn_cq_ptr_t s_ptr_q;
+  logic s_fwd_q;  // stage D holds the queue of stage S
+  hn_cq_cfg_t c_cfg_new;
+  hn_cq_ptr_t c_ptr_new;
+
+  // An op of the same queue in stage C writes its context as this one leaves
+  // stage B, so its new context is taken into the stage S registers. Stage S
+  // then starts its sums from flops alone.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_valid_q <= 1'b0;
+      s_op_q <= '0;
+      s_wide_q <= 1'b0;
+      s_cfg_q <= '0;
+      s_ptr_q <= '0;
+    end else begin
+      s_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        s_op_q   <= b_op_q;
+        s_wide_q <= b_wide_q;
+        s_cfg_q  <= b_after_c ? c_cfg_new : b_cfg;
+        s_ptr_q  <= b_after_c ? c_ptr_new : b_ptr;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE S: SUMS
+  // ---------------------------------------------------------------------------
+  hn_cq_cfg_t s_cfg;
+  hn_cq_ptr_t s_ptr;
+  logic s_qvalid;
+  logic [SizeW-1:0] s_size;
+  logic [SizeW-1:0] s_tail_inc;
+  logic [QCntW-1:0] s_reserved_dec;
+  logic [BoundW-1:0] s_bound_up;
+  logic [BoundW-1:0] s_bound_down;
+  logic [20:0] s_offset;
+  logic [32:0] s_addr_lo;
+  logic [21:0] s_addr_low;
+  logic [11:0] s_base_inc;
+
+  assign s_cfg = s_cfg_q;
+  assign s_ptr = s_ptr_q;
   always_comb begin
-    b_qvalid = 1'b0;
+    s_qvalid = 1'b0;
     for (int q = 0; q < int'(NumQueues); q++) begin
-      if (b_op_q.qid == QidW'(q)) b_qvalid = valid_q[q];
+      if (s_op_q.qid == QidW'(q)) s_qvalid = valid_q[q];
     end
   end
 
   // List walk view
-  hn_walk_t b_walk;
-  hn_walk_flags_t b_wflags;
-  hn_walk_view_t b_view;
-  logic b_list;
+  hn_walk_t s_walk;
+  hn_walk_flags_t s_wflags;
+  hn_walk_view_t s_view;
+  logic s_list;
 
-  assign b_list = Enterprise && !b_cfg.pc;
+  assign s_list = Enterprise && !s_cfg.pc;
 
   hn_qctx_walk_view u_view (
-      .walk_i       (b_walk),
-      .flags_i      (b_wflags),
-      .pos_i        (b_ptr.tail),
-      .qsize_i      (b_cfg.qsize),
-      .entry_shift_i(b_cfg.wide ? 3'd1 : 3'd0),
+      .walk_i       (s_walk),
+      .flags_i      (s_wflags),
+      .pos_i        (s_ptr.tail),
+      .qsize_i      (s_cfg.qsize),
+      .entry_shift_i(s_cfg.wide ? 3'd1 : 3'd0),
       .mps_i        (ctrl_i.mps),
-      .view_o       (b_view)
+      .view_o       (s_view)
   );
 
-  assign b_size = SizeW'(b_cfg.qsize) + 1'b1;
-  hn_cq_sums_t b_sums;
+  hn_cq_sums_t s_sums;
 
-  assign b_sums = cq_sums(b_ptr.head, b_ptr.tail, b_ptr.reserved, b_cfg.qsize, b_op_q.value);
-  assign b_occupied = b_sums.occupied;
-  assign b_released = b_sums.released;
-  assign b_head_ok = b_sums.head_ok;
-  assign b_want_total = b_sums.want_total;
-  assign b_unreserved = b_sums.unreserved;
-  assign b_fill_limit = b_sums.fill_limit;
-  assign b_room = b_sums.room;
-  assign b_short = b_sums.short_of;
-  assign b_tail_inc = SizeW'(b_ptr.tail) + 1'b1;
-  assign b_offset = b_cfg.wide ? {b_ptr.tail, 5'd0} : {1'b0, b_ptr.tail, 4'd0};
+  assign s_sums = cq_sums_fast(s_ptr.head, s_ptr.tail, s_ptr.reserved, s_cfg.qsize, s_op_q.value);
+
+  assign s_size = SizeW'(s_cfg.qsize) + 1'b1;
+  assign s_tail_inc = SizeW'(s_ptr.tail) + 1'b1;
+  assign s_reserved_dec = s_ptr.reserved - 1'b1;
+  assign s_bound_up = s_ptr.bound + 1'b1;
+  assign s_bound_down = s_ptr.bound - 1'b1;
+  assign s_offset = s_cfg.wide ? {s_ptr.tail, 5'd0} : {1'b0, s_ptr.tail, 4'd0};
   // Carry select on the upper base bits, which the offset never reaches
-  assign b_addr_low = {1'b0, b_cfg.base[20:0]} + 22'(b_offset);
-  assign b_base_inc = {1'b0, b_cfg.base[31:21]} + 12'(1);
-  assign b_addr_lo = b_addr_low[21] ? {b_base_inc, b_addr_low[20:0]} :
-      {1'b0, b_cfg.base[31:21], b_addr_low[20:0]};
+  assign s_addr_low = {1'b0, s_cfg.base[20:0]} + 22'(s_offset);
+  assign s_base_inc = {1'b0, s_cfg.base[31:21]} + 12'(1);
+  assign s_addr_lo = s_addr_low[21] ? {s_base_inc, s_addr_low[20:0]} :
+      {1'b0, s_cfg.base[31:21], s_addr_low[20:0]};
 
   // Stage C registers
   logic c_valid_q;
@@ -209,6 +239,9 @@ module hn_qctx_cqpipe
   logic [DiffW-1:0] c_want_total_q;
   logic [DiffW-1:0] c_unreserved_q;
   logic [SizeW-1:0] c_tail_inc_q;
+  logic [QCntW-1:0] c_reserved_dec_q;
+  logic [BoundW-1:0] c_bound_up_q;
+  logic [BoundW-1:0] c_bound_down_q;
   logic [32:0] c_addr_lo_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,41 +266,53 @@ module hn_qctx_cqpipe
       c_want_total_q <= '0;
       c_unreserved_q <= '0;
       c_tail_inc_q <= '0;
+      c_reserved_dec_q <= '0;
+      c_bound_up_q <= '0;
+      c_bound_down_q <= '0;
       c_addr_lo_q <= '0;
     end else begin
-      c_valid_q <= b_valid_q;
-      if (b_valid_q) begin
-        c_op_q <= b_op_q;
-        c_wide_q <= b_wide_q;
-        c_cfg_q <= b_cfg;
-        c_ptr_q <= b_ptr;
-        c_qvalid_q <= b_qvalid;
-        c_list_q <= b_list;
-        c_walk_q <= b_walk;
-        c_wflags_q <= b_wflags;
-        c_view_q <= b_view;
-        c_size_q <= b_size;
-        c_occupied_q <= b_occupied;
-        c_fill_limit_q <= b_fill_limit;
-        c_room_q <= b_room;
-        c_short_q <= b_short;
-        c_released_q <= b_released;
-        c_head_ok_q <= b_head_ok;
-        c_want_total_q <= b_want_total;
-        c_unreserved_q <= b_unreserved;
-        c_tail_inc_q <= b_tail_inc;
-        c_addr_lo_q <= b_addr_lo;
+      c_valid_q <= s_valid_q;
+      if (s_valid_q) begin
+        c_op_q <= s_op_q;
+        c_wide_q <= s_wide_q;
+        c_cfg_q <= s_cfg;
+        c_ptr_q <= s_ptr;
+        c_qvalid_q <= s_qvalid;
+        c_list_q <= s_list;
+        c_walk_q <= s_walk;
+        c_wflags_q <= s_wflags;
+        c_view_q <= s_view;
+        c_size_q <= s_size;
+        c_occupied_q <= s_sums.occupied;
+        c_fill_limit_q <= s_sums.fill_limit;
+        c_room_q <= s_sums.room;
+        c_short_q <= s_sums.short_of;
+        c_released_q <= s_sums.released;
+        c_head_ok_q <= s_sums.head_ok;
+        c_want_total_q <= s_sums.want_total;
+        c_unreserved_q <= s_sums.unreserved;
+        c_tail_inc_q <= s_tail_inc;
+        c_reserved_dec_q <= s_reserved_dec;
+        c_bound_up_q <= s_bound_up;
+        c_bound_down_q <= s_bound_down;
+        c_addr_lo_q <= s_addr_lo;
       end
     end
   end
 
-  // The op in stage C moves to stage D as the picked op enters stage B, so the
-  // forward select is compared a cycle early.
+  // An op of the same queue three stages ahead writes its context in the cycle
+  // of the RAM read, so stage B takes the copy of stage D. The select is
+  // compared a cycle early, while that op is in stage C. The walk word is read
+  // in stage B and takes the walk copy of stage D in stage S.
+  assign b_after_c = c_valid_q && (c_op_q.qid == b_op_q.qid);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_fwd_q <= 1'b0;
+      s_fwd_q <= 1'b0;
     end else begin
       b_fwd_q <= accept && c_valid_q && (c_op_q.qid == pick_qid);
+      s_fwd_q <= b_valid_q && b_after_c;
     end
   end
 
@@ -285,8 +330,6 @@ module hn_qctx_cqpipe
   logic c_has_slot;
   logic [31:0] c_addr_hi;
 
-  hn_cq_cfg_t c_cfg_new;
-  hn_cq_ptr_t c_ptr_new;
   logic c_cfg_we;
   logic c_ptr_we;
   logic c_set_valid;
@@ -399,7 +442,7 @@ module hn_qctx_cqpipe
         if (c_can_post) begin
           c_ptr_new.tail  = c_wrap ? '0 : QIdxW'(c_tail_inc_q);
           c_ptr_new.phase = c_ptr_q.phase ^ c_wrap;
-          if (!c_admin_cq) c_ptr_new.reserved = c_ptr_q.reserved - 1'b1;
+          if (!c_admin_cq) c_ptr_new.reserved = c_reserved_dec_q;
           c_ptr_we = 1'b1;
           c_rsp.index = c_ptr_q.tail;
           c_rsp.phase = c_ptr_q.phase;
@@ -437,7 +480,7 @@ module hn_qctx_cqpipe
 
       CqOpBind, CqOpUnbind: begin
         if (c_qvalid_q) begin
-          c_ptr_new.bound = (c_op_q.kind == CqOpBind) ? c_ptr_q.bound + 1'b1 : c_ptr_q.bound - 1'b1;
+          c_ptr_new.bound = (c_op_q.kind == CqOpBind) ? c_bound_up_q : c_bound_down_q;
           c_ptr_we = 1'b1;
         end
         c_rsp.ok = c_qvalid_q;
@@ -534,14 +577,16 @@ module hn_qctx_cqpipe
   if (Enterprise) begin : g_walk
     hn_walk_flags_t unused_flags;
 
-    hn_qctx_walk_ctl u_walk (
+    hn_qctx_walk_ctl #(
+        .InFlight(4)
+    ) u_walk (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .re_i        (accept),
-        .raddr_i     (pick_qid),
-        .fwd_i       (b_fwd),
-        .walk_o      (b_walk),
-        .flags_o     (b_wflags),
+        .re_i        (b_valid_q),
+        .raddr_i     (b_op_q.qid),
+        .fwd_i       (s_fwd_q),
+        .walk_o      (s_walk),
+        .flags_o     (s_wflags),
         .c_valid_i   (c_valid_q),
         .c_qid_i     (c_op_q.qid),
         .c_walk_i    (c_walk_q),
@@ -565,8 +610,8 @@ module hn_qctx_cqpipe
         .req_o       (walk_o)
     );
   end else begin : g_no_walk
-    assign b_walk = '0;
-    assign b_wflags = '0;
+    assign s_walk = '0;
+    assign s_wflags = '0;
     assign c_walk_fill = 1'b0;
     assign walks_full = 1'b0;
     assign epoch = 1'b0;
@@ -587,7 +632,7 @@ module hn_qctx_cqpipe
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .clear_i  (ctrl_i.clear),
-      .drained_i(!b_valid_q && !c_valid_q),
+      .drained_i(!b_valid_q && !s_valid_q && !c_valid_q),
       .waiting_o(init_waiting),
       .start_o  (init_start),
       .busy_o   (init_busy),
@@ -597,16 +642,24 @@ module hn_qctx_cqpipe
   logic unused_bits;
   assign unused_bits = ^{ctrl_i, c_unreserved_q[DiffW-1:QCntW], d_evt_value_q[QCntW-1:QIdxW]};
 
-  assign idle_o = !init_waiting && !init_busy && !b_valid_q && !c_valid_q && !d_valid_q;
+  assign idle_o = !init_waiting && !init_busy && !b_valid_q && !s_valid_q && !c_valid_q &&
+      !d_valid_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd == (d_valid_q && (d_qid_q == b_op_q.qid))))
+  `HN_ASSERT(fwd_matches_a, b_valid_q |-> (b_fwd_q == (d_valid_q && (d_qid_q == b_op_q.qid))))
+  `HN_ASSERT(s_fwd_matches_a, s_valid_q |-> (s_fwd_q == (d_valid_q && (d_qid_q == s_op_q.qid))))
+  `HN_ASSERT(fast_sums_a, s_valid_q |-> (s_sums == cq_sums(s_ptr.head, s_ptr.tail, s_ptr.reserved,
+                                                           s_cfg.qsize, s_op_q.value)))
+  `HN_ASSERT(
+      steps_a,
+      c_valid_q |-> (c_reserved_dec_q == c_ptr_q.reserved - 1'b1) && (c_bound_up_q == c_ptr_q.bound + 1'b1) && (c_bound_down_q == c_ptr_q.bound - 1'b1))
   `HN_ASSERT(cfg_kept_unwritten_a, c_valid_q && !c_cfg_we |-> (c_cfg_new == c_cfg_q))
   `HN_ASSERT(ptr_kept_unwritten_a, c_valid_q && !c_ptr_we |-> (c_ptr_new == c_ptr_q))
-  `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && c_valid_q |-> b_op_q.qid != c_op_q.qid)
-  `HN_ASSERT(no_op_in_init_a, init_busy |-> !b_valid_q && !c_valid_q)
+  `HN_ASSERT(no_same_queue_b2b_a, b_valid_q && s_valid_q |-> b_op_q.qid != s_op_q.qid)
+  `HN_ASSERT(no_same_queue_s2c_a, s_valid_q && c_valid_q |-> s_op_q.qid != c_op_q.qid)
+  `HN_ASSERT(no_op_in_init_a, init_busy |-> !b_valid_q && !s_valid_q && !c_valid_q)
   `HN_ASSERT(
       unreserve_owed_a,
       c_valid_q && c_qvalid_q && c_op_q.kind == CqOpUnreserve |-> c_op_q.value <= c_ptr_q.reserved)

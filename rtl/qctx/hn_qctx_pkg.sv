@@ -112,10 +112,10 @@ package hn_qctx_pkg;
   endfunction
 
   // WIDE SUMS
-  // The SQ pipe's pointer sums are written out as carry-save rows and a prefix
-  // carry network. Plain operators there were built as ripple chains, which did
-  // not fit in stage B behind the RAM read. The CQ pipe keeps plain operators,
-  // so that its proof reads word sums.
+  // The pointer sums of both pipes are written out as carry-save rows and a
+  // prefix carry network. Plain operators were built as ripple chains, which did
+  // not fit in one cycle. The CQ pipe's sums with plain operators are kept as
+  // the reference that its proof and assertions read (cq_sums).
   localparam int unsigned FastW = QCntW + 3;
 
   function automatic logic [FastW-1:0] prefix_add(input logic [FastW-1:0] a,
@@ -265,6 +265,51 @@ package hn_qctx_pkg;
     sums.fill_limit = (QCntW + 1)'(ring_wrap ? limit_wrap : limit_flat);
     sums.room = (QCntW + 1)'(ring_wrap ? room_wrap : room_flat);
     sums.short_of = ring_wrap ? short_wrap[SumW-1] : short_flat[SumW-1];
+    return sums;
+  endfunction
+
+  // The same sums from carry-save rows. Each wrap is the sign of a subtract made
+  // beside the sums, so no compare stands in front of them.
+  function automatic hn_cq_sums_t cq_sums_fast(
+      input logic [QIdxW-1:0] head, input logic [QIdxW-1:0] tail, input logic [QCntW-1:0] reserved,
+      input logic [QSizeW-1:0] qsize, input logic [QCntW-1:0] value);
+    localparam int unsigned DiffW = QCntW + 1;
+    logic [FastW-1:0] ring_flat;
+    logic [FastW-1:0] ring_wrap;
+    logic [FastW-1:0] release_flat;
+    logic [FastW-1:0] release_wrap;
+    logic [FastW-1:0] head_over;
+    logic [FastW-1:0] limit_flat;
+    logic [FastW-1:0] limit_wrap;
+    logic [FastW-1:0] room_flat;
+    logic [FastW-1:0] room_wrap;
+    logic [FastW-1:0] short_flat;
+    logic [FastW-1:0] short_wrap;
+    logic wrapped;
+    hn_cq_sums_t sums;
+
+    ring_flat = fast_sum(FastW'(tail), ~FastW'(head), '0, '0, '0, 3'd1);
+    ring_wrap = fast_sum(FastW'(tail), FastW'(qsize), ~FastW'(head), '0, '0, 3'd2);
+    release_flat = fast_sum(FastW'(value), ~FastW'(head), '0, '0, '0, 3'd1);
+    release_wrap = fast_sum(FastW'(value), FastW'(qsize), ~FastW'(head), '0, '0, 3'd2);
+    head_over = fast_sum(FastW'(value), ~FastW'(qsize), '0, '0, '0, 3'd0);
+    limit_flat = fast_sum(FastW'(qsize), FastW'(head), ~FastW'(tail), '0, '0, 3'd1);
+    limit_wrap = fast_sum(FastW'(head), ~FastW'(tail), '0, '0, '0, 3'd0);
+    room_flat = fast_sum(FastW'(qsize), FastW'(head), ~FastW'(tail), ~FastW'(reserved), '0, 3'd2);
+    room_wrap = fast_sum(FastW'(head), ~FastW'(tail), ~FastW'(reserved), '0, '0, 3'd1);
+    short_flat = fast_sum(FastW'(qsize), FastW'(head), ~FastW'(tail), ~FastW'(reserved),
+                          ~FastW'(value), 3'd3);
+    short_wrap = fast_sum(FastW'(head), ~FastW'(tail), ~FastW'(reserved), ~FastW'(value), '0, 3'd2);
+
+    wrapped = ring_flat[FastW-1];
+    sums.occupied = QCntW'(wrapped ? ring_wrap : ring_flat);
+    sums.released = QCntW'(release_flat[FastW-1] ? release_wrap : release_flat);
+    sums.head_ok = head_over[FastW-1];
+    sums.want_total = DiffW'(fast_sum(FastW'(reserved), FastW'(value), '0, '0, '0, 3'd0));
+    sums.unreserved = DiffW'(fast_sum(FastW'(reserved), ~FastW'(value), '0, '0, '0, 3'd1));
+    sums.fill_limit = DiffW'(wrapped ? limit_wrap : limit_flat);
+    sums.room = DiffW'(wrapped ? room_wrap : room_flat);
+    sums.short_of = wrapped ? short_wrap[FastW-1] : short_flat[FastW-1];
     return sums;
   endfunction
 

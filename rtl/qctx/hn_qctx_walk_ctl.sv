@@ -2,12 +2,14 @@
 module hn_qctx_walk_ctl
   import hn_pkg::*;
   import hn_qctx_pkg::*;
-(
+#(
+    parameter int unsigned InFlight = 3  // ops taken ahead of the step that counts walks
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           re_i,
     input  logic           [     QidW-1:0] raddr_i,
-    input  logic                           fwd_i,         // stage D holds the queue of stage B
+    input  logic                           fwd_i,         // stage D holds the queue of the op read
     output hn_walk_t                       walk_o,
     output hn_walk_flags_t                 flags_o,
     input  logic                           c_valid_i,
@@ -141,7 +143,7 @@ module hn_qctx_walk_ctl
   end
 
   // New walks start only while the walker has room for every op in flight
-  assign full_o = (walks_q > WalkCntW'(MaxWalks - 3));
+  assign full_o = (walks_q > WalkCntW'(MaxWalks - InFlight));
   assign epoch_o = epoch_q;
   assign req_valid_o = req_valid_q;
   assign req_o = req_q;
