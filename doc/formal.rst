@@ -45,8 +45,7 @@ Running
 formal-release`` runs every row. The rows marked ``release`` are the tracker's
 ``bmc`` and ``bmc_inv``, the completion engine's ``prove_tags``,
 ``prove_write``, ``cover_deep``, ``ent_prove_tags``, ``ent_prove_write`` and
-``ent_cover``, the PRP-list CQ pipe's ``list_prove_b_model``, ``list_prove_s_model`` and
-``list_prove_c``, and the
+``ent_cover``, the PRP-list CQ pipe's ``list_prove_b_model`` and ``list_prove_c``, and the
 contiguous CQ pipe groups of the enterprise build (``ent_prove_*`` of
 ``hn_fv_cq`` but ``ent_prove_progress``). Both targets also run the five
 testbenches on seeds 1 and 2. The tasks run side by side, at most
@@ -344,7 +343,7 @@ Invariants
    "20 to 23", "``list_prove_model0`` to ``list_prove_model3``", "``inv_valid_a``, ``inv_pending_a`` and ``inv_model_sane_a``, one CQ a group"
    "30 to 33", "``list_prove_walk0`` to ``list_prove_walk3``", "``inv_walk_ram_a``, ``inv_walk_init_a``, ``inv_live_a`` and ``list_read_owed_a``, one CQ a group"
 
-Groups 4, 5 and 15 are the longest and run in ``make formal-release`` only, so a
+Groups 4 and 5 are the longest and run in ``make formal-release`` only, so a
 CI run proves the other groups on invariants that only a release run proves.
 
 Completion engine proof

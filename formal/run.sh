@@ -59,7 +59,7 @@ proofs=(
   "hn_fv_cq list_prove_b $here 600 ci"
   "hn_fv_cq list_prove_b_model $here 900 release"
   "hn_fv_cq list_prove_s $here 600 ci"
-  "hn_fv_cq list_prove_s_model $here 900 release"
+  "hn_fv_cq list_prove_s_model $here 600 ci"
   "hn_fv_cq list_prove_c $here 900 release"
   "hn_fv_cq list_prove_count $here 600 ci"
   "hn_fv_cq list_prove_step $here 600 ci"
