@@ -223,7 +223,7 @@ Properties
    "``bound_count_a``", "Bind, Unbind and Query report the model's count of bound SQs.", "``prove_count``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``accept_bound_a``", "An op offered with ``hold_i`` low is taken within ``AcceptBound`` (12) cycles outside initialization.", "``prove_progress``, k-induction 2, Yices", "PASS", "``make formal``"
    "all rows above, enterprise build", "The same properties with ``HN_ENTERPRISE`` and contiguous CQs, so the list walk leaves contiguous CQs alone.", "``ent_`` tasks of the same groups and engines", "PASS", "``make formal``"
-   "``admin_post_c``, ``bad_head_c``, ``full_refusal_c``, ``phase_flip_c``", "A granted admin post and a refused head doorbell (step 12), a refused reservation on a full CQ (step 14), and a post with phase 0 after a wrap (step 20).", "``cover``, bound 22, Yices", "all 4 reached", "``make formal``"
+   "``admin_post_c``, ``bad_head_c``, ``full_refusal_c``, ``phase_flip_c``", "A granted admin post and a refused head doorbell (step 13), a refused reservation on a full CQ (step 15), and a post with phase 0 after a wrap (step 21).", "``cover``, bound 22, Yices", "all 4 reached", "``make formal``"
 
 The fairness assumption of ``accept_bound_a`` is that the op stays unheld. The
 bound of twice the 6 inputs comes from the round-robin pick, which serves
@@ -313,7 +313,7 @@ Properties
    "``reserve_rule_a``", "As in the contiguous harness.", "``list_prove_ram0`` to ``list_prove_ram3``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``list_read_owed_a``", "The page of a list CQ's tail is held or being read unless a list read failed, so a post refused for its page is woken by an answer.", "``list_prove_walk0`` to ``list_prove_walk3``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``list_no_chain_a``", "An answer that fills a page never reads the chain entry at the end of a list page. A list that starts on a page holds the 512 pages of the largest CQ (65,536 entries of 32 bytes at 4 KiB).", "``list_prove_step``, k-induction 2, Yices", "PASS", "``make formal``"
-   "``page_fill_c``, ``list_post_c``, ``page_wait_c``, ``stale_page_c``", "An answer that fills a page, a granted post to a list CQ, a post refused for its page, and a stale answer.", "``list_cover``, bound 24, Yices", "all 4 reached, steps 14 to 16", "``make formal``"
+   "``page_fill_c``, ``list_post_c``, ``page_wait_c``, ``stale_page_c``", "An answer that fills a page, a granted post to a list CQ, a post refused for its page, and a stale answer.", "``list_cover``, bound 24, Yices", "all 4 reached, steps 15 to 20", "``make formal``"
 
 The cover task keeps every client but the reset controller to CQ 1 with a
 QSIZE of 1 to 3 and zero tag and page pointer. The pipe also asserts
@@ -413,7 +413,7 @@ Properties
    "``post_order_a``", "A completion is granted only after every completion of its CQ that the engine took before it.", "``prove_order``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``entry_sqhd_a``", "The SQHD of the watched tag's entry is an index that the head of its SQ has held since the request was taken.", "``prove_sqhd``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``progress_a``", "A completion reaches its entry AW within ``ProgressBound`` (48) prompt cycles, counted while posting runs, every ready is high and the admin CQ has room, with no error response since the last clear. In the enterprise build a cycle counts only while every I/O CQ holds its page and no I/O completion is refused or listed.", "simulation only", "PASS", "``make formal``"
-   "``park_c``, ``entry_c``, ``wrap_c``, ``wrap_twice_c``, ``wake_c``", "A refused post, an entry write, a wrap to phase 0, a second wrap of the 2-entry admin CQ, and a completion granted from its wait list.", "``cover_deep``, bound 25 (narrowed), Yices", "all 5 reached", "``make formal-release``"
+   "``park_c``, ``entry_c``, ``wrap_c``, ``wrap_twice_c``, ``wake_c``", "A refused post, an entry write, a wrap to phase 0, a second wrap of the 2-entry admin CQ, and a completion granted from its wait list.", "``cover_deep``, bound 28 (narrowed), Yices", "all 5 reached", "``make formal-release``"
 
 The engine's ports carry nothing of the data writes, so the rule that an entry
 follows the write responses of its command's data is split. The tracker offers
@@ -453,8 +453,8 @@ The cover task runs in a narrowed environment (``HN_FV_DEEP``), which
 completes only the two admin tags, runs posting from the second cycle, and has
 no controller reset, no error response, no head doorbell on another CQ and no
 response to another client, so every trace it finds is one of the full
-environment too. It reaches ``wrap_c`` at step 7, ``entry_c`` at 9,
-``park_c`` at 12, ``wrap_twice_c`` at 17 and ``wake_c`` at 23.
+environment too. It reaches ``wrap_c`` at step 8, ``entry_c`` at 10,
+``park_c`` at 14, ``wrap_twice_c`` at 20 and ``wake_c`` at 26.
 
 Every proof task fixes the CQ sizes at 2, 2, 3 and 4 entries and keeps two
 bits of CID, DW0, DW1 and SC, with the other entry fields zero
@@ -501,7 +501,7 @@ These assumptions are added:
    "``page_count_a``", "``page_parked_o`` equals the number of completions in the wait lists of I/O CQs whose request had ``counted`` set.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``page_wake_kept_a``", "The wait list of an I/O CQ is never held blocked while the page of its tail is held, so a page answer that fills the page always reaches the list and no wake-up is lost.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``wake_wait_a``", "A completion refused or listed on an I/O CQ is granted within ``WakeBound`` (384) cycles, counted while posting runs, every ready is high and its CQ holds its page, with no error response since the last clear. The lists drain one repost at a time, so the bound allows one ``ProgressBound`` for each tag.", "simulation only", "PASS", "``make formal``"
-   "``page_park_c``, ``page_wake_c``", "A page park, and a grant of a completion refused for its page.", "``ent_cover``, bound 20 (narrowed), Yices", "both reached", "``make formal-release``"
+   "``page_park_c``, ``page_wake_c``", "A page park, and a grant of a completion refused for its page.", "``ent_cover``, bound 23 (narrowed), Yices", "both reached", "``make formal-release``"
 
 Group 11 (``ent_prove_page``) takes groups 5 to 7 as given, as groups 8 to
 10 do. Its invariants tie the counted bit that the append reads from the ring
@@ -517,7 +517,7 @@ also fails ``page_wake_kept_a`` on the last of these, on both seeds.
 The cover task (``HN_FV_PAGE_DEEP``) completes on CQ 1 only, with posting on
 from the second cycle, doorbells and page answers on CQ 1 only, and no
 controller reset, error response or response to another client. It reaches
-``page_park_c`` at step 8 and ``page_wake_c`` at 18. A cover of a second wrap
+``page_park_c`` at step 9 and ``page_wake_c`` at 20. A cover of a second wrap
 of the 2-entry CQ 1 after a page change and a page wake was searched to step
 26 in 15 minutes without an answer and was dropped, so that case is reached in
 simulation only.

@@ -32,9 +32,9 @@ ent_prove_order: depth 2
 ent_prove_sqhd: depth 2
 ent_prove_page: depth 2
 cover_deep: mode cover
-cover_deep: depth 25
+cover_deep: depth 28
 ent_cover: mode cover
-ent_cover: depth 20
+ent_cover: depth 23
 multiclock off
 
 [engines]
