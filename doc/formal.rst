@@ -220,8 +220,10 @@ The harness holds a reference model of each CQ (created, size, head, tail,
 phase, reserved slots and bound SQs), written from the specification's rules
 for doorbells, posts and slot reservation. When an op enters the pipe the
 model predicts its response and updates itself, and the prediction travels
-with the op for the pipe's three cycles. The admin CQ takes no reservations,
-and a post to it is granted only while room is left.
+with the op for the pipe's four cycles. The pipe picks an op (stage A), reads
+its context (B), makes the pointer sums (S), writes the context (C) and
+answers (D). The admin CQ takes no reservations, and a post to it is granted
+only while room is left.
 
 Environment
 ~~~~~~~~~~~
@@ -257,7 +259,7 @@ Properties
    :header: "Property", "Meaning", "How proved", "Result", "Target"
    :widths: 22, 42, 18, 8, 10
 
-   "``one_rsp_a``, ``rsp_order_a``", "Every op gets exactly one response, three cycles after it entered, with its kind, source, queue and tag, so responses come in pipe order.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``one_rsp_a``, ``rsp_order_a``", "Every op gets exactly one response, four cycles after it entered, with its kind, source, queue and tag, so responses come in pipe order.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``post_room_a``", "No post is granted into a CQ whose occupied entries have reached size - 1.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``post_grant_a``, ``post_phase_a``", "A post is granted exactly when the model grants it, at the model's tail slot and with its phase, and the phase inverts when the tail wraps to 0.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``phase_wrap_a``", "The pipe writes the phase of a granted post inverted exactly when its new tail is 0.", "``prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
@@ -268,7 +270,7 @@ Properties
    "``bound_count_a``", "Bind, Unbind and Query report the model's count of bound SQs.", "``prove_count``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``accept_bound_a``", "An op offered with ``hold_i`` low is taken within ``AcceptBound`` (12) cycles outside initialization.", "``prove_progress``, k-induction 2, Yices", "PASS", "``make formal``"
    "all rows above, enterprise build", "The same properties with ``HN_ENTERPRISE`` and contiguous CQs, so the list walk leaves contiguous CQs alone.", "``ent_`` tasks of the same groups and engines", "PASS", "``make formal``"
-   "``admin_post_c``, ``bad_head_c``, ``full_refusal_c``, ``phase_flip_c``", "A granted admin post and a refused head doorbell (step 12), a refused reservation on a full CQ (step 14), and a post with phase 0 after a wrap (step 20).", "``cover``, bound 22, Yices", "all 4 reached", "``make formal``"
+   "``admin_post_c``, ``bad_head_c``, ``full_refusal_c``, ``phase_flip_c``", "A granted admin post and a refused head doorbell (step 13), a refused reservation on a full CQ (step 15), and a post with phase 0 after a wrap (step 21).", "``cover``, bound 22, Yices", "all 4 reached", "``make formal``"
 
 The fairness assumption of ``accept_bound_a`` is that the op stays unheld. The
 bound of twice the 6 inputs comes from the round-robin pick, which serves
@@ -283,7 +285,8 @@ Invariants
    :widths: 10, 26, 64
 
    "1", "``prove_rsp``", "the response and post properties above"
-   "3", "``prove_b``", "``inv_b_model_a``, ``inv_b_read_a``, ``inv_b_expect_a``, ``inv_b_legal_a``, ``inv_b_valid_a``, ``inv_b_c_apart_a``, ``inv_init_a``, ``inv_last_a``"
+   "2", "``prove_s``", "``inv_s_model_a``, ``inv_s_read_a``, ``inv_s_expect_a``, ``inv_s_legal_a``, ``inv_s_valid_a``, ``inv_s_c_apart_a``, ``inv_b_after_c_a``"
+   "3", "``prove_b``", "``inv_b_model_a``, ``inv_b_read_a``, ``inv_b_expect_a``, ``inv_b_legal_a``, ``inv_b_valid_a``, ``inv_b_s_apart_a``, ``inv_init_a``, ``inv_last_a``"
    "4", "``prove_c``", "``inv_c_model_a``, ``inv_c_read_a``, ``inv_c_expect_a``, ``inv_c_legal_a``, ``inv_c_valid_a``, ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``"
    "5", "``prove_progress``", "``accept_bound_a``, ``inv_turn_a``, ``inv_wait_a``, and ``inv_no_walk_a`` in the enterprise build"
    "6", "``prove_count``", "the doorbell, reservation and binding properties above"
@@ -293,8 +296,11 @@ Invariants
    "20 to 23", "``prove_model0`` to ``prove_model3``", "``inv_valid_a``, ``inv_pending_a`` and ``inv_model_sane_a``, one CQ a group"
 
 The context RAMs and valid bits hold the model's state, or the state at entry
-of an op still in stage B or C, and the prediction travelling with an op is
-the model's outcome from that state. In the enterprise build ``inv_no_walk_a``
+of the oldest op of the queue still in stage B, S or C, and the prediction
+travelling with an op is the model's outcome from that state. Two ops of one
+queue can be in stages B and C together, and the state at entry of the op in
+stage B is then the model's state after the op in stage C
+(``inv_b_after_c_a``). In the enterprise build ``inv_no_walk_a``
 is needed because the walk's full flag could otherwise stand high from the
 first step and hold every op off. ``inv_c_sums_a`` allows a list flag in stage
 C for a missing CQ there, because the initializer clears the contiguous bit of
@@ -348,13 +354,13 @@ Properties
    "``post_grant_a``", "As in the contiguous harness, and a post to a list CQ is granted only while the page of its tail is held.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``list_post_addr_a``", "A granted post to a list CQ carries the pointer of its page plus the offset of its slot in that page.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
    "``page_wake_a``", "The response to an answer is ok exactly when the answer fills a page of its own walk.", "``list_prove_rsp``, k-induction 2, Yices", "PASS", "``make formal``"
-   "``list_read_a``, ``list_read_addr_a``", "Exactly the ops that need a list read send one, three cycles after they entered, to the list base + 8 x page, with the create count and reset epoch of the walk.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
+   "``list_read_a``, ``list_read_addr_a``", "Exactly the ops that need a list read send one, four cycles after they entered, to the list base + 8 x page, with the create count and reset epoch of the walk.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
    "``read_room_a``", "At most 8 list reads are in flight.", "``list_prove_walk``, k-induction 2, Yices", "PASS", "``make formal``"
    "``head_check_a``, ``reserve_grant_a``, ``unreserve_a``, ``bound_count_a``", "As in the contiguous harness.", "``list_prove_count``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``reserve_rule_a``", "As in the contiguous harness.", "``list_prove_ram0`` to ``list_prove_ram3``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``list_read_owed_a``", "The page of a list CQ's tail is held or being read unless a list read failed, so a post refused for its page is woken by an answer.", "``list_prove_walk0`` to ``list_prove_walk3``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``list_no_chain_a``", "An answer that fills a page never reads the chain entry at the end of a list page. A list that starts on a page holds the 512 pages of the largest CQ (65,536 entries of 32 bytes at 4 KiB).", "``list_prove_step``, k-induction 2, Yices", "PASS", "``make formal``"
-   "``page_fill_c``, ``list_post_c``, ``page_wait_c``, ``stale_page_c``", "An answer that fills a page, a granted post to a list CQ, a post refused for its page, and a stale answer.", "``list_cover``, bound 24, Yices", "all 4 reached, steps 14 to 16", "``make formal``"
+   "``page_fill_c``, ``list_post_c``, ``page_wait_c``, ``stale_page_c``", "An answer that fills a page, a granted post to a list CQ, a post refused for its page, and a stale answer.", "``list_cover``, bound 24, Yices", "all 4 reached, steps 15 to 20", "``make formal``"
 
 The cover task keeps every client but the reset controller to CQ 1 with a
 QSIZE of 1 to 3 and zero tag and page pointer. The pipe also asserts
@@ -371,7 +377,7 @@ Invariants
 
    "1", "``list_prove_rsp``", "the response and post properties above"
    "2", "``list_prove_walk``", "the list read properties above, ``inv_epoch_a``, ``inv_walks_a``, ``inv_walks_room_a``, ``inv_req_a``, ``inv_old_reads_a``, ``inv_old_pending_a``, ``inv_no_err_a``"
-   "3", "``list_prove_b``", "``inv_b_read_a``, ``inv_b_walk_a``, ``inv_b_c_apart_a``, ``inv_b_valid_a``, ``inv_init_a``, ``inv_last_a``"
+   "3", "``list_prove_b``", "``inv_b_read_a``, ``inv_b_s_apart_a``, ``inv_b_valid_a``, ``inv_init_a``, ``inv_last_a``"
    "4", "``list_prove_c``", "``inv_c_read_a``, ``inv_c_expect_a``, ``inv_c_legal_a``, ``inv_c_model_a``, ``inv_c_valid_a``, ``inv_c_sums_a``, ``inv_c_occupied_a``, ``inv_c_released_a``, ``inv_c_fill_a``"
    "5", "``list_prove_b_model``", "``inv_b_expect_a``, ``inv_b_legal_a``, ``inv_b_model_a``"
    "6", "``list_prove_count``", "the doorbell, reservation and binding properties above"
@@ -379,6 +385,8 @@ Invariants
    "8", "``list_prove_write_count``", "``inv_c_write_count_a``"
    "9", "``list_prove_write``", "``inv_c_write_a``"
    "10 to 13", "``list_prove_ram0`` to ``list_prove_ram3``", "``reserve_rule_a`` and ``inv_ram_a``, one CQ a group"
+   "14", "``list_prove_s``", "``inv_s_read_a``, ``inv_s_walk_a``, ``inv_s_c_apart_a``, ``inv_s_valid_a``"
+   "15", "``list_prove_s_model``", "``inv_s_expect_a``, ``inv_s_legal_a``, ``inv_s_model_a``, ``inv_b_after_c_a``"
    "20 to 23", "``list_prove_model0`` to ``list_prove_model3``", "``inv_valid_a``, ``inv_pending_a`` and ``inv_model_sane_a``, one CQ a group"
    "30 to 33", "``list_prove_walk0`` to ``list_prove_walk3``", "``inv_walk_ram_a``, ``inv_walk_init_a``, ``inv_live_a`` and ``list_read_owed_a``, one CQ a group"
 
@@ -399,7 +407,7 @@ in the enterprise build (`Enterprise build`_).
 The modelled CQ pipe answers as the CQ pipe proof shows for this client
 (``one_rsp_a``, ``rsp_order_a``, ``post_grant_a``, ``post_room_a``,
 ``post_phase_a``, ``phase_wrap_a``, ``head_check_a``). A post gets its
-response exactly 3 cycles after it was taken, alone in that cycle. An admin
+response exactly 4 cycles after it was taken, alone in that cycle. An admin
 post is granted when occupied + 1 is below the size and an I/O post when its
 CQ holds a reservation, at the tail slot and phase. Head doorbell values are
 free, so the host may also free slots whose entries are not yet written.
@@ -452,7 +460,7 @@ Properties
    "``post_order_a``", "A completion is granted only after every completion of its CQ that the engine took before it.", "``prove_order``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``entry_sqhd_a``", "The SQHD of the watched tag's entry is an index that the head of its SQ has held since the request was taken.", "``prove_sqhd``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``progress_a``", "A completion reaches its entry AW within ``ProgressBound`` (48) prompt cycles, counted while posting runs, every ready is high and the admin CQ has room, with no error response since the last clear. In the enterprise build a cycle counts only while every I/O CQ holds its page and no I/O completion is refused or listed.", "simulation only", "PASS", "``make formal``"
-   "``park_c``, ``entry_c``, ``wrap_c``, ``wrap_twice_c``, ``wake_c``", "A refused post, an entry write, a wrap to phase 0, a second wrap of the 2-entry admin CQ, and a completion granted from its wait list.", "``cover_deep``, bound 25 (narrowed), Yices", "all 5 reached", "``make formal-release``"
+   "``park_c``, ``entry_c``, ``wrap_c``, ``wrap_twice_c``, ``wake_c``", "A refused post, an entry write, a wrap to phase 0, a second wrap of the 2-entry admin CQ, and a completion granted from its wait list.", "``cover_deep``, bound 28 (narrowed), Yices", "all 5 reached", "``make formal-release``"
 
 The engine's ports carry nothing of the data writes, so the rule that an entry
 follows the write responses of its command's data is split. The tracker offers
@@ -492,8 +500,8 @@ The cover task runs in a narrowed environment (``HN_FV_DEEP``), which
 completes only the two admin tags, runs posting from the second cycle, and has
 no controller reset, no error response, no head doorbell on another CQ and no
 response to another client, so every trace it finds is one of the full
-environment too. It reaches ``wrap_c`` at step 7, ``entry_c`` at 9,
-``park_c`` at 12, ``wrap_twice_c`` at 17 and ``wake_c`` at 23.
+environment too. It reaches ``wrap_c`` at step 8, ``entry_c`` at 10,
+``park_c`` at 14, ``wrap_twice_c`` at 20 and ``wake_c`` at 26.
 
 Every proof task fixes the CQ sizes at 2, 2, 3 and 4 entries and keeps two
 bits of CID, DW0, DW1 and SC, with the other entry fields zero
@@ -540,7 +548,7 @@ These assumptions are added:
    "``page_count_a``", "``page_parked_o`` equals the number of completions in the wait lists of I/O CQs whose request had ``counted`` set.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``page_wake_kept_a``", "The wait list of an I/O CQ is never held blocked while the page of its tail is held, so a page answer that fills the page always reaches the list and no wake-up is lost.", "``ent_prove_page``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``wake_wait_a``", "A completion refused or listed on an I/O CQ is granted within ``WakeBound`` (384) cycles, counted while posting runs, every ready is high and its CQ holds its page, with no error response since the last clear. The lists drain one repost at a time, so the bound allows one ``ProgressBound`` for each tag.", "simulation only", "PASS", "``make formal``"
-   "``page_park_c``, ``page_wake_c``", "A page park, and a grant of a completion refused for its page.", "``ent_cover``, bound 20 (narrowed), Yices", "both reached", "``make formal-release``"
+   "``page_park_c``, ``page_wake_c``", "A page park, and a grant of a completion refused for its page.", "``ent_cover``, bound 23 (narrowed), Yices", "both reached", "``make formal-release``"
 
 Group 11 (``ent_prove_page``) takes groups 5 to 7 as given, as groups 8 to
 10 do. Its invariants tie the counted bit that the append reads from the ring
@@ -556,7 +564,7 @@ also fails ``page_wake_kept_a`` on the last of these, on both seeds.
 The cover task (``HN_FV_PAGE_DEEP``) completes on CQ 1 only, with posting on
 from the second cycle, doorbells and page answers on CQ 1 only, and no
 controller reset, error response or response to another client. It reaches
-``page_park_c`` at step 8 and ``page_wake_c`` at 18. A cover of a second wrap
+``page_park_c`` at step 9 and ``page_wake_c`` at 20. A cover of a second wrap
 of the 2-entry CQ 1 after a page change and a page wake was searched to step
 26 in 15 minutes without an answer and was dropped, so that case is reached in
 simulation only.
