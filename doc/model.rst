@@ -98,12 +98,53 @@ The checks are:
 CQ pipe model
 -------------
 
-The CQ pipe is modelled on one CQ of 3 entries with 2 pages and 3 tags. Its
-4 stages are read, read data, modify and write back. The ops are reserve,
-unreserve, post, re-post, head doorbell and page pointer arrival. One op can
-enter per cycle, and in each cycle the completion engine takes the result
-that left the write stage in the cycle before. Host memory, the page pointer read
-and the host's reads and head doorbells run between cycles.
+The CQ pipe is modelled on one CQ of 3 entries with 2 pages and 3 tags, with
+the stages, forwards and stalls of the RTL. The ops are reserve, unreserve,
+post, re-post, head doorbell and page pointer arrival. The stages are:
+
+- A picks an op and reads its context from the context RAM.
+- B holds the read data and reads the walk word from the walk RAM. In the
+  model the walk word is the set of page pointers held.
+- S holds the context and makes the pointer sums.
+- C modifies the context and the walk word and writes both RAMs.
+- D holds the response and a copy of the new context and walk word. The
+  completion engine, the fetch engine and the arbiter's sleep register take
+  the response in this cycle.
+
+Both RAMs return the old word when a word is read and written in the same
+cycle, as the RAM wrapper does. The forwards are:
+
+.. list-table:: CQ pipe forwards
+   :header-rows: 1
+
+   * - Word
+     - Taken in
+     - Op of the same CQ ahead
+     - Source
+   * - Context
+     - B
+     - in D (picked 3 cycles earlier)
+     - D's copy, selected by a flag set at the pick
+   * - Context
+     - S, as the op leaves B
+     - in C (picked 2 cycles earlier)
+     - C's new context
+   * - Walk word
+     - S
+     - in D, and it was in C at the walk RAM read
+     - D's copy, when that op wrote the walk word
+
+The pick holds back an op whose CQ has an op in stage B, so two ops of one CQ
+enter at least two cycles apart and never sit in B and S, or in S and C,
+together. With one CQ the pick holds back every op while B is full, and ops
+of other CQs show up as idle cycles. Host memory, the page pointer read and
+the host's reads and head doorbells run between cycles. The page pointer read
+is requested as the post that needs it leaves stage C.
+
+The model works out the sums in stage C from the context that stage S
+registered. The RTL registers them in S from the same context, so the values
+are equal. The model keeps the parked count of the wait list in the context
+word, where it is read and forwarded with the context.
 
 A tag stands for one SQ with one claim at a time. A refused reservation
 returns the tag to idle at once, as the fetch engine does, and sends a sleep
@@ -113,20 +154,22 @@ clears every sleep bit. A sleeping tag cannot reserve. This is the path of the
 RTL, where the arbiter keeps the sleep bits behind one register on the CQ pipe
 results.
 
-The plan states only forwarding between ops on the same CQ, so the model has
-no stall. The modify stage takes the context from the op directly ahead of it,
-else from the write port of the same cycle, else from its read data. The read
-data takes the write port when both fall in the same cycle.
-
 The checks are the slot ownership and phase checks of the message model, the
 CQ overcommit invariant, rumur's deadlock check (an idle cycle is always
-enabled, so a hang shows as stuttering) and the two quiescence invariants. The
-second one says that with the pipe, the result register and the sleep register
-empty and no head doorbell waiting, no tag sleeps while the CQ has room. With
-2 tags a refusal only happens while a head doorbell is on its way, so the
-model uses 3 tags, at which a missing wake is found. A
-refusal in cycle t followed by a head doorbell in cycle t+1 is reached
-directly, because any op can enter in any cycle.
+enabled, so a hang shows as stuttering), the two quiescence invariants, and
+the spacing of two ops of one CQ in stages B and S and in S and C, which the
+RTL asserts too. The second quiescence invariant says that with the pipe and
+the sleep register empty and no head doorbell waiting, no tag sleeps while
+the CQ has room. With 2 tags a refusal only happens while a head doorbell is
+on its way, so the model uses 3 tags, at which a missing wake is found. A
+refusal in cycle t followed by a head doorbell in cycle t+2, the closest that
+two ops of one CQ can enter, is reached directly.
+
+The model found no fault in stage S or its forwards. The state count fell
+from 934,558 before stage S to 52,300, because ops of the CQ now enter at
+most every second cycle. The read data of stage B is left undefined when
+stage B forwards, and so are stage D's copies when no op behind will take
+them.
 
 Function reset model
 --------------------
@@ -227,17 +270,17 @@ the times are upper bounds.
    * - ``hn_queue.m``
      - 6,046,234
      - 26,352,968
-     - 109 s
+     - 97 s
      - no error
    * - ``hn_cqpipe.m``
-     - 934,558
-     - 2,411,630
-     - 10 s
+     - 52,300
+     - 125,358
+     - 1 s
      - no error
    * - ``hn_function.m``
      - 1,145,623
      - 4,057,410
-     - 145 s
+     - 127 s
      - no error
 
 What the models leave out
@@ -262,8 +305,11 @@ by tests, not by the model:
 - The admin SQ and CQ are abstract. Delete SQ arrives as an admin doorbell in
   write order with the I/O doorbells and its completion reaches the host at
   once.
-- The pipe model has one CQ, so the forwarding compare on the CQ number is
-  always true, and a wake clears every sleep bit.
+- The pipe model has one CQ, so every compare on the CQ number in the pick
+  and the forwards is true, and a wake clears every sleep bit. The pick's
+  hold inputs and the stalls for the initializer and for a full walker are
+  not modelled. With one CQ at most one list read is out, so the walker does
+  not fill.
 - Delete CQ and Create CQ are not modelled, so the rule that a reservation is
   given back before Delete SQ completes is not checked here. The unit test
   ``unit_giveback`` runs Delete SQ, Delete CQ and Create CQ against a
@@ -344,8 +390,10 @@ Decisions for the specification
   prefetches the pointer of the next page when the tail enters a page. At
   wrap the list base entry is read again. Create CQ leaves the first page
   pointer loaded and the second one requested.
-- The modify stage of the CQ pipe forwards from the op directly ahead and
-  from the write port, and the read data is bypassed from the write port.
+- Two ops of one CQ enter the CQ pipe at least two cycles apart. Stage B
+  takes stage D's copy of the context, stage S takes the new context of
+  stage C, and the walk word read in stage B takes stage D's copy in stage S.
+  No RAM read needs the data written in the same cycle.
 - Pipe results reach the completion engine through one register in pipe
   order. Head-moved events take the same path as refusals.
 
@@ -387,7 +435,7 @@ test.
 
 The third case came from the message model, where a successful re-post took
 its slot ahead of a refusal still queued. The pipe model with in-order
-results does not reach it (the old drain rule passes there with 115,362
+results does not reach it (the old drain rule passes there with 52,300
 states), so the case matters only if successes and refusals reach the
 completion engine by different paths. The parked-count rule and the
 test are kept either way.
@@ -595,24 +643,25 @@ a model and the model was run. Each bug was reported.
      - command for a busy FTL tag
      - 2,433
    * - ``hn_cqpipe.m``
-     - no forwarding from the op directly ahead (2 tags, before the sleep
-       register)
-     - CQ slot posted while the host owns it
-     - 433
+     - stage S does not take the new context of stage C
+     - underflow of the reserved count
+     - 266
    * - ``hn_cqpipe.m``
-     - head-moved result bypasses the result register (2 tags, before the
-       sleep register)
-     - quiescent CQ has no blocked claim while it has room
-     - 981
+     - stage B takes the read data in place of stage D's copy
+     - underflow of the reserved count
+     - 323
+   * - ``hn_cqpipe.m``
+     - the walk word does not take stage D's copy in stage S
+     - quiescent CQ has no parked entry it could post
+     - 12,336
+   * - ``hn_cqpipe.m``
+     - the pick does not hold back an op of the CQ in stage B
+     - no two ops of the CQ in stages B and S
+     - 3
    * - ``hn_cqpipe.m``
      - unreserve without a wake
      - quiescent CQ has no sleeping claim while it has room
-     - 1,304
-   * - ``hn_cqpipe.m``
-     - refusal one register later than the wakes, and a wake applied first
-       when both land in one cycle
-     - quiescent CQ has no sleeping claim while it has room
-     - 4,644
+     - 314
    * - ``hn_function.m``
      - CQ entry AW issued after the mark
      - CQ entry write of a stopping function
@@ -622,8 +671,15 @@ a model and the model was run. Each bug was reported.
      - MSI-X of a stopping function
      - 20,323
 
-The rows of ``hn_queue.m`` and ``hn_cqpipe.m`` were run on 8 threads, where
-the state count at which a bug is reported changes from run to run with the
-order in which the threads explore. In an earlier run the missing forward
-showed first as an underflow of the reserved count. The rows of
-``hn_function.m`` were run on one thread.
+The rows of ``hn_queue.m`` were run on 8 threads, where the state count at
+which a bug is reported changes from run to run with the order in which the
+threads explore. The rows of ``hn_cqpipe.m`` and ``hn_function.m`` were run
+on one thread, those of ``hn_cqpipe.m`` on the pipe with stage S.
+
+The pipe model before stage S also reported a refusal that passes one
+register more than the wakes, with a wake applied first when both land in one
+cycle. With stage S and two ops of one CQ at least two cycles apart, that bug
+is no longer reported (82,550 states, no error). A wake then leaves stage D
+two cycles after the refusal ahead of it at the earliest, so even the later
+refusal lands first. The check still fails on a missing wake, as the row
+above shows.

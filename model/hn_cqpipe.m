@@ -6,9 +6,10 @@ const
   PAGE_COUNT: 2;
   TAG_COUNT : 3;
   STAGES    : 4;
-  READ_DATA : 1;                          -- stage that holds the RAM data
-  MODIFY    : 2;
-  WRITE     : 3;
+  READ      : 0;                          -- stage B, context RAM data
+  SUMS      : 1;                          -- stage S
+  MODIFY    : 2;                          -- stage C, RAM writes
+  RESPONSE  : 3;                          -- stage D, forwarding copy
 
 type
   cq_slot_t: 0 .. CQ_SIZE - 1;
@@ -22,8 +23,10 @@ type
     phase   : boolean;
     reserved: 0 .. CQ_SIZE - 1;
     parked  : 0 .. TAG_COUNT;
-    page_ok : array [page_t] of boolean;
   end;
+
+  -- walk word, in a RAM of its own
+  walk_t: array [page_t] of boolean;      -- page pointer held
 
   op_kind_t: enum { OP_RESERVE, OP_UNRESERVE, OP_POST, OP_REPOST, OP_HEAD,
                     OP_PAGE };
@@ -35,27 +38,22 @@ type
     kind   : op_kind_t;
     tag    : tag_t;
     value  : cq_slot_t;                   -- head for OP_HEAD, page for OP_PAGE
-    context: context_t;                   -- read data, then the new context
+    context: context_t;                   -- B read data, S and C context, D new
+    fwd    : boolean;                     -- B and S: stage D holds the CQ
+    walk   : walk_t;                      -- S read data, C walk word, D new
+    walk_we: boolean;                     -- D: walk word written
     result : result_kind_t;
     slot   : cq_slot_t;
     phase  : boolean;
+    parked : 0 .. TAG_COUNT;              -- parked count after a post
     fetch  : boolean;                     -- entering a page, fetch the next pointer
-  end;
-
-  result_t: record
-    valid : boolean;
-    kind  : result_kind_t;
-    tag   : tag_t;
-    slot  : cq_slot_t;
-    phase : boolean;
-    parked: 0 .. TAG_COUNT;
   end;
 
   tag_state_t: enum { T_IDLE, T_RESERVING, T_HOLDING, T_UNRESERVING,
                       T_POSTING, T_WAIT, T_POSTED };
 
-  -- Refusals and room events on their way from the result register to the
-  -- sleep bits of the arbiter, one register stage, in pipe order
+  -- Refusals and room events on their way from stage D to the sleep bits of
+  -- the arbiter, one register stage, in pipe order
   sleep_kind_t: enum { SL_SLEEP, SL_WAKE };
   sleep_event_t: record
     valid: boolean;
@@ -71,8 +69,8 @@ type
 
 var
   ram        : context_t;
+  walk_ram   : walk_t;
   stage      : array [stage_t] of stage_record_t;
-  result     : result_t;                  -- registered pipe output
   tag        : array [tag_t] of tag_state_t;
   asleep     : array [tag_t] of boolean;  -- claim held back by a refusal
   sleep_event: sleep_event_t;
@@ -104,9 +102,9 @@ begin
   return s / PAGE_SLOTS;
 end;
 
-function post_blocked(c: context_t): boolean;
+function post_blocked(c: context_t; w: walk_t): boolean;
 begin
-  return !c.page_ok[page_of(c.tail)] | used(c) = CQ_SIZE - 1;
+  return !w[page_of(c.tail)] | used(c) = CQ_SIZE - 1;
 end;
 
 procedure clear_stage(i: stage_t);
@@ -128,13 +126,18 @@ begin
   r.context.tail := cq_next(r.context.tail);
   r.context.reserved := r.context.reserved - 1;
   r.fetch := page_of(r.context.tail) != old_page;
-  if r.fetch then r.context.page_ok[old_page] := false; endif;
+  if r.fetch then
+    r.walk[old_page] := false;
+    r.walk_we := true;
+  endif;
   r.result := RS_POSTED;
+  r.parked := r.context.parked;
 end;
 
 procedure modify(var r: stage_record_t);
 begin
   r.fetch := false;
+  r.walk_we := false;
   switch r.kind
   case OP_RESERVE:
     if used(r.context) + r.context.reserved < CQ_SIZE - 1 then
@@ -147,14 +150,14 @@ begin
     r.context.reserved := r.context.reserved - 1;
     r.result := RS_ROOM;
   case OP_POST:
-    if r.context.parked > 0 | post_blocked(r.context) then
+    if r.context.parked > 0 | post_blocked(r.context, r.walk) then
       r.context.parked := r.context.parked + 1;
       r.result := RS_POST_REFUSED;
     else
       take_tail(r);
     endif;
   case OP_REPOST:
-    if post_blocked(r.context) then
+    if post_blocked(r.context, r.walk) then
       r.result := RS_POST_REFUSED;
     else
       r.context.parked := r.context.parked - 1;
@@ -164,7 +167,8 @@ begin
     r.context.head := r.value;
     r.result := RS_HEAD_MOVED;
   case OP_PAGE:
-    r.context.page_ok[r.value] := true;
+    r.walk[r.value] := true;
+    r.walk_we := true;
     r.result := RS_PAGE_ARRIVED;
   endswitch;
 end;
@@ -216,10 +220,11 @@ end;
 procedure handle_result();
 var t: tag_t;
 begin
-  if result.kind != RS_HEAD_MOVED & result.kind != RS_PAGE_ARRIVED then
-    t := result.tag;
+  alias rsp: stage[RESPONSE] do
+  if rsp.result != RS_HEAD_MOVED & rsp.result != RS_PAGE_ARRIVED then
+    t := rsp.tag;
   endif;
-  switch result.kind
+  switch rsp.result
   case RS_RESERVED:
     if tag[t] != T_RESERVING then error "reservation nobody asked for"; endif;
     tag[t] := T_HOLDING;
@@ -229,7 +234,7 @@ begin
     send_sleep(SL_SLEEP, t);
   case RS_POSTED:
     if tag[t] = T_POSTING then
-      write_entry(t, result.slot, result.phase);
+      write_entry(t, rsp.slot, rsp.phase);
     elsif tag[t] = T_WAIT & repost & wait_list[0] = t then
       for i: 0 .. TAG_COUNT - 2 do
         if i + 1 < wait_count then wait_list[i] := wait_list[i + 1]; endif;
@@ -237,8 +242,8 @@ begin
       wait_count := wait_count - 1;
       undefine wait_list[wait_count];
       repost := false;
-      wake := result.parked > 0;
-      write_entry(t, result.slot, result.phase);
+      wake := rsp.parked > 0;
+      write_entry(t, rsp.slot, rsp.phase);
     else
       error "post result for a tag not posting";
     endif;
@@ -264,85 +269,123 @@ begin
     -- a page pointer gives no room, so it wakes the wait list only
     wake_list();
   endswitch;
+  endalias;
 end;
 
 -- CLOCK
 
--- The modify stage takes the context of the op directly ahead, else the one
--- written back in this cycle, else its read data. Read data already holds a
--- write back of the same cycle.
-procedure clock();
-var ahead: context_t;
-var written: boolean;
+-- One clock edge. The context RAM is read for the op that enters stage B and
+-- the walk RAM for the op that leaves it, both before stage C writes them.
+procedure clock(var enter: stage_record_t);
+var read_data: context_t;
+var walk_data: walk_t;
+var c_valid: boolean;
+var c_walk_we: boolean;
 begin
-  -- sleep bits take last cycle's event, the engines last cycle's result
+  -- sleep bits take last cycle's event, the engines stage D's response
   apply_sleep();
-  if result.valid then handle_result(); endif;
-  undefine result;
-  result.valid := false;
+  if stage[RESPONSE].valid then handle_result(); endif;
 
-  -- write back
-  written := stage[WRITE].valid;
-  if written then
-    ram := stage[WRITE].context;
-    result.valid := true;
-    result.kind := stage[WRITE].result;
-    if stage[WRITE].kind != OP_HEAD & stage[WRITE].kind != OP_PAGE then
-      result.tag := stage[WRITE].tag;
-    endif;
-    if stage[WRITE].result = RS_POSTED then
-      result.slot := stage[WRITE].slot;
-      result.phase := stage[WRITE].phase;
-      result.parked := stage[WRITE].context.parked;
-      if stage[WRITE].fetch then
-        if page_of(stage[WRITE].context.tail) = PAGE_COUNT - 1 then
-          page_read[0] := true;
-        else
-          page_read[page_of(stage[WRITE].context.tail) + 1] := true;
-        endif;
+  -- stage C
+  c_valid := stage[MODIFY].valid;
+  c_walk_we := false;
+  if c_valid then
+    modify(stage[MODIFY]);
+    c_walk_we := stage[MODIFY].walk_we;
+    if stage[MODIFY].result = RS_POSTED & stage[MODIFY].fetch then
+      if page_of(stage[MODIFY].context.tail) = PAGE_COUNT - 1 then
+        page_read[0] := true;
+      else
+        page_read[page_of(stage[MODIFY].context.tail) + 1] := true;
       endif;
     endif;
   endif;
 
-  -- modify
-  stage[WRITE] := stage[MODIFY];
-  stage[MODIFY] := stage[READ_DATA];
-  if stage[MODIFY].valid then
-    if stage[WRITE].valid then
-      ahead := stage[WRITE].context;
-    elsif written then
-      ahead := ram;
-    else
-      ahead := stage[MODIFY].context;
+  -- RAM reads
+  read_data := ram;
+  walk_data := walk_ram;
+
+  -- stage S, walk word takes the copy of stage D
+  if stage[SUMS].valid then
+    if stage[SUMS].fwd then
+      if stage[RESPONSE].walk_we then
+        stage[SUMS].walk := stage[RESPONSE].walk;
+      endif;
     endif;
-    stage[MODIFY].context := ahead;
-    modify(stage[MODIFY]);
   endif;
 
-  -- read data
-  stage[READ_DATA] := stage[0];
-  if stage[READ_DATA].valid then
-    stage[READ_DATA].context := ram;
+  -- stage B, context takes the new context of stage C, else the copy of
+  -- stage D, else the read data
+  if stage[READ].valid then
+    if c_valid then
+      stage[READ].context := stage[MODIFY].context;
+    elsif stage[READ].fwd then
+      stage[READ].context := stage[RESPONSE].context;
+    endif;
+    stage[READ].fwd := c_valid;
+    if c_valid & c_walk_we then
+      undefine stage[READ].walk;
+    else
+      stage[READ].walk := walk_data;
+    endif;
   endif;
 
-  clear_stage(0);
+  -- RAM writes
+  if c_valid then
+    ram := stage[MODIFY].context;
+    if c_walk_we then walk_ram := stage[MODIFY].walk; endif;
+  endif;
+
+  -- advance
+  stage[RESPONSE] := stage[MODIFY];
+  stage[MODIFY] := stage[SUMS];
+  undefine stage[MODIFY].fwd;
+  stage[SUMS] := stage[READ];
+  stage[READ] := enter;
+  if enter.valid then
+    stage[READ].fwd := c_valid;
+    if !c_valid then stage[READ].context := read_data; endif;
+  endif;
+
+  -- idle fields of the forwarding copy
+  if !stage[READ].valid then
+    undefine stage[RESPONSE].context;
+  endif;
+  if !stage[SUMS].valid | !c_walk_we then
+    undefine stage[RESPONSE].walk;
+  endif;
+  if !stage[SUMS].valid then
+    undefine stage[RESPONSE].walk_we;
+  endif;
 end;
 
--- op enters the read stage
-procedure clock_tag(k: op_kind_t; t: tag_t);
+procedure clock_idle();
+var none: stage_record_t;
 begin
-  clock();
-  stage[0].valid := true;
-  stage[0].kind := k;
-  stage[0].tag := t;
+  undefine none;
+  none.valid := false;
+  clock(none);
+end;
+
+-- op enters stage B
+procedure clock_tag(k: op_kind_t; t: tag_t);
+var op: stage_record_t;
+begin
+  undefine op;
+  op.valid := true;
+  op.kind := k;
+  op.tag := t;
+  clock(op);
 end;
 
 procedure clock_value(k: op_kind_t; v: cq_slot_t);
+var op: stage_record_t;
 begin
-  clock();
-  stage[0].valid := true;
-  stage[0].kind := k;
-  stage[0].value := v;
+  undefine op;
+  op.valid := true;
+  op.kind := k;
+  op.value := v;
+  clock(op);
 end;
 
 -- INITIAL STATE
@@ -354,11 +397,9 @@ begin
   ram.phase := true;
   ram.reserved := 0;
   ram.parked := 0;
-  ram.page_ok[0] := true;
-  ram.page_ok[1] := false;
+  walk_ram[0] := true;
+  walk_ram[1] := false;
   for i: stage_t do clear_stage(i); endfor;
-  undefine result;
-  result.valid := false;
   for t: tag_t do
     tag[t] := T_IDLE;
     asleep[t] := false;
@@ -383,9 +424,15 @@ end;
 
 -- CYCLES
 
+-- The pick holds back an op of the CQ in stage B, and with one CQ that is any op
+function pick_open(): boolean;
+begin
+  return !stage[READ].valid;
+end;
+
 ruleset t: tag_t do
   rule "cycle: reserve op"
-    tag[t] = T_IDLE & !asleep[t]
+    tag[t] = T_IDLE & !asleep[t] & pick_open()
   ==>
   begin
     tag[t] := T_RESERVING;
@@ -393,7 +440,7 @@ ruleset t: tag_t do
   end;
 
   rule "cycle: unreserve op"
-    tag[t] = T_HOLDING
+    tag[t] = T_HOLDING & pick_open()
   ==>
   begin
     tag[t] := T_UNRESERVING;
@@ -401,7 +448,7 @@ ruleset t: tag_t do
   end;
 
   rule "cycle: post op"
-    tag[t] = T_HOLDING
+    tag[t] = T_HOLDING & pick_open()
   ==>
   begin
     tag[t] := T_POSTING;
@@ -410,7 +457,7 @@ ruleset t: tag_t do
 endruleset;
 
 rule "cycle: re-post op"
-  wake & wait_count > 0 & !repost
+  wake & wait_count > 0 & !repost & pick_open()
 ==>
 begin
   wake := false;
@@ -419,7 +466,7 @@ begin
 end;
 
 rule "cycle: head doorbell op"
-  head_write
+  head_write & pick_open()
 ==>
 begin
   head_write := false;
@@ -428,7 +475,7 @@ end;
 
 ruleset p: page_t do
   rule "cycle: page pointer op"
-    page_read[p]
+    page_read[p] & pick_open()
   ==>
   begin
     page_read[p] := false;
@@ -440,7 +487,7 @@ rule "cycle: no op"
   true
 ==>
 begin
-  clock();
+  clock_idle();
 end;
 
 -- HOST
@@ -464,8 +511,14 @@ end;
 
 function pipe_empty(): boolean;
 begin
-  return !result.valid & forall i: stage_t do !stage[i].valid endforall;
+  return forall i: stage_t do !stage[i].valid endforall;
 end;
+
+invariant "no two ops of the CQ in stages B and S"
+  !(stage[READ].valid & stage[SUMS].valid);
+
+invariant "no two ops of the CQ in stages S and C"
+  !(stage[SUMS].valid & stage[MODIFY].valid);
 
 invariant "CQ never overcommitted"
   used(ram) + ram.reserved <= CQ_SIZE - 1;
@@ -473,7 +526,7 @@ invariant "CQ never overcommitted"
 invariant "quiescent CQ has no parked entry it could post"
   (pipe_empty() & !wake & !repost & !head_write
    & forall p: page_t do !page_read[p] endforall)
-  -> (wait_count = 0 | post_blocked(ram));
+  -> (wait_count = 0 | post_blocked(ram, walk_ram));
 
 invariant "quiescent CQ has no sleeping claim while it has room"
   (pipe_empty() & !sleep_event.valid & !head_write)
