@@ -317,6 +317,7 @@ module tb_hn_ftl
     if (c.tag < NumAdminTags) fail($sformatf("be_cmd tag %0d from the admin range", c.tag));
     if (held.exists(c.tag)) fail($sformatf("be_cmd tag %0d already held", c.tag));
     if (!PiEn && c.fmt != '0) fail($sformatf("be_cmd fmt %h in the boot build", c.fmt));
+    if (int'(c.fn) != host_fn) fail($sformatf("be_cmd SQ %0d of function %0d with fn %0d", c.sqid, host_fn, c.fn));
     if (!outstanding.exists(key)) begin
       fail($sformatf("be_cmd SQ %0d CID %0d was never submitted or already completed", sqid, cid));
     end else begin
@@ -395,18 +396,31 @@ module tb_hn_ftl
       end
       CtlShutdown, CtlShutdownAbrupt: begin
         cover_hit("ctl_shutdown");
-        push_ack(c.kind, 0);
+        push_ack(c.kind, 0, c.fn);
+      end
+
+      // Function reset. The model holds commands of the host's function only.
+      CtlFlushFn: begin
+        int n;
+        cover_hit("ctl_flush_fn");
+        ftl_flush_fn_count++;
+        ftl_flush_fn_order.push_back(c.fn);
+        n = 0;
+        if (int'(c.fn) == host_fn) foreach (held[t]) if (!held[t].completed) n++;
+        if (n != 0) fail($sformatf("ftl: CtlFlushFn of function %0d with %0d commands held, not modelled", c.fn, n));
+        push_ack(CtlFlushFn, 0, c.fn);
       end
       default: fail($sformatf("be_ctl kind %0d", c.kind));
     endcase
   endtask
 
-  function automatic void push_ack(hn_ctl_kind_e kind, int sqid);
+  function automatic void push_ack(hn_ctl_kind_e kind, int sqid, int fn = 0);
     hn_be_rsp_t r;
     r = '0;
     r.kind = RspAck;
     r.ack_kind = kind;
     r.ack_sqid = sqid;
+    r.ack_fn = hn_fn_t'(fn);
     rsp_q.push_back(r);
   endfunction
 

@@ -77,6 +77,25 @@ module tb_hn_fw
     apb_done_cycle = r.done_cycle;
   endtask
 
+  // Accesses queued back to back, each with its read data, error and completion cycle
+  task automatic apb_batch(input bit write[$], input logic [11:0] addr[$], input logic [31:0] wdata[$],
+                           output logic [31:0] rdata[$], output bit err[$], output longint unsigned done_cycle[$]);
+    apb_req r[$];
+    int my_epoch;
+    my_epoch = epoch;
+    foreach (addr[i]) r.push_back(apb_push(write[i], addr[i], wdata[i]));
+    ->apb_kick;
+    while (!r[r.size()-1].done && my_epoch == epoch) @(posedge clk_i);
+    rdata.delete();
+    err.delete();
+    done_cycle.delete();
+    foreach (r[i]) begin
+      rdata.push_back(r[i].rdata);
+      err.push_back(r[i].err);
+      done_cycle.push_back(r[i].done_cycle);
+    end
+  endtask
+
   function automatic apb_req apb_push(bit write, logic [11:0] addr, logic [31:0] wdata, logic [3:0] strb = 4'hF);
     apb_req r;
     r = new();
@@ -283,8 +302,12 @@ module tb_hn_fw
     cid = sqe[31:16];
     opc = sqe[7:0];
     fid = sqe[32*10+:8];
-    if (t[31:20] != 0) fail($sformatf("fw: mailbox SQID %0d", t[31:20]));
-    if (c.tag >= NumAdminTags) fail($sformatf("fw: mailbox tag %0d outside the admin tags", c.tag));
+    if (t[26:20] != 0) fail($sformatf("fw: mailbox SQID %0d", t[26:20]));
+    if (int'(t[31:27]) != host_fn)
+      fail($sformatf("fw: mailbox command of function %0d from the admin SQ of function %0d", t[31:27], host_fn));
+    if (host_fn == 0 && c.tag >= NumAdminTags) fail($sformatf("fw: mailbox tag %0d outside the admin tags", c.tag));
+    if (host_fn != 0 && (c.tag < AdminTagsPerFn * host_fn || c.tag >= AdminTagsPerFn * (host_fn + 1)))
+      fail($sformatf("fw: mailbox tag %0d outside the admin tags of function %0d", c.tag, host_fn));
     if (!outstanding.exists(cid)) fail($sformatf("fw: mailbox command CID %0d was not submitted", cid));
     else if (outstanding[cid].sqe != sqe) fail($sformatf("fw: mailbox entry of CID %0d differs", cid));
     else if (outstanding[cid].kind inside {KindQm, KindDispatchFail, KindIo})
@@ -366,6 +389,7 @@ module tb_hn_fw
       end
       FwRst: begin
         if (r[0]) begin
+          fw_rst_seen.push_back(r);
           fw_wr(ApbRstAck, 1);
           fw_state = FwRstAck;
         end else fw_events();
@@ -390,7 +414,10 @@ module tb_hn_fw
         for (int i = 0; i + 2 < data.size(); i += 3) begin
           evt_code.push_back(data[i][7:0]);
           evt_arg.push_back(data[i+1]);
-          note($sformatf("fw: event %h arg %h", data[i][7:0], data[i+1]));
+          evt_fn.push_back(data[i][20:16]);
+          if (!SriovEn && data[i][20:16] != 0) fail($sformatf("fw: event %h of function %0d in the boot build",
+                                                             data[i][7:0], data[i][20:16]));
+          note($sformatf("fw: event %h arg %h function %0d", data[i][7:0], data[i+1], data[i][20:16]));
         end
         fw_mailbox();
       end

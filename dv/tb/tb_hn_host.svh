@@ -19,6 +19,7 @@
     int unsigned db_value;
     int mask_vec;
     bit mask_val;
+    int fn;  // function whose BAR0 the access addresses
     logic [63:0] rdata;
     logic [1:0] resp;
     bit done;
@@ -30,10 +31,11 @@
   task automatic bar_write(input logic [17:0] addr, input logic [63:0] data, input logic [7:0] strb,
                            input int size, output logic [1:0] resp, input int cq_db = -1,
                            input int unsigned db_value = 0, input int mask_vec = -1, input bit mask_val = 0,
-                           input int sq_db = -1);
+                           input int sq_db = -1, input int fn = -1);
     tb_bar_req r;
     r = new();
     r.write = 1;
+    r.fn = (fn < 0) ? host_fn : fn;
     r.addr = addr;
     r.data = data;
     r.strb = strb;
@@ -49,10 +51,11 @@
   endtask
 
   task automatic bar_read(input logic [17:0] addr, input int size, output logic [63:0] data,
-                          output logic [1:0] resp);
+                          output logic [1:0] resp, input int fn = -1);
     tb_bar_req r;
     r = new();
     r.write = 0;
+    r.fn = (fn < 0) ? host_fn : fn;
     r.addr = addr;
     r.size = size;
     r.mask_vec = -1;
@@ -71,6 +74,7 @@
     s_awlen <= 0;
     s_awsize <= r.size;
     s_awburst <= 2'b01;
+    s_awuser <= hn_fn_t'(r.fn);
     s_awvalid <= 1;
     s_wdata <= r.data;
     s_wstrb <= r.strb;
@@ -121,6 +125,7 @@
     s_arlen <= 0;
     s_arsize <= r.size;
     s_arburst <= 2'b01;
+    s_aruser <= hn_fn_t'(r.fn);
     s_arvalid <= 1;
     do @(posedge clk_i); while (!(s_arvalid && s_arready) && rst_ni);
     s_arvalid <= 0;
@@ -407,7 +412,7 @@
     q.size = size;
     q.es = 1 << ((cc_iocqes == 5) ? 5 : 4);
     q.pc = pc;
-    q.vector = (vector < 0) ? qid % NumVectors : vector;
+    q.vector = (vector < 0) ? qid % host_num_vec : vector;
     q.ien = ien;
     q.phase = 1;
     if (size >= 2) begin
@@ -421,7 +426,7 @@
     end else prp1 = mem.alloc(4096, page_bytes());
     if (prp1_force != '1) prp1 = prp1_force;
     c = admin_cmd(AdmCreateIoCq, {16'(size - 1), 16'(qid)}, {16'(q.vector), 14'h0, ien, pc}, 0, prp1);
-    if (q.vector < NumVectors && !vec_addr.exists(q.vector)) msix_program(q.vector);
+    if (q.vector < host_num_vec && !vec_addr.exists(q.vector)) msix_program(q.vector);
     c.qlist = q.list_base;
     run_admin(c);
     if (c.ok_status[0] == StOk) begin
@@ -982,7 +987,7 @@
       if (outstanding[k].fetched && outstanding[k].kind != KindAer)
         fail($sformatf("SQ %0d CID %0d was fetched and never completed", outstanding[k].sqid, outstanding[k].cid));
     end
-    if (cfg_msix_enable && !cfg_msix_mask)
+    if (msix_enable_bits[host_fn] && !msix_mask_bits[host_fn])
       foreach (msix_last_entry[v])
         if (!(vec_masked.exists(v) && vec_masked[v]) &&
             (!msix_last_offer.exists(v) || msix_last_offer[v] < msix_last_entry[v]))

@@ -9,6 +9,7 @@ module tb_hn_host_mem
     input  logic [AxiLenW-1:0]   awlen_i,
     input  logic [2:0]           awsize_i,
     input  logic [1:0]           awburst_i,
+    input  hn_fn_t               awuser_i,
     input  logic                 awvalid_i,
     output logic                 awready_o,
     input  logic [MAxiDataW-1:0] wdata_i,
@@ -25,6 +26,7 @@ module tb_hn_host_mem
     input  logic [AxiLenW-1:0]   arlen_i,
     input  logic [2:0]           arsize_i,
     input  logic [1:0]           arburst_i,
+    input  hn_fn_t               aruser_i,
     input  logic                 arvalid_i,
     output logic                 arready_o,
     output logic [MAxiIdW-1:0]   rid_o,
@@ -154,6 +156,16 @@ module tb_hn_host_mem
     if ((last >> 12) != (addr >> 12))
       fail($sformatf("m_axi %s id %h addr %h len %0d crosses 4 KiB", ch, id, addr, len));
     if (id_kind(id, ch == "aw") == RgnNone) fail($sformatf("m_axi %s uses id %h", ch, id));
+  endfunction
+
+  // The user field names the function that owns the bytes, the PF for every page a VF was not given
+  function automatic void check_user(string ch, logic [7:0] id, longint unsigned addr, hn_fn_t user);
+    int want;
+    want = mem.fn_of(addr);
+    if ($isunknown(user)) fail($sformatf("m_axi %suser unknown, id %h addr %h", ch, id, addr));
+    else if (int'(user) != want)
+      fail($sformatf("m_axi %suser %0d, id %h addr %h belongs to function %0d", ch, user, id, addr, want));
+    else if (user != 0) cover_hit("m_axi_user_vf");
   endfunction
 
   // Every byte a read beat starts at must be readable by that client
@@ -293,6 +305,7 @@ module tb_hn_host_mem
       else if (arvalid_i && arready_o) begin
         rd_t r;
         check_burst("ar", arid_i, araddr_i, arlen_i, arsize_i, arburst_i);
+        check_user("ar", arid_i, araddr_i, aruser_i);
         if (id_busy_rd.exists(arid_i)) fail($sformatf("m_axi ar id %h reused while outstanding", arid_i));
         id_busy_rd[arid_i] = 1;
         r.id = arid_i;
@@ -356,6 +369,7 @@ module tb_hn_host_mem
       else if (awvalid_i && awready_o) begin
         wr_t w;
         check_burst("aw", awid_i, awaddr_i, awlen_i, awsize_i, awburst_i);
+        check_user("aw", awid_i, awaddr_i, awuser_i);
         if (id_busy_wr.exists(awid_i)) fail($sformatf("m_axi aw id %h reused while outstanding", awid_i));
         id_busy_wr[awid_i] = 1;
         w.id = awid_i;
@@ -469,8 +483,8 @@ module tb_hn_host_mem
   // ---------------------------------------------------------------------------
   // PROTOCOL
   // ---------------------------------------------------------------------------
-  `HN_ASSERT_STABLE(m_ar_stable, arvalid_i, arready_o, {arid_i, araddr_i, arlen_i, arsize_i, arburst_i})
-  `HN_ASSERT_STABLE(m_aw_stable, awvalid_i, awready_o, {awid_i, awaddr_i, awlen_i, awsize_i, awburst_i})
+  `HN_ASSERT_STABLE(m_ar_stable, arvalid_i, arready_o, {arid_i, araddr_i, arlen_i, arsize_i, arburst_i, aruser_i})
+  `HN_ASSERT_STABLE(m_aw_stable, awvalid_i, awready_o, {awid_i, awaddr_i, awlen_i, awsize_i, awburst_i, awuser_i})
   `HN_ASSERT_STABLE(m_w_stable, wvalid_i, wready_o, {wdata_i, wstrb_i, wlast_i})
   `HN_ASSERT_KNOWN(m_ar_valid_known, arvalid_i)
   `HN_ASSERT_KNOWN(m_aw_valid_known, awvalid_i)

@@ -8,8 +8,9 @@ module tb_hn_msix
     output logic        ready_o,
     input  logic [63:0] addr_i,
     input  logic [31:0] data_i,
-    input  logic        enable_i,
-    input  logic        fmask_i
+    input  hn_fn_t      fn_i,
+    input  logic [NumFunctions-1:0] enable_i,
+    input  logic [NumFunctions-1:0] fmask_i
 );
 
 `include "hn_assert.svh"
@@ -43,9 +44,14 @@ module tb_hn_msix
         m.cycle = cycle;
         m.vector = v;
         log_q.push_back(m);
+        if ($isunknown(fn_i)) fail("msix: msix_fn_o unknown");
         if (v < 0) fail($sformatf("msix: message %h/%h matches no vector", addr_i, data_i));
         else begin
-          if (!enable_i || fmask_i) fail($sformatf("msix: vector %0d offered while disabled or function masked", v));
+          // The host driver programs the table of the function it acts as
+          if (int'(fn_i) != host_fn)
+            fail($sformatf("msix: vector %0d of function %0d offered with msix_fn_o %0d", v, host_fn, fn_i));
+          if (!enable_i[host_fn] || fmask_i[host_fn])
+            fail($sformatf("msix: vector %0d offered while function %0d is disabled or function masked", v, host_fn));
           if (vec_masked.exists(v) && vec_masked[v]) fail($sformatf("msix: vector %0d offered while masked", v));
           // The engine may count an entry a few cycles after its B, so messages are
           // checked against the running count of entries, not entry by entry.
@@ -68,7 +74,7 @@ module tb_hn_msix
     end
   end
 
-  `HN_ASSERT_STABLE(msix_stable, valid_i, ready_o, {addr_i, data_i})
+  `HN_ASSERT_STABLE(msix_stable, valid_i, ready_o, {addr_i, data_i, fn_i})
   `HN_ASSERT_KNOWN(msix_valid_known, valid_i)
 
 endmodule

@@ -10,6 +10,11 @@ package tb_hn_pkg;
   string test_name = "none";
   string step_name = "start";
 
+  // Function the host driver acts as, and the queue and vector counts of that function
+  int host_fn;
+  int unsigned host_num_ioq = NumIoQueues;  // I/O queues the function may have
+  int unsigned host_num_vec = NumVectors;
+
   function automatic void step(string s);
     step_name = s;
     $display("[%0d] step: %s", cycle, s);
@@ -111,6 +116,12 @@ package tb_hn_pkg;
     logic [255:0] line[longint unsigned];
     tb_perm_t perm[longint unsigned];
     bit used_frame[longint unsigned];  // 4 KiB frames handed out
+    int page_fn[longint unsigned];  // function owning a 4 KiB frame, the PF when absent
+
+    function int fn_of(longint unsigned a);
+      if (page_fn.exists(a >> 12)) return page_fn[a>>12];
+      return 0;
+    endfunction
 
     function logic [255:0] get_line(longint unsigned l);
       if (line.exists(l)) return line[l];
@@ -246,7 +257,10 @@ package tb_hn_pkg;
         for (longint unsigned f = 0; f < frames; f++)
           if (used_frame.exists((base >> 12) + f)) clash = 1;
         if (clash) continue;
-        for (longint unsigned f = 0; f < frames; f++) used_frame[(base>>12)+f] = 1;
+        for (longint unsigned f = 0; f < frames; f++) begin
+          used_frame[(base>>12)+f] = 1;
+          if (host_fn != 0) page_fn[(base>>12)+f] = host_fn;
+        end
         return base;
       end
       $fatal(1, "tb: host memory allocator gave up");
@@ -255,7 +269,10 @@ package tb_hn_pkg;
     function void free(longint unsigned base, longint unsigned bytes);
       longint unsigned frames;
       frames = (bytes + 4095) / 4096;
-      for (longint unsigned f = 0; f < frames; f++) used_frame.delete((base >> 12) + f);
+      for (longint unsigned f = 0; f < frames; f++) begin
+        used_frame.delete((base >> 12) + f);
+        page_fn.delete((base >> 12) + f);
+      end
       revoke(base, bytes);
     endfunction
   endclass
@@ -903,6 +920,7 @@ package tb_hn_pkg;
   // ---------------------------------------------------------------------------
   logic [7:0] evt_code[$];
   logic [31:0] evt_arg[$];
+  logic [4:0] evt_fn[$];  // ApbEvtCode bits 20:16
 
   // ---------------------------------------------------------------------------
   // FIGURES
@@ -931,8 +949,8 @@ package tb_hn_pkg;
     bit list_err[longint unsigned];  // queue list pages answering SLVERR
 
     function void reset();
-      nsqa = NumIoQueues - 1;
-      ncqa = NumIoQueues - 1;
+      nsqa = host_num_ioq - 1;
+      ncqa = host_num_ioq - 1;
       created = 0;
       cq_exists.delete();
       sq_exists.delete();
@@ -1019,7 +1037,7 @@ package tb_hn_pkg;
           else if (cmb && !pc) s = st(SctGeneric, ScInvalidCmbUse);
           else if (cmb && prp1 + (qsize + 1) * es > cba + CmbBytes) s = st(SctGeneric, ScInvalidCmbUse);
           else if (prp1 % page_bytes() != 0) s = st(SctGeneric, ScPrpOffsetInvalid);
-          else if (iv >= NumVectors) s = st(SctCmdSpecific, ScInvalidVector);
+          else if (iv >= host_num_vec) s = st(SctCmdSpecific, ScInvalidVector);
           else if (!pc) s = list_status(list_pages, npages);
           if (s == StOk) begin
             cq_exists[qid] = 1;
@@ -1092,14 +1110,14 @@ package tb_hn_pkg;
             else if (cdw11[15:0] == 16'hFFFF || cdw11[31:16] == 16'hFFFF)
               s = st(SctGeneric, ScInvalidField);
             if (s == StOk) begin
-              nsqa = (cdw11[15:0] < NumIoQueues - 1) ? cdw11[15:0] : NumIoQueues - 1;
-              ncqa = (cdw11[31:16] < NumIoQueues - 1) ? cdw11[31:16] : NumIoQueues - 1;
+              nsqa = (cdw11[15:0] < host_num_ioq - 1) ? cdw11[15:0] : host_num_ioq - 1;
+              ncqa = (cdw11[31:16] < host_num_ioq - 1) ? cdw11[31:16] : host_num_ioq - 1;
               c.dw0 = {ncqa[15:0], nsqa[15:0]};
             end
           end else begin
             case (cdw10[10:8])
               3'b000: c.dw0 = {ncqa[15:0], nsqa[15:0]};
-              3'b001, 3'b010: c.dw0 = {16'(NumIoQueues - 1), 16'(NumIoQueues - 1)};
+              3'b001, 3'b010: c.dw0 = {16'(host_num_ioq - 1), 16'(host_num_ioq - 1)};
               3'b011: c.dw0 = 32'h4;
               default: s = st(SctGeneric, ScInvalidField);
             endcase
@@ -1175,12 +1193,18 @@ package tb_hn_pkg;
   longint unsigned ftl_data_taken;  // DATA requests taken on be_rsp
   longint unsigned ftl_done_taken;  // be_done messages of them
   int unsigned ftl_flush_sq_count;
+  int unsigned ftl_flush_fn_count;
+  int ftl_flush_fn_order[$];  // function of each CtlFlushFn taken
+
+  // The package names kinds 0 to 4, and the function reset adds kind 5
+  localparam hn_ctl_kind_e CtlFlushFn = hn_ctl_kind_e'(3'd5);
 
   // Firmware model
   bit fw_run;
   bit fw_ack_reset = 1;
   int unsigned fw_rst_acks;
   int unsigned fw_aer_held;
+  logic [31:0] fw_rst_seen[$];  // ApbRstStatus of each reset event acknowledged
   logic [11:0] fw_cfg_addr[$];  // settings writes asked of firmware
   logic [31:0] fw_cfg_data[$];
 

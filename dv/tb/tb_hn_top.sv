@@ -84,10 +84,21 @@ module tb_hn_top;
   logic msix_valid, msix_ready;
   logic [63:0] msix_addr;
   logic [31:0] msix_data;
-  logic cfg_msix_enable = 1'b1;
+  logic cfg_msix_enable = 1'b1;  // of the PF
   logic cfg_msix_mask = 1'b0;
+  logic [NumFunctions-1:0] vf_msix_enable = '1;  // bit 0 unused, the PF takes cfg_msix_enable
+  logic [NumFunctions-1:0] vf_msix_mask = '0;
+  logic [NumFunctions-1:0] msix_enable_bits;
+  logic [NumFunctions-1:0] msix_mask_bits;
 
-  // Functions: the PF alone
+  always_comb begin
+    msix_enable_bits = vf_msix_enable;
+    msix_enable_bits[0] = cfg_msix_enable;
+    msix_mask_bits = vf_msix_mask;
+    msix_mask_bits[0] = cfg_msix_mask;
+  end
+
+  // Functions
   hn_fn_t s_awuser = '0;
   hn_fn_t s_aruser = '0;
   hn_fn_t m_awuser;
@@ -188,8 +199,8 @@ module tb_hn_top;
       .msix_addr_o       (msix_addr),
       .msix_data_o       (msix_data),
       .msix_fn_o         (msix_fn),
-      .cfg_msix_enable_i ({NumFunctions{cfg_msix_enable}}),
-      .cfg_msix_mask_i   ({NumFunctions{cfg_msix_mask}}),
+      .cfg_msix_enable_i (msix_enable_bits),
+      .cfg_msix_mask_i   (msix_mask_bits),
       .cfg_flr_i         (cfg_flr),
       .cfg_flr_done_o    (cfg_flr_done),
       .be_cmd_valid_o    (be_cmd_valid),
@@ -232,6 +243,7 @@ module tb_hn_top;
       .awlen_i  (m_awlen),
       .awsize_i (m_awsize),
       .awburst_i(m_awburst),
+      .awuser_i (m_awuser),
       .awvalid_i(m_awvalid),
       .awready_o(m_awready),
       .wdata_i  (m_wdata),
@@ -248,6 +260,7 @@ module tb_hn_top;
       .arlen_i  (m_arlen),
       .arsize_i (m_arsize),
       .arburst_i(m_arburst),
+      .aruser_i (m_aruser),
       .arvalid_i(m_arvalid),
       .arready_o(m_arready),
       .rid_o    (m_rid),
@@ -302,8 +315,9 @@ module tb_hn_top;
       .ready_o (msix_ready),
       .addr_i  (msix_addr),
       .data_i  (msix_data),
-      .enable_i(cfg_msix_enable),
-      .fmask_i (cfg_msix_mask)
+      .fn_i    (msix_fn),
+      .enable_i(msix_enable_bits),
+      .fmask_i (msix_mask_bits)
   );
 
   tb_hn_cover u_cover (
@@ -371,6 +385,16 @@ module tb_hn_top;
           m_bready || m_rready || msix_valid || be_cmd_valid || be_rsp_ready || be_done_valid || be_ctl_valid ||
           be_buf_req_ready || be_buf_rsp_valid || pready || fw_irq)
         fail($sformatf("ready or valid high before clock edge %0d after rst_ni rose", release_edges));
+    end
+  end
+
+  // FLR done pulses only while the endpoint holds that function's FLR, and never in the boot build
+  always @(posedge clk_i) begin
+    if (powered && rst_ni) begin
+      if ($isunknown(cfg_flr_done)) fail("cfg_flr_done_o unknown");
+      else if ((cfg_flr_done & ~cfg_flr) != 0)
+        fail($sformatf("cfg_flr_done_o %h with cfg_flr_i %h", cfg_flr_done, cfg_flr));
+      if (!SriovEn && cfg_flr_done != 0) fail("cfg_flr_done_o set in the boot build");
     end
   end
 
