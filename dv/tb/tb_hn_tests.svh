@@ -1632,6 +1632,7 @@
         if (!found) fork run_test_hold(name, found); join
         if (!found) fork run_test_limits(name, found); join
         if (!found) fork run_test_pi(name, found); join
+        if (!found) fork run_test_sriov(name, found); join
         if (!found) $fatal(1, "FAIL unknown test %s", name);
       end
     endcase

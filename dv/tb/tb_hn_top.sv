@@ -420,6 +420,7 @@ module tb_hn_top;
 
 `include "tb_hn_host.svh"
 `include "tb_hn_host_pi.svh"
+`include "tb_hn_fn.svh"
 `include "tb_hn_tests_queue.svh"
 `include "tb_hn_tests_periph.svh"
 `include "tb_hn_tests_cover.svh"
@@ -427,6 +428,7 @@ module tb_hn_top;
 `include "tb_hn_tests_hold.svh"
 `include "tb_hn_tests_limits.svh"
 `include "tb_hn_tests_pi.svh"
+`include "tb_hn_tests_sriov.svh"
 `include "tb_hn_tests.svh"
 
   // ---------------------------------------------------------------------------
