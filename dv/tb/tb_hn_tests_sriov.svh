@@ -871,6 +871,206 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // LATER LAYERS: A FUNCTION'S OWN CONTROLLER
+  // ---------------------------------------------------------------------------
+  // The host driver acts as one function, with its queues, data and vectors, on the given entry
+  task automatic host_as(input int fn, input tb_part_t e);
+    host_fn = fn;
+    host_num_ioq = e.nq - 1;
+    host_num_vec = e.nv;
+    note($sformatf("host acts as function %0d, %s", fn, part_str(e)));
+  endtask
+
+  // Enable, Identify, Number of Queues, the queue and vector counts of the entry, then traffic
+  task automatic fn_controller_run(input int nq, input int nv);
+    tb_cmd c;
+    logic [31:0] csts;
+    int e;
+    ctrl_enable(urange(0, 2), urange(6, 7), urange(4, 5), 16);
+    rd32(RegCsts, csts);
+    if (!csts[0]) begin
+      fail($sformatf("function %0d not ready after its enable, CSTS %h", host_fn, csts));
+      return;
+    end
+    identify();
+
+    step("Number of Queues of the function");
+    c = admin_cmd(AdmGetFeatures, {21'h0, 3'b001, FidNumQueues});
+    run_admin(c);
+    c = admin_cmd(AdmSetFeatures, FidNumQueues, {16'd1000, 16'd1000});
+    run_admin(c);
+    c = admin_cmd(AdmGetFeatures, FidNumQueues);
+    run_admin(c);
+
+    step("queue numbers and vectors at the ends of the entry");
+    create_cq(nq, 8, 1, 1, 1, c);
+    create_cq(nq - 1, 8, 1, nv, 1, c);
+    cover_hit("xlate_create_iv");
+    create_cq(nq - 1, 32, 1, nv - 1, 1, c);
+    create_sq(nq, 8, nq - 1, 1, 0, 0, c);
+    cover_hit("xlate_create_qid");
+    create_sq(nq - 1, 32, nq - 1, 1, 0, 0, c);
+    pair(1, 64);
+    e = evt_code.size();
+    db_raw(sq_db(nq), 16'h0001, 4'hF);
+    expect_fn_event(e, EvtBadDoorbell, host_fn, db_arg(16'h0001, nq, 0, 0), 32'hBFFF_FFFF,
+                    "SQ tail doorbell at the function's queue count");
+
+    step("traffic of the function");
+    traffic(200, '{1, nq - 1});
+    wait_idle();
+    for (int q = 1; q < nq; q += nq - 2) begin
+      delete_sq(q, c);
+      expect_status(c, StOk, $sformatf("Delete SQ %0d", q));
+      delete_cq(q, c);
+      expect_status(c, StOk, $sformatf("Delete CQ %0d", q));
+    end
+  endtask
+
+  // A VF with an entry of its own runs as a controller while the PF is idle
+  task automatic t_sriov_vf_io();
+    tb_part_t vf;
+    int f;
+    bit ok;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    f = urange(1, NumFunctions - 1);
+    vf = pe(9, 9, 9, 9, 256);
+    part_commit(0, pe(0, 9, 0, 9, 256), "PF", 0);
+    part_commit(f, vf, "VF", 0);
+    part_wait_init(f);
+    host_as(f, vf);
+    fn_controller_run(vf.nq, vf.nv);
+  endtask
+
+  // The PF on an entry that starts past pair and vector 0
+  task automatic t_sriov_pf_offset();
+    tb_part_t pf;
+    bit ok;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    pf = pe(16, 9, 20, 9, 256);
+    part_commit(0, pf, "PF past pair and vector 0", 0);
+    part_commit(1, pe(0, 16, 0, 20, 256), "VF 1 below the PF", 0);
+    part_wait_init(0);
+    host_as(0, pf);
+    fn_controller_run(pf.nq, pf.nv);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // LATER LAYERS: FUNCTION LEVEL RESET
+  // ---------------------------------------------------------------------------
+  // Raises the FLR bits together, waits for every done pulse, then lowers each bit after its pulse
+  task automatic flr_run(input int fns[$], input string what, input int unsigned limit = 20000);
+    longint unsigned start;
+    bit done[int];
+    int left;
+    foreach (fns[i]) begin
+      cfg_flr[fns[i]] <= 1'b1;
+      done[fns[i]] = 0;
+    end
+    start = cycle;
+    left = fns.size();
+    while (left > 0 && cycle - start < limit) begin
+      @(posedge clk_i);
+      foreach (fns[i])
+        if (cfg_flr_done[fns[i]] && !done[fns[i]]) begin
+          done[fns[i]] = 1;
+          left--;
+          cfg_flr[fns[i]] <= 1'b0;
+        end
+    end
+    foreach (fns[i])
+      if (!done[fns[i]]) begin
+        fail($sformatf("%s: no cfg_flr_done_o pulse of function %0d within %0d cycles", what, fns[i], limit));
+        cfg_flr[fns[i]] <= 1'b0;
+      end
+    @(posedge clk_i);
+  endtask
+
+  // FLRs of idle VFs beside PF traffic: flush, reset event, done pulse and the registers after it
+  task automatic t_sriov_flr_idle();
+    int a, b, flush0, rst0;
+    logic [31:0] status;
+    bit ok, traffic_done;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    a = 1;
+    b = 2;
+    part_commit(0, pe(0, 9, 0, 9, 256), "PF", 0);
+    part_commit(a, pe(9, 4, 9, 4, 64), "VF a", 0);
+    part_commit(b, pe(13, 4, 13, 4, 64), "VF b", 0);
+    part_wait_init(a);
+    part_wait_init(b);
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 32);
+    traffic_done = 0;
+    fork
+      begin
+        traffic(300, '{1});
+        traffic_done = 1;
+      end
+    join_none
+
+    // One FLR, held by firmware until it is checked in reset
+    step("FLR of VF a held at its reset event");
+    view_write(a);
+    for (int unsigned v = 0; v < 4; v++) tab_write(a, v, 3, 0);
+    flush0 = ftl_flush_fn_order.size();
+    rst0 = fw_rst_seen.size();
+    fw_ack_reset = 0;
+    cfg_flr[a] <= 1'b1;
+    repeat (2000) @(posedge clk_i);
+    part_status(a, status);
+    if (!status[1]) fail($sformatf("status %h of VF a during its FLR, in-reset bit clear", status));
+    part.busy[a] = 1;
+    part_commit(a, pe(9, 4, 9, 4, 64), "VF a during its FLR", 2);
+    cover_hit("part_refused_in_reset");
+    if (ftl_flush_fn_order.size() != flush0 + 1 || ftl_flush_fn_order[flush0] != a)
+      fail($sformatf("%0d CtlFlushFn after the FLR of function %0d", ftl_flush_fn_order.size() - flush0, a));
+    fw_ack_reset = 1;
+    flr_run('{a}, "FLR of VF a");
+    part.busy[a] = 0;
+    if (fw_rst_seen.size() != rst0 + 1) fail($sformatf("%0d reset events for one FLR", fw_rst_seen.size() - rst0));
+    else if (fw_rst_seen[rst0][2:0] != 3'b101 || fw_rst_seen[rst0][20:16] != a)
+      fail($sformatf("ApbRstStatus %h for the FLR of function %0d", fw_rst_seen[rst0], a));
+    view_cc[a] = 0;
+    view_aqa[a] = 0;
+    view_asq[a] = 0;
+    view_acq[a] = 0;
+    for (int unsigned v = 0; v < 4; v++) tab_init(part.entry[a].v0 + v);
+    view_check(a, "after its FLR");
+    tab_check(a, 0, 4, "after its FLR");
+    part_check("after an FLR");
+
+    // Two FLRs in one cycle go in rising function number, then in the order of their starts
+    step("FLRs of VF a and VF b in one cycle");
+    flush0 = ftl_flush_fn_order.size();
+    rst0 = fw_rst_seen.size();
+    flr_run('{b, a}, "FLRs in one cycle");
+    if (ftl_flush_fn_order.size() != flush0 + 2 || ftl_flush_fn_order[flush0] != a || ftl_flush_fn_order[flush0+1] != b)
+      fail("CtlFlushFn of two FLRs in one cycle not in rising function number");
+    if (fw_rst_seen.size() != rst0 + 2 || fw_rst_seen[rst0][20:16] != a || fw_rst_seen[rst0+1][20:16] != b)
+      fail("reset events of two FLRs in one cycle not in rising function number");
+    cover_hit("fn_two_stops_same_cycle");
+    step("FLR of VF b, then of VF a a cycle later");
+    flush0 = ftl_flush_fn_order.size();
+    cfg_flr[b] <= 1'b1;
+    @(posedge clk_i);
+    flr_run('{b, a}, "FLRs a cycle apart");
+    if (ftl_flush_fn_order.size() != flush0 + 2 || ftl_flush_fn_order[flush0] != b || ftl_flush_fn_order[flush0+1] != a)
+      fail("CtlFlushFn of two FLRs not in the order of their starts");
+    while (!traffic_done) @(posedge clk_i);
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_sriov(string name, output bit found);
@@ -887,6 +1087,9 @@
       "sriov_vf_empty_enable": t_sriov_vf_empty_enable();
       "sriov_first_cycle": t_sriov_first_cycle();
       "sriov_rand_regs": t_sriov_rand_regs();
+      "sriov_vf_io": t_sriov_vf_io();
+      "sriov_pf_offset": t_sriov_pf_offset();
+      "sriov_flr_idle": t_sriov_flr_idle();
       default: found = 0;
     endcase
   endtask
