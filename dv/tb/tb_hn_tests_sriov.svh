@@ -568,6 +568,58 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // COALESCING DISABLE CLEARED BY THE INITIALIZER
+  // ---------------------------------------------------------------------------
+  // ApbVecCd is kept across resets, so only the initializer of a commit can clear a vector's CD.
+  // With THR 3 and the timer stopped, a vector with CD clear sends one message per four entries.
+  task automatic t_sriov_vector_cd();
+    longint unsigned b[$], from;
+    bit ok;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    part_commit(0, pe(0, 9, 0, 9, 256), "PF", 0);
+    part_wait_init(0);
+    fw_setting(ApbTimerPrescale, 0);
+    fw_setting(ApbCoalesce, 32'h0000_FF03);
+    fw_setting(ApbVecCd, 32'h0001_0005);
+    ctrl_enable(0, 6, 4, 16);
+    pair(5, 64);
+
+    step("vector 5 with coalescing disabled");
+    for (int i = 0; i < 2; i++) begin
+      from = cycle;
+      entry_burst(5, 1, 5, b);
+      repeat (300) @(posedge clk_i);
+      check_offers(5, from, '{b[0]}, '{b[0] + OfferLatency}, "one entry on vector 5 with CD set");
+    end
+
+    step("PF disabled and its entry committed again");
+    ctrl_disable();
+    part_commit(0, pe(0, 9, 0, 9, 256), "PF again", 0);
+    part_wait_init(0);
+    vec_addr.delete();
+    vec_data.delete();
+    vec_masked.delete();
+    tab_check(0, 0, 10, "PF after the initializer");
+    pba_check_zero(0, "PBA of the PF after the initializer");
+    ctrl_enable(0, 6, 4, 16);
+    pair(5, 64);
+
+    step("vector 5 after the initializer");
+    from = cycle;
+    entry_burst(5, 3, 5, b);
+    repeat (300) @(posedge clk_i);
+    check_no_offers(5, from, "three entries on vector 5 with THR 3 after the initializer");
+    entry_burst(5, 1, 5, b);
+    repeat (300) @(posedge clk_i);
+    check_offers(5, from, '{b[0]}, '{b[0] + OfferLatency}, "fourth entry on vector 5 after the initializer");
+    cover_hit("fn_vector_cd_cleared");
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // PER-FUNCTION MSI-X ENABLE AND FUNCTION MASK
   // ---------------------------------------------------------------------------
   task automatic t_sriov_msix_enable();
@@ -1083,6 +1135,7 @@
       "sriov_doorbell": t_sriov_doorbell();
       "sriov_msix_table": t_sriov_msix_table();
       "sriov_msix_enable": t_sriov_msix_enable();
+      "sriov_vector_cd": t_sriov_vector_cd();
       "sriov_empty_enable": t_sriov_empty_enable();
       "sriov_vf_empty_enable": t_sriov_vf_empty_enable();
       "sriov_first_cycle": t_sriov_first_cycle();
