@@ -1122,6 +1122,50 @@
     wait_idle();
   endtask
 
+  // VF Enable cleared: the endpoint raises the FLR of every VF at once, under PF traffic
+  task automatic t_sriov_vf_enable_clear();
+    int vfs[$], flush0, rst0;
+    bit ok, traffic_done;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    part_commit(0, pe(0, 9, 0, 9, 256), "PF", 0);
+    for (int f = 1; f < NumFunctions; f++) begin
+      part_commit(f, pe(9 + 2 * f, 2, 9 + f, 1, 8), $sformatf("VF %0d", f), 0);
+      vfs.push_back(f);
+    end
+    part_wait_init(NumFunctions - 1);
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 32);
+    pair(2, 32);
+    traffic_done = 0;
+    fork
+      begin
+        traffic(300, '{1, 2});
+        traffic_done = 1;
+      end
+    join_none
+    repeat (500) @(posedge clk_i);
+
+    step("FLR of every VF in one cycle");
+    flush0 = ftl_flush_fn_order.size();
+    rst0 = fw_rst_seen.size();
+    flr_run(vfs, "VF Enable cleared", 40000);
+    if (ftl_flush_fn_order.size() != flush0 + vfs.size())
+      fail($sformatf("%0d CtlFlushFn for %0d FLRs", ftl_flush_fn_order.size() - flush0, vfs.size()));
+    else
+      foreach (vfs[i])
+        if (ftl_flush_fn_order[flush0+i] != vfs[i])
+          fail($sformatf("CtlFlushFn %0d names function %0d, expected %0d", i, ftl_flush_fn_order[flush0+i], vfs[i]));
+    if (fw_rst_seen.size() != rst0 + vfs.size())
+      fail($sformatf("%0d reset events for %0d FLRs", fw_rst_seen.size() - rst0, vfs.size()));
+    cover_hit("fn_vf_enable_clear");
+    while (!traffic_done) @(posedge clk_i);
+    wait_idle();
+    part_check("after the FLRs of every VF");
+  endtask
+
   // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
@@ -1143,6 +1187,7 @@
       "sriov_vf_io": t_sriov_vf_io();
       "sriov_pf_offset": t_sriov_pf_offset();
       "sriov_flr_idle": t_sriov_flr_idle();
+      "sriov_vf_enable_clear": t_sriov_vf_enable_clear();
       default: found = 0;
     endcase
   endtask
