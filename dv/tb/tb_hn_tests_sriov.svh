@@ -923,6 +923,55 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // FUNCTION INPUTS OF THE BOOT BUILD
+  // ---------------------------------------------------------------------------
+  // The boot build has one controller: the BAR0 user fields and the FLR input change nothing
+  task automatic t_sriov_boot_inputs();
+    logic [31:0] v, csts;
+    int unsigned flush_alls, rst_acks;
+    bit traffic_done;
+    if (SriovEn) begin
+      fail("sriov_boot_inputs needs the boot build");
+      return;
+    end
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 32);
+
+    step("BAR0 accesses with the user fields set");
+    fn_expect64(1, RegCap, cap_expected(), "CAP with aruser 1");
+    fn_wr32(1, RegAqa, 32'h0123_0456);
+    fn_expect32(0, RegAqa, 32'h0123_0456, "AQA written with awuser 1");
+    fn_wr32(0, RegAqa, 32'h0007_0007);
+    fn_expect32(1, RegAqa, 32'h0007_0007, "AQA read with aruser 1");
+    fn_wr32(1, vec_bar(10, 2), 32'hCAFE_0010);
+    fn_expect32(0, vec_bar(10, 2), 32'hCAFE_0010, "MSI-X data of vector 10 written with awuser 1");
+    fn_expect32(1, RegCsts, 32'h1, "CSTS read with aruser 1");
+
+    step("FLR input raised under traffic");
+    flush_alls = ftl_flush_all_acks;
+    rst_acks = fw_rst_acks;
+    traffic_done = 0;
+    fork
+      begin
+        traffic(150, '{1});
+        traffic_done = 1;
+      end
+    join_none
+    repeat (300) @(posedge clk_i);
+    cfg_flr <= '1;
+    repeat (2000) @(posedge clk_i);
+    cfg_flr <= '0;
+    while (!traffic_done) @(posedge clk_i);
+    wait_idle();
+    rd32(RegCsts, csts);
+    if (csts != 32'h1) fail($sformatf("CSTS %h after the FLR input was raised", csts));
+    if (ftl_flush_all_acks != flush_alls || fw_rst_acks != rst_acks)
+      fail($sformatf("the FLR input gave %0d flush-all and %0d reset events", ftl_flush_all_acks - flush_alls,
+                     fw_rst_acks - rst_acks));
+  endtask
+
+  // ---------------------------------------------------------------------------
   // LATER LAYERS: A FUNCTION'S OWN CONTROLLER
   // ---------------------------------------------------------------------------
   // The host driver acts as one function, with its queues, data and vectors, on the given entry
@@ -1184,6 +1233,7 @@
       "sriov_vf_empty_enable": t_sriov_vf_empty_enable();
       "sriov_first_cycle": t_sriov_first_cycle();
       "sriov_rand_regs": t_sriov_rand_regs();
+      "sriov_boot_inputs": t_sriov_boot_inputs();
       "sriov_vf_io": t_sriov_vf_io();
       "sriov_pf_offset": t_sriov_pf_offset();
       "sriov_flr_idle": t_sriov_flr_idle();
