@@ -40,6 +40,19 @@
     if (v !== want) fail($sformatf("function %0d %s at %h reads %h, expected %h", fn, what, addr, v, want));
   endtask
 
+  task automatic fn_wait_csts(input int fn, input logic [31:0] mask, input logic [31:0] value, input string what,
+                              input int unsigned limit = 5000);
+    logic [31:0] csts;
+    longint unsigned start;
+    start = cycle;
+    do begin
+      fn_rd32(fn, RegCsts, csts);
+      if ((csts & mask) == value) return;
+      repeat (20) @(posedge clk_i);
+    end while (cycle - start < limit);
+    fail($sformatf("function %0d %s: CSTS %h did not reach %h under mask %h", fn, what, csts, value, mask));
+  endtask
+
   // CAP as the specification gives it, the same in every function
   function automatic logic [63:0] cap_expected();
     logic [63:0] c;

@@ -721,13 +721,13 @@
     fn_wr64(1, RegAsq, 64'h0000_0001_0000_0000);
     fn_wr64(1, RegAcq, 64'h0000_0001_0001_0000);
     fn_wr32(1, RegCc, 32'h0046_0001);
-    repeat (200) @(posedge clk_i);
+    fn_wait_csts(1, 32'h3, 32'h2, "enable on an empty entry");
     fn_expect32(1, RegCsts, 32'h2, "CSTS of VF 1 after an enable on an empty entry");
     expect_fn_event(e, EvtBadEnable, 1, 32'h20, 32'h3F, "VF 1 enable on an empty entry");
 
     step("VF 2 enabled on its empty entry with AQA 0");
     fn_wr32(2, RegCc, 32'h0046_0001);
-    repeat (200) @(posedge clk_i);
+    fn_wait_csts(2, 32'h3, 32'h2, "enable on an empty entry with AQA 0");
     fn_expect32(2, RegCsts, 32'h2, "CSTS of VF 2 after an enable on an empty entry with AQA 0");
     expect_fn_event(e + 1, EvtBadEnable, 2, 32'h38, 32'h3F, "VF 2 enable on an empty entry with AQA 0");
     expect_no_event(e + 2, "VF enables on empty entries");
