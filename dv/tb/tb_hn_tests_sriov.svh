@@ -99,6 +99,10 @@
       apb_expect_rd(ApbFnCoalesceBase, coal[0], 0, "ApbFnCoalesce 0 after an ApbCoalesce write");
       apb_expect_rd(12'(ApbFnArbBase + 4), arb[1], 0, "ApbFnArb 1 after an ApbArb write");
 
+      // Back to the reset values, so the PF's traffic below is not coalesced
+      apb_expect_wr(ApbArb, 32'h3, 0, "ApbArb");
+      apb_expect_wr(ApbCoalesce, 32'h0, 0, "ApbCoalesce");
+
       // Staged registers take the strobed bytes, and the action and read-only registers
       step("staged registers, commit and entry access");
       apb_expect_wr(ApbPartQueues, 32'h0155_0123, 0, "staged queues");
