@@ -1220,6 +1220,49 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // LATER LAYERS: IN-FLIGHT LIMIT
+  // ---------------------------------------------------------------------------
+  // The FTL holds every command, so the PF's I/O fetches stop at its limit while admin commands go on
+  task automatic t_sriov_limit();
+    tb_cmd c, held[$];
+    int unsigned fetched, accepted0;
+    tb_shape_t sh;
+    bit ok;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    part_commit(0, pe(0, 9, 0, 9, 4), "PF with an in-flight limit of 4", 0);
+    ctrl_enable(0, 6, 4, 16);
+    pair(1, 64);
+    pair(2, 64);
+
+    step("24 commands against a limit of 4");
+    ftl_hold = 1;
+    accepted0 = ftl_accepted;
+    sh = shape_plain();
+    for (int i = 0; i < 24; i++) begin
+      submit_io(sqs[1 + i % 2], chance(50), urange(0, 7), sh, 0, c);
+      held.push_back(c);
+    end
+    ring_sq(sqs[1]);
+    ring_sq(sqs[2]);
+    repeat (3000) @(posedge clk_i);
+    fetched = 0;
+    foreach (held[i]) if (held[i].fetched) fetched++;
+    if (fetched != 4) fail($sformatf("%0d I/O commands fetched against an in-flight limit of 4", fetched));
+    if (ftl_accepted - accepted0 > 4) fail($sformatf("the FTL took %0d commands against a limit of 4",
+                                                     ftl_accepted - accepted0));
+    cover_hit("fn_at_limit");
+
+    step("admin command at the limit");
+    identify();
+    ftl_hold = 0;
+    foreach (held[i]) wait_cmd(held[i]);
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_sriov(string name, output bit found);
@@ -1242,6 +1285,7 @@
       "sriov_pf_offset": t_sriov_pf_offset();
       "sriov_flr_idle": t_sriov_flr_idle();
       "sriov_vf_enable_clear": t_sriov_vf_enable_clear();
+      "sriov_limit": t_sriov_limit();
       default: found = 0;
     endcase
   endtask
