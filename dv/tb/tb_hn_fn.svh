@@ -1,17 +1,21 @@
   // ---------------------------------------------------------------------------
   // BAR0 OF A FUNCTION
   // ---------------------------------------------------------------------------
+  // The models count progress on the manager and FTL ports only, so these accesses count their
+  // own, for tests that run registers alone for longer than the watchdog.
   task automatic fn_wr32(input int fn, input logic [17:0] addr, input logic [31:0] data,
                          input logic [3:0] strb = 4'hF);
     logic [1:0] resp;
     bar_write(addr, {data, data}, addr[2] ? {strb, 4'h0} : {4'h0, strb}, 2, resp, -1, 0, -1, 0, -1, fn);
     if (resp != AxiOkay) fail($sformatf("function %0d BAR0 write %h got resp %0d", fn, addr, resp));
+    last_progress = cycle;
   endtask
 
   task automatic fn_wr64(input int fn, input logic [17:0] addr, input logic [63:0] data);
     logic [1:0] resp;
     bar_write(addr, data, 8'hFF, 3, resp, -1, 0, -1, 0, -1, fn);
     if (resp != AxiOkay) fail($sformatf("function %0d BAR0 write %h got resp %0d", fn, addr, resp));
+    last_progress = cycle;
   endtask
 
   task automatic fn_rd32(input int fn, input logic [17:0] addr, output logic [31:0] data);
@@ -20,12 +24,14 @@
     bar_read(addr, 2, d, resp, fn);
     if (resp != AxiOkay) fail($sformatf("function %0d BAR0 read %h got resp %0d", fn, addr, resp));
     data = addr[2] ? d[63:32] : d[31:0];
+    last_progress = cycle;
   endtask
 
   task automatic fn_rd64(input int fn, input logic [17:0] addr, output logic [63:0] data);
     logic [1:0] resp;
     bar_read(addr, 3, data, resp, fn);
     if (resp != AxiOkay) fail($sformatf("function %0d BAR0 read %h got resp %0d", fn, addr, resp));
+    last_progress = cycle;
   endtask
 
   task automatic fn_expect32(input int fn, input logic [17:0] addr, input logic [31:0] want, input string what);
@@ -78,6 +84,7 @@
     logic [31:0] unused;
     bit err;
     u_fw.apb(1, addr, data, unused, err, 0, strb);
+    last_progress = cycle;
     if (err !== want_err) fail($sformatf("%s: APB write %h of %h gave pslverr %0d, expected %0d", what, data, addr,
                                          err, want_err));
   endtask
@@ -87,6 +94,7 @@
     logic [31:0] v;
     bit err;
     u_fw.apb(0, addr, 0, v, err, 0);
+    last_progress = cycle;
     if (err !== want_err || v !== want)
       fail($sformatf("%s: APB read of %h gave %h pslverr %0d, expected %h pslverr %0d", what, addr, v, err, want,
                      want_err));
@@ -210,6 +218,7 @@
     if (want_rule >= 0 && rule != want_rule)
       fail($sformatf("tb: %s breaks rule %0d in the model, the test meant rule %0d", what, rule, want_rule));
     u_fw.apb(1, ApbPartCommit, 32'(fn), unused, err, 0);
+    last_progress = cycle;
     if (err != (rule != 0))
       fail($sformatf("%s: commit of function %0d (%s) gave pslverr %0d, expected %0d (rule %0d)", what, fn,
                      part_str(s), err, rule != 0, rule));
@@ -236,6 +245,7 @@
   task automatic part_status(input int fn, output logic [31:0] status);
     bit err;
     u_fw.apb(0, part_entry_addr(fn) + 12, 0, status, err, 0);
+    last_progress = cycle;
     if (err) fail($sformatf("status of partition entry %0d got pslverr", fn));
   endtask
 
