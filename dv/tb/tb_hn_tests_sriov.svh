@@ -927,6 +927,79 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // RANDOM VF ACTIVITY BESIDE PF TRAFFIC
+  // ---------------------------------------------------------------------------
+  // Commits, initializers, register, table, PBA and doorbell accesses of disabled VFs must leave
+  // the PF's queues, vectors and messages alone.
+  function automatic tb_part_t vf_random();
+    tb_part_t s;
+    if (chance(10)) return pe(0, 0, 0, 0, 0);
+    s.q0 = urange(9, NumQueues - 2);
+    s.nq = urange(2, 16);
+    s.v0 = urange(9, NumVectors - 1);
+    s.nv = urange(1, 16);
+    s.limit = urange(1, 64);
+    if (chance(10)) s.q0 = urange(0, 8);
+    if (chance(10)) s.v0 = urange(0, 8);
+    return s;
+  endfunction
+
+  task automatic t_sriov_rand_beside_pf();
+    int unsigned ops;
+    bit ok, traffic_done;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    part_commit(0, pe(0, 9, 0, 9, 512), "PF", 0);
+    part_wait_init(0);
+    ctrl_enable(0, 6, 4, 16);
+    for (int q = 1; q <= 3; q++) pair(q, 64);
+    pf_tab_sync();
+    ops = 300;
+    void'($value$plusargs("OPS=%d", ops));
+    traffic_done = 0;
+    fork
+      begin
+        traffic(400, '{1, 2, 3});
+        traffic_done = 1;
+      end
+    join_none
+
+    step("random VF activity beside PF traffic");
+    for (int unsigned i = 0; i < ops; i++) begin
+      int f, kind;
+      f = urange(1, NumFunctions - 1);
+      kind = urange(0, 99);
+      if (kind < 20) begin
+        part_commit(f, vf_random(), $sformatf("VF commit %0d", i));
+        part_wait_init(f);
+      end else if (kind < 45) begin
+        int unsigned v;
+        v = urange(0, part.entry[f].nv + 1);
+        if (v >= NumVectors) v = NumVectors - 1;
+        tab_write(f, v, urange(0, 3), $urandom);
+      end else if (kind < 60) begin
+        tab_check(f, urange(0, part.entry[f].nv), 2, "VF table beside PF traffic");
+      end else if (kind < 70) begin
+        view_write(f);
+      end else if (kind < 80) begin
+        view_check(f, "VF registers beside PF traffic");
+      end else if (kind < 88) begin
+        pba_check_zero(f, "PBA of a VF beside PF traffic");
+      end else begin
+        fn_wr32(f, chance(50) ? sq_db(urange(0, 4)) : cq_db(urange(0, 4)), $urandom & 32'hFFFF);
+      end
+    end
+    while (!traffic_done) @(posedge clk_i);
+    wait_idle();
+    pf_tab_sync();
+    tab_check(0, 0, 10, "PF table after the VF activity");
+    for (int f = 1; f < NumFunctions; f++) tab_check(f, 0, part.entry[f].nv < 4 ? part.entry[f].nv + 1 : 4, "VF table");
+    part_check("after the VF activity");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // FUNCTION INPUTS OF THE BOOT BUILD
   // ---------------------------------------------------------------------------
   // The boot build has one controller: the BAR0 user fields and the FLR input change nothing
@@ -1281,6 +1354,7 @@
       "sriov_first_cycle": t_sriov_first_cycle();
       "sriov_rand_regs": t_sriov_rand_regs();
       "sriov_boot_inputs": t_sriov_boot_inputs();
+      "sriov_rand_beside_pf": t_sriov_rand_beside_pf();
       "sriov_vf_io": t_sriov_vf_io();
       "sriov_pf_offset": t_sriov_pf_offset();
       "sriov_flr_idle": t_sriov_flr_idle();
