@@ -255,6 +255,9 @@ module hn_top
   logic dma_done_valid;
   logic dma_done_ready;
   hn_data_done_t dma_done;
+  logic dma_land_valid;
+  logic [PiSlotW-1:0] dma_land_slot;
+  logic [BufLineW:0] dma_land_line;
   logic ddone_valid;
   logic ddone_ready;
   hn_data_done_t ddone;
@@ -341,6 +344,20 @@ module hn_top
   logic [NumIdle-1:0] idle;
   logic fetch_quiet;
 
+  // functions
+  hn_part_t [NumFunctions-1:0] part;
+  logic [NumFunctions-1:0] fn_enabled;
+  hn_cc_t [NumFunctions-1:0] fn_cc;
+  hn_fn_t msix_win_fn;
+  hn_fn_cfg_t [NumFunctions-1:0] fn_cfg;
+  logic vinit_valid;
+  logic vinit_ready;
+  hn_vinit_t vinit;
+  logic vinit_busy;
+  logic [NumFunctions-1:0] fn_in_reset;
+  hn_fn_t fw_rst_fn;
+  logic fw_rst_flr;
+
   // ---------------------------------------------------------------------------
   // REGISTERS AND RESET CONTROL
   // ---------------------------------------------------------------------------
@@ -352,6 +369,7 @@ module hn_top
       .s_axi_awlen_i      (s_axi_awlen_i),
       .s_axi_awsize_i     (s_axi_awsize_i),
       .s_axi_awburst_i    (s_axi_awburst_i),
+      .s_axi_awuser_i     (s_axi_awuser_i),
       .s_axi_awvalid_i    (s_axi_awvalid_i),
       .s_axi_awready_o    (s_axi_awready_o),
       .s_axi_wdata_i      (s_axi_wdata_i),
@@ -368,6 +386,7 @@ module hn_top
       .s_axi_arlen_i      (s_axi_arlen_i),
       .s_axi_arsize_i     (s_axi_arsize_i),
       .s_axi_arburst_i    (s_axi_arburst_i),
+      .s_axi_aruser_i     (s_axi_aruser_i),
       .s_axi_arvalid_i    (s_axi_arvalid_i),
       .s_axi_arready_o    (s_axi_arready_o),
       .s_axi_rid_o        (s_axi_rid_o),
@@ -383,12 +402,19 @@ module hn_top
       .asq_o              (asq),
       .acq_o              (acq),
       .cmbmsc_o           (cmbmsc),
+      .part_i             (part),
+      .fn_enabled_o       (fn_enabled),
+      .fn_cc_o            (fn_cc),
+      .evt_valid_o        (evt_valid[EvtSrcRegs]),
+      .evt_ready_i        (evt_ready[EvtSrcRegs]),
+      .evt_o              (evt[EvtSrcRegs]),
       .db_valid_o         (db_valid),
       .db_ready_i         (db_ready),
       .db_o               (db),
       .msix_req_valid_o   (msix_win_req_valid),
       .msix_req_ready_i   (msix_win_req_ready),
       .msix_req_o         (msix_win_req),
+      .msix_req_fn_o      (msix_win_fn),
       .msix_rsp_valid_i   (msix_win_rsp_valid),
       .msix_rsp_i         (msix_win_rsp),
       .cmb_req_valid_o    (cmb_win_req_valid),
@@ -406,6 +432,7 @@ module hn_top
       .aqa_i        (aqa),
       .asq_i        (asq),
       .acq_i        (acq),
+      .part_i       (part[0]),
       .csts_o       (csts),
       .ctrl_o       (ctrl),
       .sq_op_valid_o(sq_op_valid[SqClRst]),
@@ -669,6 +696,9 @@ module hn_top
         .ddone_valid_i     (dma_done_valid),
         .ddone_ready_o     (dma_done_ready),
         .ddone_i           (dma_done),
+        .land_valid_i      (dma_land_valid),
+        .land_slot_i       (dma_land_slot),
+        .land_line_i       (dma_land_line),
         .ddone_valid_o     (ddone_valid),
         .ddone_ready_i     (ddone_ready),
         .ddone_o           (ddone),
@@ -699,7 +729,7 @@ module hn_top
 
     logic unused_pi;
     assign unused_pi = ^{pi_tb_ready, pi_tb_rsp_valid, pi_tb_rsp, pi_fb_ready, pi_fb_rsp_valid,
-                         pi_fb_rsp};
+                         pi_fb_rsp, dma_land_valid, dma_land_slot, dma_land_line};
   end
 
   hn_prp u_prp (
@@ -754,6 +784,9 @@ module hn_top
       .drain_o          (drain),
       .drain_rsp_valid_i(drain_rsp_valid),
       .drain_rsp_i      (drain_rsp),
+      .land_valid_o     (dma_land_valid),
+      .land_slot_o      (dma_land_slot),
+      .land_line_o      (dma_land_line),
       .idle_o           (idle[IdleDma])
   );
 
@@ -953,20 +986,28 @@ module hn_top
       .fw_cfg_i         (fw_cfg),
       .vec_cfg_valid_i  (vec_cfg_valid),
       .vec_cfg_i        (vec_cfg),
+      .part_i           (part),
+      .fn_cfg_i         (fn_cfg),
+      .vinit_valid_i    (vinit_valid),
+      .vinit_ready_o    (vinit_ready),
+      .vinit_i          (vinit),
+      .vinit_busy_o     (vinit_busy),
       .win_req_valid_i  (msix_win_req_valid),
       .win_req_ready_o  (msix_win_req_ready),
       .win_req_i        (msix_win_req),
+      .win_fn_i         (msix_win_fn),
       .win_rsp_valid_o  (msix_win_rsp_valid),
       .win_rsp_o        (msix_win_rsp),
       .irq_valid_i      (irq_valid),
       .irq_ready_o      (irq_ready),
       .irq_i            (irq),
-      .cfg_msix_enable_i(cfg_msix_enable_i[0]),
-      .cfg_msix_mask_i  (cfg_msix_mask_i[0]),
+      .cfg_msix_enable_i(cfg_msix_enable_i),
+      .cfg_msix_mask_i  (cfg_msix_mask_i),
       .msix_valid_o     (msix_valid_o),
       .msix_ready_i     (msix_ready_i),
       .msix_addr_o      (msix_addr_o),
       .msix_data_o      (msix_data_o),
+      .msix_fn_o        (msix_fn_o),
       .idle_o           (idle[IdleIntr])
   );
 
@@ -1045,7 +1086,17 @@ module hn_top
       .vec_cfg_valid_o    (vec_cfg_valid),
       .vec_cfg_o          (vec_cfg),
       .fw_rst_event_i     (fw_rst_event),
+      .fw_rst_fn_i        (fw_rst_fn),
+      .fw_rst_flr_i       (fw_rst_flr),
       .fw_rst_ack_o       (fw_rst_ack),
+      .part_o             (part),
+      .fn_cfg_o           (fn_cfg),
+      .vinit_valid_o      (vinit_valid),
+      .vinit_ready_i      (vinit_ready),
+      .vinit_o            (vinit),
+      .vinit_busy_i       (vinit_busy),
+      .fn_enabled_i       (fn_enabled),
+      .fn_in_reset_i      (fn_in_reset),
       .fatal_o            (fatal[FatalBeif]),
       .idle_o             (idle[IdleBeif])
   );
@@ -1054,22 +1105,18 @@ module hn_top
   // FUNCTIONS
   // ---------------------------------------------------------------------------
   // The units run the PF alone so far, so every transaction and message carries
-  // function 0 and the function of a BAR0 access is not read.
-  assign evt_valid[EvtSrcRegs] = 1'b0;
-  assign evt[EvtSrcRegs] = '{code: EvtBadDoorbell, arg: '0, fn: '0};
-
+  // function 0.
   assign m_axi_awuser_o = '0;
   assign m_axi_aruser_o = '0;
-  assign msix_fn_o = '0;
   assign cfg_flr_done_o = '0;
 
   logic unused_fn;
-  assign unused_fn = ^{s_axi_awuser_i, s_axi_aruser_i, cfg_flr_i, evt_ready[EvtSrcRegs]};
+  assign unused_fn = ^{cfg_flr_i, fn_cc};
 
-  if (NumFunctions > 1) begin : g_vf_cfg
-    logic unused_vf_cfg;
-    assign unused_vf_cfg = ^{cfg_msix_enable_i[NumFunctions-1:1], cfg_msix_mask_i[NumFunctions-1:1]};
-  end
+  // No function reset runs yet.
+  assign fn_in_reset = '0;
+  assign fw_rst_fn = '0;
+  assign fw_rst_flr = 1'b0;
 
   // ---------------------------------------------------------------------------
   // CHECKS
