@@ -1072,38 +1072,197 @@ each dispatch failure, and bypassed, checked and inserted requests.
 SR-IOV virtual functions
 ------------------------
 
-This plan is written ahead of the RTL. None of its tests, models or cover
-points exists yet, and none has been run. The tests run in the enterprise
-build, most of them with 8 functions in use, and their
-``_boot`` rows check that the boot build has no SR-IOV registers, ignores
-the function inputs and drives the function outputs with 0. Once SR-IOV
-lands, the enterprise rows of the existing reset tests (``en_clear``,
-``reset_full``, ``reset_cmd_held`` and the PI reset tests) expect a function
-reset of the PF in place of the whole-block reset, with ``CtlFlushFn`` and
-COMPLETEs of dropped posts instead of ``CtlFlushAll``.
+SR-IOV lands in layers, and we test each layer at the top level as it lands.
+The first layer holds the partition table and the SR-IOV registers of the
+firmware port, the BAR0 registers, doorbells and CMB window of every function,
+and the MSI-X table and PBA of every function with the vector initializer. A
+VF cannot be enabled in it, so its tests drive VFs through their registers and
+tables while the PF carries all the traffic. Tests of later layers that we
+have written stand in the list as known issues, each with the part it waits
+for, and the rest of the plan is below them.
 
-The models add:
+Models
+~~~~~~
 
-- host driver: one driver per function, each with its own BAR0 through
-  ``s_axi_awuser_i`` and ``s_axi_aruser_i``, its own CC values (MPS, entry
-  sizes, AMS), queues, MSI-X table and CQ consumption
-- host memory: every page belongs to one function, and the address guard
-  also checks ``m_axi_awuser_o`` and ``m_axi_aruser_o`` against the owner of
-  the bytes, so a transaction of one function on another's memory fails
-- FTL model: ``be_cmd.fn``, ``CtlFlushFn`` answered with a COMPLETE for each
-  command of the function it holds and then the ACK, shutdown per function,
-  and ACKs of different messages in random order
-- firmware model: partition commits with the expected ``pslverr`` of each
-  refusal, reads of the committed entries and status, per-function
-  arbitration and coalescing registers, mailbox commands and events by
-  function, and reset events acknowledged only after every admin command of
-  that function it holds has been completed
-- MSI-X capture: ``msix_fn_o`` against the vector's owner, and the enable
-  and mask bits of that function
-- reference model: the partition table, the refusal rules in order, every
-  translation, the Number of Queues allocation and Abort lookup of each
-  function, the in-flight count of each function, and the steps of a
-  function reset with the outcome of each item of the function
+- Host driver. ``bar_write`` and ``bar_read`` take the function of the access
+  and drive it on ``s_axi_awuser_i`` and ``s_axi_aruser_i``, and
+  ``tb_hn_fn.svh`` adds 32- and 64-bit accesses of any function. The whole
+  driver can act as one function (``host_fn``), with its own queues, data
+  pages, vectors and queue and vector counts. It drives one function at a
+  time.
+- Host memory. Every 4 KiB frame belongs to one function, the PF unless the
+  driver allocated it while acting as a VF. Every AR and AW is checked:
+  ``m_axi_aruser_o`` or ``m_axi_awuser_o`` must name the owner of its first
+  byte. The check is always on, so every existing test checks that PF traffic
+  carries function 0.
+- MSI-X capture. ``msix_fn_o`` must name the function the driver acts as, and
+  that function's bits of ``cfg_msix_enable_i`` and ``cfg_msix_mask_i`` must
+  allow the message. The testbench drives the PF's bits from the existing
+  enable and mask controls and every VF's bits from controls of its own.
+- FTL model. ``be_cmd.fn`` must name the driver's function. Shutdown ACKs
+  carry ``ack_fn``, and ``CtlFlushFn`` is answered with its ACK when the model
+  holds no command of that function. With commands held it fails, because
+  the flush of commands in flight is not modelled yet.
+- Firmware model. ``ApbMbxTag`` must carry SQID 0 and the driver's function,
+  and a VF's mailbox command one of its own admin tags. Each event keeps its
+  function from ``ApbEvtCode`` bits 20:16, and each acknowledged reset event
+  its ``ApbRstStatus``.
+- ``cfg_flr_done_o`` may pulse only on a function whose ``cfg_flr_i`` is high,
+  and never in the boot build. This check is always on.
+- Reference model. The partition table applies the six refusal rules in
+  order and gives the expected ``pslverr`` of every commit and the entries
+  read back. The register view keeps CC, AQA, ASQ and ACQ of every function
+  and the values that CAP, VS and CRTO must read in all of them. The MSI-X
+  table is kept by physical vector, a function's vector *v* is *V0* + *v*,
+  reads past *NV* give 0, writes past it are dropped, and an accepted commit
+  returns its new vectors to masked with address and data 0. The admin
+  engine model takes the Number of Queues maximum and the vector count from
+  the entry of the driver's function.
+
+Tests of the first layer
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test (``top_NAME_enterprise``)
+     - Stimulus
+     - Rules checked
+   * - ``sriov_apb_fields``, also ``_boot``
+     - ``ApbRstStatus`` and ``ApbId`` before firmware runs, reset values of the
+       staged and committed entries, status words, ``ApbFnArb`` and
+       ``ApbFnCoalesce`` of every function, ``ApbArb`` and ``ApbCoalesce`` as
+       function 0, byte strobes on a staged register, writes to the read-only
+       entries, holes of the SR-IOV range, then the function of a PF event.
+       The boot row checks that every SR-IOV address answers ``pslverr``.
+     - Firmware APB
+   * - ``sriov_boot_inputs`` (``_boot`` only)
+     - BAR0 accesses with the user fields set, then the FLR input raised for
+       2,000 cycles under traffic
+     - the boot build ignores the function inputs
+   * - ``sriov_partition``, also at 64 queue pairs (``_ioq64``)
+     - each refusal alone with its boundary (minimum counts, the pool ends,
+       overlaps of pairs and of vectors, adjacent entries, an entry moved over
+       its own, empty entries, limit sums at and one over the I/O tags), the
+       PF enabled and a VF with CC.EN 1, a commit held while an initializer of
+       480 vectors runs, review row 19 (a limit of 256 for every function),
+       and rule 1 where there are fewer than 32 functions
+     - Partition, Requests that meet
+   * - ``sriov_bar0_view``
+     - reset values, random CC, AQA, ASQ and ACQ in every function, the PF's
+       CMB registers and window beside VF writes, reserved, doorbell and
+       unmapped addresses, VF writes while the PF runs traffic
+     - BAR0, Controller registers
+   * - ``sriov_cmb_window``
+     - review row 20: PF entries written to an SQ in the CMB, VFs write
+       across their own CMB window at the same offsets, then the PF rings and
+       every fetched entry must be the PF's
+     - BAR0, Isolation
+   * - ``sriov_doorbell``
+     - PF on 5 queue pairs: tail and head doorbells at and past *NQ* up to
+       ``NumIoQueues``, and past it. VFs ring doorbells, the PF's SQ 1 among
+       them, while disabled.
+     - Doorbells, ``EvtBadDoorbell`` with its function
+   * - ``sriov_msix_table``
+     - PF and three VFs: the initializer after each commit, every dword of
+       every vector of each function and past its count, the last vector of
+       the table, PBA reads, PF interrupts after the VF writes, and review row
+       21 (vectors that VF 2 programmed and unmasked moved to VF 1)
+     - MSI-X table and PBA, Partition
+   * - ``sriov_msix_enable``
+     - PF interrupts with every VF disabled and masked, then with the PF's own
+       Function Mask and MSI-X Enable holding them while the VFs allow theirs
+     - Interrupts per function
+   * - ``sriov_vector_cd``
+     - CD of a PF vector set in ``ApbVecCd`` gives a message per entry. The PF
+       is reset and its entry committed again, and then, with THR 3 and the
+       timer stopped, the fourth entry sends the first message.
+     - Partition (the initializer clears CD), Interrupts
+   * - ``sriov_empty_enable``
+     - CC.EN of the PF on an empty entry
+     - ``EvtBadEnable`` bit 5, function 0
+   * - ``sriov_vf_empty_enable``
+     - CC.EN of two VFs on empty entries, one with AQA 0, then PF traffic
+     - CSTS.CFS of the VF, ``EvtBadEnable`` with its function
+   * - ``sriov_first_cycle``
+     - ``rst_ni`` in mid-traffic after commits and VF register writes, then a
+       VF read of CAP, a VF write of AQA and an APB read of the PF's entry
+       offered in the first cycle after release
+     - reset values of every function, Power-on reset
+   * - ``sriov_rand_regs``, seeds 1 to 3
+     - random commits (valid and breaking any rule), register writes and
+       reads of any function, table writes and reads within and past the
+       counts, ``ApbFnArb`` and ``ApbFnCoalesce``, then PF traffic when the
+       run leaves the PF a usable entry
+     - Partition, BAR0 and the MSI-X table against the model
+   * - ``sriov_rand_beside_pf``, seeds 1 and 2
+     - 400 PF commands on three queue pairs with interrupts, while disabled
+       VFs commit random entries (some over the PF's), write and read their
+       registers, tables and PBA, and ring doorbells
+     - Isolation of the PF's queues, vectors and messages
+
+Tests of later layers
+~~~~~~~~~~~~~~~~~~~~~
+
+These rows are listed as known issues, each with the part that is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test (``top_NAME_enterprise``)
+     - Stimulus
+     - Waits for
+   * - ``sriov_vf_io``
+     - the driver acts as a VF on 8 pairs and vectors: enable, Identify,
+       Number of Queues (default, Set of 1000, current), Create with QIDs and
+       CQIDs at and past the allocation and IV at and past *NV*, a doorbell
+       at *NQ*, random traffic, Delete
+     - VF enable, queues, fetch and data
+   * - ``sriov_pf_offset``
+     - the same on the PF with its entry at pair 16 and vector 20
+     - the admin pair and the Create and Delete QIDs translated by the entry
+   * - ``sriov_flr_idle``
+     - FLR of an idle VF beside PF traffic, held by firmware to check the
+       in-reset status and a refused commit, then two FLRs in one cycle and
+       two a cycle apart
+     - Function reset: ``CtlFlushFn``, the reset event, the clear and
+       ``cfg_flr_done_o``
+   * - ``sriov_vf_enable_clear``
+     - FLR of every VF in one cycle under PF traffic
+     - Function reset
+   * - ``sriov_limit``
+     - the PF on an in-flight limit of 4 with 24 I/O commands held by the
+       FTL, then an Identify at the limit
+     - the in-flight limit in the fetch
+
+Results
+~~~~~~~
+
+We ran every row above in the simulator. On the RTL before the first layer
+every first-layer row failed at its first per-function access or partition
+commit, except ``sriov_boot_inputs_boot``, which passed. On the RTL of the
+first layer all 19 first-layer rows pass, and the five later-layer rows fail
+for the parts they wait for: the VF never sets CSTS.RDY (``sriov_vf_io``), the
+PF's Identify on an entry at pair 16 is never completed
+(``sriov_pf_offset``), an FLR gives no ``CtlFlushFn``, reset event or
+``cfg_flr_done_o`` pulse (``sriov_flr_idle``, ``sriov_vf_enable_clear``), and
+24 commands are fetched against a limit of 4 (``sriov_limit``). The existing
+top-level rows of both builds pass with the new checks, before and after the
+first layer, except the six sequential write rows with PI that are listed as
+known issues and miss their target. The testbench passes a Verilator lint of both builds, but
+Verilator has not run the new rows, and the gate-level runs have not been
+made with it.
+
+Planned tests
+~~~~~~~~~~~~~
+
+The rest of the plan is not written yet. ``sriov_translate`` is covered by
+``sriov_doorbell``, ``sriov_msix_table``, ``sriov_empty_enable`` and
+``sriov_vf_io``, ``sriov_cmb_window`` and ``sriov_vector_move`` by the rows
+above, and ``sriov_limits`` in part by ``sriov_partition`` (the sums) and
+``sriov_limit`` (one function at its limit).
 
 .. list-table::
    :header-rows: 1
@@ -1112,16 +1271,6 @@ The models add:
    * - Test
      - Stimulus
      - Rules checked
-   * - ``sriov_partition``
-     - each of the six refusals alone, commits at the pool ends, readback and
-       status bits, a commit held while the vector initializer runs, reset
-       values after ``rst_ni``, function numbers past ``NumFunctions``
-     - Partition
-   * - ``sriov_translate``
-     - doorbells at and past *NQ*, Create and Delete QIDs and CQIDs past the
-       allocation, IV at and past *NV*, MSI-X table and PBA accesses past
-       *NV*, an enable with an empty entry
-     - every translation and its error
    * - ``sriov_rand_mix``
      - ``rand_mix`` on 8 functions at once with random partitions, CC values
        and queue shapes, PRP and SGL data, back-pressure
@@ -1157,9 +1306,6 @@ The models add:
      - two and then all functions stopping at once, in the same cycle and
        overlapping, a reset joined by an FLR, CC.EN = 1 during a reset
      - order of reset events, flushes and step 4
-   * - ``sriov_vf_enable_clear``
-     - FLR of every VF at once under PF traffic
-     - the PF unaffected, every ``cfg_flr_done_o`` pulsed
    * - ``sriov_pf_reset``
      - CC.EN clear and FLR of the PF while VFs run
      - the VFs unaffected
@@ -1174,14 +1320,6 @@ The models add:
      - limit sums at and over the I/O tags, a function held at its limit by a
        slow FTL while another runs at full rate
      - in-flight limits
-   * - ``sriov_cmb_window``
-     - VF reads and writes across the CMB window and VF queues at CMB host
-       addresses, while the PF runs SQs in the CMB
-     - CMB for the PF alone
-   * - ``sriov_vector_move``
-     - a partition rewrite that moves vectors from one VF to another, then
-       interrupts of the new owner before and after it programs its table
-     - the vector initializer
    * - ``sriov_admin_tags``
      - every function holding its Asynchronous Event Requests at firmware
        while each creates and deletes queues
@@ -1192,7 +1330,14 @@ The models add:
        after ``CtlFlushFn``
      - Requests that meet
 
-Cover points:
+Cover points are printed as ``COVER`` lines at the end of each test and
+are not yet covergroups of ``tb_hn_cover``. The first layer's rows count
+every ``part_refused_*`` point but ``part_refused_in_reset``, and
+``part_commit_held``, ``xlate_db_queue``, ``xlate_msix_past``,
+``xlate_empty_enable``, ``fn_msix_function_masked`` and ``fn_msix_disabled``.
+The later-layer rows count ``part_refused_in_reset``, ``xlate_create_qid``,
+``xlate_create_iv``, ``fn_two_stops_same_cycle``, ``fn_vf_enable_clear`` and
+``fn_at_limit``. The plan's cover points:
 
 .. list-table::
    :header-rows: 1
@@ -1260,7 +1405,7 @@ Targets on functions, printed as ``FIGURE`` lines like the others:
      - ``sriov_reset_load``
      - every other function's commands completed once and correctly
 
-Each test is planned as a top-level row ``top_NAME_enterprise`` with a
+Each planned test gets a top-level row ``top_NAME_enterprise`` with a
 ``_boot`` row where the build matters.
 
 Coverage
