@@ -687,7 +687,8 @@ package hn_pkg;
     CtlFlushSq       = 3'd1,
     CtlFlushAll      = 3'd2,
     CtlShutdown      = 3'd3,
-    CtlShutdownAbrupt = 3'd4
+    CtlShutdownAbrupt = 3'd4,
+    CtlFlushFn       = 3'd5  // function reset of the enterprise build
   } hn_ctl_kind_e;
 
   typedef struct packed {

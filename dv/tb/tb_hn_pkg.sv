@@ -1196,8 +1196,6 @@ package tb_hn_pkg;
   int unsigned ftl_flush_fn_count;
   int ftl_flush_fn_order[$];  // function of each CtlFlushFn taken
 
-  // The package names kinds 0 to 4, and the function reset adds kind 5
-  localparam hn_ctl_kind_e CtlFlushFn = hn_ctl_kind_e'(3'd5);
 
   // Firmware model
   bit fw_run;

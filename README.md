@@ -22,7 +22,9 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 ## Release
 
-The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering. `make synth` misses 533 MHz before layout, and sequential writes with PI keep 73.2% of the host read port, under the 90% target, when the FTL asks for 32 blocks a DATA request (see the known issues).
+The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering.
+
+The RTL on the main line has moved on from release 1.1, and `make coverage`, `make test-release`, `make formal-release` and `make pnr` have not been run on it. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, and shorter paths for timing.
 
 ## Features
 
@@ -40,7 +42,7 @@ The release is 1.1: release 1.0 with end-to-end data protection in the enterpris
 
 Both builds take queues of 2 to 65,536 entries, memory pages of 4 KiB to 64 KiB, 64- or 128-byte SQ entries and 16- or 32-byte CQ entries. One 533 MHz clock runs the whole block. The enterprise build is selected by the define `HN_ENTERPRISE` (`rtl/hn_enterprise.f`), the boot build by `rtl/hn_boot.f`.
 
-In the enterprise build firmware writes the format of each namespace over APB, the block resolves it for every Read, Write and Compare, converts the FTL's DATA requests to host bytes, moves interleaved or separate metadata, and checks or inserts the guard, application tag and reference tag of every block on the data buffer (`hn_pi`, two lanes of one buffer line a cycle). The ports, registers, admin commands, statuses and reset behaviour are specified in `doc/interface.rst`. The register header for software is `sw/hn_regs.h`. The review of the architecture is kept in `doc/design_review.rst`, the queue protocol model check in `doc/model.rst`, the test plan in `doc/verification.rst` and the proofs in `doc/formal.rst`.
+In the enterprise build firmware writes the format of each namespace over APB, the block resolves it for every Read, Write and Compare, converts the FTL's DATA requests to host bytes, moves interleaved or separate metadata, and checks or inserts the guard, application tag and reference tag of every block on the data buffer (`hn_pi`, two lanes of one buffer line a cycle). The ports, registers, admin commands, statuses and reset behaviour are specified in `doc/interface.rst`, which also specifies SR-IOV virtual functions of the enterprise build ahead of their RTL. The register header for software is `sw/hn_regs.h`. The review of the architecture is kept in `doc/design_review.rst`, the queue protocol model check in `doc/model.rst`, the test plan in `doc/verification.rst` and the proofs in `doc/formal.rst`.
 
 ## Building and testing
 
