@@ -165,8 +165,10 @@ End-to-end data protection
 SR-IOV virtual functions
 ------------------------
 
-None of the covering tests of this table exists yet. Each is planned in the
-test plan's section on SR-IOV and has not been run.
+The partition table, the per-function BAR0 registers and the per-function
+MSI-X table are built, and the tests of rows 19 to 21 run in ``make test``.
+The other rows cover parts of SR-IOV that are not built yet. Their tests are
+planned in the test plan's section on SR-IOV and have not been run.
 
 .. list-table::
    :header-rows: 1
@@ -191,17 +193,17 @@ test plan's section on SR-IOV and has not been run.
      - The PF and every VF get an in-flight limit of 256, 8,192 in all against 2,048 tags. Functions with slow commands hold every tag, and a function below its limit finds no free tag and fetches nothing.
      - high
      - A partition commit is refused when the limits of all functions would add up to more than the I/O tags, so a function below its limit always finds one.
-     - not yet written: ``top_sriov_limits_enterprise`` (limit sums at and over the I/O tags, and a function held at its limit by a slow FTL while another runs at full rate)
+     - ``make test``: ``top_sriov_partition_enterprise`` (limit sums at and one over the I/O tags). Not yet passing: ``top_sriov_limit_enterprise`` (a function held at its limit), a known issue, because the limit is not applied to claims yet.
    * - 20
      - VF 1 writes its own BAR0 at 10000h plus an offset. The decode sends the write to the CMB, where it overwrites an SQ entry of the PF, which the PF later fetches and runs.
      - high
      - The CMB window is decoded for the PF alone. A VF reads 0 there and its writes are dropped, and only PF queues can be CMB queues.
-     - not yet written: ``top_sriov_cmb_window_enterprise`` (VF reads and writes across the CMB window while the PF runs SQs in the CMB, checked against the PF's entries)
+     - ``make test``: ``top_sriov_cmb_window_enterprise`` (VF reads and writes across the CMB window while the PF runs SQs in the CMB, checked against the PF's entries)
    * - 21
      - VF 2 programs and unmasks vectors 40 to 47 and is then disabled by a controller reset, which keeps the MSI-X table. Firmware gives vectors 40 to 47 to VF 1, whose vector 0 then sends its message to VF 2's address.
      - high
      - An accepted partition commit runs a vector initializer over the function's new vectors, which masks each and zeroes its table entry, PBA bit and coalescing-disable bit.
-     - not yet written: ``top_sriov_vector_move_enterprise`` (a partition rewrite that moves vectors from one VF to another, then interrupts of the new owner before and after it programs its table)
+     - ``make test``: ``top_sriov_msix_table_enterprise`` (a partition rewrite that moves vectors from one VF to another, checked through the new owner's table and PBA) and ``top_sriov_vector_cd_enterprise``. Interrupts of a VF wait for VF queues.
    * - 22
      - With 16 admin tags shared by every admin SQ, firmware holds four Asynchronous Event Requests from each of the PF and VFs 1 to 3. No admin tag is free, so VF 5's Create I/O CQ is never fetched, nor any later admin command of the PF.
      - high
