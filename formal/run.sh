@@ -102,14 +102,14 @@ proofs=(
   "hn_fv_cpl ent_prove_page $here 600 ci"
   "hn_fv_cpl ent_cover $here 900 release"
   "hn_fv_crc prove $here 300 ci"
-  "hn_fv_pi glue_prove $BUILD/pi 300 ci"
-  "hn_fv_pi lane_tb_prove $BUILD/pi 300 ci"
-  "hn_fv_pi lane_fb_prove $BUILD/pi 300 ci"
-  "hn_fv_pi glue_cover $BUILD/pi 600 ci"
-  "hn_fv_pi lane_tb_cover $BUILD/pi 1200 release"
-  "hn_fv_pi lane_fb_cover $BUILD/pi 1200 release"
-  "hn_fv_pi lane_tb_progress $BUILD/pi 1800 release"
-  "hn_fv_pi lane_fb_progress $BUILD/pi 1800 release"
+  "hn_fv_pi glue_prove $here 300 ci"
+  "hn_fv_pi lane_tb_prove $here 300 ci"
+  "hn_fv_pi lane_fb_prove $here 300 ci"
+  "hn_fv_pi glue_cover $here 600 ci"
+  "hn_fv_pi lane_tb_cover $here 1200 release"
+  "hn_fv_pi lane_fb_cover $here 1200 release"
+  "hn_fv_pi lane_tb_progress $here 1800 release"
+  "hn_fv_pi lane_fb_progress $here 1800 release"
 )
 jobs_max=${FORMAL_JOBS:-8}
 
@@ -162,14 +162,6 @@ rm -rf "$BUILD/eq"
 if ! "$here/eq_stage.sh" "$BUILD/eq" 2 m09 m12 m82 >"$BUILD/eq_stage.log" 2>&1; then
   echo "FAIL  staging of the mutant miters, log $BUILD/eq_stage.log"
   sed 's/^/    /' "$BUILD/eq_stage.log"
-  failed=$((failed + 1))
-fi
-
-# The PI engine proof takes its packages with the slot and handle counts cut down
-rm -rf "$BUILD/pi"
-if ! "$here/hn_fv_pi_stage.sh" "$BUILD/pi" >"$BUILD/pi_stage.log" 2>&1; then
-  echo "FAIL  staging of the PI engine proof, log $BUILD/pi_stage.log"
-  sed 's/^/    /' "$BUILD/pi_stage.log"
   failed=$((failed + 1))
 fi
 

@@ -390,7 +390,12 @@ package hn_pkg;
   localparam int unsigned MdUnitW = 5;  // metadata size in 8-byte units, 0 to 16
   localparam int unsigned MdUnitMax = 16;
   localparam logic [15:0] PiCrcPoly = 16'h8BB7;
-  localparam int unsigned PiSlots = 32;  // host-to-controller requests awaiting their check
+  // host-to-controller requests awaiting their check
+`ifdef HN_PI_SLOTS
+  localparam int unsigned PiSlots = `HN_PI_SLOTS;
+`else
+  localparam int unsigned PiSlots = 32;
+`endif
   localparam int unsigned PiSlotW = $clog2(PiSlots);
 
   // PRCHK bits as in CDW12 bits 28:26

@@ -11,7 +11,12 @@ package hn_pi_pkg;
   localparam int unsigned BlkW = XferLenW - 9 + 1;  // block of a command
   localparam int unsigned RunW = 11;  // dwords of one record, (4096 + 128) / 4 at most
   localparam int unsigned MdDwW = MdUnitW + 1;  // metadata dwords, 2 to 32
-  localparam int unsigned HandleW = 2;  // request in flight inside a lane
+  // request in flight inside a lane, the proof shrinks it
+`ifdef HN_PI_HANDLE_W
+  localparam int unsigned HandleW = `HN_PI_HANDLE_W;
+`else
+  localparam int unsigned HandleW = 2;
+`endif
   localparam int unsigned NumHandles = 1 << HandleW;
   localparam int unsigned MinBlockDws = 512 / 4;  // LBA data size 512 << lbads
 
