@@ -22,7 +22,15 @@ module hn_fv_pi_lane
     input logic                buf_ready_i,
     input logic                rsp_valid_i,
     input logic [LineBits-1:0] rdata_i,
-    input logic                res_ready_i
+    input logic                res_ready_i,
+
+    // landing reports and data mover ends, by handle
+    input logic [NumHandles-1:0] land_rep_i,
+    input logic [  BufLineW:0] land_line_i,
+    input logic [NumHandles-1:0] land_end_i,
+    input logic                  land_fail_i,
+    input logic                  land_hide_i,  // the bound is not shown this cycle
+    input logic                  fail_free_i   // what the failure input shows before the end
 );
   `include "hn_fv_assert.svh"
 
@@ -53,6 +61,12 @@ module hn_fv_pi_lane
   logic [IdW-1:0] res_id;
   logic busy;
   logic idle;
+  logic [IdW-1:0] act_id;
+  logic [HandleW-1:0] act;
+  logic lane_land_all;
+  logic lane_land_fail;
+  logic lane_line_valid;
+  logic [BufLineW:0] lane_line;
 
   assign buf_rsp.rdata = rdata_i;
 
@@ -67,6 +81,11 @@ module hn_fv_pi_lane
       .req_ready_o    (req_ready),
       .req_i          (req_i),
       .req_id_i       (req_id_i),
+      .land_all_i       (lane_land_all),
+      .land_fail_i      (lane_land_fail),
+      .land_line_valid_i(lane_line_valid),
+      .land_line_i      (lane_line),
+      .act_id_o         (act_id),
       .buf_valid_o    (buf_valid),
       .buf_ready_i    (buf_ready_i),
       .buf_o          (buf_req),
@@ -135,10 +154,72 @@ module hn_fv_pi_lane
     end
   end
 
+  // Landing state of each handle's request: the data mover's end and the highest
+  // line bound reported. The lane sees the state of its active handle.
+  logic [NumHandles-1:0] all_q;
+  logic [NumHandles-1:0] fail_q;
+  logic [NumHandles-1:0] shown_q;  // a bound has been reported
+  logic [NumHandles-1:0] insert_q;
+  logic [BufLineW:0] bound_q[NumHandles];
+  logic [BufLineW:0] last_line_q[NumHandles];  // end of the request's lines
+  logic [NumHandles-1:0] live;
+  logic [NumHandles-1:0] stopped;  // its end came in failed
+  logic [BufLineW:0] req_last_line;
+
+  assign stopped = all_q & fail_q;
+
+  always_comb begin
+    for (int h = 0; h < NumHandles; h++) live[h] = place[h] < count_q;
+  end
+
+  // One block with its metadata, from the request's first byte
+  assign req_last_line = (BufLineW + 1)'((32'(req_i.buf_addr) + 512 + 8 * 32'(req_i.md_units) + 31) / 32);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      all_q <= '0;
+      fail_q <= '0;
+      shown_q <= '0;
+      insert_q <= '0;
+      for (int h = 0; h < NumHandles; h++) begin
+        bound_q[h] <= '0;
+        last_line_q[h] <= '0;
+      end
+    end else begin
+      if (retire) begin
+        all_q[rd_q] <= 1'b0;
+        fail_q[rd_q] <= 1'b0;
+        shown_q[rd_q] <= 1'b0;
+        bound_q[rd_q] <= '0;
+      end
+      if (accept) begin
+        insert_q[wr_q] <= Insert && req_i.insert;
+        last_line_q[wr_q] <= req_last_line;
+      end
+      for (int h = 0; h < NumHandles; h++) begin
+        if (land_end_i[h]) begin
+          all_q[h] <= 1'b1;
+          fail_q[h] <= land_fail_i;
+        end
+        if (land_rep_i[h]) begin
+          shown_q[h] <= 1'b1;
+          bound_q[h] <= land_line_i;
+        end
+      end
+    end
+  end
+
+  assign act = u_lane.act_handle_q;
+  assign lane_land_all = all_q[act];
+  assign lane_land_fail = all_q[act] ? fail_q[act] : fail_free_i;
+  assign lane_line_valid = shown_q[act] && !land_hide_i;
+  assign lane_line = bound_q[act];
+
   // Inputs and outputs of the cycle before
   logic abort_q;
   logic idle_q;
   logic offer_q;  // a buffer request was on offer and not taken
+  logic skid_read_q;  // a read waited in the skid register
   logic res_held_q;  // a result was on offer and not taken
   hn_pi_code_e res_code_q;
   logic [IdW-1:0] res_id_q;
@@ -149,6 +230,7 @@ module hn_fv_pi_lane
       abort_q <= 1'b0;
       idle_q <= 1'b0;
       offer_q <= 1'b0;
+      skid_read_q <= 1'b0;
       res_held_q <= 1'b0;
       res_code_q <= PiPass;
       res_id_q <= '0;
@@ -157,6 +239,7 @@ module hn_fv_pi_lane
       abort_q <= abort_i;
       idle_q <= idle;
       offer_q <= buf_valid && !buf_ready_i;
+      skid_read_q <= u_lane.skid_valid_q && !u_lane.skid_q.we;
       res_held_q <= res_valid && !res_ready_i;
       res_code_q <= res_code;
       res_id_q <= res_id;
@@ -188,6 +271,27 @@ module hn_fv_pi_lane
                                               (req_i.pi_type != 2'd0) && (req_i.ilbrt[31:2] == '0) &&
                                               (req_i.lbat[15:2] == '0) && (req_i.lbatm[15:2] == '0) &&
                                               (Insert || !req_i.insert)))
+
+  // The data mover reports the bursts of a request in order, each bound within
+  // the request's lines, and ends the request once, after its last report. A
+  // report or an end may come in any cycle from the request's acceptance on,
+  // during a reset too.
+  `HN_FV_ASSUME(land_one_report_m, (land_rep_i & (land_rep_i - 1'b1)) == '0)
+  for (genvar h = 0; h < NumHandles; h++) begin : g_land_env
+    logic taken;
+    logic [BufLineW:0] last_line;
+
+    assign taken = accept && (wr_q == HandleW'(h));
+    assign last_line = taken ? req_last_line : last_line_q[h];
+
+    `HN_FV_ASSUME(land_owned_m, !(land_rep_i[h] || land_end_i[h]) ||
+                                (live[h] && !(retire && (rd_q == HandleW'(h)))) || taken)
+    `HN_FV_ASSUME(land_end_once_m, !land_end_i[h] || !all_q[h])
+    `HN_FV_ASSUME(land_rep_before_end_m, !land_rep_i[h] || !all_q[h])
+    `HN_FV_ASSUME(land_rep_order_m, !land_rep_i[h] ||
+                                    ((land_line_i >= bound_q[h]) && (land_line_i <= last_line) &&
+                                     (land_line_i != '0)))
+  end
 
   // Reads are answered in order, at least a cycle after their grant
   `HN_FV_ASSUME(rsp_m, !rsp_valid_i || (reads_q != '0))
@@ -226,6 +330,9 @@ module hn_fv_pi_lane
   `HN_FV_ASSUME(grant_m, !buf_valid || (32'(grant_wait_q) + 1 < GrantBound) || buf_ready_i)
   `HN_FV_ASSUME(line_m, (reads_q == '0) || (32'(line_wait_q) + 1 < LineBound) || rsp_valid_i)
   `HN_FV_ASSUME(res_take_m, !res_valid || (32'(res_wait_q) + 1 < GrantBound) || res_ready_i)
+
+  // Prompt landing: each request's data is whole when the lane takes it
+  `HN_FV_ASSUME(land_prompt_m, !accept || land_end_i[wr_q])
 `endif
 
   // ---------------------------------------------------------------------------
@@ -245,14 +352,32 @@ module hn_fv_pi_lane
   `HN_FV_ASSERT(lane_code_a, !rst_ni || !res_valid ||
                              ((res_code <= PiAborted) &&
                               (!doomed_q[rd_q] || (res_code == PiAborted)) &&
-                              (seen_q[rd_q] || (res_code != PiAborted))))
+                              (seen_q[rd_q] || stopped[rd_q] || (res_code != PiAborted))))
 
-  // After a reset starts no line read is issued, and the port reads only on the
+  // After a reset starts no line read is issued, other than one that waited on
+  // offer or behind it in the skid register, and the port reads only on the
   // checking lane
-  `HN_FV_ASSERT(lane_no_read_a, !rst_ni || !abort_q || !buf_valid || buf_req.we || offer_q)
+  `HN_FV_ASSERT(lane_no_read_a, !rst_ni || !abort_q || !buf_valid || buf_req.we || offer_q ||
+                                skid_read_q)
+  `HN_FV_ASSERT(lane_no_load_a, !rst_ni || !abort_i || !u_lane.load_read)
   `HN_FV_ASSERT(lane_read_only_a, !rst_ni || Insert || !buf_valid || !buf_req.we)
 
   `HN_FV_ASSERT(lane_idle_a, !rst_ni || !idle || (count_q == '0))
+
+  // A line is read only below a bound reported for its request, or once the
+  // request's end is in, and an inserting request reads only after its end
+  logic [HandleW-1:0] read_handle;
+  logic [BufLineW:0] read_line;
+
+  assign read_handle = u_lane.seq_step.handle;
+  assign read_line = {1'b0, u_lane.seq_read_line};
+
+  `HN_FV_ASSERT(lane_read_landed_a, !rst_ni || !u_lane.load_read || all_q[read_handle] ||
+                                    (!insert_q[read_handle] && (read_line < bound_q[read_handle])))
+
+  // The landing state asked for is the active request's
+  `HN_FV_ASSERT(lane_act_a, !rst_ni || !u_lane.seq_step_valid ||
+                            ((u_lane.seq_step.handle == act) && live[act] && (act_id == ids_q[act])))
 
   // The event queue never drops an event
   `HN_FV_ASSERT(lane_event_room_a, !rst_ni || !u_lane.event_push || u_lane.event_push_ready)
@@ -334,6 +459,9 @@ module hn_fv_pi_lane
                              (started_q == in_flight + CntW'(u_lane.u_seq.act_q &&
                                                             !u_lane.u_seq.first_q))))
   for (genvar h = 0; h < NumHandles; h++) begin : g_handle
+    // Landing state of a handle in use is its request's, and an unused one has none
+    `HN_FV_ASSERT(inv_land_a, !rst_ni || (live[h] ? (insert_q[h] == u_lane.params_q[h].insert) :
+                                          (!all_q[h] && !shown_q[h] && (bound_q[h] == '0))))
     `HN_FV_ASSERT(inv_ids_a, !rst_ni || (place[h] >= count_q) || (u_lane.ids_q[h] == ids_q[h]))
     // A request that waited through a reset has not started while the reset
     // holds, or has taken its one step
@@ -348,7 +476,8 @@ module hn_fv_pi_lane
                              (u_lane.u_seq.setup_q.handle ==
                               HandleW'(rd_q + HandleW'(in_flight) + HandleW'(u_lane.u_seq.act_q)))) &&
                             (!u_lane.u_seq.act_q || !u_lane.u_seq.first_q ||
-                             u_lane.u_seq.newline_q)))
+                             u_lane.u_seq.newline_q) &&
+                            (u_lane.act_handle_q == HandleW'(rd_q + HandleW'(in_flight)))))
 
   // Queued results, in order, with a lane code
   for (genvar k = 0; k < EventDepth; k++) begin : g_event
@@ -367,7 +496,7 @@ module hn_fv_pi_lane
                                ((handle == HandleW'(rd_q + HandleW'(ahead))) &&
                                 (event_word[k].code <= PiAborted) &&
                                 (!doomed_q[handle] || (event_word[k].code == PiAborted)) &&
-                                (seen_q[handle] || (event_word[k].code != PiAborted))))
+                                (seen_q[handle] || stopped[handle] || (event_word[k].code != PiAborted))))
   end
 
   // Steps in the pipeline and the step queue. Each belongs to the started
@@ -387,7 +516,8 @@ module hn_fv_pi_lane
     assign handle = HandleW'(rd_q + HandleW'(order));
 
     `HN_FV_ASSERT(inv_pipe_a, !rst_ni || !pipe_valid[k] ||
-                              (step_ok(pipe_step[k], handle, doomed_q[handle], seen_q[handle]) &&
+                              (step_ok(pipe_step[k], handle, doomed_q[handle],
+                                       seen_q[handle] || stopped[handle]) &&
                                (order < started_q)))
   end
   for (genvar k = 0; k < StepDepth; k++) begin : g_step
@@ -398,7 +528,8 @@ module hn_fv_pi_lane
     assign handle = HandleW'(rd_q + HandleW'(order));
 
     `HN_FV_ASSERT(inv_step_a, !rst_ni || !step_used[k] ||
-                              (step_ok(step_word[k], handle, doomed_q[handle], seen_q[handle]) &&
+                              (step_ok(step_word[k], handle, doomed_q[handle],
+                                       seen_q[handle] || stopped[handle]) &&
                                (order < started_q)))
   end
 
@@ -424,7 +555,11 @@ module hn_fv_pi_lane
                              ((!u_lane.event_written_q || u_lane.event_issued_q) &&
                               (!u_lane.event_issued_q || (u_lane.event_valid && u_lane.event_head.wr)) &&
                               (!(u_lane.port_valid_q && u_lane.port_q.we) ||
-                               (u_lane.event_issued_q && !u_lane.event_written_q))))
+                               (u_lane.event_issued_q && !u_lane.event_written_q)) &&
+                              (!(u_lane.skid_valid_q && u_lane.skid_q.we) ||
+                               (u_lane.event_issued_q && !u_lane.event_written_q &&
+                                !(u_lane.port_valid_q && u_lane.port_q.we))) &&
+                              (!u_lane.skid_valid_q || u_lane.port_valid_q)))
 
   // ---------------------------------------------------------------------------
   // PROGRESS

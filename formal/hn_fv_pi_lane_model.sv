@@ -15,6 +15,13 @@ module hn_pi_lane
     input  hn_pi_lreq_t           req_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [IdW-1:0] req_id_i,
+    input  logic                  land_all_i,
+    input  logic                  land_fail_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                  land_line_valid_i,
+    input  logic        [BufLineW:0] land_line_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        [IdW-1:0] act_id_o,
     output logic                  buf_valid_o,
     input  logic                  buf_ready_i,
     output hn_buf_req_t           buf_o,
@@ -59,12 +66,18 @@ module hn_pi_lane
   assign offer = offer_q || (res_free && (started_q != '0));
   assign res_valid_o = offer;
   assign res_id_o = ids_q[rd_q];
-  // A pass that met a reset after its start may stop as well
+  // The landing state asked for is the oldest request's. The lane proof shows a
+  // pass stopped only by a reset or by a failed end of its own request.
+  assign act_id_o = ids_q[rd_q];
+
+  // A pass that met a reset after its start may stop as well, and so may one
+  // whose data mover end came in failed
   always_comb begin
     if (offer_q) res_code_o = code_q;
     else if (doomed_q[rd_q]) res_code_o = PiAborted;
-    else if ((code_free == PiAborted) && seen_q[rd_q]) res_code_o = PiAborted;
-    else if (code_free > PiRefErr) res_code_o = PiPass;
+    else if ((code_free == PiAborted) && (seen_q[rd_q] || (land_all_i && land_fail_i))) begin
+      res_code_o = PiAborted;
+    end else if (code_free > PiRefErr) res_code_o = PiPass;
     else res_code_o = code_free;
   end
   assign retire = offer && res_ready_i;
