@@ -17,6 +17,9 @@ module hn_fv_pi
     input  logic          ddone_valid_i,
     output logic          ddone_ready_o,
     input  hn_data_done_t ddone_i,
+    input  logic          land_valid_i,
+    input  logic [PiSlotW-1:0] land_slot_i,
+    input  logic [BufLineW:0] land_line_i,
     output logic          ddone_valid_o,
     input  logic          ddone_ready_i,
     output hn_data_done_t ddone_o,
@@ -65,6 +68,9 @@ module hn_fv_pi
       .ddone_valid_i     (ddone_valid_i),
       .ddone_ready_o     (ddone_ready_o),
       .ddone_i           (ddone_i),
+      .land_valid_i      (land_valid_i),
+      .land_slot_i       (land_slot_i),
+      .land_line_i       (land_line_i),
       .ddone_valid_o     (ddone_valid_o),
       .ddone_ready_i     (ddone_ready_i),
       .ddone_o           (ddone_o),
@@ -103,8 +109,9 @@ module hn_fv_pi
   assign do_id = id_of(ddone_o.reqid);
 
   // Lane events inside the engine. A request reaches the to-buffer lane when its
-  // landed end is queued for a pass, and the from-buffer lane when it is queued
-  // for its check. A pass starts with its first step and ends with its result.
+  // slot is queued for a pass, at its first landing report or its end, and the
+  // from-buffer lane when it is queued for its check. A pass starts with its
+  // first step and ends with its result.
   logic tb_enter;
   logic fb_enter;
   logic [IdW-1:0] tb_enter_id;
@@ -116,8 +123,7 @@ module hn_fv_pi
   logic [IdW-1:0] tb_exit_id;
   logic [IdW-1:0] fb_exit_id;
 
-  assign tb_enter = u_pi.dd_valid && u_pi.to_lane && u_pi.tbq_ready;
-  assign tb_enter_id = id_of(u_pi.dd_head.reqid);
+  assign tb_enter = u_pi.tbq_push;
   assign fb_enter = u_pi.fb_push;
   assign fb_enter_id = id_of(u_pi.in_xfer.req.reqid);
 `ifdef HN_FV_PI_LANE_MODEL
@@ -140,7 +146,10 @@ module hn_fv_pi
   hn_fv_kind_e kind_q[NumIds];
   logic to_host_q[NumIds];
   hn_pi_mark_t mark_q[NumIds];  // given on xfer_o
-  logic landed_q[NumIds];  // its data landed with DoneOk, a pass is due
+  logic landed_q[NumIds];  // its end came in with a mark
+  logic reported_q[NumIds];  // a landing report came for it
+  logic [BufLineW:0] bound_q[NumIds];  // highest line bound reported
+  logic [BufLineW:0] end_line_q[NumIds];  // end of its lines in the buffer
   hn_done_e back_done_q[NumIds];  // end taken on ddone_i
   hn_status_t back_status_q[NumIds];
   logic laned_q[NumIds];
@@ -158,7 +167,9 @@ module hn_fv_pi
 
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
-  // A request waits for its pass from its arrival (from-buffer) or its landing
+  assign tb_enter_id = owner_q[u_pi.tbq_push_slot];
+
+  // A request waits for its pass from its arrival (from-buffer) or its queueing
   // (to-buffer) until its first step, or until its end is on offer.
   logic waiting[NumIds];
 
@@ -166,9 +177,17 @@ module hn_fv_pi
     for (int i = 0; i < NumIds; i++) begin
       waiting[i] = !started_q[i] && !(ddone_valid_o && (do_id == IdW'(i))) &&
           (((kind_q[i] == KindFb) && (state_q[i] == IdIn)) ||
-           ((kind_q[i] == KindTb) && (state_q[i] == IdBack) && landed_q[i]));
+           ((kind_q[i] == KindTb) && laned_q[i]));
     end
   end
+
+  // One block with its metadata, from the request's first byte
+  logic [BufLineW:0] in_end_line;
+  logic [IdW-1:0] land_id;
+
+  assign in_end_line = (BufLineW + 1)'((32'(xfer_i.req.buf_addr) + 512 +
+                                        8 * 32'(xfer_i.pi.fmt.md_units) + 31) / 32);
+  assign land_id = owner_q[land_slot_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,6 +197,9 @@ module hn_fv_pi
         to_host_q[i] <= 1'b0;
         mark_q[i] <= '0;
         landed_q[i] <= 1'b0;
+        reported_q[i] <= 1'b0;
+        bound_q[i] <= '0;
+        end_line_q[i] <= '0;
         back_done_q[i] <= DoneOk;
         back_status_q[i] <= '0;
         laned_q[i] <= 1'b0;
@@ -229,15 +251,21 @@ module hn_fv_pi
         state_q[xo_id] <= IdOut;
         mark_q[xo_id] <= xfer_o.mark;
       end
+      if (land_valid_i) begin
+        reported_q[land_id] <= 1'b1;
+        bound_q[land_id] <= land_line_i;
+      end
       if (ddone_in) begin
         state_q[di_id] <= IdBack;
-        landed_q[di_id] <= (ddone_i.done == DoneOk) && ddone_i.mark.valid;
+        landed_q[di_id] <= ddone_i.mark.valid;
         back_done_q[di_id] <= ddone_i.done;
         back_status_q[di_id] <= ddone_i.status;
       end
       if (ddone_out) begin
         state_q[do_id] <= IdFree;
         landed_q[do_id] <= 1'b0;
+        reported_q[do_id] <= 1'b0;
+        bound_q[do_id] <= '0;
         started_q[do_id] <= 1'b0;
         doomed_q[do_id] <= 1'b0;
       end
@@ -249,6 +277,9 @@ module hn_fv_pi
         to_host_q[in_id] <= xfer_i.to_host;
         mark_q[in_id] <= '0;
         landed_q[in_id] <= 1'b0;
+        reported_q[in_id] <= 1'b0;
+        bound_q[in_id] <= '0;
+        end_line_q[in_id] <= in_end_line;
         laned_q[in_id] <= 1'b0;
         started_q[in_id] <= 1'b0;
         doomed_q[in_id] <= 1'b0;
@@ -262,7 +293,6 @@ module hn_fv_pi
       owned_q <= '0;
       for (int s = 0; s < PiSlots; s++) owner_q[s] <= '0;
     end else begin
-      if (u_pi.dma_release) owned_q[u_pi.dma_release_idx] <= 1'b0;
       if (u_pi.pass_release) owned_q[u_pi.pass_release_idx] <= 1'b0;
       if (xfer_out && xfer_o.mark.valid) begin
         owned_q[xfer_o.mark.slot] <= 1'b1;
@@ -363,6 +393,13 @@ module hn_fv_pi
                                                ((ddone_i.done == DoneXferErr) ||
                                                 (ddone_i.status == '0))))
 
+  // The data mover reports the landed bursts of a request it was given, in
+  // order, each with a bound within the request's lines, and none after the
+  // request's end. Reports come in any cycle, during a reset too.
+  `HN_FV_ASSUME(land_m, !land_valid_i || (owned_q[land_slot_i] && (state_q[land_id] == IdOut) &&
+                                          (land_line_i >= bound_q[land_id]) &&
+                                          (land_line_i <= end_line_q[land_id])))
+
   // The buffer answers reads only, in order, at least a cycle after the grant
   `HN_FV_ASSUME(tb_rsp_m, !tb_rsp_valid_i || (tb_reads_q != '0))
   `HN_FV_ASSUME(fb_rsp_m, !fb_rsp_valid_i || (fb_reads_q != '0))
@@ -402,7 +439,8 @@ module hn_fv_pi
   logic do_checked;
   logic do_check_code;
 
-  assign do_checked = (state_q[do_id] == IdIn) || landed_q[do_id];
+  assign do_checked = (state_q[do_id] == IdIn) ||
+      ((kind_q[do_id] == KindTb) && (back_done_q[do_id] == DoneOk));
   assign do_check_code = (ddone_o.done == DoneOk) || (ddone_o.done == DoneAborted) ||
       ((ddone_o.done == DoneXferErr) && (ddone_o.status.sct == SctMediaError) &&
        (ddone_o.status.crd == '0) &&
@@ -417,16 +455,34 @@ module hn_fv_pi
                                                    (ddone_o.status == '0)) &&
                                  ((state_q[do_id] != IdIn) || (ddone_o.done != DoneOk))))
 
-  // A controller reset ends every request still waiting for its pass as aborted
-  `HN_FV_ASSERT(reset_aborted_a, !rst_ni || !ddone_valid_o || !doomed_q[do_id] ||
+  // A controller reset ends every request still waiting for its pass as aborted,
+  // unless the data mover failed it, which decides
+  `HN_FV_ASSERT(reset_aborted_a, !rst_ni || !ddone_valid_o || !doomed_q[do_id] || !do_checked ||
                                  ((ddone_o.done == DoneAborted) && (ddone_o.status == '0)))
   `HN_FV_ASSERT(reset_no_pass_a, !rst_ni || !xfer_valid_o || !doomed_q[xo_id])
   `HN_FV_ASSERT(reset_no_read_a, !rst_ni || !abort_q ||
                                  ((!tb_buf_valid_o || tb_buf_o.we || tb_offer_q) &&
                                   (!fb_buf_valid_o || fb_offer_q)))
 
+  // Ends waiting in the data mover's queue
+  logic in_dd[NumIds];
+  hn_data_done_t dd_entry[2];
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) dd_entry[k] = u_pi.u_done_fifo.mem_q[k];
+    for (int i = 0; i < NumIds; i++) begin
+      in_dd[i] = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if ((IdW'((k + 2 - 32'(u_pi.u_done_fifo.rd_ptr_q)) % 2) < IdW'(u_pi.u_done_fifo.level_q)) &&
+            (id_of(dd_entry[k].reqid) == IdW'(i))) begin
+          in_dd[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Slots: the lane checks the request that holds its slot, and a slot is freed
-  // by the request that holds it
+  // by the request that holds it, once its end is in
   `HN_FV_ASSERT(slot_lane_a, !rst_ni || !(u_pi.tb_read_q && u_pi.tb_lane_ready) ||
                              (owned_q[u_pi.tb_read_slot_q] &&
                               (owner_q[u_pi.tb_read_slot_q] == id_of(u_pi.tb_owner.reqid)) &&
@@ -436,9 +492,25 @@ module hn_fv_pi
   `HN_FV_ASSERT(slot_pass_release_a, !rst_ni || !u_pi.pass_release ||
                                      (owned_q[u_pi.pass_release_idx] &&
                                       (owner_q[u_pi.pass_release_idx] == tb_exit_id)))
-  `HN_FV_ASSERT(slot_dma_release_a, !rst_ni || !u_pi.dma_release ||
-                                    (owned_q[u_pi.dma_release_idx] &&
-                                     (owner_q[u_pi.dma_release_idx] == id_of(u_pi.dd_head.reqid))))
+  `HN_FV_ASSERT(slot_release_landed_a, !rst_ni || !u_pi.pass_release ||
+                                       ((state_q[tb_exit_id] == IdBack) && !in_dd[tb_exit_id]))
+
+  // The landing state a pass sees by its slot is its own request's: its end is
+  // in once the engine says so, with that end's outcome, and a bound shown is
+  // the latest its request's reports gave
+  for (genvar k = 0; k < PiSlots; k++) begin : g_land
+    logic [IdW-1:0] id;
+
+    assign id = owner_q[k];
+
+    `HN_FV_ASSERT(land_all_a, !rst_ni || !owned_q[k] || !u_pi.landed_q[k] ||
+                              ((state_q[id] == IdBack) && !in_dd[id] &&
+                               (u_pi.outcome_q[k].done == back_done_q[id]) &&
+                               (u_pi.outcome_q[k].status == back_status_q[id])))
+    `HN_FV_ASSERT(land_line_a, !rst_ni || !owned_q[k] || !u_pi.wm_valid_q ||
+                               (u_pi.wm_slot_q != PiSlotW'(k)) ||
+                               (reported_q[id] && (u_pi.wm_line_q == bound_q[id])))
+  end
 
   // Each lane returns its results in the order its requests reached it
   `HN_FV_ASSERT(tb_order_a, !rst_ni || !tb_exit ||
@@ -478,13 +550,6 @@ module hn_fv_pi
     hn_pi_lreq_t       lreq;
   } slot_view_t;
 
-  typedef struct packed {
-    logic [TagW-1:0]   tag;
-    logic [GenW-1:0]   gen;
-    logic [ReqIdW-1:0] reqid;
-    logic              fw;
-    hn_pi_code_e       code;
-  } end_view_t;
 
   function automatic logic [IdW-1:0] place(input int unsigned k, input int unsigned rd,
                                            input int unsigned depth);
@@ -501,6 +566,21 @@ module hn_fv_pi
   function automatic logic done_ok(input hn_data_done_t done);
     return (done.reqid[ReqIdW-1:IdW] == '0) && (done.tag == tag_of(id_of(done.reqid))) &&
         (done.gen == gen_of(id_of(done.reqid))) && (done.fw == fw_of(id_of(done.reqid)));
+  endfunction
+
+  // A pass's end: the data mover's failure as it came, or else the check's
+  // outcome, aborted if the pass waited through a reset
+  function automatic logic end_fields_ok(input hn_data_done_t word, input hn_done_e back_done,
+                                         input hn_status_t back_status, input logic doomed);
+    logic code_form;
+    code_form = (word.done == DoneOk) || (word.done == DoneAborted) ||
+        ((word.done == DoneXferErr) && (word.status.sct == SctMediaError) && (word.status.crd == '0) &&
+         ((word.status.sc == ScGuardCheck) || (word.status.sc == ScAppTagCheck) ||
+          (word.status.sc == ScRefTagCheck)));
+    if (word.mark != '0) return 1'b0;
+    if (back_done != DoneOk) return (word.done == back_done) && (word.status == back_status);
+    return code_form && ((word.done == DoneXferErr) || (word.status == '0)) &&
+        (!doomed || (word.done == DoneAborted));
   endfunction
 
   function automatic logic owner_ok(input hn_pi_owner_t owner);
@@ -523,7 +603,7 @@ module hn_fv_pi
   logic [PiSlotW-1:0] tbq_word[PiSlots];
   logic [PiSlots-1:0] tbq_used;
   logic [IdW-1:0] tbq_pos[PiSlots];
-  end_view_t end_word[PiSlots];
+  hn_data_done_t end_word[PiSlots];
   logic [PiSlots-1:0] end_used;
   slot_view_t table_word[PiSlots];
   hn_pi_owner_t tb_ring[NumHandles];
@@ -579,7 +659,7 @@ module hn_fv_pi
     end
   end
 
-  // Places of each request, and of those the places inside a lane
+  // Places of each request outside the to-buffer lane, and the places inside a lane
   logic [CntW-1:0] places[NumIds];
   logic [CntW-1:0] lane_places[NumIds];
 
@@ -614,17 +694,7 @@ module hn_fv_pi
         if (held_used[k] && (id_of(held_word[k].req.reqid) == IdW'(i))) places[i] = places[i] + 1'b1;
       end
       for (int k = 0; k < PiSlots; k++) begin
-        if (tbq_used[k] && owned_q[tbq_word[k]] && (owner_q[tbq_word[k]] == IdW'(i))) begin
-          places[i] = places[i] + 1'b1;
-        end
         if (end_used[k] && (id_of(end_word[k].reqid) == IdW'(i))) places[i] = places[i] + 1'b1;
-      end
-      for (int h = 0; h < NumHandles; h++) begin
-        if (tb_ring_used[h] && (id_of(tb_ring[h].reqid) == IdW'(i))) places[i] = places[i] + 1'b1;
-      end
-      if (u_pi.tb_read_q && owned_q[u_pi.tb_read_slot_q] &&
-          (owner_q[u_pi.tb_read_slot_q] == IdW'(i))) begin
-        places[i] = places[i] + 1'b1;
       end
       if (u_pi.xo_valid_q && (xo_word_id == IdW'(i))) places[i] = places[i] + 1'b1;
       if (u_pi.do_valid_q && (do_word_id == IdW'(i))) places[i] = places[i] + 1'b1;
@@ -634,18 +704,32 @@ module hn_fv_pi
   for (genvar i = 0; i < NumIds; i++) begin : g_id
     logic held;
     logic exited;
+    logic out_or_back;
 
     assign held = (state_q[i] == IdIn) || (state_q[i] == IdBack);
     assign exited = started_q[i] && !laned_q[i];
+    assign out_or_back = (state_q[i] == IdOut) || (state_q[i] == IdBack);
 
-    `HN_FV_ASSERT(inv_places_a, !rst_ni || ((places[i] == CntW'(held)) &&
+    // A to-buffer request whose end has been taken in stands only in its lane
+    `HN_FV_ASSERT(inv_places_a, !rst_ni || ((places[i] == CntW'(held && !((kind_q[i] == KindTb) &&
+                                                                        (state_q[i] == IdBack) &&
+                                                                        laned_q[i] && !in_dd[i]))) &&
                                             (lane_places[i] == CntW'(laned_q[i]))))
     `HN_FV_ASSERT(inv_flags_a, !rst_ni ||
                                ((!laned_q[i] || ((kind_q[i] == KindFb) && (state_q[i] == IdIn)) ||
-                                 ((kind_q[i] == KindTb) && (state_q[i] == IdBack) && landed_q[i])) &&
+                                 ((kind_q[i] == KindTb) && out_or_back)) &&
                                 (!started_q[i] || ((kind_q[i] == KindFb) && (state_q[i] != IdFree)) ||
-                                 ((kind_q[i] == KindTb) && (state_q[i] == IdBack) && landed_q[i])) &&
+                                 ((kind_q[i] == KindTb) && out_or_back)) &&
+                                (!started_q[i] || laned_q[i] || (kind_q[i] != KindTb) ||
+                                 (state_q[i] == IdBack)) &&
                                 (!landed_q[i] || ((state_q[i] == IdBack) && (kind_q[i] == KindTb))) &&
+                                (!reported_q[i] || ((kind_q[i] == KindTb) && out_or_back)) &&
+                                (!reported_q[i] || laned_q[i] || started_q[i]) &&
+                                (bound_q[i] <= end_line_q[i]) &&
+                                (((state_q[i] == IdBack) && (kind_q[i] == KindTb)) == landed_q[i]) &&
+                                ((kind_q[i] != KindTb) || (state_q[i] != IdBack) || laned_q[i] ||
+                                 started_q[i] || in_dd[i]) &&
+                                (!in_dd[i] || (state_q[i] == IdBack)) &&
                                 ((kind_q[i] != KindFb) || (state_q[i] != IdBack) ||
                                  !mark_q[i].valid) &&
                                 (((state_q[i] != IdIn) && (kind_q[i] == KindTb)) ||
@@ -658,17 +742,16 @@ module hn_fv_pi
                                 ((kind_q[i] != KindFb) || !exited || !doomed_q[i] ||
                                  (state_q[i] == IdIn)) &&
                                 (kind_q[i] != hn_fv_kind_e'(2'd3)) &&
+                                ((state_q[i] != IdBack) || ((back_done_q[i] != DoneReject) &&
+                                 ((back_done_q[i] == DoneXferErr) || (back_status_q[i] == '0)))) &&
                                 (!doomed_q[i] || ((kind_q[i] == KindFb) && (state_q[i] == IdIn)) ||
-                                 ((kind_q[i] == KindTb) && (state_q[i] == IdBack) && landed_q[i]))))
+                                 ((kind_q[i] == KindTb) && out_or_back && (laned_q[i] || started_q[i])))))
     `HN_FV_ASSERT(inv_doomed_a, !rst_ni || !doomed_q[i] || !waiting[i] || abort_q)
-    // A slot is held by its request from its naming on xfer_o until a pass or the
-    // pass-through of its end frees it
+    // A slot is held by its request from its naming on xfer_o until its pass ends
     `HN_FV_ASSERT(inv_owner_a, !rst_ni || !mark_q[i].valid || (state_q[i] == IdIn) ||
                                (state_q[i] == IdFree) ||
                                ((owned_q[mark_q[i].slot] && (owner_q[mark_q[i].slot] == IdW'(i))) ==
-                                ((state_q[i] == IdOut) || laned_q[i] ||
-                                 ((state_q[i] == IdBack) && !started_q[i] && !(u_pi.do_valid_q &&
-                                                                                (do_word_id == IdW'(i)))))))
+                                !exited))
   end
 
   // Input queue and output registers
@@ -701,8 +784,12 @@ module hn_fv_pi
                                                    (kind_q[do_word_id] == KindFb) &&
                                                    !laned_q[do_word_id])) &&
                            (started_q[do_word_id] || (kind_q[do_word_id] == KindPlain) ||
-                            ((kind_q[do_word_id] == KindTb) && !landed_q[do_word_id]) ||
-                            ((u_pi.do_q.done == DoneAborted) && (u_pi.do_q.status == '0)))))
+                            ((kind_q[do_word_id] == KindFb) && (u_pi.do_q.done == DoneAborted) &&
+                             (u_pi.do_q.status == '0))) &&
+                           ((kind_q[do_word_id] != KindTb) || (!laned_q[do_word_id] &&
+                            end_fields_ok(u_pi.do_q, back_done_q[do_word_id], back_status_q[do_word_id],
+                                          doomed_q[do_word_id]))) &&
+                           (u_pi.do_q.mark == '0)))
 
   // Reads waiting for their check, in lane order
   `HN_FV_ASSERT(inv_fb_levels_a, !rst_ni ||
@@ -761,9 +848,16 @@ module hn_fv_pi
     `HN_FV_ASSERT(inv_dd_a, !rst_ni || !dd_used[k] ||
                             (done_ok(dd_word[k]) && (state_q[id] == IdBack) &&
                              (dd_word[k].mark == mark_q[id]) && (dd_word[k].done == back_done_q[id]) &&
-                             (dd_word[k].status == back_status_q[id]) && !laned_q[id] &&
-                             (started_q[id] == (kind_q[id] == KindFb)) &&
-                             (landed_q[id] == ((dd_word[k].done == DoneOk) && dd_word[k].mark.valid))))
+                             (dd_word[k].status == back_status_q[id]) &&
+                             ((kind_q[id] == KindTb) ||
+                              (!laned_q[id] && (started_q[id] == (kind_q[id] == KindFb)))) &&
+                             (landed_q[id] == dd_word[k].mark.valid) &&
+                             ((kind_q[id] != KindTb) || (owned_q[dd_word[k].mark.slot] &&
+                                                         (owner_q[dd_word[k].mark.slot] == id) &&
+                                                         (laned_q[id] || !started_q[id]) &&
+                                                         !u_pi.landed_q[dd_word[k].mark.slot] &&
+                                                         (u_pi.queued_q[dd_word[k].mark.slot] ==
+                                                          laned_q[id])))))
   end
   for (genvar k = 0; k < PiSlots; k++) begin : g_tb
     logic [IdW-1:0] id;
@@ -773,16 +867,16 @@ module hn_fv_pi
     assign end_id = id_of(end_word[k].reqid);
 
     `HN_FV_ASSERT(inv_tbq_a, !rst_ni || !tbq_used[k] ||
-                             (owned_q[tbq_word[k]] && (state_q[id] == IdBack) && landed_q[id] &&
-                              laned_q[id] && !started_q[id] &&
+                             (owned_q[tbq_word[k]] && laned_q[id] && !started_q[id] &&
                               (ticket_q[id] == tb_exit_q + tb_count + IdW'(u_pi.tb_read_q) + tbq_pos[k])))
     `HN_FV_ASSERT(inv_end_a, !rst_ni || !end_used[k] ||
                              ((end_word[k].reqid[ReqIdW-1:IdW] == '0) &&
                               (end_word[k].tag == tag_of(end_id)) && (end_word[k].gen == gen_of(end_id)) &&
                               (end_word[k].fw == fw_of(end_id)) && (state_q[end_id] == IdBack) &&
                               landed_q[end_id] && started_q[end_id] && !laned_q[end_id] &&
-                              (end_word[k].code <= PiAborted) &&
-                              (!doomed_q[end_id] || (end_word[k].code == PiAborted))))
+                              !in_dd[end_id] &&
+                              end_fields_ok(end_word[k], back_done_q[end_id], back_status_q[end_id],
+                                            doomed_q[end_id])))
     // A busy slot is named on xfer_o or waiting there, and its word names its request
     `HN_FV_ASSERT(inv_busy_a, !rst_ni ||
                               ((u_pi.busy_q[k] == (owned_q[k] || (u_pi.xo_valid_q && u_pi.xo_q.mark.valid &&
@@ -794,12 +888,16 @@ module hn_fv_pi
                                  (table_word[k].gen == gen_of(owner_q[k])) &&
                                  (table_word[k].fw == fw_of(owner_q[k])) &&
                                  (state_q[owner_q[k]] != IdFree) && (state_q[owner_q[k]] != IdIn) &&
-                                 mark_q[owner_q[k]].valid && (mark_q[owner_q[k]].slot == PiSlotW'(k))))))
+                                 mark_q[owner_q[k]].valid && (mark_q[owner_q[k]].slot == PiSlotW'(k)) &&
+                                 (u_pi.queued_q[k] == laned_q[owner_q[k]]) &&
+                                 (u_pi.landed_q[k] == ((state_q[owner_q[k]] == IdBack) &&
+                                                       !in_dd[owner_q[k]])))) &&
+                               (!u_pi.busy_q[k] || owned_q[k] ||
+                                (!u_pi.queued_q[k] && !u_pi.landed_q[k] &&
+                                 !(u_pi.wm_valid_q && (u_pi.wm_slot_q == PiSlotW'(k)))))))
   end
   `HN_FV_ASSERT(inv_read_a, !rst_ni || !u_pi.tb_read_q ||
                             (owned_q[u_pi.tb_read_slot_q] &&
-                             (state_q[owner_q[u_pi.tb_read_slot_q]] == IdBack) &&
-                             landed_q[owner_q[u_pi.tb_read_slot_q]] &&
                              laned_q[owner_q[u_pi.tb_read_slot_q]] &&
                              !started_q[owner_q[u_pi.tb_read_slot_q]] &&
                              (ticket_q[owner_q[u_pi.tb_read_slot_q]] == tb_exit_q + tb_count) &&
@@ -810,8 +908,7 @@ module hn_fv_pi
     assign id = id_of(tb_ring[h].reqid);
 
     `HN_FV_ASSERT(inv_tb_ring_a, !rst_ni || !tb_ring_used[h] ||
-                                 (owner_ok(tb_ring[h]) && (state_q[id] == IdBack) && landed_q[id] &&
-                                  laned_q[id] && owned_q[tb_ring[h].slot] &&
+                                 (owner_ok(tb_ring[h]) && laned_q[id] && owned_q[tb_ring[h].slot] &&
                                   (owner_q[tb_ring[h].slot] == id) &&
                                   (ticket_q[id] == tb_exit_q + tb_ring_pos[h]) &&
                                   (started_q[id] == (tb_ring_pos[h] < tb_started)) &&
