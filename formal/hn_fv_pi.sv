@@ -325,6 +325,18 @@ module hn_fv_pi
   logic idle_q;
   logic tb_offer_q;  // a buffer request was on offer and not taken
   logic fb_offer_q;
+  logic tb_skid_q;  // a read waited behind it in the lane's skid register
+  logic fb_skid_q;
+  logic tb_skid;
+  logic fb_skid;
+
+`ifdef HN_FV_PI_LANE_MODEL
+  assign tb_skid = 1'b0;
+  assign fb_skid = 1'b0;
+`else
+  assign tb_skid = u_pi.u_tb_lane.skid_valid_q && !u_pi.u_tb_lane.skid_q.we;
+  assign fb_skid = u_pi.u_fb_lane.skid_valid_q;
+`endif
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,11 +344,15 @@ module hn_fv_pi
       idle_q <= 1'b0;
       tb_offer_q <= 1'b0;
       fb_offer_q <= 1'b0;
+      tb_skid_q <= 1'b0;
+      fb_skid_q <= 1'b0;
     end else begin
       abort_q <= data_abort_i;
       idle_q <= idle_o;
       tb_offer_q <= tb_buf_valid_o && !tb_buf_ready_i;
       fb_offer_q <= fb_buf_valid_o && !fb_buf_ready_i;
+      tb_skid_q <= tb_skid;
+      fb_skid_q <= fb_skid;
     end
   end
 
@@ -461,8 +477,8 @@ module hn_fv_pi
                                  ((ddone_o.done == DoneAborted) && (ddone_o.status == '0)))
   `HN_FV_ASSERT(reset_no_pass_a, !rst_ni || !xfer_valid_o || !doomed_q[xo_id])
   `HN_FV_ASSERT(reset_no_read_a, !rst_ni || !abort_q ||
-                                 ((!tb_buf_valid_o || tb_buf_o.we || tb_offer_q) &&
-                                  (!fb_buf_valid_o || fb_offer_q)))
+                                 ((!tb_buf_valid_o || tb_buf_o.we || tb_offer_q || tb_skid_q) &&
+                                  (!fb_buf_valid_o || fb_offer_q || fb_skid_q)))
 
   // Ends waiting in the data mover's queue
   logic in_dd[NumIds];
@@ -975,5 +991,7 @@ module hn_fv_pi
   `HN_FV_COVER(fb_pass_c, rst_ni && xfer_out && (kind_q[xo_id] == KindFb))
   `HN_FV_COVER(reset_doomed_c, rst_ni && ddone_out && doomed_q[do_id])
   `HN_FV_COVER(reset_mid_pass_c, rst_ni && data_abort_i && u_pi.tb_busy && !abort_q)
+  `HN_FV_COVER(tb_early_c, rst_ni && tb_start && (state_q[owner_q[u_pi.tb_act_owner.slot]] == IdOut))
+  `HN_FV_COVER(tb_failed_end_c, rst_ni && tb_exit && (back_done_q[tb_exit_id] == DoneXferErr))
 
 endmodule

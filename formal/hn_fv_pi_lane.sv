@@ -583,6 +583,7 @@ module hn_fv_pi_lane
   `HN_FV_COVER(lane_two_c, rst_ni && retire && (rd_q == 1'b1))
   `HN_FV_COVER(lane_aborted_c, rst_ni && retire && doomed_q[rd_q])
   `HN_FV_COVER(lane_stopped_c, rst_ni && retire && !doomed_q[rd_q] && (res_code == PiAborted))
+  `HN_FV_COVER(lane_early_read_c, rst_ni && u_lane.load_read && !all_q[read_handle])
 
   logic unused;
   assign unused = ^{busy, buf_req.line, buf_req.wdata, buf_req.den};

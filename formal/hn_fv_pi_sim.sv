@@ -13,6 +13,9 @@ module hn_fv_pi_sim
     input hn_fv_kind_e [NumIds-1:0]            kind_i,
     input logic        [NumIds-1:0]            to_host_i,
     input logic        [NumIds-1:0]            landed_i,
+    input logic        [NumIds-1:0][BufLineW:0] bound_i,  // highest landing bound reported
+    input logic        [NumIds-1:0]            reported_i,
+    input logic        [NumIds-1:0]            in_dd_i,  // its end waits in the engine's queue
     input logic        [NumIds-1:0]            laned_i,
     input logic        [NumIds-1:0]            started_i,
     input logic        [NumIds-1:0]            doomed_i,
@@ -41,6 +44,20 @@ module hn_fv_pi_sim
     input logic                                tb_result_i,  // and offers a result
     input logic                                fb_holds_i,
     input logic                                fb_result_i,
+    input logic                                pass_release_i,  // a pass frees its slot
+    input logic        [ PiSlotW-1:0]          pass_release_idx_i,
+    input logic        [ PiSlots-1:0]          slot_landed_i,  // landing state by slot
+    input hn_done_e    [ PiSlots-1:0]          slot_done_i,
+    input hn_status_t  [ PiSlots-1:0]          slot_status_i,
+    input logic                                wm_valid_i,
+    input logic        [ PiSlotW-1:0]          wm_slot_i,
+    input logic        [BufLineW:0]            wm_line_i,
+    input logic                                tb_load_read_i,  // the to-buffer lane loads a read
+    input logic        [BufLineW-1:0]          tb_read_line_i,
+    input logic        [ PiSlotW-1:0]          tb_read_slot_i,
+    input logic                                tb_read_insert_i,
+    input logic                                tb_skid_read_i,  // a read waits in the skid register
+    input logic                                fb_skid_read_i,
     input logic                                fair_i,  // ports and outputs answer promptly
     input logic                                idle_i
 );
@@ -52,7 +69,8 @@ module hn_fv_pi_sim
 
   assign xo_id = id_of(xfer_i.req.reqid);
   assign do_id = id_of(ddone_i.reqid);
-  assign do_checked = (state_i[do_id] == IdIn) || landed_i[do_id];
+  assign do_checked = (state_i[do_id] == IdIn) ||
+      ((kind_i[do_id] == KindTb) && (back_done_i[do_id] == DoneOk));
 
   // EXACTLY ONCE
   `HN_ASSERT(pi_xfer_once_a, xfer_valid_i |-> (state_i[xo_id] == IdIn) &&
@@ -89,13 +107,37 @@ module hn_fv_pi_sim
              (kind_i[fb_exit_id_i] == KindFb) && (ticket_i[fb_exit_id_i] == fb_exit_i))
 
   // CONTROLLER RESET
-  `HN_ASSERT(pi_reset_aborted_a, ddone_valid_i && doomed_i[do_id] |->
+  `HN_ASSERT(pi_reset_aborted_a, ddone_valid_i && doomed_i[do_id] && do_checked |->
              (ddone_i.done == DoneAborted) && (ddone_i.status == '0))
   `HN_ASSERT(pi_reset_no_pass_a, xfer_valid_i |-> !doomed_i[xo_id])
-  `HN_ASSERT(pi_tb_no_read_a, abort_i && !(tb_buf_valid_i && !tb_buf_ready_i) |=>
+  `HN_ASSERT(pi_tb_no_read_a, abort_i && !(tb_buf_valid_i && !tb_buf_ready_i) && !tb_skid_read_i |=>
              !tb_buf_valid_i || tb_buf_i.we)
-  `HN_ASSERT(pi_fb_no_read_a, abort_i && !(fb_buf_valid_i && !fb_buf_ready_i) |=> !fb_buf_valid_i)
+  `HN_ASSERT(pi_fb_no_read_a, abort_i && !(fb_buf_valid_i && !fb_buf_ready_i) && !fb_skid_read_i |=>
+             !fb_buf_valid_i)
   `HN_ASSERT(pi_fb_reads_only_a, fb_buf_valid_i |-> !fb_buf_i.we)
+
+  // LANDING
+  logic [IdW-1:0] read_owner;
+  logic [IdW-1:0] release_owner;
+
+  assign read_owner = owner_i[tb_read_slot_i];
+  assign release_owner = owner_i[pass_release_idx_i];
+
+  `HN_ASSERT(pi_slot_release_landed_a, pass_release_i |->
+             owned_i[pass_release_idx_i] && (state_i[release_owner] == IdBack) &&
+             !in_dd_i[release_owner])
+  `HN_ASSERT(pi_read_landed_a, tb_load_read_i |->
+             owned_i[tb_read_slot_i] && (((state_i[read_owner] == IdBack) && !in_dd_i[read_owner]) ||
+                                         (!tb_read_insert_i && reported_i[read_owner] &&
+                                          ({1'b0, tb_read_line_i} < bound_i[read_owner]))))
+  for (genvar k = 0; k < PiSlots; k++) begin : g_land
+    `HN_ASSERT(pi_land_all_a, owned_i[k] && slot_landed_i[k] |->
+               (state_i[owner_i[k]] == IdBack) && !in_dd_i[owner_i[k]] &&
+               (slot_done_i[k] == back_done_i[owner_i[k]]) &&
+               (slot_status_i[k] == back_status_i[owner_i[k]]))
+    `HN_ASSERT(pi_land_line_a, owned_i[k] && wm_valid_i && (wm_slot_i == PiSlotW'(k)) |->
+               reported_i[owner_i[k]] && (wm_line_i == bound_i[owner_i[k]]))
+  end
 
   // PROGRESS
   // Counted only while every port and output answers promptly

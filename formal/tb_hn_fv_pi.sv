@@ -25,6 +25,9 @@ module tb_hn_fv_pi;
   logic ddone_in_valid = 1'b0;
   logic ddone_in_ready;
   hn_data_done_t ddone_in = '0;
+  logic land_valid = 1'b0;
+  logic [PiSlotW-1:0] land_slot = '0;
+  logic [BufLineW:0] land_line = '0;
   logic ddone_out_valid;
   logic ddone_out_ready = 1'b0;
   hn_data_done_t ddone_out;
@@ -56,6 +59,9 @@ module tb_hn_fv_pi;
       .ddone_valid_i (ddone_in_valid),
       .ddone_ready_o (ddone_in_ready),
       .ddone_i       (ddone_in),
+      .land_valid_i  (land_valid),
+      .land_slot_i   (land_slot),
+      .land_line_i   (land_line),
       .ddone_valid_o (ddone_out_valid),
       .ddone_ready_i (ddone_out_ready),
       .ddone_o       (ddone_out),
@@ -77,6 +83,12 @@ module tb_hn_fv_pi;
   hn_fv_kind_e [NumIds-1:0] kinds;
   logic [NumIds-1:0] to_hosts;
   logic [NumIds-1:0] landeds;
+  logic [NumIds-1:0][BufLineW:0] bounds;
+  logic [NumIds-1:0] reporteds;
+  logic [NumIds-1:0] in_dds;
+  logic [PiSlots-1:0] slot_landeds;
+  hn_done_e [PiSlots-1:0] slot_dones;
+  hn_status_t [PiSlots-1:0] slot_statuses;
   logic [NumIds-1:0] laneds;
   logic [NumIds-1:0] starteds;
   logic [NumIds-1:0] doomeds;
@@ -91,6 +103,9 @@ module tb_hn_fv_pi;
       kinds[i] = u_fv.kind_q[i];
       to_hosts[i] = u_fv.to_host_q[i];
       landeds[i] = u_fv.landed_q[i];
+      bounds[i] = u_fv.bound_q[i];
+      reporteds[i] = u_fv.reported_q[i];
+      in_dds[i] = u_fv.in_dd[i];
       laneds[i] = u_fv.laned_q[i];
       starteds[i] = u_fv.started_q[i];
       doomeds[i] = u_fv.doomed_q[i];
@@ -98,7 +113,12 @@ module tb_hn_fv_pi;
       back_statuses[i] = u_fv.back_status_q[i];
       tickets[i] = u_fv.ticket_q[i];
     end
-    for (int s = 0; s < PiSlots; s++) owners[s] = u_fv.owner_q[s];
+    for (int s = 0; s < PiSlots; s++) begin
+      owners[s] = u_fv.owner_q[s];
+      slot_landeds[s] = u_fv.u_pi.landed_q[s];
+      slot_dones[s] = u_fv.u_pi.outcome_q[s].done;
+      slot_statuses[s] = u_fv.u_pi.outcome_q[s].status;
+    end
   end
 
   hn_fv_pi_sim #(
@@ -111,6 +131,9 @@ module tb_hn_fv_pi;
       .kind_i         (kinds),
       .to_host_i      (to_hosts),
       .landed_i       (landeds),
+      .bound_i        (bounds),
+      .reported_i     (reporteds),
+      .in_dd_i        (in_dds),
       .laned_i        (laneds),
       .started_i      (starteds),
       .doomed_i       (doomeds),
@@ -139,7 +162,21 @@ module tb_hn_fv_pi;
       .tb_result_i    (u_fv.u_pi.tb_res_valid),
       .fb_holds_i     (u_fv.fb_holds),
       .fb_result_i    (u_fv.u_pi.fb_res_valid),
-      .fair_i         (fair),
+      .pass_release_i    (u_fv.u_pi.pass_release),
+      .pass_release_idx_i(u_fv.u_pi.pass_release_idx),
+      .slot_landed_i     (slot_landeds),
+      .slot_done_i       (slot_dones),
+      .slot_status_i     (slot_statuses),
+      .wm_valid_i        (u_fv.u_pi.wm_valid_q),
+      .wm_slot_i         (u_fv.u_pi.wm_slot_q),
+      .wm_line_i         (u_fv.u_pi.wm_line_q),
+      .tb_load_read_i    (u_fv.u_pi.u_tb_lane.load_read),
+      .tb_read_line_i    (u_fv.u_pi.u_tb_lane.seq_read_line),
+      .tb_read_slot_i    (u_fv.u_pi.tb_act_owner.slot),
+      .tb_read_insert_i  (u_fv.u_pi.u_tb_lane.params_q[u_fv.u_pi.u_tb_lane.act_handle_q].insert),
+      .tb_skid_read_i    (u_fv.u_pi.u_tb_lane.skid_valid_q && !u_fv.u_pi.u_tb_lane.skid_q.we),
+      .fb_skid_read_i    (u_fv.u_pi.u_fb_lane.skid_valid_q && !u_fv.u_pi.u_fb_lane.skid_q.we),
+      .fair_i         (fair && u_fv.u_pi.tb_land_all),
       .idle_i         (idle)
   );
 
@@ -147,6 +184,7 @@ module tb_hn_fv_pi;
   logic xfer_in_taken = 1'b0;  // taken at the last clock edge
   logic ddone_in_taken = 1'b0;
   int tb_lat[$];  // cycles left until each granted read is answered, in order
+  logic [IdW-1:0] land_order[$];  // to-buffer requests in the order they left
   int fb_lat[$];
   int tb_grant_wait;
   int fb_grant_wait;
@@ -160,6 +198,7 @@ module tb_hn_fv_pi;
   int stopped_passes;
   int check_fails;
   int mid_pass_resets;
+  int early_reads;  // lines read before their request's end came in
 
   // A request of a free number: plain, to the buffer or from it, one block of
   // 512 bytes with 8 or 16 metadata bytes
@@ -223,8 +262,31 @@ module tb_hn_fv_pi;
       xfer_in_valid = 1'b1;
     end
 
+    // LANDING
+    // Bursts of to-buffer requests land in steps of a few lines up to the
+    // request's last line. With prompt ports a request lands whole at once.
+    land_valid = 1'b0;
+    while ((land_order.size() != 0) && ((u_fv.state_q[land_order[0]] != IdOut) ||
+                                        !u_fv.mark_q[land_order[0]].valid ||
+                                        (u_fv.bound_q[land_order[0]] == u_fv.end_line_q[land_order[0]]))) begin
+      void'(land_order.pop_front());
+    end
+    if (land_order.size() != 0) id = land_order[0];
+    if ((land_order.size() != 0) && ($urandom_range(0, 1) == 0) &&
+        !(ddone_in_valid && (ddone_in.reqid == ReqIdW'(id)))) begin
+      land_valid = 1'b1;
+      land_slot = u_fv.mark_q[id].slot;
+      land_line = fair ? u_fv.end_line_q[id] :
+          u_fv.bound_q[id] + (BufLineW + 1)'($urandom_range(1, 6));
+      if (land_line > u_fv.end_line_q[id]) land_line = u_fv.end_line_q[id];
+    end
+
     // DATA PATH
-    if (!ddone_in_valid && ($urandom_range(0, 2) == 0) && pick_id(IdOut, id)) begin
+    // A to-buffer request mostly ends once its last line has landed
+    if (!ddone_in_valid && ($urandom_range(0, 2) == 0) && pick_id(IdOut, id) &&
+        !(land_valid && (land_slot == u_fv.mark_q[id].slot) && u_fv.mark_q[id].valid) &&
+        (!u_fv.mark_q[id].valid || (u_fv.bound_q[id] == u_fv.end_line_q[id]) ||
+         ($urandom_range(0, 9) == 0))) begin
       ddone_in = '0;
       ddone_in.tag = tag_of(id);
       ddone_in.gen = gen_of(id);
@@ -290,6 +352,8 @@ module tb_hn_fv_pi;
       if (tb_buf_valid && tb_buf_ready && !tb_buf.we) tb_lat.push_back(latency());
       if (fb_buf_valid && fb_buf_ready) fb_lat.push_back(latency());
       if (u_fv.tb_exit) tb_results++;
+      if (u_fv.xfer_out && xfer_out.mark.valid) land_order.push_back(u_fv.xo_id);
+      if (u_fv.u_pi.u_tb_lane.load_read && !u_fv.u_pi.tb_land_all) early_reads++;
       if (u_fv.xfer_out && (u_fv.kind_q[u_fv.xo_id] == KindFb)) fb_passed++;
       if (u_fv.ddone_out && (u_fv.kind_q[u_fv.do_id] == KindFb) && u_fv.started_q[u_fv.do_id] &&
           (ddone_out.done == DoneXferErr)) begin
@@ -323,6 +387,7 @@ module tb_hn_fv_pi;
     stopped_passes = 0;
     check_fails = 0;
     mid_pass_resets = 0;
+    early_reads = 0;
     reset_left = 0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -374,10 +439,11 @@ module tb_hn_fv_pi;
              tb_results, fb_passed, fb_failed, check_fails);
     $display("controller resets %0d (%0d during a pass), aborted ends %0d, stopped passes %0d",
              resets, mid_pass_resets, aborted_ends, stopped_passes);
+    $display("lines read before their request's end %0d", early_reads);
     if (!drained) begin
       $error("requests left in the engine %0d cycles after the last one", DrainCycles);
     end else if ((tb_results < 100) || (fb_passed < 100) || (fb_failed < 20) || (resets < 5) ||
-                 (aborted_ends < 5) || (mid_pass_resets < 3)) begin
+                 (aborted_ends < 5) || (mid_pass_resets < 3) || (early_reads < 100)) begin
       $error("cases not reached");
     end else begin
       $display("PASS");
