@@ -991,7 +991,8 @@ module hn_fv_pi
   `HN_FV_COVER(fb_pass_c, rst_ni && xfer_out && (kind_q[xo_id] == KindFb))
   `HN_FV_COVER(reset_doomed_c, rst_ni && ddone_out && doomed_q[do_id])
   `HN_FV_COVER(reset_mid_pass_c, rst_ni && data_abort_i && u_pi.tb_busy && !abort_q)
-  `HN_FV_COVER(tb_early_c, rst_ni && tb_start && (state_q[owner_q[u_pi.tb_act_owner.slot]] == IdOut))
+  `HN_FV_COVER(tb_early_c, rst_ni && tb_start &&
+                           (state_q[owner_q[u_pi.tb_act_owner.slot]] == IdOut))
   `HN_FV_COVER(tb_failed_end_c, rst_ni && tb_exit && (back_done_q[tb_exit_id] == DoneXferErr))
 
 endmodule

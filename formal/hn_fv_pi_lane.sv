@@ -173,7 +173,8 @@ module hn_fv_pi_lane
   end
 
   // One block with its metadata, from the request's first byte
-  assign req_last_line = (BufLineW + 1)'((32'(req_i.buf_addr) + 512 + 8 * 32'(req_i.md_units) + 31) / 32);
+  assign req_last_line = (BufLineW + 1)'((32'(req_i.buf_addr) + 512 + 8 * 32'(req_i.md_units) + 31) /
+                                         32);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -127,9 +127,10 @@ module hn_fv_pi_sim
              owned_i[pass_release_idx_i] && (state_i[release_owner] == IdBack) &&
              !in_dd_i[release_owner])
   `HN_ASSERT(pi_read_landed_a, tb_load_read_i |->
-             owned_i[tb_read_slot_i] && (((state_i[read_owner] == IdBack) && !in_dd_i[read_owner]) ||
-                                         (!tb_read_insert_i && reported_i[read_owner] &&
-                                          ({1'b0, tb_read_line_i} < bound_i[read_owner]))))
+             owned_i[tb_read_slot_i] &&
+             (((state_i[read_owner] == IdBack) && !in_dd_i[read_owner]) ||
+              (!tb_read_insert_i && reported_i[read_owner] &&
+               ({1'b0, tb_read_line_i} < bound_i[read_owner]))))
   for (genvar k = 0; k < PiSlots; k++) begin : g_land
     `HN_ASSERT(pi_land_all_a, owned_i[k] && slot_landed_i[k] |->
                (state_i[owner_i[k]] == IdBack) && !in_dd_i[owner_i[k]] &&

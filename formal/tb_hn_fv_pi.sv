@@ -266,9 +266,12 @@ module tb_hn_fv_pi;
     // Bursts of to-buffer requests land in steps of a few lines up to the
     // request's last line. With prompt ports a request lands whole at once.
     land_valid = 1'b0;
-    while ((land_order.size() != 0) && ((u_fv.state_q[land_order[0]] != IdOut) ||
-                                        !u_fv.mark_q[land_order[0]].valid ||
-                                        (u_fv.bound_q[land_order[0]] == u_fv.end_line_q[land_order[0]]))) begin
+    while (land_order.size() != 0) begin
+      id = land_order[0];
+      if ((u_fv.state_q[id] == IdOut) && u_fv.mark_q[id].valid &&
+          (u_fv.bound_q[id] < u_fv.end_line_q[id])) begin
+        break;
+      end
       void'(land_order.pop_front());
     end
     if (land_order.size() != 0) id = land_order[0];
