@@ -308,6 +308,18 @@ module hn_fv_pi_lane
                                 (!req_valid_i || ((req_i.buf_addr == '0) && req_i.ext &&
                                                   (req_i.md_units == MdUnitW'(1)) &&
                                                   (req_i.first_block == '0))))
+
+  // and with the first request whole when the lane takes it, no data mover
+  // failure and every reported bound shown
+  logic taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) taken_q <= 1'b0;
+    else if (accept) taken_q <= 1'b1;
+  end
+
+  `HN_FV_ASSUME(cover_land_m, (!accept || taken_q || land_end_i[wr_q]) && !land_fail_i &&
+                              !fail_free_i && !land_hide_i)
 `endif
 
 `ifdef HN_FV_FAIR
