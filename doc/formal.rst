@@ -612,22 +612,21 @@ by a model of the lane, the second proves each lane (``hn_pi_lane`` with its
 sequencer and pass pipeline) against the behaviour the model allows. Both
 build the enterprise configuration.
 
-The engine runs at 2 slots and 2 request handles a lane. The slot and handle
-counts are package constants without a define, so ``hn_fv_pi_stage.sh`` copies
-``hn_pkg.sv`` and ``hn_pi_pkg.sv`` into the proof's folder with ``PiSlots`` set
-to 2 and ``HandleW`` to 1, after checking that both lines are still there, and
-``formal/run.sh`` runs every ``hn_fv_pi`` task in that folder. The shipped
-builds keep 32 slots and 4 handles, and the testbench runs them.
+The engine runs at 2 slots and 2 request handles a lane. The proof reads the
+RTL packages with ``HN_PI_SLOTS=2`` and ``HN_PI_HANDLE_W=1``, which set
+``PiSlots`` and ``HandleW``. The shipped builds define neither and keep 32
+slots and 4 handles, and the testbench runs them.
 
 The harness gives every request one of 8 numbers in the low bits of ``reqid``,
 and its tag, generation and firmware bit follow from that number, so every
 output can be checked against the request it names without storing the
 request. It keeps each number's state (free, in the engine, in the data path,
 its end back in the engine), its kind (no pass, to-buffer or from-buffer
-pass), the mark given on ``xfer_o``, whether its data landed for a pass, its
-place in its lane, whether its pass started and whether it waited through a
-controller reset. It also keeps the owner of each slot from the slot's naming
-on ``xfer_o`` to its release.
+pass), the mark given on ``xfer_o``, the end of its lines in the buffer, the
+highest line bound the data mover reported for it, its place in its lane,
+whether its pass started and whether it waited through a controller reset. It
+also keeps the owner of each slot from the slot's naming on ``xfer_o`` to its
+release.
 
 The guard datapath is cut. The guard states of each segment
 (``close_state``, ``open_state``), the codes of each block's checks
@@ -657,6 +656,11 @@ Environment
 - The data path ends every request it was given once, in any order and after
   any delay, with the mark it was given and ``DoneOk``, ``DoneXferErr`` with a
   status, or ``DoneAborted``.
+- The data mover reports landed lines (``land_valid_i``) only for a
+  to-buffer request it was given and has not ended, by the request's slot. The
+  bounds of one request never fall and never pass the end of its lines. A
+  request may get any number of reports, none included, in any cycle, during a
+  controller reset too, and reports of different requests interleave freely.
 - The buffer answers every granted read once, in order, at least one cycle
   after the grant, with any data.
 
@@ -670,18 +674,20 @@ Properties
    "``xfer_once_a``, ``xfer_fields_a``", "A request leaves on ``xfer_o`` only while it is in the engine, a read only after its pass has ended, with the tag, generation, firmware bit and direction it came with, and marked exactly when it takes a to-buffer pass.", "``glue_prove``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
    "``done_once_a``, ``done_fields_a``", "A ``be_done`` leaves only for a request whose end came back from the data path, or for a read that never left, once, with its fields and no mark.", "``glue_prove``", "PASS", "``make formal``"
    "``done_passthrough_a``, ``done_checked_a``", "An end without a pass leaves as the data path gave it. A checked end is ``DoneOk``, ``DoneAborted`` or ``DoneXferErr`` with the guard, application tag or reference tag status, and a read that ends on ``be_done`` is never ``DoneOk``.", "``glue_prove``", "PASS", "``make formal``"
-   "``slot_free_a``, ``slot_lane_a``, ``slot_pass_release_a``, ``slot_dma_release_a``", "A slot named on ``xfer_o`` is held by no other request. The pass of a slot is that of its holder, with its tag, generation, number and firmware bit, and a slot is freed only by its holder, at its pass result or at the pass-through of its end.", "``glue_prove``", "PASS", "``make formal``"
-   "``tb_order_a``, ``fb_order_a``", "Each lane returns its results in the order its requests reached it (to-buffer when the landed end is queued, from-buffer when the read is queued for its check), each after its pass started.", "``glue_prove``", "PASS", "``make formal``"
-   "``reset_aborted_a``, ``reset_no_pass_a``", "A request that waited for its pass while ``data_abort`` was high ends with ``DoneAborted`` and status 0, and a read among them never leaves on ``xfer_o``.", "``glue_prove``", "PASS", "``make formal``"
+   "``slot_free_a``, ``slot_lane_a``, ``slot_pass_release_a``, ``slot_release_landed_a``", "A slot named on ``xfer_o`` is held by no other request. The pass of a slot is that of its holder, with its tag, generation, number and firmware bit, and a slot is freed only by its holder, at its pass result, once the data mover's end of the request is in.", "``glue_prove``", "PASS", "``make formal``"
+   "``land_all_a``, ``land_line_a``", "The landing state the engine keeps by slot is its holder's: whole only once the holder's end is in, with that end's outcome, and a line bound shown for the slot is the latest one reported for the holder.", "``glue_prove``", "PASS", "``make formal``"
+   "``tb_order_a``, ``fb_order_a``", "Each lane returns its results in the order its requests reached it (to-buffer when the slot is queued, at the first landing report or the end, from-buffer when the read is queued for its check), each after its pass started.", "``glue_prove``", "PASS", "``make formal``"
+   "``reset_aborted_a``, ``reset_no_pass_a``", "A request that waited for its pass while ``data_abort`` was high ends with ``DoneAborted`` and status 0, unless the data mover ended it with an error, which then decides, and a read among them never leaves on ``xfer_o``.", "``glue_prove``", "PASS", "``make formal``"
    "``idle_empty_a``", "The engine reports idle only while no request is in it.", "``glue_prove``", "PASS", "``make formal``"
    "``inv_places_a``", "Every request in the engine stands in exactly one place (a queue word, an output register, the slot read or a lane), and in a lane exactly while the shadow has it there, so none is lost or duplicated.", "``glue_prove``", "PASS", "``make formal``"
    "``lane_ready_a``, ``lane_start_a``, ``lane_result_a``, ``lane_held_a``", "A lane takes a request only with a handle free, starts passes in order, offers one result per request in order with the request's identifier, only after its pass started, and holds it unchanged until taken.", "``lane_tb_prove``, ``lane_fb_prove``, k-induction 2, Bitwuzla", "PASS", "``make formal``"
-   "``lane_code_a``", "A request that waited through a reset ends ``PiAborted``, one that met no reset never does, and every code is one of the lane's.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
-   "``lane_no_read_a``, ``lane_read_only_a``", "No line read is offered in a cycle after one with ``data_abort`` high, except one already on offer, and the from-buffer lane only reads.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
+   "``lane_code_a``", "A request that waited through a reset ends ``PiAborted``, one that met no reset and whose data mover end did not fail never does, and every code is one of the lane's.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
+   "``lane_read_landed_a``, ``lane_act_a``", "A lane loads a line read only below a bound reported for the read's own request or once that request's end is in, and an inserting pass reads only once its end is in. The landing state it asks for (``act_id_o``) is that of the request it is stepping.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
+   "``lane_no_read_a``, ``lane_no_load_a``, ``lane_read_only_a``", "No read is loaded while ``data_abort`` is high, and none is offered in a cycle after one with it high, except one already on offer or waiting in the skid register. The from-buffer lane only reads.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
    "``lane_idle_a``, ``lane_event_room_a``", "A lane reports idle only with no request, and its event queue never drops an event.", "``lane_tb_prove``, ``lane_fb_prove``", "PASS", "``make formal``"
-   "``lane_progress_a``", "With a port that grants every read or write in the cycle it is offered, answers a read in every cycle while one is owed and takes every result at once, a lane that holds a request offers a result within ``ResultBound`` (31) cycles.", "``lane_tb_progress``, ``lane_fb_progress``, bound 40, ABC ``bmc3``", "PASS", "``make formal-release``"
-   "``reset_doomed_c``, ``fb_result_c``, ``fb_pass_c``, ``reset_mid_pass_c``, ``tb_result_c``, ``tb_two_c``", "An aborted end of a read that waited through a reset, a read result and a passed read on ``xfer_o``, a reset during a to-buffer pass, a to-buffer result and a second one.", "``glue_cover``, bound 16, Boolector", "all 6 reached, steps 5 to 12", "``make formal``"
-   "``lane_aborted_c``, ``lane_two_c``, ``lane_stopped_c``, ``lane_result_c``", "A result of a request that waited through a reset, two results, a pass stopped by a reset, and a whole pass ended with a check code.", "``lane_tb_cover``, ``lane_fb_cover``, bound 32, Boolector", "all 4 reached in each, steps 9 to 27", "``make formal-release``"
+   "``lane_progress_a``", "With a port that grants every read or write in the cycle it is offered, answers a read in every cycle while one is owed and takes every result at once, and with every request's end in when the lane takes it, a lane that holds a request offers a result within ``ResultBound`` (31) cycles.", "``lane_tb_progress``, ``lane_fb_progress``, bound 40, ABC ``bmc3``", "PASS", "``make formal-release``"
+   "``reset_doomed_c``, ``fb_result_c``, ``fb_pass_c``, ``reset_mid_pass_c``, ``tb_result_c``, ``tb_two_c``, ``tb_early_c``, ``tb_failed_end_c``", "An aborted end of a read that waited through a reset, a read result and a passed read on ``xfer_o``, a reset during a to-buffer pass, a to-buffer result and a second one, a pass that starts before its request's end is in, and a pass whose request the data mover failed.", "``glue_cover``, bound 16, Boolector", "all 8 reached, steps 5 to 11", "``make formal``"
+   "``lane_aborted_c``, ``lane_two_c``, ``lane_stopped_c``, ``lane_result_c``, ``lane_early_read_c``", "A result of a request that waited through a reset, two results, a pass stopped by a reset, a whole pass ended with a check code, and a line read before its request's end is in.", "``lane_tb_cover``, ``lane_fb_cover``, bound 32, Boolector", "all 5 reached in each, steps 9 to 27", "``make formal-release``"
 
 A request leaves at most once by the properties above, and none is lost, by
 ``inv_places_a``, ``idle_empty_a`` and the progress bound of each lane. With a
@@ -699,9 +705,10 @@ that a whole pass ends at step 27. The testbench checks the same bound over
 are free, and the bound does not apply.
 
 The cover tasks narrow the lane's environment (``HN_FV_PI_COVER``) to a port
-that grants and answers at once and a request of the extended layout with 8
-bytes of metadata at buffer address 0, so that a whole pass is found within
-the bound.
+that grants and answers at once, a request of the extended layout with 8
+bytes of metadata at buffer address 0, a first request whose end is in when
+the lane takes it, no failed end and every reported bound shown, so that a
+whole pass is found within the bound.
 
 How the parts fit
 ~~~~~~~~~~~~~~~~~
@@ -712,13 +719,25 @@ are cut points of the proof script. It holds a ring of two requests. It
 takes an offered request, starts the oldest request not yet started and offers
 the oldest started request's result at free times, and its code is
 ``PiAborted`` for a request that waited through a reset, any code for one that
-met a reset after its start, and any other code otherwise. Its buffer port
-offers nothing. The lane harness (``hn_fv_pi_lane.sv``) keeps the same ring
-beside the lane and proves the lane rules above, which are exactly what the
-model allows. Its environment is what the engine gives a lane: a held request
-of the engine's shape, a data abort that falls only while the lane is idle,
-reads answered in order. The lane proofs use identifiers of 3 bits, which the
-lane only stores and returns.
+met a reset after its start or whose data mover end came in failed, and any
+other code otherwise. It asks for the landing state of its oldest request.
+Its buffer port offers nothing. The lane harness (``hn_fv_pi_lane.sv``) keeps
+the same ring beside the lane and proves the lane rules above, which are
+exactly what the model allows. Its environment is what the engine gives a
+lane: a held request of the engine's shape, a data abort that falls only while
+the lane is idle, reads answered in order, and the landing state of the
+request the lane asks for.
+
+The lane harness keeps that landing state by handle, from the request's
+acceptance to its result: whether its end is in, whether the end failed, and
+the latest line bound reported. Reports and the end come at free times, at
+most one report a cycle, with bounds that never fall and never pass the end of
+the request's lines, no report after the end, and any failure value before the
+end. A shown bound may also be hidden in any cycle, as the engine keeps one
+bound for the slot reported last. ``land_all_a`` and ``land_line_a`` of the
+engine proof show that what the engine gives a lane by slot stays within this
+environment. The lane proofs use identifiers of 3 bits, which the lane only
+stores and returns.
 
 Invariants
 ~~~~~~~~~~
@@ -731,12 +750,18 @@ state, with its fields, its place in its lane and its slot. The queue
 pointers are consistent, a busy slot is named on ``xfer_o`` or waiting there,
 its table word names its holder, the slot read and the lane rings hold the
 lane's requests in order, and a request that waited through a reset has a
-raised ``data_abort``. The lane invariants state that the accepted requests
+raised ``data_abort``. Each slot's queued and landed bits follow its holder
+(queued once it reached the lane, landed once its end left the end queue), a
+to-buffer request whose end is in stands in the end queue or in its lane, and
+a kept end has a status only with ``DoneXferErr``. The lane invariants state
+that the accepted requests
 stand in the setup register, as the active pass or as one end step on its way
 through the step queue, the pipeline and the event queue, with the handles of
-their places, that every step belongs to a started request, that a stopped
-step is an end without a line, that the event count matches the events on
-their way, and that the written flags follow the head event.
+their places, that the active handle follows the ends on their way, that every
+step belongs to a started request, that a stopped step is an end without a
+line, that the event count matches the events on their way, that the written
+flags follow the head event and a write in the port or the skid register, and
+that a handle's landing state is its request's and empty once it is free.
 
 Simulation
 ----------
@@ -775,15 +800,22 @@ unless it reached every case listed.
   ends one request in 20 with an error and one in 20 aborted, reads are
   answered 1 to 4 cycles after the grant (1 in 10 after 6 to 41), and a line is all
   zeros, whose guard is zero, 3 times in 4, so checks pass as well as fail.
+  The data mover reports the lines of to-buffer requests in the order they
+  left on ``xfer_o``, a few lines at a time up to the last, and ends such a
+  request once all its lines have landed, or earlier one time in 10. In the
+  prompt stretches a request lands whole at its first report.
   About one controller reset comes in 3,000 cycles, and its data abort is held
   until the engine has been idle for two cycles. Every 2,000 cycles the ports
   and outputs are made prompt (every offer taken at once, every read answered
   in the next cycle) or random by a coin, and ``pi_tb_progress_a`` and
-  ``pi_fb_progress_a`` check ``ResultBound`` (31) in the prompt stretches. The checker ``hn_fv_pi_sim`` holds every
+  ``pi_fb_progress_a`` check ``ResultBound`` (31) in the prompt stretches,
+  the to-buffer one while its active pass has landed whole. The checker
+  ``hn_fv_pi_sim`` holds every
   engine property as a concurrent assertion. The run fails unless every
   request comes back free in the drain and it reached 100 to-buffer results,
   100 passed reads, 20 failed reads, 5 controller resets, 3 of them during a
-  pass, and 5 aborted ends of requests that waited through one.
+  pass, 5 aborted ends of requests that waited through one, and 100 lines read
+  before their request's end came in.
 
 Mutant equivalence
 ------------------
@@ -851,9 +883,10 @@ come from bounded runs to 12 steps that are no longer kept.
    "completion", "CID bit 0, the kept phase or SQHD wrong in the entry, a retire repeated, a tag also freed at its entry AW", "not run", "not run"
    "completion", "Head doorbells no longer unblock a CQ, a parked completion posted as well, no parking behind an older refused completion of the CQ", "beyond the depth", "not run"
 
-The PI engine faults below were each staged with ``hn_fv_pi_stage.sh`` into a
-folder outside the repository, and the proof task named ended UNKNOWN at the
-checks given.
+Each PI engine fault below was applied to the RTL for one run and then taken
+out again, and the proof task named ended UNKNOWN at the checks given. The
+first six were run from staged copies of the engine before landing reports,
+and the last three on the present one.
 
 .. csv-table::
    :header: "Fault", "Task", "Failing checks"
@@ -865,9 +898,13 @@ checks given.
    "A read arriving during a reset ends ``DoneOk``", "``glue_prove``", "``done_checked_a``, ``inv_do_a``"
    "A pass result frees the slot of the slot read", "``glue_prove``", "``slot_pass_release_a``"
    "A read that passed its check goes out on ``xfer_o`` but stays in the read queue", "``glue_prove``", "``inv_places_a``, ``inv_xo_a``"
+   "A lane reads the line at the reported bound", "``lane_tb_prove``", "``lane_read_landed_a``"
+   "An inserting pass reads below the reported bound", "``lane_tb_prove``", "``lane_read_landed_a``"
+   "A slot taken again keeps the bound its last holder left", "``glue_prove``", "``inv_busy_a``"
 
 The fault of the read arriving during a reset also fails ``tb_hn_fv_pi`` on
-seed 1 (``pi_done_checked_a``, ``pi_reset_aborted_a`` and the harness checks).
+seed 1 (``pi_done_checked_a``, ``pi_reset_aborted_a`` and the harness checks),
+and so does the read at the reported bound (``pi_read_landed_a``).
 
 Each completion engine fault failed its testbench on seed 1 (``entry_data_a``,
 ``sq_op_a``, ``free_after_b_a``, ``progress_a``, ``post_offer_a`` or
@@ -918,15 +955,22 @@ What the proofs leave out
   a lane takes and the PI data it writes, so they do not show which code a
   block gets or what is written. The guard step is the CRC proof, and the
   codes and data are left to the unit and top-level tests.
-- The PI engine proofs run at 2 slots and 2 handles, from copies of the two
-  packages, on requests of one block of 512 bytes with 8 or 16 metadata bytes
-  in the buffer's first 256 bytes. Longer requests, other block sizes and the
-  end of the buffer are simulated only. The lane geometry matters to the
+- The PI engine proofs run at 2 slots and 2 handles, on requests of one block
+  of 512 bytes with 8 or 16 metadata bytes in the buffer's first 256 bytes.
+  Longer requests, other block sizes and the end of the buffer are simulated
+  only. The lane geometry matters to the
   progress bound only, because every safety property of a lane holds for any
   sequence of steps the sequencer takes.
 - The PI progress bound is a bounded proof to 40 cycles from reset, with a
-  port that grants and answers at once, so it covers the first passes of a
-  lane. Later passes are checked in simulation, and slower ports not at all.
+  port that grants and answers at once and every request's end in when the
+  lane takes it, so it covers the first passes of a lane. Later passes are
+  checked in simulation, and slower ports and slower landing not at all.
+- The landing model allows any interleaving of the reports of different
+  requests, which is more than the data mover does, and does not tie a report
+  to the bursts it retires. That a report's bound covers only lines that have
+  landed is the data mover's to show, and its tests check it.
+- The lane's read rule is checked where a read is loaded into the port
+  register. The buffer port's own order after that is assumed, not proved.
 - A PI pass that has read its last line when a controller reset starts ends
   with its own result, as a pass stops only at a line boundary. The proofs show
   that no further line is read and that such a pass ends with its code or
@@ -938,14 +982,11 @@ What the proofs leave out
 Results
 -------
 
-The enterprise tracker and PI engine figures give the wall time and, in
-parentheses, the processor time. Their ``ci`` rows come from one run of those
-rows of ``formal/run.sh`` alone, one at a time, on 8 cores shared with other
-runs, and the other rows from runs of their tasks 2 or 3 at a time on the same
-machine. The tracker figures come
-from one run of its tasks, 2 at a time at a load of
-16 to 27 on 8 cores, and the tracker testbench was run alone with the command
-of ``make formal``. The contiguous CQ pipe figures come from its entries of
+The tracker (both builds) and PI engine figures give the wall time and, in
+parentheses, the processor time. They come from runs of their rows of
+``formal/run.sh`` on 8 cores shared with other runs at a load of 6 to 17, the
+tracker rows one at a time beside up to two other proof tasks, and the PI rows
+3 at a time. The contiguous CQ pipe figures come from its entries of
 ``formal/run.sh`` alone, 2 at a time at a load of 15 to 41. The PRP-list
 figures are wall times on a loaded machine. The completion engine figures give
 the wall time and, in parentheses, the processor time. The times vary with the
@@ -955,10 +996,10 @@ load and are a guide only. Every task passed.
    :header: "Unit", "Task", "Time"
    :widths: 20, 50, 30
 
-   "tracker", "``prove_list``, ``prove_state``, ``prove_count``", "90 s, 110 s, 298 s"
-   "tracker", "``prove_out``, ``prove_offer``, ``cover``", "124 s, 38 s, 124 s"
-   "tracker", "``bmc``, ``bmc_inv``", "303 s, 201 s"
-   "tracker", "testbench, seeds 1 and 2", "2 s each"
+   "tracker", "``prove_list``, ``prove_state``, ``prove_count``", "18 s (17 s), 23 s (21 s), 62 s (51 s)"
+   "tracker", "``prove_out``, ``prove_offer``, ``cover``", "27 s (26 s), 9 s (8 s), 39 s (37 s)"
+   "tracker", "``bmc``, ``bmc_inv``", "61 s (52 s), 42 s (45 s)"
+   "tracker", "testbench, seeds 1 and 2", "about 1 s each"
    "CQ pipe", "``prove_rsp``, ``prove_count``, ``prove_progress``", "11 s, 9 s, 6 s"
    "CQ pipe", "``prove_write``, ``prove_write_count``, ``prove_b``, ``prove_c``", "61 s, 71 s, 153 s, 37 s"
    "CQ pipe", "``prove_ram0`` to ``prove_ram3``", "14 s, 21 s, 31 s, 30 s"
@@ -980,14 +1021,14 @@ load and are a guide only. Every task passed.
    "completion", "``prove_older``, ``prove_order``, ``prove_sqhd``, ``cover_deep``", "302 s (169 s), 322 s (187 s), 206 s (122 s), 481 s (276 s)"
    "completion", "testbench, seeds 1 and 2", "9 s and 8 s"
    "miter", "``m09``, ``m12``", "14 s to 61 s each, with the load"
-   "tracker, enterprise", "``ent_prove_list``, ``ent_prove_state``, ``ent_prove_count``", "59 s (25 s), 78 s (40 s), 197 s (70 s)"
-   "tracker, enterprise", "``ent_prove_out``, ``ent_prove_offer``, ``ent_prove_md``", "90 s (44 s), 26 s (18 s), 41 s (30 s)"
-   "tracker, enterprise", "``ent_cover``, ``ent_bmc``", "103 s, 93 s"
+   "tracker, enterprise", "``ent_prove_list``, ``ent_prove_state``, ``ent_prove_count``", "21 s (19 s), 28 s (27 s), 64 s (54 s)"
+   "tracker, enterprise", "``ent_prove_out``, ``ent_prove_offer``, ``ent_prove_md``", "33 s (32 s), 13 s (12 s), 28 s (23 s)"
+   "tracker, enterprise", "``ent_cover``, ``ent_bmc``", "113 s (112 s), 50 s (47 s)"
    "tracker, enterprise", "testbench, seeds 1 and 2", "about 1 s each"
-   "PI engine", "``glue_prove``, ``glue_cover``", "31 s (21 s), 16 s (11 s)"
-   "PI engine", "``lane_tb_prove``, ``lane_fb_prove``", "11 s (6 s) each"
-   "PI engine", "``lane_tb_cover``, ``lane_fb_cover``", "452 s (232 s), 392 s (188 s)"
-   "PI engine", "``lane_tb_progress``, ``lane_fb_progress``", "697 s (382 s), 436 s (183 s)"
+   "PI engine", "``glue_prove``, ``glue_cover``", "27 s (26 s), 13 s (14 s)"
+   "PI engine", "``lane_tb_prove``, ``lane_fb_prove``", "6 s (5 s) each"
+   "PI engine", "``lane_tb_cover``, ``lane_fb_cover``", "287 s (289 s), 285 s (284 s)"
+   "PI engine", "``lane_tb_progress``, ``lane_fb_progress``", "305 s (307 s), 206 s (208 s)"
    "PI engine", "testbench, seeds 1 and 2", "about 1 s each"
 
 The testbenches reached their cases as follows.
@@ -1001,4 +1042,4 @@ The testbenches reached their cases as follows.
    "PRP-list CQs", "75 list creates, 15,197 list posts, 9 page moves, 268 wraps of list CQs, 540 posts waiting on a page, 6 stale answers, 14 page size changes", "51, 11,968, 19, 296, 307, 2 and 7"
    "completion", "8,150 entries, 400 refused posts, 314 posts after a wake-up, 1,445 wraps of 2-entry CQs, 16 controller resets, longest prompt wait 28 cycles (admin) and 12 (I/O)", "11,266, 1,073, 776, 1,531, 13, 28 and 17"
    "tracker, enterprise", "13,918 tags reused, 4,654 completions after DATA, 2,251 stale requests, 61 controller resets, 27 held frees", "13,554, 4,793, 2,339, 46 and 13"
-   "PI engine", "1,644 to-buffer results, 266 passed reads, 1,331 failed reads, 1,872 check failures, 13 controller resets (all during a pass), 204 aborted ends, 12 stopped passes", "1,649, 266, 1,250, 1,789, 14 (all during a pass), 233 and 12"
+   "PI engine", "3,129 to-buffer results, 275 passed reads, 1,269 failed reads, 1,818 check failures, 14 controller resets (all during a pass), 2,468 aborted ends, 92 stopped passes, 191 lines read before their request's end", "3,148, 346, 1,669, 2,347, 17 (all during a pass), 1,494, 128 and 118"

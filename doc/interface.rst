@@ -23,8 +23,9 @@ Builds
 
 One source gives two builds. The enterprise build is selected with the
 ``HN_ENTERPRISE`` define. ``HN_NUM_IOQ``, ``HN_NUM_TAGS`` and ``HN_DSTRD``
-shrink the tables for the layout run and the proofs. The numbers below are
-the shipped sizes.
+shrink the tables for the layout run and the proofs, and ``HN_PI_SLOTS`` and
+``HN_PI_HANDLE_W`` the PI engine's slots and lane handles for its proof. The
+numbers below are the shipped sizes.
 
 .. list-table::
    :header-rows: 1
