@@ -191,14 +191,16 @@ while read -r entry; do
   ) &
 done < <(printf '%s\n' "${selected[@]}" | sort -s -n -r -k4,4)
 
+# Runs are named by file list, because the tracker testbench runs in both builds
 for entry in "${sims[@]}"; do
   read -r flist top seed <<<"$entry"
-  log="$BUILD/${top}_$seed.log"
+  run="${flist%.f}_$seed"
+  log="$BUILD/$run.log"
   rm -f "$log.rc" "$log.time"
   while (($(jobs -rp | wc -l) >= jobs_max)); do wait -n; done
   (
-    mkdir -p "$BUILD/${top}_$seed"
-    { time (cd "$BUILD/${top}_$seed" && timeout 900 $SIM -F "$here/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" \
+    mkdir -p "$BUILD/$run"
+    { time (cd "$BUILD/$run" && timeout 900 $SIM -F "$here/$flist" $SIM_TOP_OPT "$top" $SIM_SEED_OPT "$seed" \
       >"$log" 2>&1 && grep -q '^PASS' "$log"); } 2>"$log.time"
     rc=$?
     read -r wall user sys <"$log.time"
@@ -224,14 +226,14 @@ done
 
 for entry in "${sims[@]}"; do
   read -r flist top seed <<<"$entry"
-  log="$BUILD/${top}_$seed.log"
+  log="$BUILD/${flist%.f}_$seed.log"
   read -r rc secs cpu <"$log.rc" || { rc=255; secs=0; cpu=0; }
   if [[ $rc -eq 0 ]]; then
     passed=$((passed + 1))
-    echo "PASS  $top seed $seed (${secs}s, cpu ${cpu}s)"
+    echo "PASS  $top ($flist) seed $seed (${secs}s, cpu ${cpu}s)"
   else
     failed=$((failed + 1))
-    echo "FAIL  $top seed $seed (${secs}s, cpu ${cpu}s), log $log"
+    echo "FAIL  $top ($flist) seed $seed (${secs}s, cpu ${cpu}s), log $log"
     grep -E 'ERROR|Error|error' "$log" | sort | uniq -c | sort -rn | head -n 6 | sed 's/^/    /'
   fi
 done

@@ -94,12 +94,14 @@ The targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Idle tail doorbell to first fetch AR | 20 cycles | 15 cycles, both builds | `make test` (`top_latency_*`) |
-| Idle FTL COMPLETE to CQ entry AW | 24 cycles | 12 cycles, both builds | `make test` (`top_latency_*`) |
+| Idle tail doorbell to first fetch AR | 20 cycles | 16 cycles boot, 17 enterprise (one stage of doorbell translation) | `make test` (`top_latency_*`) |
+| Idle FTL COMPLETE to CQ entry AW | 24 cycles | 13 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test-release` (`top_perf_rand_read_full_enterprise`) |
 | 128 KiB sequential writes from PRP lists | 90% host read port use | 99.4%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
-| 128 KiB sequential writes with PI, 512+8 type 1 extended, every check | 90% host read port use | 96.3% with DATA requests of 4 blocks | `make test` (`top_perf_seq_write_pi_enterprise`) |
+| 128 KiB sequential writes with PI, 512+8 type 1 extended, every check, by blocks a DATA request | 90% host read port use | 91.5% (1), 96.4% (4), 92.1% (15), 94.7% (32); 73.3% (126, the whole buffer) and 70.9% (118) missed | `make test` (`top_perf_seq_write_pi_b1_enterprise`, `_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
+| The same with separate metadata, 512+8 | 90% host read port use | 95.7% (1), 97.2% (4), 96.4% (15), 94.4% (32); 74.5% (126) and 71.1% (118) missed | `make test` (`top_perf_seq_write_pi_sep_b*_enterprise`) |
+| The same with separate metadata, 4096+8 | 90% host read port use | 96.6% (1), 94.9% (4); 72.4% (15, the whole buffer) and 69.8% (14) missed | `make test` (`top_perf_seq_write_pi_4k_sep_b*_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
@@ -214,16 +216,19 @@ The three layouts are of the present RTL and meet every pass criterion of `make 
 
 ## Known issues
 
-No row of the test lists is marked as known to fail. Each line below is a missed target, a part not built or a weakness, with its reason.
+Eleven rows of `dv/tests.list` are marked `known`: six sequential write measurements with PI at the largest request sizes and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
+
+- SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, and per-function fatal state and shutdown. In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
+- Sequential writes with PI reach the 90% target up to DATA requests of 32 blocks, but a request that fills the buffer gets 73.3% (126 blocks of 512+8, extended), 74.5% (126 blocks, separate) and 72.4% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 70.9%, 71.1% and 69.8% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands, so the FTL waits for buffer space in about 20% of cycles. Without PI the same size reaches 91.5%. One design change was made (the pass runs while its request lands); a lane faster than the port, or checks of blocks out of order, would be needed. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB and lets it wait only for the line-aligned run it takes.
+- At most 32 read bursts of host-to-controller requests with a PI pass are open at once, because each keeps its read ID until its lines have been written. Against a host with 533 cycles of read latency that caps such writes near 93% of the read port (an estimate, not measured).
 
 - End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route, and the build at 512 queue pairs one of 884.3 x 884.3 um.
 - Synthesis of each changed unit alone at 533 MHz, with estimated port delays: `hn_pi` +83 ps, the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable), with +13 ps or more on its new module.
-- Sequential writes with PI keep 96.3% of the host read port with DATA requests of 4 blocks of 512+8, but 90.2% with 15 blocks and 73.2% with 32 blocks a request (`+MD_PIECE=N` of `perf_pi_seq_write`). The target fixes no request size. The cause has not been traced.
 - In the enterprise build the tracker takes at most one DATA request every 4 cycles, because each waits three cycles for its metadata checks, and a request waits one cycle more for each tracker record written while its PI word is due to be read, because the PI part of the record is a one-port RAM.
 - A PI lane takes two cycles for a buffer line that holds more than two metadata record ends (separate metadata of 8 bytes, or of 16 to 24 bytes at some alignments), about 1.5% of a 512+8 separate pass. Inserts share the to-buffer lane's port with its reads (0.936 lines a cycle with 512+8).
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
-- The tracker proof builds the boot configuration, so the tracker's PI RAM, its metadata checks and the queues beside its FIFOs are checked in simulation only. The PI engine has no proof besides its CRC step. Its random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
-- With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 2 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
+- The PI engine's random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
+- With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 3 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
 - `make synth` misses 533 MHz on the present RTL by 37 ps (boot), 129 ps (enterprise at 64 queue pairs) and 124 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the level of the firmware event FIFO, stage C of the CQ pipe, where the RAM word, the forward select and the pointer sums share one cycle, and two paths of end-to-end data protection: the data mover's drain line through the buffer's bank grant into the PI engine's to-buffer lane (-69 ps at 64 queue pairs) and the host-byte conversion of the PRP engine (-54 ps at 512 queue pairs). All three layouts meet setup after routing, with 374 ps (boot), 190 ps (enterprise at 64 queue pairs) and 128 ps (enterprise at 512 queue pairs) to spare at the slow corner, because layout repairs the paths that synthesis builds for area.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
@@ -234,7 +239,7 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - A queued `be_done` without a data count (of a stale, rejected or aborted DATA request) holds back every tag free until the FTL takes it, not only that of its own tag.
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal, and the controller reset clears both.
 - An Abort's target that was fetched and not yet taken by the FTL always reaches the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
-- The completion engine keeps at most one post of each CQ in the CQ pipe and posts leave the ring in order, so a post waiting on an older post of its CQ holds back posts of other CQs behind it.
+- The completion engine keeps at most one post of each CQ in the CQ pipe and posts leave the ring in order, so a post waiting on an older post of its CQ holds back posts of other CQs behind it. A CQ pipe op takes 4 cycles since the pipe has a stage of its own for the pointer sums, and two ops of one CQ enter it at most every second cycle.
 - While entries wait, the interrupt engine takes one in four clocks (133 million a second), because it takes an entry only after three sweep ops in a row. Completions without data that come faster are held back there, and their write responses wait in the manager port ahead of the data mover's. No test measures this rate, and the specification sets none.
 - The SQ sleep keeps a sleep bit and bound CQ per SQ in flops. The arbiter of the full enterprise build therefore takes about 52,000 cells against about 22,000 without it. A wake list in RAM would be smaller and is not built.
 - The tracker proof assumes that a controller reset clears the tables only once every `be_done` is taken. Its progress bound of 3 cycles leaves out a controller reset and the initializer pass after it, for which the specification gives no bound.
@@ -242,4 +247,4 @@ No row of the test lists is marked as known to fail. Each line below is a missed
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
-- Of the 84 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`).
+- Of the 81 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`). Rows m07, m16 and m69 left the table when their lines were rewritten.
