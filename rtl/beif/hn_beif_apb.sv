@@ -207,6 +207,10 @@ module hn_beif_apb
   localparam int unsigned EvtRankW = $clog2(NumEvtSlots + 1);
 
   logic [NumEvtSlots-1:0] stage_valid_q;
+  logic [EvtRankW-1:0] stage_rank_d[NumEvtSlots];
+  logic [EvtRankW-1:0] stage_rank_q[NumEvtSlots];  // staged events before this one
+  logic [NumEvtSlots-1:0] stage_more_d;
+  logic [NumEvtSlots-1:0] stage_more_q;  // bit k: more than k events staged
   hn_event_t [NumEvtSlots-1:0] stage_q;
   hn_event_t evt_mem_q[EvtDepth];
   logic [EvtPtrW-1:0] evt_wr_q;
@@ -215,8 +219,9 @@ module hn_beif_apb
   logic [EvtCntW-1:0] evt_level_d;
   logic [NumEvtSlots-1:0] evt_room_q;  // bit k: room for more than k events
   logic [NumEvtSlots-1:0] evt_room_d;
-  logic [EvtRankW-1:0] evt_rank[NumEvtSlots];
+  logic [(1<<EvtRankW)-1:0] evt_room_rank;  // room flags over the whole rank range
   logic [NumEvtSlots-1:0] evt_take;
+  logic [NumEvtSlots-1:0] evt_fill;  // bit k: more than k events taken
   logic [EvtRankW-1:0] evt_count;
   logic evt_push;
   logic evt_head_valid;
@@ -230,21 +235,32 @@ module hn_beif_apb
   assign evt_head = evt_mem_q[evt_rd_q];
   assign evt_pop = done_access && wr && (addr == ApbEvtPop) && evt_head_valid;
 
-  // Rank of each staged event among the staged events before it. An event is
-  // taken when the queue has room for more than its rank. The room flags are
-  // registered, so the queue level stays off the take and word write paths.
+  // Rank of each event among the events of its cycle, counted as it is staged
   always_comb begin
-    evt_count = '0;
     for (int s = 0; s < NumEvtSlots; s++) begin
-      evt_rank[s] = '0;
-      for (int t = 0; t < s; t++) evt_rank[s] = evt_rank[s] + EvtRankW'(stage_valid_q[t]);
-      evt_take[s] = stage_valid_q[s] && evt_room_q[evt_rank[s]];
-      evt_count   = evt_count + EvtRankW'(evt_take[s]);
+      stage_rank_d[s] = '0;
+      for (int t = 0; t < s; t++) stage_rank_d[s] = stage_rank_d[s] + EvtRankW'(evt_valid_i[t]);
+    end
+    for (int k = 0; k < NumEvtSlots; k++) begin
+      stage_more_d[k] = (32'(stage_rank_d[NumEvtSlots-1]) + 32'(evt_valid_i[NumEvtSlots-1]) > k);
     end
   end
 
-  assign evt_push = (evt_count != '0);
-  assign evt_drop = |(stage_valid_q & ~evt_take);
+  // An event is taken when the queue has room for more than its rank. The ranks
+  // and the room flags are registered, so no adder sits ahead of the word writes.
+  always_comb begin
+    evt_count = '0;
+    evt_room_rank = '0;
+    evt_room_rank[NumEvtSlots-1:0] = evt_room_q;
+    for (int s = 0; s < NumEvtSlots; s++) begin
+      evt_take[s] = stage_valid_q[s] && evt_room_rank[stage_rank_q[s]];
+    end
+    evt_fill = stage_more_q & evt_room_q;
+    for (int k = 0; k < NumEvtSlots; k++) evt_count = evt_count + EvtRankW'(evt_fill[k]);
+  end
+
+  assign evt_push = stage_more_q[0] && evt_room_q[0];
+  assign evt_drop = |(stage_more_q & ~evt_room_q);
 
   // next level and room flags
   always_comb begin
@@ -257,6 +273,8 @@ module hn_beif_apb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      stage_rank_q <= '{default: '0};
+      stage_more_q <= '0;
       evt_wr_q <= '0;
       evt_rd_q <= '0;
       evt_level_q <= '0;
@@ -264,6 +282,8 @@ module hn_beif_apb
       overflow_q <= 1'b0;
     end else begin
       stage_valid_q <= evt_valid_i;
+      stage_rank_q <= stage_rank_d;
+      stage_more_q <= stage_more_d;
       evt_wr_q <= evt_wr_q + EvtPtrW'(evt_count);
       if (evt_pop) evt_rd_q <= evt_rd_q + 1'b1;
       evt_level_q <= evt_level_d;
@@ -278,7 +298,7 @@ module hn_beif_apb
   always_ff @(posedge clk_i) begin
     stage_q <= evt_i;
     for (int s = 0; s < NumEvtSlots; s++) begin
-      if (evt_take[s]) evt_mem_q[evt_wr_q+EvtPtrW'(evt_rank[s])] <= stage_q[s];
+      if (evt_take[s]) evt_mem_q[evt_wr_q+EvtPtrW'(stage_rank_q[s])] <= stage_q[s];
     end
   end
 
@@ -688,6 +708,12 @@ module hn_beif_apb
   for (genvar k = 0; k < NumEvtSlots; k++) begin : g_evt_room_check
     `HN_ASSERT(evt_room_a, evt_room_q[k] == (32'(evt_level_q) + k < EvtDepth))
   end
+  for (genvar s = 0; s < NumEvtSlots; s++) begin : g_evt_rank_check
+    `HN_ASSERT(stage_rank_a, 32'(stage_rank_q[s]) == $countones(
+               stage_valid_q & NumEvtSlots'((1 << s) - 1)))
+  end
+  `HN_ASSERT(evt_take_count_a, $countones(evt_take) == 32'(evt_count))
+  `HN_ASSERT(evt_drop_a, evt_drop == |(stage_valid_q & ~evt_take))
   `HN_ASSERT(rsp_one_at_a_time_a, rsp_valid_q |-> !rsp_sent_q)
   `HN_ASSERT_KNOWN(irq_known_a, fw_irq_o)
   `HN_COVER(evt_overflow_c, evt_drop)
