@@ -333,16 +333,33 @@ module hn_intr
   );
 
   // DUE MESSAGES
+  // The head sits in a register of its own, so the table address and the
+  // head's owner check come from flops. A message finding the queue and the
+  // head empty goes straight to the head.
   logic fire_push;
   logic fire_push_ready;
   logic fire_pop;
   logic [FireW-1:0] fire_push_data;
-  logic [FireW-1:0] fire_data;
+  logic queue_push;
+  logic queue_pop;
+  logic queue_valid;
+  logic [FireW-1:0] queue_data;
+  logic head_free;
+  logic head_load;
+  logic [FireW-1:0] head_load_data;
+  logic fire_valid_q;
+  logic [FireW-1:0] fire_data_q;
   logic [VecW-1:0] fire_vec;
 
   assign fire_push = s1_fire || s1_resend;
   assign fire_push_data = FireW'({s1_fn, s1_vec_q});
-  assign fire_vec = fire_data[VecW-1:0];
+  assign head_free = !fire_valid_q || fire_pop;
+  assign queue_pop = head_free && queue_valid;
+  assign queue_push = fire_push && !(head_free && !queue_valid);
+  assign head_load = head_free && (queue_valid || fire_push);
+  assign head_load_data = queue_valid ? queue_data : fire_push_data;
+  assign fire_valid = fire_valid_q;
+  assign fire_vec = fire_data_q[VecW-1:0];
 
   hn_fifo #(
       .Width(FireW),
@@ -351,14 +368,26 @@ module hn_intr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
-      .push_valid_i(fire_push),
+      .push_valid_i(queue_push),
       .push_ready_o(fire_push_ready),
       .push_data_i (fire_push_data),
-      .pop_valid_o (fire_valid),
-      .pop_ready_i (fire_pop),
-      .pop_data_o  (fire_data),
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_data),
       .level_o     (fire_level)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_valid_q <= 1'b0;
+      fire_data_q  <= '0;
+    end else if (clear) begin
+      fire_valid_q <= 1'b0;
+    end else begin
+      if (head_free) fire_valid_q <= head_load;
+      if (head_load) fire_data_q <= head_load_data;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // MSI-X TABLE
@@ -588,10 +617,42 @@ module hn_intr
     assign s1_void = s1_void_q;
 
     // FUNCTION OF EACH MESSAGE
-    assign fire_fn = fire_data[VecW+:FnW];
+    // The owner check of the head is registered, so it may be a cycle older
+    // than the partition. An entry changes only while its function is
+    // disabled, and a commit that gives vectors raises the initializer request
+    // with the new entry, which holds the table port in that cycle.
+    logic head_owned_q;
+    logic owned_head;
+    logic owned_queue;
+    logic owned_push;
+
+    function automatic logic vec_held(input hn_part_t [NumFunctions-1:0] part,
+                                      input logic [FireW-1:0] message);
+      hn_fn_t fn;
+      logic [VecW:0] offset;
+      fn = message[VecW+:FnW];
+      offset = {1'b0, message[VecW-1:0]} - {1'b0, part[fn].first_vec};
+      return offset < (VecW + 1)'(part[fn].num_vec);
+    endfunction
+
+    assign owned_head  = vec_held(part_i, fire_data_q);
+    assign owned_queue = vec_held(part_i, queue_data);
+    assign owned_push  = vec_held(part_i, fire_push_data);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_owned_q <= 1'b0;
+      end else if (head_load) begin
+        head_owned_q <= queue_valid ? owned_queue : owned_push;
+      end else begin
+        head_owned_q <= owned_head;
+      end
+    end
+
+    assign fire_fn = fire_data_q[VecW+:FnW];
     assign head_part = part_i[fire_fn];
     assign head_offset = {1'b0, fire_vec} - {1'b0, head_part.first_vec};
-    assign head_owned = (head_offset < (VecW + 1)'(head_part.num_vec));
+    assign head_owned = head_owned_q;
     assign head_due = due_q[fire_vec];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -610,6 +671,10 @@ module hn_intr
     logic unused_fn;
     assign unused_fn = ^{head_part.first_qp, head_part.num_qp, head_part.limit};
 
+    `HN_ASSERT(head_owned_a,
+               fire_valid && !table_hold && $stable(
+                   part_i
+               ) |-> (head_owned == (head_offset < (VecW + 1)'(head_part.num_vec))))
     `HN_ASSERT(vinit_alone_a, vinit_active |-> !tbl_busy && !m1_valid_q)
     `HN_ASSERT(void_lookup_a, s1_valid_q |-> (s1_void_q == void_q[s1_vec_q]))
     `HN_COVER(stale_head_c, fire_valid && !head_live)
@@ -647,7 +712,8 @@ module hn_intr
   `HN_ASSERT_STABLE(msix_stable_a, msix_valid_o, msix_ready_i, {msix_addr_o, msix_data_o})
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_i, irq_ready_o, irq_i)
   `HN_ASSERT(irq_vector_in_range_a, irq_valid_i |-> (32'(irq_i.vector) < NumVectors))
-  `HN_ASSERT(fire_fifo_never_overflows_a, fire_push |-> fire_push_ready)
+  `HN_ASSERT(fire_fifo_never_overflows_a, queue_push |-> fire_push_ready)
+  `HN_ASSERT(fire_head_first_a, queue_valid |-> fire_valid)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
   `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
   `HN_ASSERT(timer_done_a,
