@@ -30,9 +30,14 @@ module hn_intr_owner
   logic [NumFunctions-1:0] at_first;
   logic [NumFunctions-1:0] time_zero;
   hn_fn_t fn;
+  logic [7:0] coal_thr;
+  logic [7:0] coal_time;
 
+  // An unowned vector takes the settings of function 0
   always_comb begin
     fn = '0;
+    coal_thr = '0;
+    coal_time = '0;
     for (int f = 0; f < int'(NumFunctions); f++) begin
       logic [OffsetW-1:0] offset;
       offset = {1'b0, vec_i} - {1'b0, part_i[f].first_vec};
@@ -40,6 +45,12 @@ module hn_intr_owner
       at_first[f] = hit[f] && (offset == '0);
       time_zero[f] = hit[f] && (fn_cfg_i[f].coal_time == '0);
       fn |= hit[f] ? FnW'(f) : '0;
+      coal_thr |= hit[f] ? fn_cfg_i[f].coal_thr : '0;
+      coal_time |= hit[f] ? fn_cfg_i[f].coal_time : '0;
+    end
+    if (!(|hit)) begin
+      coal_thr  = fn_cfg_i[0].coal_thr;
+      coal_time = fn_cfg_i[0].coal_time;
     end
   end
 
@@ -47,23 +58,31 @@ module hn_intr_owner
   assign time_zero_o = |time_zero;
 
   // STAGE 1
+  // The settings are taken with the owner, so THR and TIME stay off the count
+  // compare path, and a settings write reaches the ops a cycle later.
   hn_fn_t fn_q;
-  logic   owned_q;
+  logic owned_q;
+  logic [7:0] coal_thr_q;
+  logic [7:0] coal_time_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fn_q <= '0;
       owned_q <= 1'b0;
+      coal_thr_q <= '0;
+      coal_time_q <= '0;
     end else begin
       fn_q <= fn;
       owned_q <= |hit;
+      coal_thr_q <= coal_thr;
+      coal_time_q <= coal_time;
     end
   end
 
   assign fn_o = fn_q;
   assign owned_o = owned_q;
-  assign coal_thr_o = fn_cfg_i[fn_q].coal_thr;
-  assign coal_time_o = fn_cfg_i[fn_q].coal_time;
+  assign coal_thr_o = coal_thr_q;
+  assign coal_time_o = coal_time_q;
 
   // ---------------------------------------------------------------------------
   // CHECKS
