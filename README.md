@@ -104,26 +104,18 @@ The targets are the requirements' figures.
 | The same with separate metadata, 4096+8 | 90% host read port use | 96.6% (1), 94.9% (4); 72.4% (15, the whole buffer) and 69.8% (14) missed | `make test` (`top_perf_seq_write_pi_4k_sep_b*_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
-| Line and branch coverage of `rtl/`, both builds | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
+| Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
 | CI wall time on two cores | half an hour | 1,458 s on two cores (`taskset -c 0,1`), 369 passed and 0 failed, 2,834 s of processor time (see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -37 ps, enterprise at 64 queue pairs -129 ps, enterprise at 512 queue pairs -124 ps (missed) | `make synth` |
-| Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -48 ps, enterprise at 64 queue pairs -192 ps, enterprise at 512 queue pairs -147 ps (missed) | `make synth` |
+| Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three on the RTL of release 1.1 (see the layout results), not run since | `make pnr` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst paths |
 |---|---|---|---|---|---|---|
-| Boot | 359,157 | 90,423 | 101,774 | 185 | -37 ps | level of the firmware event FIFO of `u_beif.u_apb` to itself and to the FIFO words (-26 ps) |
-| Enterprise, 64 queue pairs | 502,510 | 122,875 | 227,388 | 573 | -129 ps | level of the firmware event FIFO of `u_beif.u_apb` to the FIFO words, then the data mover's drain line through the buffer's bank grant to the sequencer of the PI engine's to-buffer lane (`u_dma.u_wr.drain_line_q` to `g_pi.u_pi.u_tb_lane.u_seq.left_q`, -69 ps) |
-| Enterprise, 512 queue pairs | 569,943 | 129,760 | 268,535 | 706 | -124 ps | bypass select of the CQ pointer RAM to the released count, short flag and room of CQ pipe stage C (`u_qctx.u_cqpipe.c_released_q`, `c_short_q` at -116 ps, `c_room_q` at -114 ps), the firmware event FIFO (-89 ps), then the host-byte conversion of the PRP engine (`u_prp.g_host.u_host.t_q` to `a_q`, -54 ps) |
-
-The PI logic's own worst paths in the same runs, from the unit table of `make synth` (`units.txt`, where the PI part of the tracker record, `u_trk.g_pi.u_md`, counts apart from the tracker):
-
-| Unit | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs |
-|---|---|---|
-| PI engine (`g_pi.u_pi`, 75,923 to 76,270 cells, 3 macros) | -69 ps, the path from the data mover above; -56 ps from the same start to the lane's step FIFO | +28 ps, the step FIFO's read pointer to the pass stage's PI word (`u_tb_lane.u_pass.p1_pi_q`); +51 ps, the initial reference tag to the reference tag sums (`u_fb_lane.u_pass.p2_c_ref_q`) |
-| PI part of the tracker record (`u_trk.g_pi.u_md`, 197 cells, 4 macros) | +198 ps, the registered LBA data size to the buffer's metadata units (`lbads_q` to `buf_md_units_q`); +318 ps, the completion engine's action FIFO to the record RAM's address | +218 ps, the same path; +397 ps, the FTL interface's DATA request to the buffer room sum (`buf_room_q`) |
-| Tracker (`u_trk`, the rest) | +187 ps, the state RAM's bypass to the forwarded state word | +64 ps, the completion engine's action FIFO to the state RAM's read region select |
+| Boot | 364,806 | 91,108 | 102,427 | 185 | -48 ps | SQ pipe forward select to the claim's available count (`u_qctx.u_sqpipe.b_fwd_pos_q` to `c_avail8_q`), on a path that met timing with +19 ps or more in earlier runs |
+| Enterprise, 64 queue pairs | 529,746 | 129,072 | 231,596 | 573 | -192 ps | handle of the PI to-buffer lane to its sequencer (`g_pi.u_pi.u_tb_lane.act_handle_q` to `u_seq.blk_q`, the same RTL gave +21 ps in the run before), then the completion engine (-94 ps), the CQ pipe (-79 ps) and the PRP engine (-14 ps) |
+| Enterprise, 512 queue pairs | 626,613 | 142,521 | 277,565 | 706 | -147 ps | handle of the PI to-buffer lane to its sequencer (`g_pi.u_pi.u_tb_lane.act_handle_q` to `u_seq.rec_dws_q`), then two paths of the per-function logic: the interrupt engine's fire data into its fire queue (`u_intr.fire_data_q` to `u_fire_fifo`, -108 ps) and the register block (-79 ps), then the data mover (-71 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says.
 
@@ -188,7 +180,7 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-The three layouts are of the present RTL and meet every pass criterion of `make pnr`. They ran on a machine of eight cores, each design as its own steps: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, the enterprise build at 64 queue pairs on three cores and the one at 512 queue pairs on four (its synthesis on two) as `make pnr-synth-NAME`, `pnr-layout-NAME` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report-NAME`, `pnr-equiv-NAME`, `pnr-gate_smoke-NAME`, `pnr-gate_xcheck-NAME` and `pnr-gate_pi-NAME`, beside `make coverage`, `.ci/run` or the other layout on the remaining cores. `make pnr` was then run whole on the same RTL and scripts and passed every step with the same layout figures: the boot build and the enterprise build at 64 queue pairs with `PNR_NUM_CORES=6` (flow steps 272 s and 555 s), and the build at 512 queue pairs, whose first run there stopped when the disk filled, again with `PNR_DESIGNS=enterprise` on eight cores (7 passed, 0 failed).
+The three layouts are of the RTL of release 1.1 and met every pass criterion of `make pnr` there. The present RTL has not been laid out, and the reset check of the gate-level run now counts 21 control outputs with `cfg_flr_done_o`. They ran on a machine of eight cores, each design as its own steps: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, the enterprise build at 64 queue pairs on three cores and the one at 512 queue pairs on four (its synthesis on two) as `make pnr-synth-NAME`, `pnr-layout-NAME` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report-NAME`, `pnr-equiv-NAME`, `pnr-gate_smoke-NAME`, `pnr-gate_xcheck-NAME` and `pnr-gate_pi-NAME`, beside `make coverage`, `.ci/run` or the other layout on the remaining cores. `make pnr` was then run whole on the same RTL and scripts and passed every step with the same layout figures: the boot build and the enterprise build at 64 queue pairs with `PNR_NUM_CORES=6` (flow steps 272 s and 555 s), and the build at 512 queue pairs, whose first run there stopped when the disk filled, again with `PNR_DESIGNS=enterprise` on eight cores (7 passed, 0 failed).
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs | Make target |
 |---|---|---|---|---|---|
@@ -229,7 +221,7 @@ Eleven rows of `dv/tests.list` are marked `known`: six sequential write measurem
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
 - The PI engine's random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 3 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
-- `make synth` misses 533 MHz on the present RTL by 37 ps (boot), 129 ps (enterprise at 64 queue pairs) and 124 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The worst paths are the level of the firmware event FIFO, stage C of the CQ pipe, where the RAM word, the forward select and the pointer sums share one cycle, and two paths of end-to-end data protection: the data mover's drain line through the buffer's bank grant into the PI engine's to-buffer lane (-69 ps at 64 queue pairs) and the host-byte conversion of the PRP engine (-54 ps at 512 queue pairs). All three layouts meet setup after routing, with 374 ps (boot), 190 ps (enterprise at 64 queue pairs) and 128 ps (enterprise at 512 queue pairs) to spare at the slow corner, because layout repairs the paths that synthesis builds for area.
+- `make synth` misses 533 MHz on the present RTL by 48 ps (boot), 192 ps (enterprise at 64 queue pairs) and 147 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The paths named for release 1.1 were cut in two rounds and now have slack to spare in every build: the level of the firmware event queue (+136 ps or more for the APB block), stage C of the CQ pipe, whose pointer sums moved to a stage of their own (+167 ps or more on `c_room_q`), the data mover's drain line into the PI engine's to-buffer lane (registered behind the lane's buffer port) and the host-byte conversion of the PRP engine (split over two stages, +296 ps or more). Two paths of the new per-function logic were cut in the second round: the staged event ranks of the APB block (-99 ps boot) and the head of the interrupt fire queue with its owner check (-127 ps at 64 queue pairs). What leads now is the handle of the PI to-buffer lane into its sequencer (-192 ps and -147 ps in the enterprise builds, +21 ps and +3 ps in one earlier run of the same RTL), the SQ pipe (-48 ps boot) and, at 512 queue pairs, the fire queue of the interrupt engine (-108 ps) and the per-function registers (-79 ps). Slack on these paths moved by up to about 200 ps between runs of the same RTL. The release 1.1 layouts met setup after routing with 128 ps or more to spare; the present RTL has not been laid out.
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
 - Because the fakeram7 views cover their pins and M4 power straps with one obstruction, the router does not check wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. This cannot be checked without a layout of the macros.
