@@ -1104,8 +1104,8 @@ module hn_top
   // ---------------------------------------------------------------------------
   // FUNCTIONS
   // ---------------------------------------------------------------------------
-  // The units run the PF alone so far, so every transaction and message carries
-  // function 0.
+  // Queues and commands of the VFs are not built, so every manager transaction
+  // is the PF's and no function reset runs.
   assign m_axi_awuser_o = '0;
   assign m_axi_aruser_o = '0;
   assign cfg_flr_done_o = '0;
@@ -1113,7 +1113,6 @@ module hn_top
   logic unused_fn;
   assign unused_fn = ^{cfg_flr_i, fn_cc};
 
-  // No function reset runs yet.
   assign fn_in_reset = '0;
   assign fw_rst_fn = '0;
   assign fw_rst_flr = 1'b0;

@@ -140,10 +140,11 @@ What CI does not run is in `make release`, which every commit to be released pas
 - `make coverage`, because its Verilator builds of the two top levels take about 500 s each and its top-level runs up to 15 times as long as in the simulator.
 - The tracker's `bmc` and `bmc_inv`, which check to 18 and 12 cycles what its induction groups prove without a bound in CI.
 - The completion engine's `prove_tags`, `prove_write` and `cover_deep` in both builds (the enterprise rows `ent_prove_tags`, `ent_prove_write` and `ent_cover`), each a few minutes, and the PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s).
-- The 14 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`), whose properties the PRP-list harness proves in CI on the same pipe.
+- The 15 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`, with `ent_prove_s` of the sums stage), whose properties the PRP-list harness proves in CI on the same pipe.
+- The enterprise tracker's `ent_bmc` (18 cycles) and `ent_cover`, and the PI engine's lane covers and bounded progress proofs (`lane_tb_cover`, `lane_fb_cover`, `lane_tb_progress`, `lane_fb_progress`, each about 200 s to 300 s).
 - The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (58 s), `top_perf_rand_read_full_enterprise` (76 s) and `top_perf_rand_read_full_pi_enterprise` (82 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_enterprise_macro` (24 s).
 
-On the present RTL `make formal-release` passed every proof and simulation (93 passed, 0 failed: 80 proofs, the guard CRC step among them, and 13 simulations, in 1,282 s with two jobs), `make test-release` its four tests (4 passed, 0 failed, in 158 s with two jobs, with 129.0 cycles per command over 20,000 random reads and 130.2 with PI) and `make coverage` its runs and checks (176 passed, 0 failed).
+On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL `make formal-release` @FREL@, and `make test-release` and `make coverage` were not run.
 
 ## Layout
 
