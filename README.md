@@ -24,7 +24,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering.
 
-The RTL on the main line has moved on from release 1.1, and `make coverage`, `make test-release`, `make formal-release` and `make pnr` have not been run on it. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, and shorter paths for timing.
+The RTL on the main line has moved on from release 1.1, and `make coverage` and `make pnr` have not been run on it (`make formal-release` and `make test-release` have, see the CI section). It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, and shorter paths for timing.
 
 ## Features
 
@@ -144,7 +144,7 @@ What CI does not run is in `make release`, which every commit to be released pas
 - The enterprise tracker's `ent_bmc` (18 cycles) and `ent_cover`, and the PI engine's lane covers and bounded progress proofs (`lane_tb_cover`, `lane_fb_cover`, `lane_tb_progress`, `lane_fb_progress`, each about 200 s to 300 s).
 - The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (58 s), `top_perf_rand_read_full_enterprise` (76 s) and `top_perf_rand_read_full_pi_enterprise` (82 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_enterprise_macro` (24 s).
 
-On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL `make formal-release` @FREL@, and `make test-release` and `make coverage` were not run.
+On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL, before the last timing change of the APB block and the interrupt engine, which no proof reads, `make formal-release` passed every proof and simulation (117 passed, 0 failed: 101 proofs and 16 simulations, in about 38 minutes with three jobs on six cores shared with other runs). On the present RTL `make test-release` passed its four tests (4 passed, 0 failed, 89 s with four jobs: 129.0 cycles per command over 20,000 random reads, 130.2 with PI). `make coverage` was not run on it.
 
 ## Layout
 
