@@ -105,7 +105,7 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
-| CI wall time on two cores | half an hour | 1,458 s on two cores (`taskset -c 0,1`), 369 passed and 0 failed, 2,834 s of processor time (see the CI run time below) | `.ci/run` |
+| CI wall time on two cores | half an hour | 2,579 s on two cores (`taskset -c 0,1`), 412 passed and 0 failed, 5,055 s of processor time (missed, see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -48 ps, enterprise at 64 queue pairs -192 ps, enterprise at 512 queue pairs -147 ps (missed) | `make synth` |
 | Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three on the RTL of release 1.1 (see the layout results), not run since | `make pnr` |
 
@@ -125,15 +125,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL, tests and scripts, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran `make pnr`. It took 1,458 s and ended with 369 passed and 0 failed.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL, tests and scripts, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran `make formal-release`, `make synth` and `make test-release` for part of the time. It took 2,579 s and ended with 412 passed and 0 failed, over the half hour aimed at.
 
 | Target | Entries | Processor time | Wall time, two cores |
 |---|---|---|---|
-| lint and elaboration | 9 | 33 s | 21 s |
-| `make test` | 215 tests | 1,165 s | 588 s |
-| `make mutants` | 76 mutant rows and equivalence proofs | 374 s | 212 s |
-| `make formal` | 56 proofs, 13 simulations | 1,262 s | 637 s |
-| `.ci/run` | 369 passed, 0 failed | 2,834 s | 1,458 s |
+| lint and elaboration | 9 | 57 s | 35 s |
+| `make test` | 255 tests, 11 of them `known` | 2,207 s | 1,104 s |
+| `make mutants` | 73 mutant rows and equivalence proofs | 567 s | 324 s |
+| `make formal` | 70 proofs, 16 simulations | 2,224 s | 1,116 s |
+| `.ci/run` | 412 passed, 0 failed | 5,055 s | 2,579 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
@@ -240,4 +240,5 @@ Eleven rows of `dv/tests.list` are marked `known`: six sequential write measurem
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
+- `.ci/run` takes 2,579 s on two cores, over the half hour aimed at (within the hour it must end in). The new sequential write rows with PI, the SR-IOV rows and the PI and enterprise tracker proofs added about 1,100 s; the six `known` sequential write rows alone take about 160 s of processor time.
 - Of the 81 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`). Rows m07, m16 and m69 left the table when their lines were rewritten.
