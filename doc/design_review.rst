@@ -79,7 +79,7 @@ First round
      - The claim computes the available count, the limit and the wrapped pointer and forwards them in one cycle, about 2.8 ns against 1.876 ns at the slow corner.
      - medium
      - The claim arithmetic spans two pipeline stages with an interlock between operations on one queue. The latency budget is recounted at 17 cycles.
-     - ``make synth`` (timing report) and ``make test``: ``top_latency_*`` (15 cycles from doorbell to fetch)
+     - ``make synth`` (timing report) and ``make test``: ``top_latency_*`` (16 cycles from doorbell to fetch in the boot build, 17 in the enterprise build)
 
 Second round
 ------------

@@ -734,11 +734,11 @@ failing and listed as a known issue.
    * - tail doorbell W beat to first fetch AR, idle
      - ``latency``
      - 20 cycles
-     - 15 cycles, both builds
+     - 16 cycles boot, 17 enterprise
    * - COMPLETE on ``be_rsp`` to CQ entry AW, idle
      - ``latency``
      - 24 cycles
-     - 12 cycles, both builds
+     - 13 cycles, both builds
    * - cycles per command, 4 KiB random reads
      - ``perf_rand_read``
      - 170
