@@ -962,18 +962,5 @@ package hn_pkg;
     logic [PartCountW-1:0] count;
   } hn_vinit_t;
 
-  // Per-function controller state from hn_rst, the fields of hn_ctrl_t that
-  // each function sets with its own CC
-  typedef struct packed {
-    logic       ready;
-    logic       fetch_en;
-    logic       post_en;
-    logic       stopping;  // function reset or FLR from its start to its end
-    logic [3:0] mps;
-    logic [3:0] iosqes;
-    logic [3:0] iocqes;
-    logic [2:0] ams;
-  } hn_fn_ctrl_t;
-
 endpackage
 /* verilator lint_on UNUSEDPARAM */
