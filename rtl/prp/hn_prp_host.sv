@@ -27,6 +27,7 @@ module hn_prp_host
   // ---------------------------------------------------------------------------
   // The request is taken into a register first, so the multiply starts from
   // flops and not from the port.
+  // Fields carried unchanged through the stages
   typedef struct packed {
     hn_data_req_t         req;
     logic                 to_host;
@@ -37,8 +38,12 @@ module hn_prp_host
     logic [HostAddrW-1:0] mptr;
     logic [1:0]           lbads;
     hn_prp_map_e          map;
-    logic                 convert;   // metadata interleaved in the host bytes
-    logic [MdUnitW-1:0]   md_count;  // zero without metadata
+    logic                 convert;  // metadata interleaved in the host bytes
+  } carry_t;
+
+  typedef struct packed {
+    carry_t             carry;
+    logic [MdUnitW-1:0] md_count;  // zero without metadata
   } take_t;
 
   logic  t_valid_q;
@@ -60,19 +65,19 @@ module hn_prp_host
     md_moved = !(in_i.pi.pract && (in_i.pi.fmt.md_units == MdUnitW'(1)));
 
     t_d = '0;
-    t_d.req = in_i.req;
-    t_d.to_host = in_i.to_host;
-    t_d.psdt = in_i.psdt;
-    t_d.dptr1 = in_i.dptr1;
-    t_d.dptr2 = in_i.dptr2;
-    t_d.mark = in_i.mark;
-    t_d.mptr = in_i.pi.mptr;
-    t_d.lbads = in_i.pi.fmt.lbads;
-    t_d.convert = has_md && in_i.pi.fmt.ext && md_moved;
+    t_d.carry.req = in_i.req;
+    t_d.carry.to_host = in_i.to_host;
+    t_d.carry.psdt = in_i.psdt;
+    t_d.carry.dptr1 = in_i.dptr1;
+    t_d.carry.dptr2 = in_i.dptr2;
+    t_d.carry.mark = in_i.mark;
+    t_d.carry.mptr = in_i.pi.mptr;
+    t_d.carry.lbads = in_i.pi.fmt.lbads;
+    t_d.carry.convert = has_md && in_i.pi.fmt.ext && md_moved;
     t_d.md_count = has_md ? in_i.pi.fmt.md_units : '0;
-    if (!has_md) t_d.map = MapPlain;
-    else if (in_i.pi.fmt.ext) t_d.map = md_moved ? MapPlain : MapGap;
-    else t_d.map = md_moved ? MapMeta : MapPlain;
+    if (!has_md) t_d.carry.map = MapPlain;
+    else if (in_i.pi.fmt.ext) t_d.carry.map = md_moved ? MapPlain : MapGap;
+    else t_d.carry.map = md_moved ? MapMeta : MapPlain;
   end
 
   assign t_ready = !t_valid_q || a_ready;
@@ -106,19 +111,10 @@ module hn_prp_host
   } partial_t;
 
   typedef struct packed {
-    hn_data_req_t         req;
-    logic                 to_host;
-    logic [1:0]           psdt;
-    logic [HostAddrW-1:0] dptr1;
-    logic [HostAddrW-1:0] dptr2;
-    hn_pi_mark_t          mark;
-    logic [HostAddrW-1:0] mptr;
-    logic [1:0]           lbads;
-    hn_prp_map_e          map;
-    logic                 convert;
-    partial_t             total_part;
-    partial_t             offset_part;
-    partial_t             length_part;
+    carry_t   carry;
+    partial_t total_part;
+    partial_t offset_part;
+    partial_t length_part;
   } partial_prod_t;
 
   function automatic partial_t multiply_part(input logic [SectorW-1:0] sectors,
@@ -133,19 +129,10 @@ module hn_prp_host
   partial_prod_t a_d;
 
   always_comb begin
-    a_d.req = t_q.req;
-    a_d.to_host = t_q.to_host;
-    a_d.psdt = t_q.psdt;
-    a_d.dptr1 = t_q.dptr1;
-    a_d.dptr2 = t_q.dptr2;
-    a_d.mark = t_q.mark;
-    a_d.mptr = t_q.mptr;
-    a_d.lbads = t_q.lbads;
-    a_d.map = t_q.map;
-    a_d.convert = t_q.convert;
-    a_d.total_part = multiply_part(t_q.req.total[XferLenW-1:9], t_q.md_count);
-    a_d.offset_part = multiply_part(t_q.req.offset[XferLenW-1:9], t_q.md_count);
-    a_d.length_part = multiply_part(t_q.req.length[XferLenW-1:9], t_q.md_count);
+    a_d.carry = t_q.carry;
+    a_d.total_part = multiply_part(t_q.carry.req.total[XferLenW-1:9], t_q.md_count);
+    a_d.offset_part = multiply_part(t_q.carry.req.offset[XferLenW-1:9], t_q.md_count);
+    a_d.length_part = multiply_part(t_q.carry.req.length[XferLenW-1:9], t_q.md_count);
   end
 
   assign a_ready = !a_valid_q || p_ready;
@@ -164,19 +151,10 @@ module hn_prp_host
   // PRODUCTS
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    hn_data_req_t         req;
-    logic                 to_host;
-    logic [1:0]           psdt;
-    logic [HostAddrW-1:0] dptr1;
-    logic [HostAddrW-1:0] dptr2;
-    hn_pi_mark_t          mark;
-    logic [HostAddrW-1:0] mptr;
-    logic [1:0]           lbads;
-    hn_prp_map_e          map;
-    logic                 convert;
-    logic [MdLowW-1:0]    total_md;
-    logic [MdLowW-1:0]    offset_md;
-    logic [MdLowW-1:0]    length_md;
+    carry_t            carry;
+    logic [MdLowW-1:0] total_md;
+    logic [MdLowW-1:0] offset_md;
+    logic [MdLowW-1:0] length_md;
   } product_t;
 
   // Metadata bytes of a range: its blocks times the metadata units times 8
@@ -190,19 +168,10 @@ module hn_prp_host
   product_t p_d;
 
   always_comb begin
-    p_d.req = a_q.req;
-    p_d.to_host = a_q.to_host;
-    p_d.psdt = a_q.psdt;
-    p_d.dptr1 = a_q.dptr1;
-    p_d.dptr2 = a_q.dptr2;
-    p_d.mark = a_q.mark;
-    p_d.mptr = a_q.mptr;
-    p_d.lbads = a_q.lbads;
-    p_d.map = a_q.map;
-    p_d.convert = a_q.convert;
-    p_d.total_md = md_bytes(a_q.total_part, a_q.lbads);
-    p_d.offset_md = md_bytes(a_q.offset_part, a_q.lbads);
-    p_d.length_md = md_bytes(a_q.length_part, a_q.lbads);
+    p_d.carry = a_q.carry;
+    p_d.total_md = md_bytes(a_q.total_part, a_q.carry.lbads);
+    p_d.offset_md = md_bytes(a_q.offset_part, a_q.carry.lbads);
+    p_d.length_md = md_bytes(a_q.length_part, a_q.carry.lbads);
   end
 
   assign p_ready = !p_valid_q || b_ready;
@@ -241,8 +210,8 @@ module hn_prp_host
     total_md = p_q.total_md;
     offset_md = p_q.offset_md;
     length_md = p_q.length_md;
-    md_low = {1'b0, p_q.mptr[MdLowW-1:0]} + {1'b0, offset_md};
-    md_high = p_q.mptr[HostAddrW-1:MdLowW];
+    md_low = {1'b0, p_q.carry.mptr[MdLowW-1:0]} + {1'b0, offset_md};
+    md_high = p_q.carry.mptr[HostAddrW-1:MdLowW];
     md_high_low_inc = md_high[MdHalfW-1:0] + 1'b1;
     md_high_up_inc = md_high[MdHighW-1:MdHalfW] + 1'b1;
     md_high_inc = {
@@ -250,28 +219,28 @@ module hn_prp_host
     };
 
     b_xfer_d = '0;
-    b_xfer_d.req = p_q.req;
-    if (p_q.convert) begin
-      b_xfer_d.req.total  = p_q.req.total + XferLenW'(total_md);
-      b_xfer_d.req.offset = p_q.req.offset + XferLenW'(offset_md);
-      b_xfer_d.req.length = p_q.req.length + XferLenW'(length_md);
+    b_xfer_d.req = p_q.carry.req;
+    if (p_q.carry.convert) begin
+      b_xfer_d.req.total  = p_q.carry.req.total + XferLenW'(total_md);
+      b_xfer_d.req.offset = p_q.carry.req.offset + XferLenW'(offset_md);
+      b_xfer_d.req.length = p_q.carry.req.length + XferLenW'(length_md);
     end
-    b_xfer_d.to_host = p_q.to_host;
-    b_xfer_d.psdt = p_q.psdt;
-    b_xfer_d.dptr1 = p_q.dptr1;
-    b_xfer_d.dptr2 = p_q.dptr2;
-    b_xfer_d.mark = p_q.mark;
+    b_xfer_d.to_host = p_q.carry.to_host;
+    b_xfer_d.psdt = p_q.carry.psdt;
+    b_xfer_d.dptr1 = p_q.carry.dptr1;
+    b_xfer_d.dptr2 = p_q.carry.dptr2;
+    b_xfer_d.mark = p_q.carry.mark;
 
     b_pi_d = '0;
-    b_pi_d.mark = p_q.mark;
-    b_pi_d.map = p_q.map;
-    b_pi_d.lbads = p_q.lbads;
-    if (p_q.map == MapMeta) begin
-      b_pi_d.base    = p_q.req.buf_addr + BufAddrW'(p_q.req.length);
+    b_pi_d.mark = p_q.carry.mark;
+    b_pi_d.map = p_q.carry.map;
+    b_pi_d.lbads = p_q.carry.lbads;
+    if (p_q.carry.map == MapMeta) begin
+      b_pi_d.base    = p_q.carry.req.buf_addr + BufAddrW'(p_q.carry.req.length);
       b_pi_d.md_host = {md_low[MdLowW] ? md_high_inc : md_high, md_low[MdLowW-1:0]};
       b_pi_d.md_len  = PageLenW'(length_md);
     end else begin
-      b_pi_d.base = p_q.req.buf_addr;
+      b_pi_d.base = p_q.carry.req.buf_addr;
     end
   end
 
@@ -316,8 +285,8 @@ module hn_prp_host
              out_valid_o |-> (out_o.req.offset + out_o.req.length <= out_o.req.total))
   `HN_ASSERT(md_dword_aligned_a,
              out_valid_o && (out_pi_o.map == MapMeta) |-> (out_pi_o.md_host[1:0] == 2'b00))
-  `HN_COVER(convert_c, p_valid_q && b_ready && p_q.convert)
+  `HN_COVER(convert_c, p_valid_q && b_ready && p_q.carry.convert)
   `HN_COVER(stall_c, t_valid_q && a_valid_q && p_valid_q && b_valid_q && !out_ready_i)
-  `HN_COVER(md_high_carry_c, p_valid_q && b_ready && (p_q.map == MapMeta) && md_low[MdLowW])
+  `HN_COVER(md_high_carry_c, p_valid_q && b_ready && (p_q.carry.map == MapMeta) && md_low[MdLowW])
 
 endmodule
