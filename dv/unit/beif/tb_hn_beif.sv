@@ -1116,31 +1116,25 @@ module tb_hn_beif;
 
   // Staging registers take strobed bytes, the commit reads 0, entries ignore writes,
   // and the words around the map are unmapped
+  task automatic stage_random_write(input logic [ApbAddrW-1:0] addr, input logic [31:0] fields,
+                                    input string name, inout logic [31:0] model);
+    logic [31:0] wdata;
+    logic [31:0] unused_rdata;
+    logic [3:0] strb;
+    bit err;
+    wdata = $urandom();
+    strb  = 4'($urandom());
+    apb(1'b1, addr, wdata, strb, unused_rdata, err);
+    if (err) fail($sformatf("%s write refused", name));
+    model = ((model & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) & fields;
+  endtask
+
   task automatic part_register_tests();
     logic [31:0] rdata;
-    logic [31:0] unused_rdata;
-    bit err;
     for (int i = 0; i < 40; i++) begin
-      logic [31:0] wdata;
-      logic [3:0] strb;
-      wdata = $urandom();
-      strb = 4'($urandom());
-      apb(1'b1, ApbPartQueues, wdata, strb, unused_rdata, err);
-      if (err) fail("ApbPartQueues write refused");
-      stage_queues_m = ((stage_queues_m & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
-          RangeFields;
-      wdata = $urandom();
-      strb  = 4'($urandom());
-      apb(1'b1, ApbPartVectors, wdata, strb, unused_rdata, err);
-      if (err) fail("ApbPartVectors write refused");
-      stage_vectors_m = ((stage_vectors_m & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
-          RangeFields;
-      wdata = $urandom();
-      strb  = 4'($urandom());
-      apb(1'b1, ApbPartLimit, wdata, strb, unused_rdata, err);
-      if (err) fail("ApbPartLimit write refused");
-      stage_limit_m = ((stage_limit_m & ~strobe_mask(strb)) | (wdata & strobe_mask(strb))) &
-          LimitFields;
+      stage_random_write(ApbPartQueues, RangeFields, "ApbPartQueues", stage_queues_m);
+      stage_random_write(ApbPartVectors, RangeFields, "ApbPartVectors", stage_vectors_m);
+      stage_random_write(ApbPartLimit, LimitFields, "ApbPartLimit", stage_limit_m);
       apb_expect(ApbPartQueues, stage_queues_m, "ApbPartQueues after a strobed write");
       apb_expect(ApbPartVectors, stage_vectors_m, "ApbPartVectors after a strobed write");
       apb_expect(ApbPartLimit, stage_limit_m, "ApbPartLimit after a strobed write");
