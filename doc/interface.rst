@@ -753,7 +753,7 @@ Specification 2.2 asks for default values after a reset.
      - [15:0] tag, [19:16] generation in the request, [20] 1 for COMPLETE, 0 for DATA, [22] from firmware
    * - ``EvtProtocol``
      - 03h
-     - as ``EvtStaleGen``, and [27:24] cause: 1 tag not in flight, 2 DATA after COMPLETE, 3 second COMPLETE, 4 bad range (zero length, not a multiple of 4, not whole blocks of a command with metadata, beyond ``total``, beyond the buffer), 5 ``total`` above 256 KiB (in host bytes for a command with metadata) or different from an earlier DATA, 6 DATA on a command without data, 7 ``kind`` 3 on ``be_rsp``. With cause 7, [15:0] and [19:16] hold the ``tag`` and ``gen`` fields as received, and [20] and [22] are 0.
+     - as ``EvtStaleGen``, and [27:24] cause: 1 tag not held by the requesting source (free, or held by the other source or the admin engine), 2 DATA after COMPLETE, 3 second COMPLETE, 4 bad range (zero length, not a multiple of 4, not whole blocks of a command with metadata, beyond ``total``, beyond the buffer), 5 ``total`` above 256 KiB (in host bytes for a command with metadata) or different from an earlier DATA, 6 DATA on a command without data, 7 ``kind`` 3 on ``be_rsp``. With cause 7, [15:0] and [19:16] hold the ``tag`` and ``gen`` fields as received, and [20] and [22] are 0.
    * - ``EvtFatalAxi``
      - 04h
      - [1:0] source: 0 SQ fetch, 1 CQ entry write, 2 queue page walk. [9:8] AXI response of the error: 10b SLVERR, 11b DECERR. Other bits are 0.
@@ -1041,6 +1041,8 @@ Data pointers and PRP lists are never compared
 with the CMB range (CMBSZ.LISTS, RDS and WDS are 0) and always go to host
 memory. The BAR0 window of the CMB is always open in the enterprise build,
 whatever CMBMSC holds.
+Each beat of a BAR0 read of the CMB reads the CMB when it is served, so a
+host reads the phase tag of a CQ entry before the rest of it.
 
 Only queues of the PF can be CMB queues. A VF queue whose PRP1 falls in the
 CMB host range is a queue in host memory, and every access of a VF goes to
@@ -1153,8 +1155,8 @@ command with PSDT (CDW0 bits 15:14) not 00b completes with Invalid Field in
 Command, whatever its opcode.
 
 The engine runs one command at a time in arrival order from an 8-entry queue.
-Its completions carry DW1 0. DW0 is 0 except where stated. Every status that
-is not Success has DNR set, More 0 and CRD 0. A queue count below means the
+Its completions carry DW1 0. DW0 is 0 except where stated, and statuses
+follow the rule under Completions. A queue count below means the
 allocation from Number of Queues (zero-based NSQA or NCQA plus one). The
 checks of each command run in the order of its table, and the first that
 fails gives the status. Status types are generic (SCT 0h) and command
@@ -1327,22 +1329,10 @@ every CQ slot reserved for a claim of the SQ has been used or given back
 to the CQ (see CQ slot reservation), and no page walk read of the SQ (a read
 of its PRP list on the queue page walk IDs) is open. The host may free the
 queue pages and the list once the Delete has completed.
-The SQ is then removed and its CQ counts one bound SQ less. In the boot
-build the admin engine waits for this before it starts its next command, so
+The SQ is then removed and its CQ counts one bound SQ less. The admin engine
+waits for this before it starts its next command, in both builds, so
 a host that never answers a page walk read of the SQ holds back the Delete
 and every admin command behind it.
-
-In the enterprise build the engine goes on with its next command once the
-SQ is marked and its ``CtlFlushSq`` queued. The SQ keeps the wait in its own
-context (deleting mark, ACK seen, and the Delete's tag), and the Delete
-completes when the last of the conditions above is met, by whichever event
-meets it: the ACK, the retire that brings the outstanding count to 0, a
-give-back of a reservation or the return of a page walk read. Any number of
-Deletes can wait at once, in any functions, and their CQ entries may follow
-the entries of later admin commands of the same function. A deleting SQ
-still exists for every check of a later command: a Create I/O SQ of its QID
-gets Invalid Queue Identifier and a Delete I/O CQ of its CQ gets Invalid
-Queue Deletion.
 
 Delete I/O Completion Queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1928,6 +1918,9 @@ one SQ never move backwards in posting order.
 
 Entries may be posted in any order relative to the commands' order in their
 SQs (the FTL completes out of order).
+
+Every status that the block sets itself and that is not Success has DNR set,
+More 0 and CRD 0. The status of a COMPLETE is copied as given.
 
 Ordering towards the host
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2686,7 +2679,7 @@ Requests that meet
    * - refused reservation and a head doorbell or give-back on one CQ
      - They are ordered in the CQ's pipeline. A doorbell or give-back after the refusal wakes the SQ, and one before it was counted in the refused room. The SQ's entries are fetched once either way.
    * - Delete I/O SQ, then Delete I/O CQ and Create I/O CQ of its CQ, while a claim of the SQ gives back its reservation
-     - Delete I/O SQ completes after the give-back has reached the CQ, and the commands run one at a time, so the give-back never reaches the new CQ. All three complete with Success and the new CQ takes *N* - 1 entries. In the enterprise build a Delete I/O CQ that the host sends before the Delete I/O SQ has completed gets Invalid Queue Deletion, so the same holds.
+     - Delete I/O SQ completes after the give-back has reached the CQ, and the commands run one at a time, so the give-back never reaches the new CQ. All three complete with Success and the new CQ takes *N* - 1 entries, in both builds.
    * - MSI-X table write and a message on that vector
      - A message first offered after the write's B carries the new value. A message offered before the B may carry either value. A Mask set by a write whose B has returned holds every message not yet offered.
    * - two DATA requests on one buffer line
@@ -2698,7 +2691,7 @@ Requests that meet
    * - CC.EN cleared and a doorbell in the same burst
      - the doorbell is ignored
    * - two admin commands on one queue or feature
-     - the admin engine runs them one at a time in SQ order. In the enterprise build a Delete I/O SQ that waits completes after the later ones, and they see its SQ as existing.
+     - the admin engine runs them one at a time in SQ order, in both builds. A Delete I/O SQ that waits holds back every later admin command until it completes.
    * - ``ApbNsFmt`` write and the release of a command of that NSID
      - the command takes the old or the new entry, the order is free, and ``be_cmd.fmt`` names the one its DATA requests get. A command whose SQ tail doorbell is written after the APB write has completed takes the new entry.
    * - two DATA requests of one command with PI passes
@@ -2753,8 +2746,9 @@ Resource and reset rules
 Targets
 -------
 
-These are the requirements' figures. They are measured by ``make test`` once
-the top-level tests exist and have not been measured yet.
+These are the requirements' figures. The performance rows of ``make test``
+and ``make test-release`` measure them, and the README gives each figure with
+its row.
 
 .. list-table::
    :header-rows: 1
@@ -2773,7 +2767,7 @@ the top-level tests exist and have not been measured yet.
      - 64 queues at depth 64, backend answering at once, 533 cycles of host read latency, 20,000 commands
      - at most 170 cycles per completed command on average
    * - 128 KiB sequential writes
-     - data described by PRP lists, R beats taken per cycle on the host read port
+     - data described by PRP lists, R beats taken per cycle on the host read port, 533 cycles of host read latency and an FTL answering at once, as for 4 KiB random reads, with DATA requests of 4 KiB and of 16 KiB in offset order
      - at least 90%
    * - weighted round robin
      - share of fetched commands of each weighted class under saturation
