@@ -148,7 +148,7 @@ module hn_dma_wr
       if (issue) begin
         aw_valid_q <= 1'b1;
         aw_q.id <= IdDmaWrBase + MAxiIdW'(id_next);
-        aw_q.addr <= {burst_i.host_addr[HostAddrW-1:5], 5'b0};
+        aw_q.addr <= burst_i.host_addr;
         aw_q.len <= AxiLenW'(place.beats_m1);
         aw_q.cmb <= 1'b0;
         id_slot_q[id_next] <= burst_i.slot;
@@ -402,6 +402,7 @@ module hn_dma_wr
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HN_ASSERT_STABLE(aw_stable_a, aw_valid_o, aw_ready_i, aw_o)
+  `HN_ASSERT(aw_in_block_a, aw_valid_o |-> (8'(aw_o.addr[11:5]) + 8'(aw_o.len)) < 8'd128)
   `HN_ASSERT_STABLE(w_stable_a, w_valid_o, w_ready_i, w_o)
   `HN_ASSERT_STABLE(drain_stable_a, drain_valid_o, drain_ready_i, drain_o)
   `HN_ASSERT(line_queue_room_a, line_level <= credit_used_q)

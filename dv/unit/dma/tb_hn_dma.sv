@@ -302,6 +302,7 @@ module tb_hn_dma;
     bit abort_touched;  // was in flight while data_abort was high
     bit abort_class;  // started under data_abort, must come back aborted
     int unsigned aw_bursts;
+    longint unsigned aw_addr[$];
     int unsigned b_seen;
     int unsigned dws_written;
     int unsigned epoch;
@@ -589,8 +590,12 @@ module tb_hn_dma;
   class wburst_c;
     int unsigned id;
     longint unsigned line;
+    int unsigned start;  // byte of beat 0 that the address names
     int unsigned beats;
     int unsigned beat;
+    int first_byte = -1;  // strobed bytes, counted from byte 0 of beat 0
+    int unsigned last_byte;
+    int unsigned strobed;
     longint unsigned due;
     bit err;
     req_c owner;
@@ -626,6 +631,9 @@ module tb_hn_dma;
           longint unsigned byte_addr;
           int region;
           byte_addr = line * 32 + lane * 4;
+          if (burst.first_byte < 0) burst.first_byte = burst.beat * 32 + lane * 4;
+          burst.last_byte = burst.beat * 32 + lane * 4 + 3;
+          burst.strobed += 4;
           region = find_region(byte_addr, 1'b1);
           if (region < 0) begin
             fail($sformatf("W strobe at %h outside every range", byte_addr));
@@ -639,6 +647,16 @@ module tb_hn_dma;
       burst.beat++;
       if (beat.last != (burst.beat == burst.beats)) fail("WLAST misplaced");
       if (burst.beat == burst.beats) begin
+        // The address is the first byte written, and the strobes run without a gap into
+        // the last beat.
+        if (burst.first_byte != int'(burst.start))
+          fail($sformatf("AW %h names byte %0d of beat 0, first strobe at byte %0d",
+                         burst.line * 32 + burst.start, burst.start, burst.first_byte));
+        else if (burst.strobed != burst.last_byte - burst.first_byte + 1)
+          fail($sformatf("AW %h strobes have a gap", burst.line * 32 + burst.start));
+        else if (burst.last_byte < 32 * (burst.beats - 1))
+          fail($sformatf("AW %h has %0d beats, its bytes end in beat %0d",
+                         burst.line * 32 + burst.start, burst.beats, burst.last_byte / 32));
         void'(awq.pop_front());
         burst.due = cycle + $urandom_range(lat_max / 2, 1);
         burst.err = ($urandom_range(99, 0) < berr_pct);
@@ -666,17 +684,23 @@ module tb_hn_dma;
         first_line = m_awaddr >> 5;
         if (m_awsize != 3'd5 || m_awburst != 2'b01) fail("AW size or burst type");
         if (m_awlen > 15) fail("AW longer than 16 beats");
-        if (m_awaddr[4:0] != 0) fail("AW not line aligned");
         if ((first_line >> 7) != ((first_line + m_awlen) >> 7)) fail("AW crosses 4 KiB");
         if (wid_busy[m_awid]) fail("AW ID reused while outstanding");
-        region = find_region_line(first_line, m_awlen + 1, 1'b1);
-        if (region < 0) fail($sformatf("AW %h outside every range", m_awaddr));
+        region = find_region(m_awaddr, 1'b1);
+        if (region < 0) begin
+          fail($sformatf("AW %h outside every range", m_awaddr));
+          region = find_region_line(first_line, m_awlen + 1, 1'b1);
+        end
         burst.id = m_awid;
         burst.line = first_line;
+        burst.start = m_awaddr[4:0];
         burst.beats = m_awlen + 1;
         burst.beat = 0;
         burst.owner = (region >= 0) ? regions[region].owner : null;
-        if (burst.owner != null) burst.owner.aw_bursts++;
+        if (burst.owner != null) begin
+          burst.owner.aw_bursts++;
+          burst.owner.aw_addr.push_back(m_awaddr);
+        end
         wid_busy[m_awid] = 1'b1;
         awq.push_back(burst);
       end
@@ -1111,7 +1135,8 @@ module tb_hn_dma;
   typedef enum int {
     ShapeRandom,
     ShapeSeqRead,
-    ShapeRandWrite
+    ShapeRandWrite,
+    ShapeWriteStart
   } shape_e;
 
   // Waits for the buffer preload of a request, then opens its guard ranges and queues
@@ -1175,14 +1200,15 @@ module tb_hn_dma;
     longint unsigned target;
     req = new();
     ok = 1'b0;
-    req.to_host = (shape == ShapeRandWrite) ? 1'b1 : (shape == ShapeSeqRead) ? 1'b0 :
-        $urandom_range(1, 0);
+    req.to_host = (shape == ShapeRandWrite || shape == ShapeWriteStart) ? 1'b1 :
+        (shape == ShapeSeqRead) ? 1'b0 : $urandom_range(1, 0);
     ndesc = (shape == ShapeRandom) ? $urandom_range(4, 1) : (shape == ShapeSeqRead) ? 2 : 1;
     total = 0;
     for (int i = 0; i < ndesc; i++) begin
       int unsigned len;
       case (shape)
         ShapeSeqRead, ShapeRandWrite: len = 4096;
+        ShapeWriteStart: len = 512;
         default: begin
           case ($urandom_range(
               3, 0
@@ -1216,6 +1242,9 @@ module tb_hn_dma;
       end else if (shape == ShapeRandWrite) begin
         h = (host_next + 4095) & ~64'hFFF;
         host_next = h + 4096 + 4096 * $urandom_range(3, 0);
+      end else if (shape == ShapeWriteStart) begin
+        h = ((host_next + 4095) & ~64'hFFF) + 64'h694;
+        host_next = h + req.dlen[i];
       end else begin
         h = host_next + 64 + 4 * $urandom_range(300, 0);
         host_next = h + req.dlen[i];
@@ -1303,6 +1332,32 @@ module tb_hn_dma;
         @(posedge clk);
       end
     end
+  endtask
+
+  // One 512-byte write from page offset 694h. Its first AW must carry that byte's address.
+  task automatic directed_write_start();
+    bit ok;
+    req_c req;
+    int unsigned saved_berr;
+    saved_berr = berr_pct;
+    berr_pct = 0;
+    start_request(ShapeWriteStart, 1'b0, ok);
+    if (!ok) begin
+      fail("no buffer room for the unaligned write");
+      return;
+    end
+    req = live[(next_tag-1)%NumTags];
+    wait_quiet(ReqTimeout);
+    berr_pct = saved_berr;
+    $display("[%0d] unaligned write: range %h, %0d bytes, %0d bursts", cycle, req.haddr[0],
+             req.dlen[0], req.aw_addr.size());
+    foreach (req.aw_addr[i]) $display("  AW %h", req.aw_addr[i]);
+    if (req.aw_addr.size() == 0) fail("unaligned write issued no AW");
+    else if (req.aw_addr[0] != req.haddr[0])
+      fail($sformatf("first AW %h, expected %h", req.aw_addr[0], req.haddr[0]));
+    if (req.dws_written != req.dlen[0] / 4)
+      fail($sformatf("unaligned write strobed %0d dwords, expected %0d", req.dws_written,
+                     req.dlen[0] / 4));
   endtask
 
   task automatic do_reset(input int unsigned cycles);
@@ -1427,6 +1482,9 @@ module tb_hn_dma;
     real util;
     longint unsigned beats0;
     longint unsigned span;
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "all";
+    if (test != "all" && test != "write_start") $fatal(1, "unknown test %s", test);
     foreach (known[i]) begin
       known[i] = 1'b0;
       busy[i]  = 1'b0;
@@ -1439,6 +1497,13 @@ module tb_hn_dma;
     rst_n <= 1'b1;
     @(posedge clk);
     init_buffer();
+
+    directed_write_start();
+    if (test == "write_start") begin
+      if (errors == 0) $display("PASS");
+      else $fatal(1, "FAIL with %0d errors", errors);
+      $finish;
+    end
 
     // Random traffic in both directions with errors and backpressure
     $display("[%0d] random traffic", cycle);
