@@ -676,6 +676,7 @@ package hn_pkg;
     logic [SqeBits-1:0] sqe;
     logic [TagW-1:0]    tag;
     logic [GenW-1:0]    gen;
+    hn_fn_t             fn;  // zero in the boot build
   } hn_adm_cmd_t;
 
   // ---------------------------------------------------------------------------

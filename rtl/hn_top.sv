@@ -641,6 +641,7 @@ module hn_top
       .ctrl_i           (ctrl),
       .fw_cfg_i         (fw_cfg),
       .cmbmsc_i         (cmbmsc),
+      .part_i           (part),
       .adm_valid_i      (adm_valid),
       .adm_ready_o      (adm_ready),
       .adm_i            (adm),

@@ -370,7 +370,7 @@ module hn_fetch_disp
           fmt: '0,
           fn: '0
       };
-  assign adm_d = '{sqe: disp_q.entry.sqe, tag: tag.tag, gen: tag.gen};
+  assign adm_d = '{sqe: disp_q.entry.sqe, tag: tag.tag, gen: tag.gen, fn: '0};
   assign cpl_d = '{tag: tag.tag, gen: tag.gen, status: disp_status, dw0: '0, dw1: '0};
 
   assign consume_valid_o = sent;

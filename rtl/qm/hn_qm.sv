@@ -9,6 +9,8 @@ module hn_qm
     input hn_fw_cfg_t        fw_cfg_i,
     input logic       [63:0] cmbmsc_i,
 
+    input hn_part_t [NumFunctions-1:0] part_i,
+
     // admin commands from dispatch
     input  logic        adm_valid_i,
     output logic        adm_ready_o,
@@ -265,6 +267,7 @@ module hn_qm
       .ctrl_i        (ctrl_i),
       .nvm_sets_i    (fw_cfg_i.nvm_sets),
       .cmbmsc_i      (cmbmsc_i),
+      .part_i        (part_i),
       .cmd_i         (cmd),
       .load_i        (state_q == StLoad),
       .check_i       (state_q == StCheck),

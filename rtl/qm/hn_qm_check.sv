@@ -9,6 +9,8 @@ module hn_qm_check
     input logic     [ 5:0] nvm_sets_i,
     input logic     [63:0] cmbmsc_i,
 
+    input hn_part_t [NumFunctions-1:0] part_i,
+
     input hn_qm_cmd_t        cmd_i,
     input logic              load_i,       // stage 1, the command has just been read
     input logic              check_i,      // stage 2
@@ -204,6 +206,32 @@ module hn_qm_check
   end
 
   // ---------------------------------------------------------------------------
+  // VECTORS OF THE FUNCTION
+  // ---------------------------------------------------------------------------
+  logic iv_fn_bad_q;
+
+  if (SriovEn) begin : g_fn_vectors
+    logic [PartCountW-1:0] fn_vectors_q;
+
+    // NV of the command's function is taken at load and compared at check, so the
+    // partition table's wires and the compare fall in separate cycles. An entry
+    // changes only while its function is disabled, long before its commands.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fn_vectors_q <= '0;
+        iv_fn_bad_q  <= 1'b0;
+      end else begin
+        if (load_i) fn_vectors_q <= part_i[cmd_i.fn].num_vec;
+        if (check_i) iv_fn_bad_q <= (17'(f_iv) >= 17'(fn_vectors_q));
+      end
+    end
+  end else begin : g_no_fn_vectors
+    logic unused_part;
+    assign unused_part = ^part_i;
+    assign iv_fn_bad_q = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
   // CHECK STAGE 2, SIZES
   // ---------------------------------------------------------------------------
   logic fit_bad_q;
@@ -238,7 +266,7 @@ module hn_qm_check
       else if (cqr_bad_q) verdict = hn_status(SctGeneric, ScInvalidField);
       else if (in_cmb_q && (!f_pc || fit_bad_q)) verdict = hn_status(SctGeneric, ScInvalidCmbUse);
       else if (off_bad_q) verdict = hn_status(SctGeneric, ScPrpOffsetInvalid);
-      else if (iv_bad_q) verdict = hn_status(SctCmdSpecific, ScInvalidVector);
+      else if (iv_bad_q || iv_fn_bad_q) verdict = hn_status(SctCmdSpecific, ScInvalidVector);
     end else if (is_create_sq) begin
       if (es_bad_q) verdict = hn_status(SctCmdSpecific, ScInvalidQSize);
       else if (qid_zero_q || qid_over_q || sq_res_i.ok) begin

@@ -32,6 +32,7 @@ package hn_qm_pkg;
     logic [15:0]     cdw12;
     logic [TagW-1:0] tag;
     logic [GenW-1:0] gen;
+    hn_fn_t          fn;
   } hn_qm_cmd_t;
 
   // CMB host range, precomputed from CMBMSC

@@ -60,6 +60,7 @@ module hn_qm_queue
   assign adm_fields.cdw12 = adm_i.sqe[32*12+:16];
   assign adm_fields.tag = adm_i.tag;
   assign adm_fields.gen = adm_i.gen;
+  assign adm_fields.fn = adm_i.fn;
 
   assign in_abort = (adm_fields.opcode == AdmAbort);
   assign in_limit = in_abort && (32'(aborts_q) >= MaxAbortCmds);

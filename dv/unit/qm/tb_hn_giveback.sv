@@ -141,6 +141,9 @@ module tb_hn_giveback;
   logic adm_valid;
   logic adm_ready;
   hn_adm_cmd_t adm;
+  hn_part_t [NumFunctions-1:0] part;  // entries after rst_ni
+
+  always_comb for (int f = 0; f < NumFunctions; f++) part[f] = part_reset(f);
   logic qm_ar_valid;
   hn_ax_t qm_ar;
   logic qm_r_ready;
@@ -160,6 +163,7 @@ module tb_hn_giveback;
       .ctrl_i           (ctrl),
       .fw_cfg_i         (fw_cfg),
       .cmbmsc_i         (64'h0),
+      .part_i           (part),
       .adm_valid_i      (adm_valid),
       .adm_ready_o      (adm_ready),
       .adm_i            (adm),

@@ -18,6 +18,7 @@ module tb_hn_qm;
   logic adm_valid;
   logic adm_ready;
   hn_adm_cmd_t adm;
+  hn_part_t [NumFunctions-1:0] part;
   logic sq_op_valid;
   logic sq_op_ready;
   hn_sq_op_t sq_op;
@@ -59,6 +60,7 @@ module tb_hn_qm;
       .ctrl_i           (ctrl),
       .fw_cfg_i         (fw_cfg),
       .cmbmsc_i         (cmbmsc),
+      .part_i           (part),
       .adm_valid_i      (adm_valid),
       .adm_ready_o      (adm_ready),
       .adm_i            (adm),
@@ -241,6 +243,11 @@ module tb_hn_qm;
     return s;
   endfunction
 
+  // Vectors a Create I/O CQ may name. Every command here is the PF's.
+  function automatic int vector_count();
+    return SriovEn ? int'(part[0].num_vec) : NumVectors;
+  endfunction
+
   function automatic longint page_bytes();
     return longint'(4096) << ctrl.mps;
   endfunction
@@ -351,7 +358,7 @@ module tb_hn_qm;
         else if (in_cmb(c.prp1) && (cmb_offset(c.prp1) + qbytes > 32768)) begin
           s = st(SctGeneric, ScInvalidCmbUse);
         end else if ((c.prp1 & 64'(p - 1)) != 0) s = st(SctGeneric, ScPrpOffsetInvalid);
-        else if (is_cq && iv >= NumVectors) s = st(SctCmdSpecific, ScInvalidVector);
+        else if (is_cq && iv >= vector_count()) s = st(SctCmdSpecific, ScInvalidVector);
         else if (!is_cq && cqid == 0) s = st(SctCmdSpecific, ScInvalidQid);
         else if (!is_cq && cqid > ref_ncqa + 1) s = st(SctCmdSpecific, ScInvalidQid);
         else if (!is_cq && !ref_cq_valid[cqid]) s = st(SctCmdSpecific, ScCqInvalid);
@@ -1169,6 +1176,7 @@ module tb_hn_qm;
     ref_clear();
     abort_tags.delete();
     foreach (pend_cmds[i]) if (pend_cmds[i].opc == AdmAbort) abort_tags[pend_cmds[i].tag] = 1;
+    foreach (part[f]) part[f] = part_reset(f);
     adm_taken = 0;
     ar_valid_prev = 0;
     rst_ni = 1'b1;
@@ -1179,9 +1187,42 @@ module tb_hn_qm;
     ctrl.data_abort = 1'b0;
   endtask
 
+  // The PF's entry with its vector count changed, as firmware commits it while the PF is
+  // disabled. Zero restores the entry after rst_ni.
+  task automatic set_pf_vectors(input int count);
+    wait_drain("partition commit");
+    @(negedge clk_i);
+    part[0] = part_reset(0);
+    if (count != 0) begin
+      part[0].num_qp = PartCountW'(9);
+      part[0].num_vec = PartCountW'(count);
+      part[0].limit = PartLimitW'(64);
+    end
+    repeat (2) @(posedge clk_i);
+  endtask
+
   // ---------------------------------------------------------------------------
   // DIRECTED CASES
   // ---------------------------------------------------------------------------
+  // IV at the function's vector count is refused whatever IEN is, one below it is taken.
+  // The enterprise build cuts the PF to 9 vectors, the boot build has NumVectors.
+  task automatic directed_fn_vectors();
+    int count;
+    if (SriovEn) set_pf_vectors(9);
+    count = vector_count();
+    create_cq(3, 15, 1, 1, count, queue_addr());
+    create_cq(4, 15, 1, 0, count, queue_addr());
+    create_cq(5, 15, 1, 1, NumVectors - 1, queue_addr());
+    create_cq(6, 15, 1, 1, count - 1, queue_addr());
+    wait_drain("function vectors");
+    $display("tb_hn_qm: vector count %0d, %0d Invalid Interrupt Vector completions", count,
+             seen_status.exists({SctCmdSpecific, ScInvalidVector}) ?
+             seen_status[{SctCmdSpecific, ScInvalidVector}] : 0);
+    for (int qid = 3; qid <= 6; qid++) delete_cq(qid);
+    wait_drain("function vectors cleanup");
+    if (SriovEn) set_pf_vectors(0);
+  endtask
+
   task automatic directed_create_cq();
     logic [63:0] q;
     set_ctrl(0, 0, 0);
@@ -1450,6 +1491,10 @@ module tb_hn_qm;
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
+    string test;
+    if (!$value$plusargs("TEST=%s", test)) test = "all";
+    if (test != "all" && test != "fn_vectors") $fatal(1, "tb_hn_qm: unknown test %s", test);
+    foreach (part[f]) part[f] = part_reset(f);
     ctrl = '0;
     fw_cfg = '0;
     fw_cfg.nvm_sets = 6'd32;
@@ -1473,6 +1518,14 @@ module tb_hn_qm;
     rst_ni = 1'b1;
     set_ctrl(0, 6, 4);
 
+    directed_fn_vectors();
+    if (test == "fn_vectors") begin
+      check_seen(SctCmdSpecific, ScInvalidVector, 1);
+      check_seen(SctGeneric, ScSuccess, 1);
+      if (errors != 0) $fatal(1, "tb_hn_qm: %0d errors", errors);
+      $display("PASS");
+      $finish;
+    end
     directed_create_cq();
     directed_create_sq();
     directed_features();
@@ -1484,7 +1537,9 @@ module tb_hn_qm;
     directed_features_fresh();
     controller_reset(0);
     set_ctrl(0, 6, 4);
+    if (SriovEn) set_pf_vectors(rnd(1, 4));
     random_phase(300, 1);
+    if (SriovEn) set_pf_vectors(0);
     controller_reset(0);
     set_ctrl(1, 7, 5);
     random_phase(300, 2);

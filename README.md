@@ -211,7 +211,7 @@ The three layouts are of the RTL of release 1.1 and met every pass criterion of 
 
 Eleven rows of `dv/tests.list` are marked `known`: six sequential write measurements with PI at the largest request sizes and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
 
-- SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, and per-function fatal state and shutdown. In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
+- SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, and per-function fatal state and shutdown. In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The IV check of Create I/O CQ against *NV* of the command's function is built, and the queue management testbench tests it on the PF. The mutant table has no rows drawn on the new SR-IOV lines yet.
 - Sequential writes with PI reach the 90% target up to DATA requests of 32 blocks, but a request that fills the buffer gets 73.3% (126 blocks of 512+8, extended), 74.5% (126 blocks, separate) and 72.4% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 70.9%, 71.1% and 69.8% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands, so the FTL waits for buffer space in about 20% of cycles. Without PI the same size reaches 91.5%. One design change was made (the pass runs while its request lands); a lane faster than the port, or checks of blocks out of order, would be needed. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB and lets it wait only for the line-aligned run it takes.
 - At most 32 read bursts of host-to-controller requests with a PI pass are open at once, because each keeps its read ID until its lines have been written. Against a host with 533 cycles of read latency that caps such writes near 93% of the read port (an estimate, not measured).
 
