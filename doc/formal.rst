@@ -399,8 +399,8 @@ Completion engine proof
 The harness ``hn_fv_cpl`` instantiates the engine alone, answers its CQ ops
 with a model of the CQ pipe and keeps a shadow of every tag as the engine's
 ports show it: free, taken, posted (slot granted), written (entry AW taken),
-done (write response taken) and dropped (taken while a controller reset
-discards completions). Every property of the engine but ``progress_a`` and
+done (write response taken) and dropped (taken while a controller reset or
+the fatal state discards completions). Every property of the engine but ``progress_a`` and
 ``wake_wait_a`` is proved without a bound by k-induction, in the boot build and
 in the enterprise build (`Enterprise build`_).
 
@@ -433,6 +433,10 @@ Environment
   exists, so this latency is assumed.
 - A write response comes once, only for an ID whose AW and W were taken, and
   is held until taken, as AXI requires. Its response code is free.
+- CSTS.RDY is high while posting runs and stays high after posting stops,
+  until ``data_abort`` rises. Posting stopped without ``data_abort`` is
+  therefore a fatal state raised outside the engine. In it, as after the
+  engine's own error response, completions are taken and dropped.
 - The reset controller clears the engine for one cycle, only after the engine
   reported idle with posting stopped and ``data_abort`` raised, and posting
   starts again only after the clear. ``data_abort`` never comes with

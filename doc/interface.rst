@@ -2086,8 +2086,10 @@ Errors
 
 In the fatal state no SQ is fetched, no CQ entry is written and no MSI-X
 message is offered, until the host clears CC.EN. DATA requests are still
-served and COMPLETEs accepted, so the FTL can drain. The controller reset
-that follows clears CSTS.CFS.
+served and COMPLETEs accepted, so the FTL can drain. A completion that is due
+in the fatal state, or whose CQ entry write has not started when the state is
+entered, is dropped, and the controller reset that follows frees its tag and
+clears CSTS.CFS.
 
 Apart from the enable check, the errors above set CSTS.CFS and the fatal
 state only while the controller runs, that is while CSTS.RDY is 1 and CC.EN

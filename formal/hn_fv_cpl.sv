@@ -106,6 +106,7 @@ module hn_fv_cpl
   // UNIT
   // ---------------------------------------------------------------------------
   hn_ctrl_t ctrl;
+  logic ready;  // CSTS.RDY
   logic cq_op_valid;
   hn_cq_op_t cq_op;
   logic cq_rsp_valid;
@@ -130,7 +131,7 @@ module hn_fv_cpl
 
   always_comb begin
     ctrl = '0;
-    ctrl.ready = post_en_i;
+    ctrl.ready = ready;
     ctrl.post_en = post_en_i;
     ctrl.data_abort = data_abort_i;
     ctrl.clear = clear_i;
@@ -188,8 +189,9 @@ module hn_fv_cpl
   logic irq_take;
   logic [WrIdW-1:0] b_id;
 
-  // The engine drops what it takes while posting is stopped in a controller reset
-  assign discard = data_abort_i && !(post_en_i && !fatal);
+  // The engine drops what it takes while posting is stopped in a controller
+  // reset, or in the fatal state (its own or raised elsewhere)
+  assign discard = !(post_en_i && !fatal) && (data_abort_i || ready);
   assign req_take = req_valid_i && req_ready_o;
   assign cq_take = cq_op_valid && cq_op_ready_i;
   assign sq_take = sq_op_valid && sq_op_ready_i;
@@ -459,6 +461,12 @@ module hn_fv_cpl
   logic [CreditW-1:0] retire_credit_q[NumQueues];  // entries of each SQ owed a retire
   logic error_q;  // error response since the last controller reset
   logic down_q;  // posting stopped, waiting for the controller reset
+
+  // The reset controller drops CSTS.RDY together with post_en when a controller
+  // reset starts, and keeps it high in the fatal state, so posting stopped
+  // without data_abort is a fatal state raised outside the engine.
+  assign ready = post_en_i || ((post_en_q || down_q) && !data_abort_i);
+
   logic [NumQueues-1:0] irq_pick;
   logic [QidW-1:0] irq_q;
 
@@ -1172,10 +1180,11 @@ module hn_fv_cpl
                     (wait_state != WaitPeekList) && (wait_state != WaitPeekSqid) &&
                     !(list_op_pending && op_pop)))
   // a drain under way has its head reposted, on offer or being read, unless
-  // a controller reset dropped the repost
+  // a controller reset or the engine's own error response dropped the repost
   `HN_FV_CPL_CHECK(6, inv_drain_busy_a, !rst_ni || !u_cpl.u_wait.drain_busy_q ||
                    (wait_state == WaitPeekList) || (wait_state == WaitPeekSqid) ||
-                   u_cpl.u_wait.drain_valid_q || (repost_count == 5'd1) || (list_op_pending && op_pop) || down_q)
+                   u_cpl.u_wait.drain_valid_q || (repost_count == 5'd1) || (list_op_pending && op_pop) || down_q ||
+                   fatal)
 
   // Entry writes and the work after their responses
   localparam int unsigned ActDepth = 4;

@@ -95,10 +95,10 @@ module hn_cpl
   logic [QidW-1:0] drain_sqid;
 
   assign ring_room = (wr_ptr_q - rd_ptr_q) != (RingW + 1)'(RingDepth);
-  // During a controller reset completions and re-posts are taken and dropped,
-  // so a ring filled while posting was stopped never holds back the FTL
-  // responses in front of the flush-all ACK. The clear frees their tags.
-  assign discard = ctrl_i.data_abort && !run;
+  // In a controller reset, and in the fatal state (ready with posting stopped),
+  // completions and re-posts are taken and dropped, so a full ring never holds
+  // back the tracker's be_done and FTL responses. The clear frees their tags.
+  assign discard = !run && (ctrl_i.data_abort || ctrl_i.ready);
   assign drain_ready = !clear && (discard || ring_room);
   assign ins_repost = drain_valid && drain_ready && !discard;
   assign req_ready_o = !clear && (discard || (ring_room && !drain_valid));
@@ -754,7 +754,7 @@ module hn_cpl
   `HN_ASSERT(req_qids_in_range_a,
              req_valid_i |-> (32'(req_i.cqid) < NumQueues) && (32'(req_i.sqid) < NumQueues))
   `HN_ASSERT_KNOWN(fatal_known_a, fatal_o)
-  `HN_ASSERT(discard_in_reset_a, discard |-> !ctrl_i.post_en)
+  `HN_ASSERT(discard_when_stopped_a, discard |-> !ctrl_i.post_en || fatal_q)
   `HN_COVER(discard_c, discard && req_valid_i)
   logic [RingDepth-1:0] cq_match_chk;
   always_comb begin

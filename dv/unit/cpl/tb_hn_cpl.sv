@@ -15,6 +15,7 @@ module tb_hn_cpl;
   localparam int MaxCycles = 1000000;
   localparam int StallLimit = 6000;
   localparam int IdleLatencyLimit = 11;  // with a 5-cycle pipe model
+  localparam int FatalTakeLimit = 64;  // cycles an offer may wait in the fatal state
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -210,6 +211,7 @@ module tb_hn_cpl;
   int event_value;
   int watch_cq;
   int watch_grants[$];  // tags granted on watch_cq, in pipe order
+  string test;
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -822,7 +824,8 @@ module tb_hn_cpl;
     nr.counted = counted;
     req <= nr;
     req_valid <= 1'b1;
-    tags[t].busy = 1'b1;
+    tags[t].busy   = 1'b1;  // held until accepted
+    tags[t].posted = 1'b1;
   endtask
 
   task automatic controller_reset();
@@ -882,6 +885,101 @@ module tb_hn_cpl;
     wait_cycles(50);
   endtask
 
+  // FATAL STATE
+  // The entry write of tag 0 gets SLVERR, and the reset controller then drops
+  // post_en with ready still high until the host clears CC.EN. Every other tag
+  // is offered in that state. Each offer must be taken, because the FTL's
+  // COMPLETEs and be_done results queue behind it, and none may be posted,
+  // written, freed or signalled. The controller reset then clears them all and
+  // posting works again.
+  task automatic fatal_drain_case();
+    int n;
+    int written_before;
+    int freed_before;
+    config_cqs(1'b1);
+    cq_lat = 5;
+    sq_lat = 4;
+    ctrl.ready <= 1'b1;
+    inject_err = 1'b1;
+    offer_success(0, 1, 16'h5000, 1'b1);
+    n = 0;
+    while (!fatal || tags[0].busy) begin
+      @(posedge clk);
+      n++;
+      if (n > 2000) $fatal(1, "tag 0 not written and freed with an error response");
+    end
+    ctrl.post_en <= 1'b0;
+    @(posedge clk);
+    written_before = entries_written;
+    freed_before   = completions;
+
+    for (int t = 1; t < NumTbTags; t++) begin
+      offer_success(t, 1 + (t % NumCq), 16'(16'h5000 + t), 1'(t % 2));
+      @(posedge clk);
+      n = 0;
+      while (req_valid) begin
+        @(posedge clk);
+        n++;
+        if (n > FatalTakeLimit)
+          $fatal(1, "completion %0d of the fatal state not taken in %0d cycles", t, FatalTakeLimit);
+      end
+    end
+    wait_cycles(100);
+    if (entries_written != written_before)
+      fail($sformatf("%0d entries written in the fatal state", entries_written - written_before));
+    if (completions != freed_before)
+      fail($sformatf("%0d tags freed in the fatal state", completions - freed_before));
+    if (irq_expect.size() != 0) fail("interrupt request owed in the fatal state");
+    $display("fatal state: %0d completions taken, none written", NumTbTags - 1);
+
+    // controller reset
+    ctrl.ready <= 1'b0;
+    ctrl.data_abort <= 1'b1;
+    n = 0;
+    while (!idle || bwait.size() != 0) begin
+      @(posedge clk);
+      n++;
+      if (n > 5000) $fatal(1, "engine not idle before the clear of the controller reset");
+    end
+    ctrl.clear <= 1'b1;
+    @(posedge clk);
+    ctrl.clear <= 1'b0;
+    @(posedge clk);
+    n = 0;
+    while (!idle || bwait.size() != 0) begin
+      @(posedge clk);
+      n++;
+      if (n > 5000) $fatal(1, "engine not idle after the controller reset");
+    end
+    if (fatal) fail("fatal_o still set after the controller reset");
+    old_by_addr.delete();
+    allow_old_free = 1'b0;
+    allow_old_irq = 1'b0;
+    allow_old_retire = 1'b0;
+    ctrl.data_abort <= 1'b0;
+    wait_cycles(3);
+    config_cqs(1'b1);
+    ctrl.ready   <= 1'b1;
+    ctrl.post_en <= 1'b1;
+    wait_cycles(3);
+
+    // posting again after the reset
+    written_before = entries_written;
+    for (int t = 0; t < 8; t++) begin
+      while (req_valid) @(posedge clk);
+      offer_success(t, 1 + (t % NumCq), 16'(16'h6000 + t), 1'b1);
+      @(posedge clk);
+    end
+    drain_all();
+    if (entries_written != written_before + 8)
+      fail($sformatf(
+           "%0d entries written after the reset, expected 8", entries_written - written_before));
+    if (irq_expect.size() != 0)
+      fail($sformatf("%0d interrupt requests missing", irq_expect.size()));
+    for (int s = 1; s <= NumSq; s++)
+      if (retire_expect[s] != 0) fail($sformatf("SQ %0d missing %0d retires", s, retire_expect[s]));
+  endtask
+
   // Stall watchdog and end of time
   always @(posedge clk) begin
     if (rst_n && traffic_on && busy_tags() != 0 && cycle - last_progress > StallLimit)
@@ -938,6 +1036,13 @@ module tb_hn_cpl;
     wait_cycles(3);
     ctrl.post_en <= 1'b1;
     wait_cycles(3);
+
+    if ($value$plusargs("TEST=%s", test) && (test == "fatal_drain")) begin
+      fatal_drain_case();
+      if (errors == 0) $display("PASS");
+      else $fatal(1, "FAIL with %0d errors", errors);
+      $finish;
+    end
 
     // IDLE LATENCY: one completion, every port ready, 5-cycle CQ pipe
     begin
