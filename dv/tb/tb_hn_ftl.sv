@@ -93,6 +93,7 @@ module tb_hn_ftl
     tb_buf_req reads[$];
     tb_buf_req last_req;
     bit md;  // of a command with metadata
+    bit run;  // holds a run of lines rather than one slot
     int unsigned k0;  // first block of the command in the request
     int unsigned nblk;
     int unsigned bytes;  // buffer bytes
@@ -133,14 +134,16 @@ module tb_hn_ftl
   ftl_piece done_q[$];  // be_done taken this cycle
 
   // Buffer space. Requests without metadata take 2 KiB slots in FIFO order. Requests with
-  // metadata take runs of lines anywhere below ftl_lines, and a slot is free only while all
-  // its lines are. A waiting request is started once a run fits its largest skew. With
-  // ftl_whole_buffer set, when firmware moves no data, the FTL takes the whole buffer and
-  // waits only for the run it will take, so a request of the whole buffer can start.
+  // metadata, and larger ones without, take runs of lines anywhere below ftl_lines, and a slot
+  // is free only while all its lines are. A waiting request is started once a run fits its
+  // largest skew. With ftl_whole_buffer set, when firmware moves no data, the FTL takes the
+  // whole buffer and waits only for the run it will take, so a request of the whole buffer can
+  // start. ftl_exact_fit keeps the buffer to the FTL's own part and also waits only for that run.
   localparam int unsigned FtlLines = FtlSlots * SlotBytes / BufLineBytes;
   localparam int unsigned BufLines = BufBytes / BufLineBytes;
   localparam int unsigned SlotLines = SlotBytes / BufLineBytes;
   bit ftl_whole_buffer;
+  bit ftl_exact_fit;
   int unsigned ftl_lines;
   bit line_used[BufLines];
   bit slot_free[FtlSlots];
@@ -607,7 +610,8 @@ module tb_hn_ftl
       p.nblk = p.length / f.pi.d;
       p.bytes = f.pi.buf_of(p.length);
       p.exp_fail = f.pi.first_fail(p.k0, p.nblk, p.exp_sc);
-    end
+    end else p.bytes = p.length;
+    p.run = p.md || p.length > SlotBytes;
     if (!take_space(p)) begin
       p.state = PieceSlot;
       slot_wait.push_back(p);
@@ -699,14 +703,14 @@ module tb_hn_ftl
   endfunction
 
   function automatic bit space_free_for(ftl_piece p);
-    if (!p.md) return free_slots.size() != 0;
-    return find_lines(md_lines(p, (ftl_whole_buffer && ftl_fast) ? 0 : 28), 0) >= 0;
+    if (!p.run) return free_slots.size() != 0;
+    return find_lines(md_lines(p, ((ftl_whole_buffer || ftl_exact_fit) && ftl_fast) ? 0 : 28), 0) >= 0;
   endfunction
 
   function automatic bit take_space(ftl_piece p);
     int l0;
     int unsigned skew;
-    if (!p.md) begin
+    if (!p.run) begin
       if (free_slots.size() == 0) return 0;
       p.slot = free_slots.pop_front();
       slot_free[p.slot] = 0;
@@ -742,7 +746,7 @@ module tb_hn_ftl
   function automatic void give_space(ftl_piece p);
     if (!p.has_space) return;
     p.has_space = 0;
-    if (!p.md) begin
+    if (!p.run) begin
       for (int unsigned l = 0; l < SlotLines; l++) line_used[p.slot*SlotLines+l] = 0;
       slot_free[p.slot] = 1;
       free_slots.push_back(p.slot);

@@ -866,6 +866,93 @@
     if (real'(r_beats - beats0) / real'(cycle - start) < 0.9) fail("sequential write target missed");
   endtask
 
+  // 128 KiB writes from PRP lists over four SQs of depth 8, each refilled as it drains. The
+  // figure is taken between data beat count/8 and count - count/8 of the whole run, which
+  // leaves out the start, before the first list reads return, and the drain at the end.
+  task automatic t_perf_seq_write_queues(bit with_pi);
+    localparam int unsigned Queues = 4;
+    localparam int unsigned Depth = 8;
+    int unsigned count, cmd_blocks, next_q;
+    logic [31:0] fmt;
+    longint unsigned cmd_beats, cut, start, beats0, lba;
+    longint unsigned window_start, window_beats, window_cycles;
+    real port_use;
+    tb_cmd c;
+    power_on();
+    count = 128;
+    void'($value$plusargs("COUNT=%d", count));
+    cmd_blocks = 256;
+    cmd_beats = 128 * 1024 / 32;
+    if (with_pi) begin
+      fmt = pi_seq_write_setup(cmd_blocks);
+      cmd_beats = (128 * 1024 + 8 * cmd_blocks) / 32;
+    end else begin
+      void'($value$plusargs("DATA_BYTES=%d", ftl_piece_max));
+      if (ftl_piece_max % 4 != 0 || ftl_piece_max > FtlSlots * SlotBytes)
+        fail($sformatf("DATA requests of %0d bytes do not fit the FTL's buffer", ftl_piece_max));
+      note($sformatf("DATA requests of %0d bytes", ftl_piece_max));
+    end
+    ctrl_enable(0, 6, 4, 8);
+    if (with_pi) ns_format(1, fmt);
+    for (int q = 1; q <= Queues; q++) pair(q, Depth + 1);
+    ftl_fast = 1;
+    u_ftl.ftl_exact_fit = 1;
+    cut = count * cmd_beats / 8;
+    lba = 64'h10_0000;
+    next_q = 0;
+    start = cycle;
+    beats0 = r_beats;
+    window_cycles = 0;
+
+    // Window over the middle of the run
+    fork
+      begin
+        while (r_beats - beats0 < cut) @(posedge clk_i);
+        window_start = cycle;
+        window_beats = r_beats;
+        probe_on = 1;
+        while (r_beats - beats0 < count * cmd_beats - cut) @(posedge clk_i);
+        probe_on = 0;
+        window_beats = r_beats - window_beats;
+        window_cycles = cycle - window_start;
+      end
+    join_none
+
+    // Next SQ with room, round robin
+    for (int unsigned i = 0; i < count; i++) begin
+      tb_sq q;
+      q = null;
+      while (q == null) begin
+        for (int unsigned k = 0; k < Queues && q == null; k++)
+          if (sqs[1+(next_q+k)%Queues].space() != 0) q = sqs[1+(next_q+k)%Queues];
+        if (q == null) @(posedge clk_i);
+      end
+      next_q = q.qid % Queues;
+      if (with_pi) pi_seq_write_submit(q, cmd_blocks, lba, c);
+      else begin
+        tb_shape_t s;
+        s.off1 = 0;
+        s.list_off = 0;
+        s.err = 0;
+        s.media_err = 0;
+        s.psdt = 0;
+        submit_io(q, 0, 255, s, 1, c);
+      end
+      lba += cmd_blocks;
+    end
+    wait_idle(4_000_000);
+    probe_report();
+    note($sformatf("whole run %0.1f%% of cycles with an R beat", 100.0 * real'(r_beats - beats0) / real'(cycle - start)));
+    if (window_cycles == 0) begin
+      fail($sformatf("%0d R beats in the run, the window ends at %0d", r_beats - beats0, count * cmd_beats - cut));
+      return;
+    end
+    port_use = real'(window_beats) / real'(window_cycles);
+    $display("FIGURE seq_write_queues %0.1f%% of cycles with an R beat over %0d cycles (target 90)", 100.0 * port_use,
+             window_cycles);
+    if (port_use < 0.9) fail("sequential write target missed");
+  endtask
+
   // Weighted round robin shares under saturation
   task automatic t_wrr();
     int unsigned fetched[int];
@@ -1615,6 +1702,8 @@
       "latency": fork t_latency(); join
       "perf_rand_read": fork t_perf_rand_read(); join
       "perf_seq_write": fork t_perf_seq_write(); join
+      "perf_seq_write_queues": fork t_perf_seq_write_queues(0); join
+      "perf_pi_seq_write_queues": fork t_perf_seq_write_queues(1); join
       "wrr": fork t_wrr(); join
       "buf_undefined": fork t_buf_undefined(); join
       "delete_sq_held": fork t_delete_sq_held(); join

@@ -1198,21 +1198,15 @@
     if (real'(cycle - start) / real'(completed_count - done0) > 170.0) fail("random read target with PI missed");
   endtask
 
-  // As perf_seq_write, 128 KiB of data a command to a type 1 namespace with 8 bytes of
+  // Sequential writes of 128 KiB of data a command to a type 1 namespace with 8 bytes of
   // metadata and every check on: 512+8 extended by default, 4096-byte blocks with
   // +LBA_BYTES=4096 and separate metadata with +SEPARATE. The FTL asks for +BLOCKS=N blocks a
   // DATA request (4 by default, or +MD_PIECE buffer bytes), and with +FTL_FULL_BUFFER it may
   // take the whole buffer, which the largest request needs. +NO_PI formats the namespace
   // with PI type 0, so the same metadata moves without a pass.
-  task automatic t_perf_pi_seq_write();
-    int unsigned count, lba_bytes, blocks, cmd_blocks;
+  function automatic logic [31:0] pi_seq_write_setup(output int unsigned cmd_blocks);
+    int unsigned lba_bytes, blocks;
     bit ext, no_pi;
-    longint unsigned start, beats0, lba;
-    real port_use;
-    tb_cmd c;
-    power_on();
-    count = 64;
-    void'($value$plusargs("COUNT=%d", count));
     lba_bytes = 512;
     void'($value$plusargs("LBA_BYTES=%d", lba_bytes));
     ext = !$test$plusargs("SEPARATE");
@@ -1229,8 +1223,36 @@
     note($sformatf("%0d+8 %s%s, DATA requests of %0d blocks, FTL buffer of %0d lines", lba_bytes,
                    ext ? "extended" : "separate", no_pi ? " without PI" : "",
                    ftl_md_piece_bytes / (lba_bytes + 8), u_ftl.ftl_lines));
+    return fmt_word(lba_bytes, 8, no_pi ? 0 : 1, 0, ext);
+  endfunction
+
+  // One write of cmd_blocks from lba on
+  task automatic pi_seq_write_submit(tb_sq q, int unsigned cmd_blocks, longint unsigned lba, output tb_cmd c);
+    tb_pi_shape_t s;
+    s = pi_shape(NvmWrite, 1, cmd_blocks - 1);
+    c = pi_new(q, s);
+    c.lba = lba;
+    c.sqe[32*10+:64] = lba;
+    c.pi.ilbrt = lba[31:0];
+    c.sqe[32*14+:32] = lba[31:0];
+    c.pi.dseed = 64'h5045_5357;
+    c.pi.mseed = 64'h5045_534D;
+    pi_submit(q, c);
+  endtask
+
+  // As perf_seq_write, over one SQ with the setup above
+  task automatic t_perf_pi_seq_write();
+    int unsigned count, cmd_blocks;
+    logic [31:0] fmt;
+    longint unsigned start, beats0, lba;
+    real port_use;
+    tb_cmd c;
+    power_on();
+    count = 64;
+    void'($value$plusargs("COUNT=%d", count));
+    fmt = pi_seq_write_setup(cmd_blocks);
     ctrl_enable(0, 6, 4, 8);
-    ns_format(1, fmt_word(lba_bytes, 8, no_pi ? 0 : 1, 0, ext));
+    ns_format(1, fmt);
     pair(1, 128);
     ftl_fast = 1;
     io_max_out = 64;
@@ -1239,17 +1261,8 @@
     beats0 = r_beats;
     probe_on = 1;
     for (int unsigned i = 0; i < count; i++) begin
-      tb_pi_shape_t s;
       while (outstanding.size() >= io_max_out) @(posedge clk_i);
-      s = pi_shape(NvmWrite, 1, cmd_blocks - 1);
-      c = pi_new(sqs[1], s);
-      c.lba = lba;
-      c.sqe[32*10+:64] = lba;
-      c.pi.ilbrt = lba[31:0];
-      c.sqe[32*14+:32] = lba[31:0];
-      c.pi.dseed = 64'h5045_5357;
-      c.pi.mseed = 64'h5045_534D;
-      pi_submit(sqs[1], c);
+      pi_seq_write_submit(sqs[1], cmd_blocks, lba, c);
       lba += cmd_blocks;
     end
     wait_idle(2_000_000);
