@@ -74,7 +74,7 @@ First round
      - With 8 one-port buffer banks and an FTL port that cannot be held, the DMA fill loses every conflict and reaches at most B/(B+1) = 88.9% of the host read port.
      - high
      - ``be_buf`` has a ready, banks are shared fairly, and the fill writes from a staging queue that takes any landed beat whose bank is free.
-     - ``make test``: ``top_perf_seq_write_enterprise`` (99.7% of R beats) and ``unit_dma``
+     - ``make test``: ``top_perf_seq_write_fasthost_enterprise`` (99.4% of R beats against the fast host) and ``unit_dma``
    * - 10
      - The claim computes the available count, the limit and the wrapped pointer and forwards them in one cycle, about 2.8 ns against 1.876 ns at the slow corner.
      - medium

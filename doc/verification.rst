@@ -47,7 +47,8 @@ Testbench
        the address guard
    * - FTL model (``tb_hn_ftl``)
      - takes ``be_cmd`` with back-pressure, splits each command into DATA
-       requests of random size in random order with at most four open, fills
+       requests of random size in random order with at most four open (of
+       one size in offset order when it answers at once), fills
        the buffer with the LBA pattern before a read's DATA and reads it back
        after a write's ``DoneOk``, completes out of order after random latency,
        answers abort, flush SQ, flush-all and shutdown with the ACK behind its
@@ -281,8 +282,19 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        once, 533-cycle reads (``+RD_LAT_MIN=533 +RD_LAT_MAX=533``)
      - random read target
    * - ``perf_seq_write``
-     - 128 KiB writes from PRP lists, FTL answering at once
+     - 128 KiB writes from PRP lists on one SQ, FTL answering at once, reads
+       answered after 4 to 40 cycles (fast host)
+     - 90% of cycles with an R beat against the fast host, which is not the
+       sequential write target
+   * - ``perf_seq_write_queues``
+     - 128 KiB writes from PRP lists over four SQs of depth 8, FTL answering
+       at once in DATA requests of one size (``+DATA_BYTES``), 533-cycle
+       reads, see Sequential writes below
      - sequential write target
+   * - ``perf_pi_seq_write_queues``
+     - enterprise, as ``perf_seq_write_queues`` to a type 1 namespace with 8
+       bytes of metadata, DATA requests of ``+BLOCKS`` blocks
+     - sequential write target with PI
    * - ``wrr``
      - enterprise, three weighted classes under saturation
      - arbitration shares
@@ -743,10 +755,10 @@ failing and listed as a known issue.
      - ``perf_rand_read``
      - 170
      - 129.0 over 20,000 commands, 129.2 over 3,000 (enterprise)
-   * - R beats per cycle, 128 KiB writes
-     - ``perf_seq_write``
+   * - R beats per cycle, 128 KiB writes, 533-cycle reads
+     - ``perf_seq_write_queues``
      - 90%
-     - 99.1% (boot), 99.5% (enterprise), 64 commands
+     - missed, see Sequential writes
    * - weighted class shares (HPW 3, MPW 1, LPW 0)
      - ``wrr``
      - within 3%
@@ -761,21 +773,151 @@ failing and listed as a known issue.
      - ``perf_pi_rand_read``
      - 170
      - 130.2 over 20,000 commands, 130.4 over 3,000 (enterprise)
-   * - R beats per cycle, 128 KiB writes to a type 1 namespace with 8 bytes of metadata, PRCHK 111b
-     - ``perf_pi_seq_write``
+   * - R beats per cycle, 128 KiB writes to a type 1 namespace with 8 bytes of metadata, PRCHK 111b, 533-cycle reads
+     - ``perf_pi_seq_write_queues``
      - 90%
-     - 91.5% to 97.2% with DATA requests of 1 to 32 blocks, 73.3% with 126 blocks (missed), see below (enterprise)
+     - missed, see Sequential writes (enterprise)
 
 The list runs ``perf_rand_read`` and ``perf_pi_rand_read`` on 3,000
 commands to keep ``make test`` short. The same tests with ``+COUNT=20000``
 are the full measurements. All
 top-level tests of the list take under three minutes in the simulator.
 
+``perf_seq_write`` and ``perf_pi_seq_write`` run against the fast host (reads
+answered after 4 to 40 cycles), and their rows carry ``fasthost`` in the
+name. They find losses inside the block, but their figures do not measure
+the sequential write target.
+
+Sequential writes
+~~~~~~~~~~~~~~~~~
+
+``perf_seq_write_queues`` measures the sequential write target. It sets a
+memory page size of 4 KiB and creates four I/O CQs and four SQs of 9
+entries, so each SQ holds 8 commands. It writes 128 commands (``+COUNT``) of
+128 KiB, each with PRP1 at offset 0 and PRP2 pointing to a PRP list at
+offset 0 of its page (31 entries, or 32 for 512+8 extended). The host puts
+each command in the next SQ with room, in round robin, and rings its tail
+doorbell.
+
+- Host memory answers a read 533 cycles after its AR
+  (``+RD_LAT_MIN=533 +RD_LAT_MAX=533``) unless the R channel is still busy,
+  with every channel ready (``+MEM_STALL=0``). Reads that are due share R in
+  the model's default order, which picks one of them at random and may
+  interleave bursts.
+- The FTL model answers at once and moves each command in DATA requests of
+  one size in offset order: ``+DATA_BYTES`` bytes without metadata, or
+  ``+BLOCKS`` blocks with it. It keeps at most four requests of a command
+  open, so it works on every command it holds at once. A request over 2 KiB
+  takes a line-aligned run of the FTL's 60 KiB of buffer, and a waiting
+  request starts as soon as its run is free.
+- ``perf_pi_seq_write_queues`` writes the same 128 KiB of data to a type 1
+  namespace with 8 bytes of metadata and every check on, in the format that
+  ``+LBA_BYTES`` and ``+SEPARATE`` select as for ``perf_pi_seq_write``.
+
+The figure is R beats of every kind on the host read port per cycle of a
+window. The window opens in the cycle in which the run's R beats reach
+1/8 of the data beats of all its commands, and closes when they reach 7/8.
+A command has 4,096 data beats, plus 8 bytes of metadata a block with PI,
+so the window of 128 commands without metadata runs from beat 65,536 to
+beat 458,752. This leaves out the start, when the first fetches and list
+reads wait 533 cycles with nothing else open, and the drain of the last
+commands. The test fails below 90%. The stall probe counts inside the
+window only.
+
+The count was chosen on the rows ``_4k_enterprise``, ``_16k_boot`` and
+``_pi512ext_16k_enterprise`` at 32, 64, 128 and 256 commands. They gave
+88.2%, 87.7%, 86.0% and 86.4%, then 70.2%, 70.1%, 70.4% and 70.6%, then
+56.7%, 56.9%, 57.2% and 57.1%, so 128 commands hold the figure to within
+half a point of the longer run.
+
+.. list-table:: ``make test`` rows, 533-cycle reads, seed 1
+   :header-rows: 1
+   :widths: 44 12 10 14 10 10
+
+   * - Row
+     - Build
+     - Request
+     - Format
+     - Figure
+     - Status
+   * - ``top_perf_seq_write_533_4k_boot``
+     - boot
+     - 4 KiB
+     - none
+     - 87.3%
+     - known issue
+   * - ``top_perf_seq_write_533_16k_boot``
+     - boot
+     - 16 KiB
+     - none
+     - 70.4%
+     - known issue
+   * - ``top_perf_seq_write_533_4k_enterprise``
+     - enterprise
+     - 4 KiB
+     - none
+     - 86.0%
+     - known issue
+   * - ``top_perf_seq_write_533_16k_enterprise``
+     - enterprise
+     - 16 KiB
+     - none
+     - 71.2%
+     - known issue
+   * - ``top_perf_seq_write_533_pi512ext_4k_enterprise``
+     - enterprise
+     - 8 blocks
+     - 512+8 extended
+     - 55.8%
+     - known issue
+   * - ``top_perf_seq_write_533_pi512ext_16k_enterprise``
+     - enterprise
+     - 32 blocks
+     - 512+8 extended
+     - 57.2%
+     - known issue
+   * - ``top_perf_seq_write_533_pi512sep_4k_enterprise``
+     - enterprise
+     - 8 blocks
+     - 512+8 separate
+     - 55.2%
+     - known issue
+   * - ``top_perf_seq_write_533_pi512sep_16k_enterprise``
+     - enterprise
+     - 32 blocks
+     - 512+8 separate
+     - 56.6%
+     - known issue
+   * - ``top_perf_seq_write_533_pi4096sep_4k_enterprise``
+     - enterprise
+     - 1 block
+     - 4096+8 separate
+     - 55.0%
+     - known issue
+   * - ``top_perf_seq_write_533_pi4096sep_16k_enterprise``
+     - enterprise
+     - 4 blocks
+     - 4096+8 separate
+     - 56.6%
+     - known issue
+
+Every row misses the target. Without PI the stall probe puts most of the
+lost cycles down to reads open at the host with no beat due (14.5% of the
+window at 4 KiB and 25.5% at 16 KiB, enterprise). With PI a burst is held by
+the PI read window of 32 bursts in 96% of the window, the lane waits for
+landing in 37% to 42% and reads are open at the host in 43% to 45%.
+
+The answer order of the host model moves these figures a long way. With due
+reads answered in AR order and bursts not interleaved (``+IN_ORDER``, run
+by hand on the same rows) they were 97.5%, 63.3%, 97.7% and 78.0% without
+PI, in the order of the table, and 80.5%, 90.5%, 82.8%, 89.5%, 82.7% and
+89.5% with PI.
+
 Sequential writes with PI
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``perf_pi_seq_write`` writes 32 commands of 128 KiB from PRP lists with every
-check on and the FTL model answering at once. The namespace is 512+8
+check on, the FTL model answering at once and the fast host. The namespace is 512+8
 extended with PI type 1, and the FTL asks for 4 blocks a DATA request. These
 plusargs change that:
 
@@ -870,7 +1012,7 @@ The RTL now does the following:
 - The residue line of a spilling last beat goes to one of two registers
   beside the staging pool in the same cycle, so R is no longer held for it.
 
-.. list-table:: ``make test`` rows, enterprise build
+.. list-table:: ``make test`` rows against the fast host, enterprise build
    :header-rows: 1
    :widths: 46 14 14 26
 
@@ -878,69 +1020,69 @@ The RTL now does the following:
      - Blocks
      - R beats per cycle
      - Status
-   * - ``top_perf_seq_write_pi_b1_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_b1_enterprise``
      - 1
-     - 91.5%
+     - 91.4%
      - passes
-   * - ``top_perf_seq_write_pi_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_enterprise``
      - 4
-     - 96.4%
+     - 96.3%
      - passes
-   * - ``top_perf_seq_write_pi_b15_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_b15_enterprise``
      - 15
      - 92.1%
      - passes
-   * - ``top_perf_seq_write_pi_b32_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_b32_enterprise``
      - 32
      - 94.7%
      - passes
-   * - ``top_perf_seq_write_pi_b126_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_b126_enterprise``
      - 126, whole buffer
      - 73.3%
      - known issue
-   * - ``top_perf_seq_write_pi_b118_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_b118_enterprise``
      - 118
-     - 70.9%
+     - 70.6%
      - known issue
-   * - ``top_perf_seq_write_pi_sep_b1_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_sep_b1_enterprise``
      - 1, separate
-     - 95.7%
+     - 95.4%
      - passes
-   * - ``top_perf_seq_write_pi_sep_b4_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_sep_b4_enterprise``
      - 4, separate
-     - 97.2%
+     - 97.4%
      - passes
-   * - ``top_perf_seq_write_pi_sep_b15_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_sep_b15_enterprise``
      - 15, separate
      - 96.4%
      - passes
-   * - ``top_perf_seq_write_pi_sep_b32_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_sep_b32_enterprise``
      - 32, separate
-     - 94.4%
+     - 94.1%
      - passes
-   * - ``top_perf_seq_write_pi_sep_b126_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_sep_b126_enterprise``
      - 126, separate, whole buffer
      - 74.5%
      - known issue
-   * - ``top_perf_seq_write_pi_sep_b118_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_sep_b118_enterprise``
      - 118, separate
-     - 71.1%
+     - 71.0%
      - known issue
-   * - ``top_perf_seq_write_pi_4k_sep_b1_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_4k_sep_b1_enterprise``
      - 1 of 4096+8, separate
      - 96.6%
      - passes
-   * - ``top_perf_seq_write_pi_4k_sep_b4_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_4k_sep_b4_enterprise``
      - 4 of 4096+8, separate
      - 94.9%
      - passes
-   * - ``top_perf_seq_write_pi_4k_sep_b15_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_4k_sep_b15_enterprise``
      - 15 of 4096+8, separate, whole buffer
      - 72.4%
      - known issue
-   * - ``top_perf_seq_write_pi_4k_sep_b14_enterprise``
+   * - ``top_perf_seq_write_fasthost_pi_4k_sep_b14_enterprise``
      - 14 of 4096+8, separate
-     - 69.8%
+     - 69.5%
      - known issue
 
 Requests of 32 blocks of 4096+8 do not fit the buffer, so the 4096+8 rows
