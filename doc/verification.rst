@@ -828,7 +828,8 @@ The count was chosen on the rows ``_4k_enterprise``, ``_16k_boot`` and
 ``_pi512ext_16k_enterprise`` at 32, 64, 128 and 256 commands. They gave
 88.2%, 87.7%, 86.0% and 86.4%, then 70.2%, 70.1%, 70.4% and 70.6%, then
 56.7%, 56.9%, 57.2% and 57.1%, so 128 commands hold the figure to within
-half a point of the longer run.
+half a point of the longer run. Seeds 2 and 3 at 128 commands gave 85.4%
+and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
 
 .. list-table:: ``make test`` rows, 533-cycle reads, seed 1
    :header-rows: 1
