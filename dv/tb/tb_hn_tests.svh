@@ -942,7 +942,8 @@
     end
     wait_idle(4_000_000);
     probe_report();
-    note($sformatf("whole run %0.1f%% of cycles with an R beat", 100.0 * real'(r_beats - beats0) / real'(cycle - start)));
+    note($sformatf("whole run %0.1f%% of cycles with an R beat",
+                   100.0 * real'(r_beats - beats0) / real'(cycle - start)));
     if (window_cycles == 0) begin
       fail($sformatf("%0d R beats in the run, the window ends at %0d", r_beats - beats0, count * cmd_beats - cut));
       return;
