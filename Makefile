@@ -87,12 +87,14 @@ test-release:
 # The rows on the memory macro models are left out, because the macro arrays differ from the
 # flop arrays only inside the RAM wrappers. So are the wraps of the 65,536-entry queues, which
 # take most of an hour in the coverage build (the shorter qwrap test wraps queues there), and
-# the full random read measurement, whose shorter row runs 500 commands here.
+# the full random read measurement, whose shorter row runs 500 commands here. The 533-cycle
+# sequential write rows run 16 commands here.
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	cat dv/tests.list dv/release_tests.list \
 	  | grep -v -e '_macro ' -e '^top_qwrap_max_' -e '^top_perf_rand_read_full_' \
-	  | sed '/^top_perf_rand_read_/s/+COUNT=[0-9]*/+COUNT=500/' > $(BUILD)/coverage/tests.list
+	  | sed -e '/^top_perf_rand_read_/s/+COUNT=[0-9]*/+COUNT=500/' \
+	    -e '/^top_perf_seq_write_533_/s/+COUNT=[0-9]*/+COUNT=16/' > $(BUILD)/coverage/tests.list
 	VERILATOR="$(VERILATOR)" BUILD="$(abspath $(BUILD))/coverage" dv/vlt_run.sh $(BUILD)/coverage/tests.list
 
 # Units whose mutant rows run in CI: every unit whose own tests pass
