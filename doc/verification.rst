@@ -141,8 +141,12 @@ The three invariants are checked on every entry and every burst:
 Other checks:
 
 - Manager port: size 5, INCR, at most 16 beats, no 4 KiB crossing, no ID
-  reused while outstanding, no strobe below the start address, ``wlast`` on
-  the last beat, no unknown bits on an accepted address.
+  reused while outstanding, ``wlast`` on the last beat, no unknown bits on an
+  accepted address. The first strobed lane of write beat 0 is
+  ``awaddr[4:0]``, every beat has strobes, and they run without a hole from
+  there to lane 31 of every beat but the last, so the beat count is that of
+  the byte range. A read beat is checked at its first byte, which for beat 0
+  is ``araddr``.
 - A CQ entry is one beat with strobes over exactly 16 or 32 bytes, bytes 16
   to 31 zero, and no data write of its command still waiting for its B.
 - SQHD lies between the slot after the command and the tail, and along one
@@ -158,10 +162,14 @@ Other checks:
 - Exactly one ``be_done`` per DATA request.
 - MSI-X: the message matches a programmed vector, is not offered while the
   vector is masked (after the mask write's B), nor while MSI-X is disabled or
-  function masked, no more messages than entries written, and a message after
-  the last entry of each vector by the end of the test. While a vector is
-  masked, an entry counted on it must leave its PBA bit set, and the bit must
-  clear once the vector is unmasked and the message has gone.
+  function masked, and no more messages than entries written. A message
+  covers the entries of its vector whose write response was taken before its
+  first offer and that no earlier message covered, and it must cover at least
+  one. An entry taken in the cycle of the first offer or later counts towards
+  the next message. By the end of the test every entry of an unmasked vector
+  is covered. While a vector is masked, an entry counted on it must leave its
+  PBA bit set, and the bit must clear once the vector is unmasked and the
+  message has gone.
 - No ready or valid output is high while ``rst_ni`` is low, nor before the
   second clock edge after it rises. Payloads are stable while a valid waits
   (``HN_ASSERT_STABLE``).
@@ -674,6 +682,10 @@ whose bins Verilator counts over the whole list.
      - that ``be_ctl`` message
    * - ``msix_held``
      - a message offered while ``msix_ready_i`` is low
+   * - ``msix_covers_entries``
+     - a message that covers more than one entry of its vector
+   * - ``m_axi_aw_unaligned``
+     - a write burst whose address is not on a 32-byte line
    * - ``pba_set``
      - a PBA bit read as set while its vector was masked
    * - ``abort_sq_deleted``

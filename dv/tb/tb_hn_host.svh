@@ -266,8 +266,8 @@
     cqs.delete();
     msix_entries.delete();
     msix_msgs.delete();
-    msix_last_entry.delete();
     msix_last_offer.delete();
+    msix_entry_at.delete();
   endtask
 
   function automatic tb_sq new_sq(int qid, int unsigned size, int unsigned es, int cqid);
@@ -988,10 +988,9 @@
         fail($sformatf("SQ %0d CID %0d was fetched and never completed", outstanding[k].sqid, outstanding[k].cid));
     end
     if (msix_enable_bits[host_fn] && !msix_mask_bits[host_fn])
-      foreach (msix_last_entry[v])
-        if (!(vec_masked.exists(v) && vec_masked[v]) &&
-            (!msix_last_offer.exists(v) || msix_last_offer[v] < msix_last_entry[v]))
-          fail($sformatf("vector %0d has no message after its last CQ entry", v));
+      foreach (msix_entry_at[v])
+        if (!(vec_masked.exists(v) && vec_masked[v]) && msix_entry_at[v].size() != 0)
+          fail($sformatf("vector %0d has no message for its CQ entry at cycle %0d", v, msix_entry_at[v][0]));
     note($sformatf("submitted %0d, completed %0d, FTL took %0d, messages %0d", submitted_count, completed_count,
                    ftl_accepted, msix_count));
     foreach (covered[name]) $display("COVER %s %0d", name, covered[name]);

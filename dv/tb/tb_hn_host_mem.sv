@@ -212,6 +212,30 @@ module tb_hn_host_mem
     end
   endfunction
 
+  // Beat 0 starts at the lane of the address and every beat but the last ends at lane 31, so the
+  // strobes of a burst cover one byte range without a hole and with no empty beat
+  function automatic void check_strobes(wr_t w, logic [31:0] strb);
+    int unsigned first, lane;
+    logic [32:0] run;
+    first = (w.next == 0) ? w.addr % 32 : 0;
+    if (strb == '0) begin
+      fail($sformatf("m_axi w id %h addr %h beat %0d of %0d without strobes", w.id, w.addr, w.next, w.beats));
+      return;
+    end
+    lane = 0;
+    while (!strb[lane]) lane++;
+    if (lane != first)
+      fail($sformatf("m_axi w id %h addr %h beat %0d of %0d strobes %h from lane %0d, expected lane %0d", w.id,
+                     w.addr, w.next, w.beats, strb, lane, first));
+    run = {1'b0, strb} >> lane;
+    if ((run & (run + 1)) != 0)
+      fail($sformatf("m_axi w id %h addr %h beat %0d strobes %h with a hole", w.id, w.addr, w.next, strb));
+    if (w.next + 1 != w.beats && !strb[31])
+      fail($sformatf("m_axi w id %h addr %h beat %0d of %0d strobes %h stop before lane 31", w.id, w.addr, w.next,
+                     w.beats, strb));
+    if (w.next == 0 && w.addr % 32 != 0) cover_hit("m_axi_aw_unaligned");
+  endfunction
+
   // CQ entry write: slot free, phase, strobes, data before entry
   function automatic void note_cq_beat(inout wr_t w, input logic [255:0] data, input logic [31:0] strb);
     tb_perm_t p;
@@ -401,6 +425,7 @@ module tb_hn_host_mem
           want = id_kind(aw_q[0].id, 1);
           if (aw_q[0].next == 0 && (wstrb_i & ((32'h1 << (a % 32)) - 1)) != 0)
             fail($sformatf("m_axi w strobes below the start address %h", a));
+          check_strobes(aw_q[0], wstrb_i);
           if (wlast_i != (aw_q[0].next + 1 == aw_q[0].beats))
             fail($sformatf("m_axi wlast %0d on beat %0d of %0d", wlast_i, aw_q[0].next, aw_q[0].beats));
           if (want == RgnCq && aw_q[0].next == 0) begin
@@ -457,7 +482,7 @@ module tb_hn_host_mem
           if (v >= 0) begin
             if (!msix_entries.exists(v)) msix_entries[v] = 0;
             msix_entries[v]++;
-            msix_last_entry[v] = cycle;
+            msix_entry_at[v].push_back(cycle);
           end
         end
         b_q.delete(cur_b);

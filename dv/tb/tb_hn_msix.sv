@@ -30,6 +30,24 @@ module tb_hn_msix
     return -1;
   endfunction
 
+  // A message covers every entry of its vector whose write response returned before its first
+  // offer. An entry taken in the cycle of the offer or later counts towards the next message.
+  longint unsigned covered_at[int];  // last entry each vector's messages have covered
+
+  function automatic void cover_entries(int v);
+    int unsigned n;
+    n = 0;
+    while (msix_entry_at.exists(v) && msix_entry_at[v].size() != 0 && msix_entry_at[v][0] < cycle) begin
+      covered_at[v] = msix_entry_at[v].pop_front();
+      n++;
+    end
+    if (n == 0)
+      fail($sformatf("msix: vector %0d offered with no CQ entry counted on it since %s", v,
+                     msix_last_offer.exists(v) ? $sformatf("its message at cycle %0d (last entry at cycle %0d)",
+                                                           msix_last_offer[v], covered_at[v]) : "the reset"));
+    else if (n > 1) cover_hit("msix_covers_entries");
+  endfunction
+
   initial ready_o = 0;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -60,6 +78,7 @@ module tb_hn_msix
           if (!msix_entries.exists(v) || msix_msgs[v] > msix_entries[v])
             fail($sformatf("msix: vector %0d message %0d with only %0d CQ entries written", v, msix_msgs[v],
                            msix_entries.exists(v) ? msix_entries[v] : 0));
+          cover_entries(v);
           msix_last_offer[v] = cycle;
         end
         offering = 1;

@@ -905,8 +905,8 @@ package tb_hn_pkg;
   bit vec_masked[int];
   int unsigned msix_entries[int];  // CQ entries whose write response returned, by vector
   int unsigned msix_msgs[int];  // messages offered, by vector
-  longint unsigned msix_last_entry[int];
   longint unsigned msix_last_offer[int];
+  longint unsigned msix_entry_at[int][$];  // write response cycles of entries no message covers yet
   int unsigned msix_count;
 
   function automatic int cq_vector_of(int cqid);
