@@ -520,9 +520,9 @@ module tb_hn_ftl
     rsp_q.push_back(r);
   endfunction
 
-  // Moves a command as far as it can go this cycle
+  // Moves a command as far as it can go this cycle. A command left to the test stays where it is.
   function automatic void cmd_step(ftl_cmd f);
-    if (f.epoch != epoch || f.state == CmdOver || cycle < f.wake) return;
+    if (f.epoch != epoch || f.state == CmdOver || f.state == CmdManual || cycle < f.wake) return;
     if (f.state == CmdStart) begin
       if (f.host != null && f.host.ftl_manual) begin
         f.state = CmdManual;
