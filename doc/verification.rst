@@ -53,6 +53,9 @@ Testbench
        answers abort, flush SQ, flush-all and shutdown with the ACK behind its
        earlier responses, and queues a response built by a test
        (``inject_rsp``), whose ``be_done`` it then expects (``expect_done``).
+       A command marked ``ftl_manual`` waits for the test, which sends its
+       DATA requests through the model (``run_piece``) and its COMPLETE
+       (``manual_complete``).
        One clocked block steps the command records (start latency, issue,
        drain, tail latency, hold) and the DATA request records (buffer slot,
        fill, ``be_done``, check).
@@ -406,6 +409,20 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        vector unaffected. The specification gives no bound here, so we allow
        one sweep of 4/3 x ``NumVectors`` clocks plus 100 cycles for each held
        message.
+   * - ``intr_entry_cover``
+     - a known issue. CQ 1 on vector 0 with the FTL holding six commands,
+       then releasing them, with the six write responses held by host memory
+       and returned in six cycles and ``msix_ready_i`` always 1. One more
+       entry. Then vector 2 with THR 2 and TIME 2 (prescale as in
+       ``intr_coalesce``): five write responses in five cycles, then three
+       more.
+     - Interrupts: each message covers at least one entry that the message
+       before it left, and one message covers all six on vector 0 when they
+       come before its first offer. The first message of vector 2 comes with
+       the third entry. Entries taken before it are covered by it, so without
+       later ones no second message comes within TIME ticks and a sweep, and
+       with later ones one comes after TIME - 1 to TIME ticks. The three more
+       entries give exactly one message, at the third.
    * - ``bad_doorbell``
      - Number of Queues 4/4, doorbells for missing queues (above the
        allocation and the highest doorbell included), tails and heads at or
@@ -438,6 +455,16 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - one ``be_rsp`` of kind 3 after traffic
      - ``EvtProtocol`` with cause 7, CSTS.CFS, no fetch in the fatal state,
        traffic after the controller reset.
+   * - ``fatal_drain``
+     - a known issue. Reads of 4 KiB held at the FTL, SLVERR on a CQ entry
+       write, then COMPLETE without data for 16 held reads and a DATA request
+       of 4 KiB for another, all in the fatal state. The FTL completes the
+       rest, and the host clears CC.EN. Again with 24 COMPLETEs.
+     - Errors: ``EvtFatalAxi``, ``DoneOk`` for the request within 5,000
+       cycles whatever the number of COMPLETEs before it (the specification
+       gives no bound), no CQ entry write and no MSI-X message in the fatal
+       state, the controller reset ends with CFS clear and a ``be_done`` for
+       every DATA request taken, then traffic.
    * - ``random_init``
      - from a random initial state of ``hn_top`` (``+RANDOM_INIT=1``, and
        seeds 2 and 3 in the enterprise build), enable, Identify, a read and a
@@ -632,6 +659,15 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - all invariants, Data Transfer Error for each command and Create that
        met an error, with no event, and for the three fatal errors the
        ``axi_err_kinds`` checks
+   * - ``burst_first_byte``
+     - a known issue. A Read and a Write of 512 bytes at PRP1 offset 694h,
+       of 2,048 bytes at 694h and of 1,536 bytes at FECh (over a page end),
+       each moved by one DATA request. Enterprise: a Read and a Write of one
+       block of 512+16 bytes with separate metadata at MPTR offsets 6A4h and
+       FF4h.
+     - Host memory manager: the lowest burst in each page of the data, and
+       in the metadata, starts at its first byte (the strobe checks above
+       cover the rest), the data in host memory.
    * - ``delete_walk_held``
      - enterprise, a listed known issue in its CQ round. Page walk reads
        held while a PRP-list SQ is created and deleted (without entries, and
@@ -1214,6 +1250,13 @@ Tests of the first layer
        registers, tables and PBA, and ring doorbells
      - Isolation of the PF's queues, vectors and messages
 
+   * - ``sriov_cq_vector``
+     - a known issue. The PF on Q0 0, NQ 9, V0 0 and NV 9, committed while
+       disabled, then Create I/O CQ 3 with IV 9 and IEN 1, CQ 4 with IV 9 and
+       IEN 0, and CQ 5 with IV 8 and traffic on it
+     - Invalid Interrupt Vector for IV 9 with either IEN and Success for IV 8
+       (Create I/O Completion Queue, check 10)
+
 Tests of later layers
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1260,7 +1303,9 @@ for the parts they wait for: the VF never sets CSTS.RDY (``sriov_vf_io``), the
 PF's Identify on an entry at pair 16 is never completed
 (``sriov_pf_offset``), an FLR gives no ``CtlFlushFn``, reset event or
 ``cfg_flr_done_o`` pulse (``sriov_flr_idle``, ``sriov_vf_enable_clear``), and
-24 commands are fetched against a limit of 4 (``sriov_limit``). The existing
+24 commands are fetched against a limit of 4 (``sriov_limit``).
+``sriov_cq_vector`` fails on the present RTL, because Create I/O CQ with IV 9
+and either IEN completes with Success on a PF of 9 vectors. The existing
 top-level rows of both builds pass with the new checks, before and after the
 first layer, except the six sequential write rows with PI that are listed as
 known issues and miss their target. The testbench passes a Verilator lint of both builds, but

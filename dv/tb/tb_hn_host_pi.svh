@@ -284,7 +284,7 @@
       a = mem.alloc(mbytes + 4096, 4096);
       c.alloc_base.push_back(a);
       c.alloc_len.push_back(mbytes + 4096);
-      c.meta_addr = a + 4 * urange(0, 1023) + mptr_low;
+      c.meta_addr = a + ((c.meta_off >= 0) ? c.meta_off : 4 * urange(0, 1023) + mptr_low);
       c.meta_len = mbytes;
       c.sqe[32*4+:64] = c.meta_addr;
       mem.grant(c.meta_addr, mbytes, RgnData, owner, !c.to_host, c.to_host);

@@ -801,6 +801,7 @@ package tb_hn_pkg;
     tb_pi pi_used;  // plan under fmt_used
     bit total_given;  // the FTL moves total bytes, whatever the opcode
     longint unsigned meta_addr;  // separate metadata run laid out at MPTR
+    int meta_off = -1;  // MPTR offset from its 4 KiB frame, random when negative
     int unsigned meta_len;
     int unsigned req_off[$];  // DATA requests as they ended, data bytes
     int unsigned req_len[$];

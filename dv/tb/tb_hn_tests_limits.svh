@@ -591,6 +591,119 @@
     foreach (h.alloc_base[k]) mem.free(h.alloc_base[k], p);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // UNALIGNED BURSTS
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned addr;
+    int unsigned beats;
+  } tb_burst_t;
+
+  tb_burst_t lim_data_aw[$];  // DMA bursts since the test cleared them
+  tb_burst_t lim_data_ar[$];
+
+  always @(posedge clk_i) begin
+    tb_burst_t b;
+    if (m_awvalid && m_awready && m_awid >= IdDmaWrBase && m_awid < IdFetchBase) begin
+      b.addr = m_awaddr;
+      b.beats = m_awlen + 1;
+      lim_data_aw.push_back(b);
+    end
+    if (m_arvalid && m_arready && m_arid < IdDmaWrBase) begin
+      b.addr = m_araddr;
+      b.beats = m_arlen + 1;
+      lim_data_ar.push_back(b);
+    end
+  end
+
+  // The lowest burst address inside a byte range, from its 32-byte line on, must be its first byte
+  function automatic void expect_burst_at(bit reads, longint unsigned start, int unsigned len, string what);
+    longint unsigned low;
+    tb_burst_t bursts[$];
+    if (reads) bursts = lim_data_ar;
+    else bursts = lim_data_aw;
+    low = '1;
+    foreach (bursts[i]) if (bursts[i].addr >= (start & ~64'h1f) && bursts[i].addr < start + len && bursts[i].addr < low)
+      low = bursts[i].addr;
+    if (low == '1) fail($sformatf("%s: no burst inside %h to %h", what, start, start + len - 1));
+    else if (low != start) fail($sformatf("%s: first burst at %h, expected %h", what, low, start));
+    else note($sformatf("%s: first burst at %h", what, low));
+  endfunction
+
+  // One DATA request over the whole command, sent by the test on the FTL model's records
+  task automatic one_request(input tb_cmd c, input int unsigned data_bytes, input string what);
+    int tag, gen;
+    bit ok;
+    longint unsigned t0;
+    t0 = cycle;
+    while (!u_ftl.tag_of(c, tag, gen) && cycle - t0 < 20000) @(posedge clk_i);
+    if (tag < 0) begin
+      fail($sformatf("%s: the command did not reach the FTL", what));
+      return;
+    end
+    u_ftl.run_piece(u_ftl.held[tag], 0, data_bytes, 0, ok);
+    if (!ok) fail($sformatf("%s: the DATA request did not end with DoneOk", what));
+    u_ftl.manual_complete(tag);
+    wait_cmd(c);
+    expect_status(c, StOk, what);
+  endtask
+
+  task automatic t_burst_first_byte();
+    int unsigned sizes[3] = '{512, 2048, 1536};  // one buffer slot at most
+    int unsigned offsets[3] = '{'h694, 'h694, 'hfec};
+    tb_shape_t s;
+    tb_cmd c;
+    string what;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 16);
+
+    // Data at an unaligned PRP1, the first burst of each page at its first byte
+    for (int dir = 0; dir < 2; dir++) begin
+      foreach (sizes[i]) begin
+        what = $sformatf("%s of %0d bytes at PRP1 offset %0h", dir ? "Write" : "Read", sizes[i], offsets[i]);
+        step(what);
+        s = shape_plain();
+        s.off1 = offsets[i];
+        s.list_off = 0;
+        lim_data_aw.delete();
+        lim_data_ar.delete();
+        submit_io(sqs[1], dir == 0, sizes[i] / LbaBytes - 1, s, 0, c);
+        c.ftl_manual = 1;
+        ring_sq(sqs[1]);
+        one_request(c, sizes[i], what);
+        foreach (c.seg_addr[k])
+          expect_burst_at(dir, c.seg_addr[k], c.seg_len[k], $sformatf("%s, page %0d", what, k));
+      end
+    end
+
+    // Separate metadata at an unaligned MPTR
+    if (PiEn) begin
+      tb_pi_shape_t ps;
+      int unsigned moff[2] = '{'h6a4, 'hff4};
+      ns_format(7, fmt_word(512, 16, 0, 0, 0));
+      for (int dir = 0; dir < 2; dir++) begin
+        foreach (moff[i]) begin
+          what = $sformatf("%s of one 512+16 block, separate metadata at MPTR offset %0h", dir ? "Write" : "Read",
+                           moff[i]);
+          step(what);
+          ps = pi_shape(dir ? NvmWrite : NvmRead, 7, 0);
+          ps.off1 = 'h694;
+          c = pi_new(sqs[1], ps);
+          c.meta_off = moff[i];
+          c.ftl_manual = 1;
+          lim_data_aw.delete();
+          lim_data_ar.delete();
+          pi_submit(sqs[1], c);
+          one_request(c, 512, what);
+          expect_burst_at(dir, c.seg_addr[0], c.seg_len[0], {what, ", data"});
+          expect_burst_at(dir, c.meta_addr, c.meta_len, {what, ", metadata"});
+        end
+      end
+    end
+    wait_idle();
+  endtask
+
   bit lim_cycle_busy;
   int unsigned hold_lo[7] = '{IdDmaRdBase, IdFetchBase, IdPrpBase, IdQmBase, IdPgBase, IdDmaWrBase, IdCplBase};
   int unsigned hold_hi[7] = '{IdDmaWrBase - 1, IdPrpBase - 1, IdQmBase - 1, IdCplBase - 1, 255, IdFetchBase - 1,
@@ -855,6 +968,7 @@
       "fetch_page_block": fork t_fetch_page_block(); join
       "sgl_limits": fork t_sgl_limits(); join
       "mport_stress": fork t_mport_stress(); join
+      "burst_first_byte": t_burst_first_byte();
       "delete_walk_held": fork t_delete_walk_held(); join
       default: found = 1'b0;
     endcase

@@ -54,6 +54,17 @@
     if (c.posted) fail($sformatf("%s: CQ entry written in the fatal state", what));
   endtask
 
+  // Writes one at a time, each with its own message. Data moves only from the host, so no burst to
+  // the host depends on where the FTL's DATA requests start.
+  task automatic host_writes(int unsigned count, int qids[$]);
+    tb_cmd c;
+    for (int unsigned i = 0; i < count; i++) begin
+      submit_io(sqs[qids[i%qids.size()]], 0, urange(0, 15), shape_plain(), 1, c);
+      wait_cmd(c);
+    end
+    wait_idle();
+  endtask
+
   // CC.EN clear after a fatal error, then CFS must read 0
   task automatic recover(input string what);
     logic [31:0] csts;
@@ -927,6 +938,276 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // ENTRIES THAT MEET A DUE MESSAGE
+  // ---------------------------------------------------------------------------
+  // Host memory holds the write responses of CQ entries from here on
+  task automatic cq_b_hold();
+    u_mem.b_stall = 0;
+    u_mem.hold_b_id_lo = IdCplBase;
+    u_mem.hold_b_id_hi = IdPgBase - 1;
+  endtask
+
+  // Waits until count entry writes wait for their write responses, then lets all of them go at once
+  task automatic cq_b_release(input int count, input string what);
+    longint unsigned t0;
+    int n;
+    t0 = cycle;
+    do begin
+      @(posedge clk_i);
+      n = 0;
+      foreach (u_mem.b_q[i]) if (u_mem.b_q[i].is_cq && u_mem.b_q[i].due <= cycle) n++;
+    end while (n < count && cycle - t0 < 20000);
+    if (n < count) fail($sformatf("%s: %0d of %0d CQ entry writes issued with their write responses held", what, n,
+                                  count));
+    u_mem.hold_b_id_lo = 1;
+    u_mem.hold_b_id_hi = 0;
+  endtask
+
+  // Waits for count more entries counted on vector v, and returns their write response cycles
+  task automatic entries_seen(input int v, input longint unsigned from, input int count, input string what,
+                              output longint unsigned b[$]);
+    longint unsigned t0;
+    t0 = cycle;
+    while (irq_count(irq_entries, v, from) < count && cycle - t0 < 20000) @(posedge clk_i);
+    irq_cycles(irq_entries, v, from, b);
+    if (b.size() != count) fail($sformatf("%s: %0d entries counted on vector %0d, expected %0d", what, b.size(), v,
+                                          count));
+  endtask
+
+  function automatic string cycle_list(longint unsigned c[$]);
+    string list;
+    list = "";
+    foreach (c[i]) list = {list, $sformatf(" %0d", c[i])};
+    return list;
+  endfunction
+
+  // Each message of vector v from cycle from on covers the entries before its first offer that the
+  // message before it left, and must cover at least one. No entry is left without a message.
+  function automatic void check_covered(int v, longint unsigned from, string what);
+    longint unsigned e[$], o[$];
+    int k, n;
+    irq_cycles(irq_entries, v, from, e);
+    irq_cycles(irq_offers, v, from, o);
+    note($sformatf("%s: vector %0d entries at%s, messages at%s", what, v, cycle_list(e), cycle_list(o)));
+    k = 0;
+    foreach (o[i]) begin
+      n = 0;
+      while (k < e.size() && e[k] < o[i]) begin
+        k++;
+        n++;
+      end
+      if (n == 0) fail($sformatf("%s: vector %0d message %0d at cycle %0d with no entry since the message before", what,
+                                 v, i, o[i]));
+    end
+    if (k < e.size()) fail($sformatf("%s: vector %0d entry at cycle %0d has no message", what, v, e[k]));
+  endfunction
+
+  task automatic t_intr_entry_cover();
+    tb_cmd c, held[$];
+    longint unsigned b[$], o[$], from, prescale, first, t0;
+    int unsigned ticks, thr, after;
+    power_on();
+    u_msix.stall_pct = 0;
+    ctrl_enable(0, 6, 4, 16);
+    create_cq(1, 32, 1, 0, 1, c);
+    expect_status(c, StOk, "Create CQ 1 on vector 0");
+    create_sq(1, 32, 1, 1, 0, 0, c);
+    expect_status(c, StOk, "Create SQ 1");
+    pair(2, 32);
+    repeat (500) @(posedge clk_i);
+
+    // Vector 0 makes a message due at every entry, and one message covers the six
+    step("six entries on vector 0, write responses in six cycles");
+    ftl_hold = 1;
+    for (int i = 0; i < 6; i++) begin
+      c = flush_cmd();
+      submit(sqs[1], c, i == 5);
+      held.push_back(c);
+    end
+    t0 = cycle;
+    foreach (held[i]) while (!held[i].at_ftl && cycle - t0 < 20000) @(posedge clk_i);
+    repeat (100) @(posedge clk_i);
+    from = cycle;
+    cq_b_hold();
+    ftl_hold = 0;
+    cq_b_release(6, "vector 0");
+    entries_seen(0, from, 6, "vector 0", b);
+    if (b.size() != 6) return;
+    repeat (600) @(posedge clk_i);
+    check_covered(0, from, "six entries on vector 0");
+    irq_cycles(irq_offers, 0, from, o);
+    if (o.size() != 0 && o[0] > b[0] + OfferLatency)
+      fail($sformatf("vector 0: first message at cycle %0d, more than %0d cycles after the entry at %0d", o[0],
+                     OfferLatency, b[0]));
+
+    step("one more entry on vector 0");
+    from = cycle;
+    c = flush_cmd();
+    submit(sqs[1], c);
+    wait_cmd(c);
+    entries_seen(0, from, 1, "vector 0, one more entry", b);
+    if (b.size() != 1) return;
+    repeat (300) @(posedge clk_i);
+    check_offers(0, from, '{b[0]}, '{b[0] + OfferLatency}, "vector 0, one more entry");
+
+    // THR 2 and TIME 2 on vector 2. Entries taken before the first offer count towards that message.
+    step("vector 2 with THR 2 TIME 2, five write responses in five cycles");
+    prescale = Enterprise ? 2000 : 400;
+    fw_setting(ApbTimerPrescale, 32'(prescale));
+    thr = 2;
+    ticks = 2;
+    set_feature(FidIntCoalescing, {16'h0, 8'(ticks), 8'(thr)}, "Set Features 08h THR 2 TIME 2");
+    from = cycle;
+    cq_b_hold();
+    for (int i = 0; i < 5; i++) begin
+      c = flush_cmd();
+      submit(sqs[2], c, i == 4);
+    end
+    cq_b_release(5, "vector 2");
+    entries_seen(2, from, 5, "vector 2", b);
+    if (b.size() != 5) return;
+    repeat (50) @(posedge clk_i);
+    irq_cycles(irq_offers, 2, from, o);
+    note($sformatf("vector 2: write responses at%s, messages at%s", cycle_list(b), cycle_list(o)));
+    if (o.size() == 0 || o[0] < b[thr] || o[0] > b[thr] + OfferLatency)
+      fail($sformatf("vector 2: first message at%s, expected one from the entry at %0d within %0d cycles",
+                     cycle_list(o), b[thr], OfferLatency));
+    else begin
+      // Entries taken from the first offer on start the next count and time
+      after = 0;
+      first = 0;
+      foreach (b[i])
+        if (b[i] >= o[0]) begin
+          if (after == 0) first = b[i];
+          after++;
+        end
+      repeat (ticks * prescale + SweepCycles + 300) @(posedge clk_i);
+      if (after == 0)
+        check_offers(2, from, '{o[0]}, '{o[0]}, "vector 2, every entry before the first offer");
+      else
+        check_offers(2, from, '{o[0], first + (ticks - 1) * prescale},
+                     '{o[0], first + ticks * prescale + SweepCycles + OfferLatency}, "vector 2, entries after the offer");
+    end
+
+    step("vector 2, three more entries");
+    from = cycle;
+    cq_b_hold();
+    for (int i = 0; i <= thr; i++) begin
+      c = flush_cmd();
+      submit(sqs[2], c, i == thr);
+    end
+    cq_b_release(thr + 1, "vector 2, three more");
+    entries_seen(2, from, thr + 1, "vector 2, three more", b);
+    if (b.size() != thr + 1) return;
+    repeat (300) @(posedge clk_i);
+    check_offers(2, from, '{b[thr]}, '{b[thr] + OfferLatency}, "vector 2, THR + 1 more entries");
+    check_covered(2, from, "vector 2, THR + 1 more entries");
+    set_feature(FidIntCoalescing, 32'h0, "Set Features 08h THR 0 TIME 0");
+    host_writes(40, '{1, 2});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // DRAIN IN THE FATAL STATE
+  // ---------------------------------------------------------------------------
+  int unsigned cpl_aw_count;  // CQ entry writes issued
+
+  always @(posedge clk_i) if (m_awvalid && m_awready && m_awid >= IdCplBase && m_awid < IdPgBase) cpl_aw_count++;
+
+  // The specification bounds no DATA request, so we allow a few thousand cycles for one of 4 KiB
+  localparam int unsigned DrainDoneCycles = 5000;
+
+  task automatic t_fatal_drain();
+    int unsigned counts[2] = '{16, 24};
+    for (int round = 0; round < 2; round++) begin
+      tb_cmd c, reads[$];
+      tb_shape_t s;
+      hn_be_rsp_t r;
+      longint unsigned a, t0;
+      logic [31:0] dw3;
+      int tag, gen, e, status;
+      int unsigned aw0, offers0;
+      string what;
+      what = $sformatf("%0d COMPLETEs in the fatal state", counts[round]);
+      reads.delete();
+      if (round == 0) power_on();
+      ctrl_enable(0, 6, 4, 8);
+      pair(1, 64);
+      pair(2, 64, 1);
+      host_writes(10, '{1, 2});
+
+      step($sformatf("%0d reads of 4 KiB held at the FTL", counts[round] + 4));
+      for (int i = 0; i < counts[round] + 4; i++) begin
+        s = shape_plain();
+        s.off1 = 0;
+        submit_io(sqs[1], 1, 7, s, 0, c);
+        c.ftl_manual = 1;
+        reads.push_back(c);
+      end
+      ring_sq(sqs[1]);
+      t0 = cycle;
+      foreach (reads[i]) while (!u_ftl.tag_of(reads[i], tag, gen) && cycle - t0 < 20000) @(posedge clk_i);
+
+      // The slot keeps the old phase, so the host never takes it
+      step("SLVERR on a CQ entry write");
+      e = evt_code.size();
+      a = cqs[1].slot_addr(cqs[1].head);
+      dw3 = mem.rd32(a + 12);
+      dw3[16] = !cqs[1].phase;
+      mem.wr32(a + 12, dw3);
+      mem.set_err(a, 16, 1);
+      c = flush_cmd();
+      submit(sqs[1], c);
+      expect_fatal(what, sqs[2]);
+      expect_event(e, EvtFatalAxi, {22'h0, AxiSlvErr, 8'h01}, 32'h0000_0303, what);
+      mem.set_err(a, 16, 0);
+      aw0 = cpl_aw_count;
+      offers0 = u_msix.log_q.size();
+
+      step(what);
+      for (int i = 0; i < counts[round]; i++) begin
+        void'(u_ftl.tag_of(reads[i], tag, gen));
+        u_ftl.manual_complete(tag);
+      end
+      step("DATA request of a held read in the fatal state");
+      void'(u_ftl.tag_of(reads[counts[round]], tag, gen));
+      r = data_rsp(tag, gen, 9);
+      r.total = 4096;
+      r.length = 4096;
+      u_ftl.expect_done(tag, gen, 9);
+      u_ftl.inject_rsp(r);
+      t0 = cycle;
+      do begin
+        @(posedge clk_i);
+        status = u_ftl.done_status(tag, gen, 9);
+      end while (status == -1 && cycle - t0 < DrainDoneCycles);
+      if (status == -1)
+        fail($sformatf("%s: no be_done for the DATA request within %0d cycles", what, DrainDoneCycles));
+      else if (status != DoneOk)
+        fail($sformatf("%s: be_done status %0d for the DATA request, expected DoneOk", what, status));
+      else note($sformatf("%s: be_done DoneOk after %0d cycles", what, cycle - t0));
+
+      // The FTL drains the rest, so the reset flushes no command
+      for (int i = counts[round]; i < reads.size(); i++) begin
+        void'(u_ftl.tag_of(reads[i], tag, gen));
+        u_ftl.manual_complete(tag);
+      end
+      repeat (500) @(posedge clk_i);
+      if (cpl_aw_count != aw0) fail($sformatf("%s: %0d CQ entry writes in the fatal state", what, cpl_aw_count - aw0));
+      if (u_msix.log_q.size() != offers0)
+        fail($sformatf("%s: %0d MSI-X messages in the fatal state", what, u_msix.log_q.size() - offers0));
+      recover(what);
+      if (u_ftl.open_requests() != 0 || ftl_data_taken != ftl_done_taken)
+        fail($sformatf("%s: %0d DATA requests taken, %0d be_done taken, %0d open after the reset", what,
+                       ftl_data_taken, ftl_done_taken, u_ftl.open_requests()));
+    end
+
+    step("traffic after the reset");
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 64);
+    host_writes(100, '{1});
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_periph(string name, output bit found);
@@ -938,6 +1219,8 @@
       "random_init": t_random_init();
       "intr_coalesce": t_intr_coalesce();
       "intr_mask": t_intr_mask();
+      "intr_entry_cover": t_intr_entry_cover();
+      "fatal_drain": t_fatal_drain();
       "wrr_classes": t_wrr_classes();
       default: found = 1'b0;
     endcase

@@ -1336,6 +1336,41 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // INTERRUPT VECTOR OF A CREATE AGAINST THE FUNCTION'S VECTORS
+  // ---------------------------------------------------------------------------
+  // IV is checked against NV of the function, whatever IEN is, though the vector above it exists
+  task automatic t_sriov_cq_vector();
+    tb_part_t pf;
+    tb_cmd c;
+    bit ok;
+    need_sriov(ok);
+    if (!ok) return;
+    power_on();
+    sriov_start();
+    pf = pe(0, 9, 0, 9, 256);
+    part_commit(0, pf, "PF of 9 pairs and 9 vectors", 0);
+    part_wait_init(0);
+    host_as(0, pf);
+    ctrl_enable(0, 6, 4, 16);
+
+    // Each Create on its own QID, so one taken wrongly leaves the others as they were
+    step("Create I/O CQ 3 with IV 9 and IEN 1");
+    create_cq(3, 16, 1, 9, 1, c);
+    expect_status(c, st(SctCmdSpecific, ScInvalidVector), "Create CQ 3 with IV 9 of 9 vectors, IEN 1");
+    step("Create I/O CQ 4 with IV 9 and IEN 0");
+    create_cq(4, 16, 1, 9, 0, c);
+    expect_status(c, st(SctCmdSpecific, ScInvalidVector), "Create CQ 4 with IV 9 of 9 vectors, IEN 0");
+    step("Create I/O CQ 5 with IV 8 and IEN 1");
+    create_cq(5, 16, 1, 8, 1, c);
+    expect_status(c, StOk, "Create CQ 5 with IV 8 of 9 vectors");
+
+    // The CQ on the function's last vector takes traffic
+    create_sq(5, 16, 5, 1, 0, 0, c);
+    expect_status(c, StOk, "Create SQ 5");
+    host_writes(40, '{5});
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_sriov(string name, output bit found);
@@ -1360,6 +1395,7 @@
       "sriov_flr_idle": t_sriov_flr_idle();
       "sriov_vf_enable_clear": t_sriov_vf_enable_clear();
       "sriov_limit": t_sriov_limit();
+      "sriov_cq_vector": t_sriov_cq_vector();
       default: found = 0;
     endcase
   endtask
