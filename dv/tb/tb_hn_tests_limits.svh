@@ -594,37 +594,23 @@
   // ---------------------------------------------------------------------------
   // UNALIGNED BURSTS
   // ---------------------------------------------------------------------------
-  typedef struct {
-    longint unsigned addr;
-    int unsigned beats;
-  } tb_burst_t;
-
-  tb_burst_t lim_data_aw[$];  // DMA bursts since the test cleared them
-  tb_burst_t lim_data_ar[$];
+  longint unsigned lim_data_aw[$];  // DMA burst addresses since the test cleared them
+  longint unsigned lim_data_ar[$];
 
   always @(posedge clk_i) begin
-    tb_burst_t b;
-    if (m_awvalid && m_awready && m_awid >= IdDmaWrBase && m_awid < IdFetchBase) begin
-      b.addr = m_awaddr;
-      b.beats = m_awlen + 1;
-      lim_data_aw.push_back(b);
-    end
-    if (m_arvalid && m_arready && m_arid < IdDmaWrBase) begin
-      b.addr = m_araddr;
-      b.beats = m_arlen + 1;
-      lim_data_ar.push_back(b);
-    end
+    if (m_awvalid && m_awready && m_awid >= IdDmaWrBase && m_awid < IdFetchBase) lim_data_aw.push_back(m_awaddr);
+    if (m_arvalid && m_arready && m_arid < IdDmaWrBase) lim_data_ar.push_back(m_araddr);
   end
 
   // The lowest burst address inside a byte range, from its 32-byte line on, must be its first byte
   function automatic void expect_burst_at(bit reads, longint unsigned start, int unsigned len, string what);
     longint unsigned low;
-    tb_burst_t bursts[$];
+    longint unsigned bursts[$];
     if (reads) bursts = lim_data_ar;
     else bursts = lim_data_aw;
     low = '1;
-    foreach (bursts[i]) if (bursts[i].addr >= (start & ~64'h1f) && bursts[i].addr < start + len && bursts[i].addr < low)
-      low = bursts[i].addr;
+    foreach (bursts[i])
+      if (bursts[i] >= (start & ~64'h1f) && bursts[i] < start + len && bursts[i] < low) low = bursts[i];
     if (low == '1) fail($sformatf("%s: no burst inside %h to %h", what, start, start + len - 1));
     else if (low != start) fail($sformatf("%s: first burst at %h, expected %h", what, low, start));
     else note($sformatf("%s: first burst at %h", what, low));

@@ -1086,7 +1086,8 @@
         check_offers(2, from, '{o[0]}, '{o[0]}, "vector 2, every entry before the first offer");
       else
         check_offers(2, from, '{o[0], first + (ticks - 1) * prescale},
-                     '{o[0], first + ticks * prescale + SweepCycles + OfferLatency}, "vector 2, entries after the offer");
+                     '{o[0], first + ticks * prescale + SweepCycles + OfferLatency},
+                     "vector 2, entries after the offer");
     end
 
     step("vector 2, three more entries");
