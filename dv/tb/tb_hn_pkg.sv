@@ -801,6 +801,7 @@ package tb_hn_pkg;
     tb_pi pi_used;  // plan under fmt_used
     bit total_given;  // the FTL moves total bytes, whatever the opcode
     longint unsigned meta_addr;  // separate metadata run laid out at MPTR
+    int meta_off = -1;  // MPTR offset from its 4 KiB frame, random when negative
     int unsigned meta_len;
     int unsigned req_off[$];  // DATA requests as they ended, data bytes
     int unsigned req_len[$];
@@ -905,8 +906,8 @@ package tb_hn_pkg;
   bit vec_masked[int];
   int unsigned msix_entries[int];  // CQ entries whose write response returned, by vector
   int unsigned msix_msgs[int];  // messages offered, by vector
-  longint unsigned msix_last_entry[int];
   longint unsigned msix_last_offer[int];
+  longint unsigned msix_entry_at[int][$];  // write response cycles of entries no message covers yet
   int unsigned msix_count;
 
   function automatic int cq_vector_of(int cqid);
