@@ -124,6 +124,13 @@ module tb_hn_intr;
   bit ready_random;
   bit ready_hold;
 
+  // Return and offer cycles for the timeline check. An entry is presented in
+  // the cycle after its write response, as the completion engine gives it.
+  bit timeline_on;
+  longint return_times[NumVectors][$];
+  longint offer_times[NumVectors][$];
+  int entry_waits;  // cycles an entry was presented and not taken
+
   // partition as the model sees it
   int m_first[NumFunctions];
   int m_num[NumFunctions];
@@ -309,13 +316,17 @@ module tb_hn_intr;
         model_entry(irq);
         irq_valid <= 1'b0;
       end
+      if (irq_valid && !irq_ready && timeline_on) entry_waits++;
       if (irq_valid && irq_ready) gap_left = irq_gap;
       else if (gap_left > 0) gap_left--;
       if ((!irq_valid || irq_ready) && irq_queue.size() != 0 && gap_left == 0 &&
           (irq_burst || $urandom_range(
               0, 2
           ) != 0)) begin
-        irq <= irq_queue.pop_front();
+        hn_irq_req_t r;
+        r = irq_queue.pop_front();
+        if (timeline_on && r.ien) return_times[r.vector].push_back(cycle);
+        irq <= r;
         irq_valid <= 1'b1;
       end else if ((!irq_valid || irq_ready) && irq_queue.size() == 0 && stream_vector >= 0) begin
         hn_irq_req_t r;
@@ -354,6 +365,7 @@ module tb_hn_intr;
           if (!ctrl.post_en) fail("message while post_en is 0");
           messages[v]++;
           msg_time[v] = cycle;
+          if (timeline_on) offer_times[v].push_back(cycle);
           if (last_irq_time[v] >= 0 && cycle - last_irq_time[v] > max_latency)
             max_latency = int'(cycle - last_irq_time[v]);
         end
@@ -457,6 +469,119 @@ module tb_hn_intr;
     irq_queue.push_back(r);
   endtask
 
+
+  // TIMELINE CHECK
+  // Replays the return and offer cycles of one vector by the counting rule. An
+  // entry returned before an offer is covered by the due message, and one
+  // returned in or after the offer cycle counts towards the next. A timer that
+  // is stopped leaves the count alone. In sampled cycles an entry returned in
+  // cycle c - 1 and a message first offered in cycle m - 1 are seen as c and m.
+  task automatic check_timeline(string phase, int v, bit direct, int thr);
+    bit due;
+    int count;
+    int expected;
+    int k;
+    int spare;  // offers with no entry due
+    spare = 0;
+    due = 1'b0;
+    count = 0;
+    expected = 0;
+    k = 0;
+    for (int i = 0; i < return_times[v].size(); i++) begin
+      while (k < offer_times[v].size() && offer_times[v][k] <= return_times[v][i]) begin
+        if (!due) spare++;
+        due = 1'b0;
+        k++;
+      end
+      if (!due) begin
+        count++;
+        if (direct || count > thr) begin
+          due   = 1'b1;
+          count = 0;
+          expected++;
+        end
+      end
+    end
+    while (k < offer_times[v].size()) begin
+      if (!due) spare++;
+      due = 1'b0;
+      k++;
+    end
+    if (spare != 0)
+      fail($sformatf("%s: vector %0d offered %0d messages with no entry due", phase, v, spare));
+    if (due) fail($sformatf("%s: vector %0d has a due message that was not offered", phase, v));
+    if (offer_times[v].size() != expected)
+      fail($sformatf(
+           "%s: vector %0d sent %0d messages for %0d entries, %0d expected",
+           phase,
+           v,
+           offer_times[v].size(),
+           return_times[v].size(),
+           expected
+           ));
+    $display("%s: vector %0d, %0d entries, %0d messages", phase, v, return_times[v].size(),
+             offer_times[v].size());
+  endtask
+
+  task automatic timeline_start();
+    for (int v = 0; v < NumVectors; v++) begin
+      return_times[v].delete();
+      offer_times[v].delete();
+    end
+    entry_waits = 0;
+    timeline_on = 1'b1;
+  endtask
+
+  // Entries on consecutive cycles while a message is due. Vector 0 and the
+  // coalescing-disabled vector make one due at each entry, vector 1 at every
+  // THR + 1 entries with the timer stopped. Late entries that find no message
+  // due must start a new count. In the second pass the message port is ready
+  // in about one cycle of three, so due messages queue up behind it.
+  task automatic due_bursts();
+    int thr;
+    thr = 2;
+    controller_clear();
+    fw_cfg.timer_prescale = '0;
+    fw_cfg.coal_thr = 8'(thr);
+    fw_cfg.coal_time = 8'd2;
+    irq_gap = 0;
+    irq_burst = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      string phase;
+      phase = (pass == 0) ? "due bursts" : "due bursts, port held";
+      ready_random = (pass == 1);
+      reset_counters();
+      timeline_start();
+      repeat (6) one_entry(0);
+      settle();
+      one_entry(0);
+      settle();
+      repeat (6) one_entry(CdVector);
+      settle();
+      repeat (5) one_entry(1);
+      settle();
+      repeat (2) one_entry(1);
+      settle();
+      one_entry(1);
+      settle();
+      for (int round = 0; round < 20; round++) begin
+        repeat ($urandom_range(1, 9)) one_entry(0);
+        repeat ($urandom_range(1, 9)) one_entry(1);
+        repeat ($urandom_range(1, 9)) one_entry(CdVector);
+        for (int v = 2; v < NumUsed; v++) if (v != CdVector && $urandom_range(0, 1)) one_entry(v);
+        repeat ($urandom_range(0, 12)) @(negedge clk);
+      end
+      settle();
+      timeline_on = 1'b0;
+      check_timeline(phase, 0, 1'b1, 0);
+      check_timeline(phase, CdVector, 1'b1, 0);
+      check_timeline(phase, 1, 1'b0, thr);
+      if (entry_waits != 0)
+        fail($sformatf("%s: entries waited %0d cycles to be taken", phase, entry_waits));
+    end
+    ready_random = 1'b0;
+    irq_burst = 1'b0;
+  endtask
 
   // ---------------------------------------------------------------------------
   // FUNCTIONS
@@ -882,6 +1007,8 @@ module tb_hn_intr;
     gap_left = 0;
     stream_vector = -1;
     irq_burst = 1'b0;
+    timeline_on = 1'b0;
+    entry_waits = 0;
     max_latency = 0;
     ctrl = '0;
     fw_cfg = '0;
@@ -946,6 +1073,13 @@ module tb_hn_intr;
     ctrl.post_en  = 1'b1;
     msix_enable   = 1'b1;
     settle();
+
+    if ($test$plusargs("DUE_BURSTS")) begin
+      due_bursts();
+      if (errors == 0) $display("PASS");
+      else $fatal(1, "FAIL with %0d errors", errors);
+      $finish;
+    end
 
     // COUNT AGGREGATION, spaced entries and a stopped timer: exact counts
     fw_cfg.timer_prescale = '0;
