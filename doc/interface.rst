@@ -2023,9 +2023,9 @@ response returns. For each vector:
   counted entry with TIME loaded into the vector's timer. The timer steps down
   every ``ApbTimerPrescale`` clocks (one 100 us tick) and the message is due
   when it reaches 0, so the delay is between TIME - 1 and TIME ticks. Timers
-  are checked by a sweep over the vectors, so a due time can be seen up to
-  4/3 x ``NumVectors`` clocks late (about 44 clocks in the boot build and 690
-  in the enterprise build, at most 1.3% of one tick). TIME 0
+  are checked by a sweep that visits one vector a clock, so a due time can be
+  seen up to ``NumVectors`` clocks late (33 clocks in the boot build and 513
+  in the enterprise build, under 1% of one tick). TIME 0
   makes every entry due at once. A prescale of 0 stops the timer, and then
   only the count makes messages due.
 - When a message becomes due the count and timer restart from zero. Entries

@@ -1069,6 +1069,35 @@ layout, PRACT and each PRCHK bit of every command, each check failure at
 the first, a middle and the last block in both directions, each escape,
 each dispatch failure, and bypassed, checked and inserted requests.
 
+Interrupt engine
+----------------
+
+``tb_hn_intr`` (``dv/unit/intr``) stands in for the completion engine and
+hands each entry to the interrupt engine in the cycle after its write
+response. Its model counts entries per vector, and it checks the table, PBA,
+masks, coalescing, the timer under an entry in every cycle and, in the
+enterprise build, vectors moved between functions.
+
+The ``unit_intr_due_bursts`` rows (both builds) run bursts of entries in
+consecutive cycles on vector 0, on a vector with coalescing disabled and on a
+vector with THR 2 and the timer stopped: six and then one entry, then five,
+two and one, then 20 rounds of one to nine entries on each beside single
+entries on the other vectors. A second pass repeats this with the message
+port ready in about one cycle of three, at random, so that due messages queue
+up. The testbench records the cycle of each write response and of each first
+offer, and replays them by the counting rule of the specification
+(Interrupts): an entry returned before an offer is covered by the due
+message, and one returned in or after the offer cycle counts towards the
+next. The number of messages must match the replay, no message may go out
+with no entry due, and no entry may wait to be taken.
+
+On the RTL that took an entry only after three sweep ops both rows failed. In
+the boot build vector 0 sent 99 messages for 99 entries where the replay gives
+80, 19 of them with no entry due, vector 1 sent 36 where it gives 30, and
+entries waited 1,086 cycles in all. With the sweep in a lane of its own both
+rows pass (in the boot build vector 0 sent 30 messages for 99 entries, and 24
+for 112 with the port held).
+
 SR-IOV virtual functions
 ------------------------
 
@@ -1877,7 +1906,8 @@ in order:
        selection of the aggregation pipeline), after m58 left the table
 
 m58 left the table because its line was rewritten when the sweep was given
-three ops in four while entries wait (see below), and a row whose line is
+three ops in four while entries wait (see below), and m67 left it when the
+same line was rewritten again for the sweep's own lane. A row whose line is
 gone leaves. Of the 68 rows, 36 are in control logic. Every unit has at least
 four.
 
@@ -1997,18 +2027,20 @@ neither was equivalent:
   three. Reading the RTL for it showed that the specification's bound of 4/3
   x ``NumVectors`` clocks on a late due time holds only if the sweep gets
   three ops in four, while the RTL gave it one in four while entries wait, so
-  a due time could be seen up to 4 x ``NumVectors`` clocks late. The
-  specification decides, so the engine now takes an entry only after three
-  sweep ops in a row. ``unit_intr`` and ``unit_intr_ent`` offer an entry on
-  one vector in every cycle while another vector's timer (TIME 20, prescale
-  2) runs out, in 12 trials, and check that its message comes no later than
-  TIME ticks plus ceil(4/3 x ``NumVectors``) clocks plus 8 clocks of offer
-  latency after its entry, and no earlier than TIME - 1 ticks. On a copy with
+  a due time could be seen up to 4 x ``NumVectors`` clocks late. The sweep
+  now has a lane of its own and visits one vector a clock beside the entries,
+  and the bound is ``NumVectors`` clocks. ``unit_intr`` and ``unit_intr_ent``
+  offer an entry on one vector in every cycle while another vector's timer
+  (TIME 20, prescale 2) runs out, in 12 trials, and check that its message
+  comes no later than TIME ticks plus ``NumVectors`` clocks plus 8 clocks of
+  offer latency after its entry, and no earlier than TIME - 1 ticks. On a copy with
   the old RTL the check failed in both builds: in 6 of 12 trials of the boot
   build, with messages up to 170 clocks after their entries (bound 92), and
   in each of the 11 trials of the enterprise build before the testbench
-  stopped at its error limit, up to 1,863 clocks (bound 732). With the fix
-  the latest were 83 and 601 clocks.
+  stopped at its error limit, up to 1,863 clocks (bound 732). With the
+  sweep lane the latest are 77 and 444 clocks (bounds 81 and 561), and the
+  entry stream is taken at one entry a clock (1,955 entries in 1,979 clocks
+  in the boot build).
 - m65 changed the reset value of the flag that alternates host and CMB read
   returns in the manager port. The specification leaves the order of returns
   with different IDs free, but the port's own rule is that host and CMB beats

@@ -50,26 +50,11 @@ module hn_intr
   localparam int unsigned VecSpace = 1 << VecW;
   localparam int unsigned PbaSpace = (1 << PbaIdxW) * 64;
   localparam int unsigned PbaBits = (VecSpace > PbaSpace) ? VecSpace : PbaSpace;
-  localparam int unsigned TickW = 16;
   localparam int unsigned FireDepth = 4;
   localparam int unsigned FireLevelW = $clog2(FireDepth + 1);
   localparam int unsigned EntryBits = 128;
   localparam int unsigned FireW = SriovEn ? VecW + FnW : VecW;  // due vector and its function
   localparam int unsigned FnSpace = 1 << FnW;
-
-  // Aggregation state of one vector
-  typedef struct packed {
-    logic             armed;  // timer running
-    logic [7:0]       count;  // entries since the last message became due
-    logic [TickW-1:0] due;    // tick at which the timer ends
-  } intr_agg_t;
-
-  typedef enum logic [1:0] {
-    OpInit,
-    OpEntry,   // counted entry
-    OpDirect,  // entry that makes a message due at once
-    OpSweep
-  } intr_op_e;
 
   logic clear;
   assign clear = ctrl_i.clear;
@@ -79,10 +64,10 @@ module hn_intr
   logic s0_first;  // vector 0 of its function
   logic s0_time_zero;  // its function's TIME is 0
   hn_fn_t s1_fn;
-  logic s1_owned;
   logic [7:0] s1_coal_thr;
   logic [7:0] s1_coal_time;
-  logic s1_void;  // the vector's aggregation state reads as zero
+  hn_fn_t sweep1_fn;
+  logic sweep1_owned;
   hn_fn_t fire_fn;
   logic head_owned;  // the head's function still holds its vector
   logic head_due;  // the head's vector was not initialized behind it
@@ -107,257 +92,261 @@ module hn_intr
   logic [VecSpace-1:0] due_q;  // message due and not offered yet
   logic [VecSpace-1:0] mask_q;  // copy of each table entry's mask bit
   logic [VecSpace-1:0] cd_q;  // coalescing disable from firmware
+  logic [VecSpace-1:0] armed_q;  // timer running, count held in the count RAM
+  logic [VecSpace-1:0] queued_q;  // message in a fire queue or at the head
 
   // ---------------------------------------------------------------------------
-  // TIMER
+  // ENTRY LANE
   // ---------------------------------------------------------------------------
-  // A prescale of 0 stops the tick.
-  logic [15:0] prescale_q;
-  logic [TickW-1:0] tick_q;
-  logic tick;
-
-  assign tick = (fw_cfg_i.timer_prescale != '0) && ((prescale_q + 1'b1) >= fw_cfg_i.timer_prescale);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prescale_q <= '0;
-      tick_q <= '0;
-    end else if (tick) begin
-      prescale_q <= '0;
-      tick_q <= tick_q + 1'b1;
-    end else if (fw_cfg_i.timer_prescale != '0) begin
-      prescale_q <= prescale_q + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // AGGREGATION PIPELINE
-  // ---------------------------------------------------------------------------
-  // One op a cycle reads a vector's state and writes it back a cycle later. The sweep ends
-  // expired timers and resends due messages whose vector became unmasked. An entry is taken
-  // only after three sweeps in a row, so a due time is seen at most 4/3 x NumVectors clocks late.
-  logic agg_init_q;
-  logic [VecW-1:0] init_idx_q;
-  logic [VecW-1:0] sweep_idx_q;
-  logic [2:0] sweep_history_q;  // which of the last three ops were sweeps
-  logic fire_room;
+  // Every entry is taken in the cycle it is offered, whatever the message side
+  // does, so it counts as close to its write response as the hand-over allows.
+  // The sweep has a lane of its own, and an entry and a sweep op meet only in
+  // the flags and the fire queues.
   logic [FireLevelW-1:0] fire_level;
   logic entry_direct;
   logic take_entry;
-  logic take_sweep;
   logic s0_valid;
-  intr_op_e s0_op;
   logic [VecW-1:0] s0_vec;
-  logic s0_due;  // due bit of the stage 0 vector after this cycle's updates
+  logic s0_due;  // a message of the vector is due, or offered in this cycle
+  logic s0_armed;  // timer state after this cycle's updates
 
   logic s1_valid_q;
-  intr_op_e s1_op_q;
+  logic s1_direct_q;
   logic [VecW-1:0] s1_vec_q;
-  logic s1_due_q;  // due bit of the stage 1 vector, updates included
+  logic s1_due_q;  // entry covered by a due message
+  logic s1_armed_q;
+  logic s1_same_q;  // the sweep lane holds the same vector
   logic fwd_valid_q;
   logic [VecW-1:0] fwd_vec_q;
   logic fwd_sel_q;  // stage 1 reads the word written in the cycle before
-  intr_agg_t fwd_data_q;
-  intr_agg_t agg_rdata;
-  intr_agg_t agg_cur;
-  intr_agg_t agg_new;
-  logic agg_we;
+  logic [7:0] fwd_data_q;
+  logic [7:0] count_rdata;
+  logic [7:0] count_new;
+  logic count_we;
+  logic s1_counts;
   logic s1_fire;
-  logic s1_resend;
-  logic vec_allowed;
+  logic s1_arm;
+  logic s1_disarm;
 
-  assign fire_room = (32'(fire_level) + 32'(s1_valid_q)) < (FireDepth - 1);
+  logic entry_push;
+
+  // other lanes and the message side
+  logic sweep_take;
+  logic [VecW-1:0] sweep_idx_q;
+  logic [VecW-1:0] sweep1_vec_q;
+  logic sweep_stop;  // the sweep vector's timer ends in this cycle
+  logic sweep_fire;
+  logic fire_valid;
+  logic fire_pop;
+  logic [VecW-1:0] fire_vec;
+  logic m1_valid_q;
+  logic m1_offer;
+  logic [VecW-1:0] m1_vec_q;
+  logic offer_now_q;  // a message was first offered in this cycle
+  logic [VecW-1:0] offer_vec_q;
 
   assign entry_direct = s0_first || cd_q[irq_i.vector] || s0_time_zero;
-  assign irq_ready_o = !agg_init_q && fire_room && !clear && (&sweep_history_q);
+  assign irq_ready_o = !clear;
   assign take_entry = irq_valid_i && irq_ready_o;
-  assign take_sweep = !agg_init_q && fire_room && !clear && !take_entry;
+  assign s0_valid = take_entry && irq_i.ien;
+  assign s0_vec = irq_i.vector;
 
-  always_comb begin
-    s0_valid = 1'b0;
-    s0_op = OpSweep;
-    s0_vec = sweep_idx_q;
-    if (agg_init_q) begin
-      s0_valid = 1'b1;
-      s0_op = OpInit;
-      s0_vec = init_idx_q;
-    end else if (take_entry) begin
-      s0_valid = irq_i.ien;
-      s0_op = entry_direct ? OpDirect : OpEntry;
-      s0_vec = irq_i.vector;
-    end else if (take_sweep) begin
-      s0_valid = 1'b1;
-    end
-  end
+  // The write response of a stage 0 entry came before any offer of this cycle
+  // or later, so such an offer still covers it.
+  assign s0_due = !(vinit_active && (vinit_vec == s0_vec)) && (due_q[s0_vec] ||
+      (s1_fire && (s1_vec_q == s0_vec)) || (sweep_fire && (sweep1_vec_q == s0_vec)) ||
+      (offer_now_q && (offer_vec_q == s0_vec)));
+  assign s0_armed = !(vinit_active && (vinit_vec == s0_vec)) && !(sweep_stop &&
+      (sweep1_vec_q == s0_vec)) && ((s1_arm && (s1_vec_q == s0_vec)) ||
+      (armed_q[s0_vec] && !(s1_disarm && (s1_vec_q == s0_vec))));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      agg_init_q <= 1'b1;
-      init_idx_q <= '0;
-      sweep_idx_q <= '0;
-      sweep_history_q <= '0;
       s1_valid_q <= 1'b0;
-      s1_op_q <= OpInit;
+      s1_direct_q <= 1'b0;
       s1_vec_q <= '0;
       s1_due_q <= 1'b0;
+      s1_armed_q <= 1'b0;
+      s1_same_q <= 1'b0;
       fwd_valid_q <= 1'b0;
       fwd_vec_q <= '0;
       fwd_sel_q <= 1'b0;
       fwd_data_q <= '0;
     end else if (clear) begin
-      agg_init_q  <= 1'b1;
-      init_idx_q  <= '0;
       s1_valid_q  <= 1'b0;
       fwd_valid_q <= 1'b0;
       fwd_sel_q   <= 1'b0;
     end else begin
-      if (agg_init_q) begin
-        init_idx_q <= init_idx_q + 1'b1;
-        if (init_idx_q == VecW'(NumVectors - 1)) agg_init_q <= 1'b0;
-      end
-      if (take_sweep)
-        sweep_idx_q <= (sweep_idx_q == VecW'(NumVectors - 1)) ? '0 : sweep_idx_q + 1'b1;
-      if (take_entry || take_sweep) sweep_history_q <= {sweep_history_q[1:0], take_sweep};
       s1_valid_q <= s0_valid;
-      s1_op_q <= s0_op;
+      s1_direct_q <= entry_direct;
       s1_vec_q <= s0_vec;
       s1_due_q <= s0_due;
-      fwd_valid_q <= agg_we;
+      s1_armed_q <= s0_armed;
+      s1_same_q <= sweep_take && (sweep_idx_q == s0_vec);
+      fwd_valid_q <= count_we;
       fwd_vec_q <= s1_vec_q;
-      fwd_sel_q <= agg_we && (s1_vec_q == s0_vec);
-      fwd_data_q <= agg_new;
+      fwd_sel_q <= count_we && (s1_vec_q == s0_vec);
+      fwd_data_q <= count_new;
     end
   end
 
-  assign agg_cur = s1_void ? '0 : fwd_sel_q ? fwd_data_q : agg_rdata;
-
-  // COUNT AND TIMER
-  // The end tick is reached when the wrapping difference of the tick and the
-  // end tick is not negative. Its sign takes the borrow of the low bits from a
-  // prefix network, because a plain subtract was built as a ripple chain.
-  function automatic logic tick_reached(input logic [TickW-1:0] now,
-                                        input logic [TickW-1:0] due_at);
-    logic [TickW-2:0] borrow;
-    logic [TickW-2:0] pass;
-    borrow = ~now[TickW-2:0] & due_at[TickW-2:0];
-    pass   = ~(now[TickW-2:0] ^ due_at[TickW-2:0]);
-    for (int span = 1; span < int'(TickW) - 1; span = span * 2) begin
-      for (int i = int'(TickW) - 2; i >= span; i--) begin
-        borrow[i] = borrow[i] | (pass[i] & borrow[i-span]);
-        pass[i]   = pass[i] & pass[i-span];
-      end
-    end
-    return !(now[TickW-1] ^ due_at[TickW-1] ^ borrow[TickW-2]);
-  endfunction
-
-  // The timer and threshold checks are made on the RAM word and on the
-  // forwarded word side by side, and the forward select comes last.
+  // COUNT
+  // The threshold check is made on the RAM word and on the forwarded word side
+  // by side, and the forward select comes last. A vector whose timer is not
+  // running has a count of 0 whatever its RAM word holds.
   logic [8:0] count_inc;
-  logic timer_done;
   logic count_full;
-  logic s1_due;
-  logic fire_valid;
-  logic m1_valid_q;
 
-  // The tick count wraps, so the end tick counts as reached for half the range
-  assign count_inc = {1'b0, agg_cur.count} + 9'd1;
-  assign timer_done = fwd_sel_q ? tick_reached(
-      tick_q, fwd_data_q.due
-  ) : tick_reached(
-      tick_q, agg_rdata.due
-  );
-  assign count_full = s1_void ? (s1_coal_thr == '0) : fwd_sel_q ? (fwd_data_q.count >= s1_coal_thr) :
-      (agg_rdata.count >= s1_coal_thr);
-  assign s1_due = s1_due_q;
-  assign vec_allowed = s1_owned && fn_open[s1_fn] && !mask_q[s1_vec_q];
+  assign count_inc = {1'b0, (!s1_armed_q ? 8'd0 : fwd_sel_q ? fwd_data_q : count_rdata)} + 9'd1;
+  assign count_full = !s1_armed_q ? (s1_coal_thr == '0) : fwd_sel_q ?
+      (fwd_data_q >= s1_coal_thr) : (count_rdata >= s1_coal_thr);
 
-  // An entry that arrives while its vector has a message due is covered by
-  // that message and leaves the count alone.
-  always_comb begin
-    agg_new = agg_cur;
-    agg_we = 1'b0;
-    s1_fire = 1'b0;
-    s1_resend = 1'b0;
-    if (s1_valid_q) begin
-      unique case (s1_op_q)
-        OpInit: begin
-          agg_new = '0;
-          agg_we  = 1'b1;
-        end
-        OpDirect: s1_fire = !s1_due;
-        OpEntry: begin
-          if (!s1_due) begin
-            agg_we = 1'b1;
-            if (count_full) begin
-              s1_fire = 1'b1;
-              agg_new = '0;
-            end else begin
-              agg_new.count = count_inc[7:0];
-              if (!agg_cur.armed) begin
-                agg_new.armed = 1'b1;
-                agg_new.due   = tick_q + TickW'(s1_coal_time);
-              end
-            end
-          end
-        end
-        default: begin
-          // a timer left armed under a due message only stops
-          if (agg_cur.armed && timer_done) begin
-            s1_fire = !s1_due;
-            agg_new = '0;
-            agg_we  = 1'b1;
-          end
-          s1_resend = s1_due && pba_q[s1_vec_q] && vec_allowed && ctrl_i.post_en && !fire_valid &&
-              !m1_valid_q;
-        end
-      endcase
-
-      // The zero word of an initialized vector is written back by any op that reads it
-      if (s1_void && (s1_op_q != OpDirect)) agg_we = 1'b1;
-    end
-  end
+  // An entry meeting the end of its own vector's timer is covered by the message
+  // that the sweep makes due, or by the one already due.
+  assign s1_counts = s1_valid_q && !s1_due_q && !(s1_same_q && sweep_stop);
+  assign s1_fire = s1_counts && (s1_direct_q || count_full);
+  assign s1_disarm = s1_counts && !s1_direct_q && count_full && s1_armed_q;
+  assign s1_arm = s1_counts && !s1_direct_q && !count_full && !s1_armed_q;
+  assign count_we = s1_counts && !s1_direct_q && !count_full;
+  assign count_new = count_inc[7:0];
 
   hn_ram_1r1w #(
       .Words(NumVectors),
-      .Width($bits(intr_agg_t))
-  ) u_agg_ram (
+      .Width(8)
+  ) u_count_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (agg_we),
+      .we_i   (count_we),
       .waddr_i(s1_vec_q),
-      .wdata_i(agg_new),
+      .wdata_i(count_new),
       .wmask_i(1'b1),
-      .re_i   (s0_valid && (s0_op != OpInit) && (s0_op != OpDirect)),
+      .re_i   (s0_valid && !entry_direct),
       .raddr_i(s0_vec),
-      .rdata_o(agg_rdata)
+      .rdata_o(count_rdata)
   );
 
+  // ---------------------------------------------------------------------------
+  // SWEEP LANE
+  // ---------------------------------------------------------------------------
+  // One vector a cycle ends expired timers and sends again due messages that
+  // no queue holds. It waits only for room in its own fire queue.
+  logic sweep_room;
+  logic [FireLevelW-1:0] sweep_level;
+  logic sweep0_due;
+  logic sweep0_armed;
+  logic sweep0_queued;
+  logic sweep1_valid_q;
+  logic sweep1_due_q;
+  logic sweep1_armed_q;
+  logic sweep1_queued_q;
+  logic timer_done;
+  logic sweep_allowed;
+  logic sweep_resend;
+
+  assign sweep_room = (32'(sweep_level) + 32'(sweep1_valid_q)) < (FireDepth - 1);
+  assign sweep_take = sweep_room && !clear;
+
+  // The sweep's due bit leaves out a message offered from the next cycle,
+  // because a timer ending then starts a new message. A timer that the entry
+  // lane starts in this cycle is not seen, because its end tick is written as
+  // the sweep reads it. The next round sees it.
+  assign sweep0_due = !(vinit_active && (vinit_vec == sweep_idx_q)) &&
+      ((s1_fire && (s1_vec_q == sweep_idx_q)) || (sweep_fire && (sweep1_vec_q == sweep_idx_q)) ||
+      (due_q[sweep_idx_q] && !(m1_offer && (m1_vec_q == sweep_idx_q))));
+  assign sweep0_queued = (queued_q[sweep_idx_q] && !(fire_pop && (fire_vec == sweep_idx_q))) ||
+      (entry_push && (s1_vec_q == sweep_idx_q));
+  assign sweep0_armed = !(vinit_active && (vinit_vec == sweep_idx_q)) &&
+      armed_q[sweep_idx_q] && !(s1_disarm && (s1_vec_q == sweep_idx_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_idx_q <= '0;
+      sweep1_valid_q <= 1'b0;
+      sweep1_vec_q <= '0;
+      sweep1_due_q <= 1'b0;
+      sweep1_armed_q <= 1'b0;
+      sweep1_queued_q <= 1'b0;
+    end else begin
+      if (sweep_take)
+        sweep_idx_q <= (sweep_idx_q == VecW'(NumVectors - 1)) ? '0 : sweep_idx_q + 1'b1;
+      sweep1_valid_q <= sweep_take;
+      sweep1_vec_q <= sweep_idx_q;
+      sweep1_due_q <= sweep0_due;
+      sweep1_armed_q <= sweep0_armed && !clear;
+      sweep1_queued_q <= sweep0_queued;
+    end
+  end
+
+  hn_intr_timer u_timer (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .prescale_i(fw_cfg_i.timer_prescale),
+      .arm_i     (s1_arm),
+      .arm_vec_i (s1_vec_q),
+      .arm_time_i(s1_coal_time),
+      .read_i    (sweep_take),
+      .read_vec_i(sweep_idx_q),
+      .done_o    (timer_done)
+  );
+
+  // The sweep sends again a due message that no queue holds: one that found
+  // the entry queue full, or one parked in the PBA whose vector may now go
+  // out. A timer left running under a due message only stops.
+  assign sweep_stop = sweep1_valid_q && sweep1_armed_q && timer_done && !clear;
+  assign sweep_fire = sweep_stop && !sweep1_due_q;
+  assign sweep_allowed = sweep1_owned && fn_open[sweep1_fn] && !mask_q[sweep1_vec_q];
+  assign sweep_resend = sweep1_valid_q && sweep1_due_q && !sweep1_queued_q &&
+      (!pba_q[sweep1_vec_q] || sweep_allowed) && !(m1_valid_q && (m1_vec_q == sweep1_vec_q)) &&
+      ctrl_i.post_en && !clear;
+
+  // ---------------------------------------------------------------------------
   // DUE MESSAGES
+  // ---------------------------------------------------------------------------
   // The head sits in a register of its own, so the table address and the
-  // head's owner check come from flops. A message finding the queue and the
-  // head empty goes straight to the head.
-  logic fire_push;
+  // head's owner check come from flops. Each lane has a queue of its own, and
+  // the head takes the two in turn while both wait. A message finding its
+  // queue and the head empty goes straight to the head. A message of the
+  // entry lane that finds its queue full stays due and waits for the sweep.
   logic fire_push_ready;
-  logic fire_pop;
+  logic sweep_push_ready;
+  logic entry_bypass;
   logic [FireW-1:0] fire_push_data;
   logic queue_push;
   logic queue_pop;
   logic queue_valid;
   logic [FireW-1:0] queue_data;
+  logic sweep_push;
+  logic [FireW-1:0] sweep_push_data;
+  logic sweep_queue_push;
+  logic sweep_queue_pop;
+  logic sweep_queue_valid;
+  logic [FireW-1:0] sweep_queue_data;
+  logic entry_wait;  // a message of the entry lane waits for the head
+  logic sweep_wait;
+  logic pick_sweep;
+  logic prefer_sweep_q;
   logic head_free;
   logic head_load;
   logic [FireW-1:0] head_load_data;
   logic fire_valid_q;
   logic [FireW-1:0] fire_data_q;
-  logic [VecW-1:0] fire_vec;
 
-  assign fire_push = s1_fire || s1_resend;
   assign fire_push_data = FireW'({s1_fn, s1_vec_q});
+  assign sweep_push = sweep_fire || sweep_resend;
+  assign sweep_push_data = FireW'({sweep1_fn, sweep1_vec_q});
+  assign entry_wait = queue_valid || s1_fire;
+  assign sweep_wait = sweep_queue_valid || sweep_push;
+  assign pick_sweep = prefer_sweep_q ? sweep_wait : !entry_wait;
   assign head_free = !fire_valid_q || fire_pop;
-  assign queue_pop = head_free && queue_valid;
-  assign queue_push = fire_push && !(head_free && !queue_valid);
-  assign head_load = head_free && (queue_valid || fire_push);
-  assign head_load_data = queue_valid ? queue_data : fire_push_data;
+  assign head_load = head_free && (entry_wait || sweep_wait);
+  assign head_load_data = pick_sweep ? (sweep_queue_valid ? sweep_queue_data : sweep_push_data) :
+      (queue_valid ? queue_data : fire_push_data);
+  assign queue_pop = head_free && !pick_sweep && queue_valid;
+  assign entry_bypass = head_free && !pick_sweep && !queue_valid;
+  assign entry_push = s1_fire && (entry_bypass || fire_push_ready);
+  assign queue_push = s1_fire && !entry_bypass && fire_push_ready;
+  assign sweep_queue_pop = head_free && pick_sweep && sweep_queue_valid;
+  assign sweep_queue_push = sweep_push && !(head_free && pick_sweep && !sweep_queue_valid);
   assign fire_valid = fire_valid_q;
   assign fire_vec = fire_data_q[VecW-1:0];
 
@@ -377,15 +366,33 @@ module hn_intr
       .level_o     (fire_level)
   );
 
+  hn_fifo #(
+      .Width(FireW),
+      .Depth(FireDepth)
+  ) u_sweep_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear),
+      .push_valid_i(sweep_queue_push),
+      .push_ready_o(sweep_push_ready),
+      .push_data_i (sweep_push_data),
+      .pop_valid_o (sweep_queue_valid),
+      .pop_ready_i (sweep_queue_pop),
+      .pop_data_o  (sweep_queue_data),
+      .level_o     (sweep_level)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fire_valid_q <= 1'b0;
-      fire_data_q  <= '0;
+      fire_data_q <= '0;
+      prefer_sweep_q <= 1'b0;
     end else if (clear) begin
       fire_valid_q <= 1'b0;
     end else begin
       if (head_free) fire_valid_q <= head_load;
       if (head_load) fire_data_q <= head_load_data;
+      if (head_load) prefer_sweep_q <= !pick_sweep;
     end
   end
 
@@ -401,10 +408,8 @@ module hn_intr
   logic tbl_busy;
   logic msg_issue;
   logic msg_read;
-  logic [VecW-1:0] m1_vec_q;
   logic msix_valid_q;
   logic [VecW-1:0] msix_vec_q;
-  logic m1_offer;
   logic [63:0] msix_addr_q;
   logic [31:0] msix_data_q;
 
@@ -472,8 +477,12 @@ module hn_intr
       msix_vec_q <= '0;
       msix_addr_q <= '0;
       msix_data_q <= '0;
+      offer_now_q <= 1'b0;
+      offer_vec_q <= '0;
     end else begin
-      m1_valid_q <= msg_issue;
+      offer_now_q <= m1_offer && !clear;
+      offer_vec_q <= m1_vec_q;
+      m1_valid_q  <= msg_issue;
       if (msg_issue) m1_vec_q <= fire_vec;
       if (m1_offer && !clear) begin
         msix_valid_q <= 1'b1;
@@ -487,11 +496,8 @@ module hn_intr
   end
 
   assign msix_valid_o = msix_valid_q;
-  assign msix_addr_o = msix_addr_q;
-  assign msix_data_o = msix_data_q;
-
-  assign s0_due = !(vinit_active && (vinit_vec == s0_vec)) && ((s1_fire && (s1_vec_q == s0_vec)) ||
-      (due_q[s0_vec] && !(m1_offer && (m1_vec_q == s0_vec))));
+  assign msix_addr_o  = msix_addr_q;
+  assign msix_data_o  = msix_data_q;
 
   // A parked head is decoded per vector against that vector's own mask bit,
   // so the PBA write does not wait for the lookup of the head's mask.
@@ -502,14 +508,18 @@ module hn_intr
   // FLAG UPDATES
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pba_q  <= '0;
-      due_q  <= '0;
-      mask_q <= '1;
-      cd_q   <= '0;
+      pba_q   <= '0;
+      due_q   <= '0;
+      mask_q  <= '1;
+      cd_q    <= '0;
+      armed_q <= '0;
+      queued_q <= '0;
     end else begin
       if (clear) begin
-        pba_q <= '0;
-        due_q <= '0;
+        pba_q    <= '0;
+        due_q    <= '0;
+        armed_q  <= '0;
+        queued_q <= '0;
       end else begin
         // A newer due message of the vector keeps the bit until it goes out too.
         if (msix_take && !due_q[msix_vec_q]) pba_q[msix_vec_q] <= 1'b0;
@@ -521,6 +531,13 @@ module hn_intr
         if (m1_valid_q && ctrl_i.post_en && !m1_allowed) pba_q[m1_vec_q] <= 1'b1;
         if (m1_offer) due_q[m1_vec_q] <= 1'b0;
         if (s1_fire) due_q[s1_vec_q] <= 1'b1;
+        if (sweep_fire) due_q[sweep1_vec_q] <= 1'b1;
+        if (s1_arm) armed_q[s1_vec_q] <= 1'b1;
+        if (s1_disarm) armed_q[s1_vec_q] <= 1'b0;
+        if (sweep_stop) armed_q[sweep1_vec_q] <= 1'b0;
+        if (fire_pop) queued_q[fire_vec] <= 1'b0;
+        if (entry_push) queued_q[s1_vec_q] <= 1'b1;
+        if (sweep_push) queued_q[sweep1_vec_q] <= 1'b1;
       end
       if (tbl_mask_write) mask_q[tbl_mask_vec] <= tbl_mask_value;
       if (vec_cfg_valid_i && (32'(vec_cfg_i.vector) < NumVectors)) begin
@@ -529,25 +546,28 @@ module hn_intr
 
       // initializer of a partition commit
       if (vinit_active) begin
-        pba_q[vinit_vec]  <= 1'b0;
-        due_q[vinit_vec]  <= 1'b0;
-        mask_q[vinit_vec] <= 1'b1;
-        cd_q[vinit_vec]   <= 1'b0;
+        pba_q[vinit_vec]   <= 1'b0;
+        due_q[vinit_vec]   <= 1'b0;
+        mask_q[vinit_vec]  <= 1'b1;
+        cd_q[vinit_vec]    <= 1'b0;
+        armed_q[vinit_vec] <= 1'b0;
       end
 
       // padding past the last vector
       for (int v = NumVectors; v < VecSpace; v++) begin
-        pba_q[v]  <= 1'b0;
-        due_q[v]  <= 1'b0;
-        mask_q[v] <= 1'b1;
-        cd_q[v]   <= 1'b0;
+        pba_q[v]   <= 1'b0;
+        due_q[v]   <= 1'b0;
+        mask_q[v]  <= 1'b1;
+        cd_q[v]    <= 1'b0;
+        armed_q[v] <= 1'b0;
+        queued_q[v] <= 1'b0;
       end
     end
   end
 
   // The sweep never stops, so its ops do not count as work.
-  assign idle_o = !agg_init_q && !tbl_init && !(s1_valid_q && (s1_op_q != OpSweep)) &&
-      !fire_valid && !m1_valid_q && !tbl_busy && !table_hold;
+  assign idle_o = !tbl_init && !s1_valid_q && !fire_valid && !m1_valid_q && !tbl_busy &&
+      !table_hold;
 
   // ---------------------------------------------------------------------------
   // FUNCTIONS
@@ -557,7 +577,11 @@ module hn_intr
     logic [VecW:0] head_offset;
     hn_fn_t m1_fn_q;
     hn_fn_t msix_fn_q;
-    logic [VecSpace-1:0] void_q;
+    logic entry_owned;
+    logic sweep_first;
+    logic sweep_time_zero;
+    logic [7:0] sweep_coal_thr;
+    logic [7:0] sweep_coal_time;
 
     // OWNER OF EACH OP
     hn_intr_owner u_owner (
@@ -569,9 +593,23 @@ module hn_intr
         .first_o    (s0_first),
         .time_zero_o(s0_time_zero),
         .fn_o       (s1_fn),
-        .owned_o    (s1_owned),
+        .owned_o    (entry_owned),
         .coal_thr_o (s1_coal_thr),
         .coal_time_o(s1_coal_time)
+    );
+
+    hn_intr_owner u_sweep_owner (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .part_i     (part_i),
+        .fn_cfg_i   (fn_cfg_i),
+        .vec_i      (sweep_idx_q),
+        .first_o    (sweep_first),
+        .time_zero_o(sweep_time_zero),
+        .fn_o       (sweep1_fn),
+        .owned_o    (sweep1_owned),
+        .coal_thr_o (sweep_coal_thr),
+        .coal_time_o(sweep_coal_time)
     );
 
     // RANGED INITIALIZER
@@ -591,31 +629,6 @@ module hn_intr
 
     assign table_hold = vinit_active || vinit_valid_i;
 
-    // An initialized vector keeps its stale aggregation word in the RAM until
-    // the next op writes it, because the pipeline owns the RAM's write port.
-    // The flag is looked up in stage 0 and cleared by every op that reads the
-    // word, whose write-back of a void word is forced, so neither the lookup
-    // nor the late write enable lies on the stage 1 path.
-    logic s1_void_q;
-    logic s1_reads;
-
-    assign s1_reads = s1_valid_q && (s1_op_q != OpDirect);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        void_q <= '0;
-        s1_void_q <= 1'b0;
-      end else begin
-        if (s1_reads) void_q[s1_vec_q] <= 1'b0;
-        if (vinit_active) void_q[vinit_vec] <= 1'b1;
-        for (int v = NumVectors; v < VecSpace; v++) void_q[v] <= 1'b0;
-        s1_void_q <= (void_q[s0_vec] && !(s1_reads && (s1_vec_q == s0_vec))) ||
-            (vinit_active && (vinit_vec == s0_vec));
-      end
-    end
-
-    assign s1_void = s1_void_q;
-
     // FUNCTION OF EACH MESSAGE
     // The owner check of the head is registered, so it may be a cycle older
     // than the partition. An entry changes only while its function is
@@ -625,6 +638,8 @@ module hn_intr
     logic owned_head;
     logic owned_queue;
     logic owned_push;
+    logic owned_sweep_queue;
+    logic owned_sweep_push;
 
     function automatic logic vec_held(input hn_part_t [NumFunctions-1:0] part,
                                       input logic [FireW-1:0] message);
@@ -635,15 +650,18 @@ module hn_intr
       return offset < (VecW + 1)'(part[fn].num_vec);
     endfunction
 
-    assign owned_head  = vec_held(part_i, fire_data_q);
+    assign owned_head = vec_held(part_i, fire_data_q);
     assign owned_queue = vec_held(part_i, queue_data);
-    assign owned_push  = vec_held(part_i, fire_push_data);
+    assign owned_push = vec_held(part_i, fire_push_data);
+    assign owned_sweep_queue = vec_held(part_i, sweep_queue_data);
+    assign owned_sweep_push = vec_held(part_i, sweep_push_data);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_owned_q <= 1'b0;
       end else if (head_load) begin
-        head_owned_q <= queue_valid ? owned_queue : owned_push;
+        head_owned_q <= pick_sweep ? (sweep_queue_valid ? owned_sweep_queue : owned_sweep_push) :
+            (queue_valid ? owned_queue : owned_push);
       end else begin
         head_owned_q <= owned_head;
       end
@@ -669,23 +687,23 @@ module hn_intr
     assign msix_fn_o = msix_fn_q;
 
     logic unused_fn;
-    assign unused_fn = ^{head_part.first_qp, head_part.num_qp, head_part.limit};
+    assign unused_fn = ^{head_part.first_qp, head_part.num_qp, head_part.limit, entry_owned,
+                         sweep_first, sweep_time_zero, sweep_coal_thr, sweep_coal_time};
 
     `HN_ASSERT(head_owned_a,
                fire_valid && !table_hold && $stable(
                    part_i
                ) |-> (head_owned == (head_offset < (VecW + 1)'(head_part.num_vec))))
     `HN_ASSERT(vinit_alone_a, vinit_active |-> !tbl_busy && !m1_valid_q)
-    `HN_ASSERT(void_lookup_a, s1_valid_q |-> (s1_void_q == void_q[s1_vec_q]))
     `HN_COVER(stale_head_c, fire_valid && !head_live)
   end else begin : g_pf
     assign s0_first = (irq_i.vector == '0);
     assign s0_time_zero = (fw_cfg_i.coal_time == '0);
     assign s1_fn = '0;
-    assign s1_owned = 1'b1;
     assign s1_coal_thr = fw_cfg_i.coal_thr;
     assign s1_coal_time = fw_cfg_i.coal_time;
-    assign s1_void = 1'b0;
+    assign sweep1_fn = '0;
+    assign sweep1_owned = 1'b1;
     assign vinit_ready_o = 1'b0;
     assign vinit_busy_o = 1'b0;
     assign vinit_active = 1'b0;
@@ -701,32 +719,39 @@ module hn_intr
     assign unused_fn = ^{part_i, fn_cfg_i, vinit_valid_i, vinit_i};
 
     `HN_ASSERT(head_due_a, fire_valid |-> due_q[fire_vec])
+    `HN_ASSERT(push_only_unqueued_a, entry_push |-> !queued_q[s1_vec_q])
   end
 
   // ---------------------------------------------------------------------------
   // CHECKS
   // ---------------------------------------------------------------------------
   logic unused;
-  assign unused = ^{ctrl_i, fw_cfg_i, fire_push_ready, tbl_rdata[127:96], tbl_rdata[1:0]};
+  assign unused = ^{ctrl_i, fw_cfg_i, fire_level, tbl_rdata[127:96], tbl_rdata[1:0]};
 
   `HN_ASSERT_STABLE(msix_stable_a, msix_valid_o, msix_ready_i, {msix_addr_o, msix_data_o})
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_i, irq_ready_o, irq_i)
   `HN_ASSERT(irq_vector_in_range_a, irq_valid_i |-> (32'(irq_i.vector) < NumVectors))
   `HN_ASSERT(fire_fifo_never_overflows_a, queue_push |-> fire_push_ready)
-  `HN_ASSERT(fire_head_first_a, queue_valid |-> fire_valid)
-  `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !s1_due)
+  `HN_ASSERT(sweep_fifo_never_overflows_a, sweep_queue_push |-> sweep_push_ready)
+  `HN_ASSERT(fire_head_first_a, queue_valid || sweep_queue_valid |-> fire_valid)
+  `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !due_q[s1_vec_q])
+  `HN_ASSERT(sweep_fire_only_when_not_due_a, sweep_fire |-> !due_q[sweep1_vec_q])
+  `HN_ASSERT(lanes_apart_a, s1_fire && sweep_fire |-> (s1_vec_q != sweep1_vec_q))
+  `HN_ASSERT(armed_once_a, s1_arm && sweep_stop |-> (s1_vec_q != sweep1_vec_q))
   `HN_ASSERT(park_open_a, fire_valid |-> (head_allowed == vec_open[fire_vec]))
-  `HN_ASSERT(timer_done_a,
-             s1_valid_q && (s1_op_q == OpSweep) && !s1_void |-> (timer_done == ($signed
-             (TickW'(tick_q - agg_cur.due)) >= 0)))
   `HN_ASSERT(fwd_sel_a, fwd_sel_q == (fwd_valid_q && (fwd_vec_q == s1_vec_q)))
-  `HN_ASSERT(
-      count_full_a,
-      s1_valid_q && (s1_op_q == OpEntry) |-> (count_full == (count_inc > {1'b0, s1_coal_thr})))
-  `HN_ASSERT(s1_due_lookup_a, s1_valid_q |-> (s1_due_q == due_q[s1_vec_q]))
-  `HN_ASSERT(resend_only_parked_a, s1_resend |-> pba_q[s1_vec_q] && s1_due)
+  `HN_ASSERT(count_full_a,
+             s1_valid_q && !s1_direct_q |-> (count_full == (count_inc > {1'b0, s1_coal_thr})))
+  `HN_ASSERT(s1_due_lookup_a, s1_valid_q && !s1_due_q |-> !due_q[s1_vec_q])
+  `HN_ASSERT(s1_armed_lookup_a,
+             s1_valid_q && !(s1_same_q && sweep_stop) |-> (s1_armed_q == armed_q[s1_vec_q]))
+  `HN_ASSERT(resend_only_due_a, sweep_resend |-> due_q[sweep1_vec_q] && !queued_q[sweep1_vec_q])
   `HN_COVER(park_c, fire_valid && ctrl_i.post_en && !head_allowed)
-  `HN_COVER(resend_c, s1_resend)
-  `HN_COVER(covered_entry_c, s1_valid_q && (s1_op_q == OpEntry) && s1_due)
+  `HN_COVER(resend_c, sweep_resend && pba_q[sweep1_vec_q])
+  `HN_COVER(entry_queue_full_c, s1_fire && !entry_push)
+  `HN_COVER(covered_entry_c, s1_valid_q && !s1_direct_q && s1_due_q)
+  `HN_COVER(covered_by_offer_c, s1_valid_q && s1_due_q && !due_q[s1_vec_q])
+  `HN_COVER(entry_meets_timer_c, s1_valid_q && s1_same_q && sweep_stop)
+  `HN_COVER(both_lanes_fire_c, s1_fire && sweep_push)
 
 endmodule

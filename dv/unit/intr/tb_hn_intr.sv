@@ -13,7 +13,7 @@ module tb_hn_intr;
   localparam int StreamPrescale = 2;
   localparam int StreamTime = 20;
   localparam int StreamTrials = 12;
-  localparam int SweepLate = (4 * NumVectors + 2) / 3;  // ceil(4/3 x NumVectors)
+  localparam int SweepLate = NumVectors;  // one vector a clock
   localparam int OfferLatency = 8;  // due to offer, as the TIME 0 phase allows
   localparam int PbaWords = (NumVectors + 63) / 64;
   localparam int PartRounds = 3;
