@@ -304,12 +304,12 @@ module hn_intr
   // ---------------------------------------------------------------------------
   // The head sits in a register of its own, so the table address and the
   // head's owner check come from flops. Each lane has a queue of its own, and
-  // the head takes the two in turn while both wait. A message finding its
-  // queue and the head empty goes straight to the head. A message of the
-  // entry lane that finds its queue full stays due and waits for the sweep.
+  // the head takes the two in turn while both wait. The head loads from the
+  // queues only, so neither lane's fire decision lies on the head path. A
+  // message of the entry lane that finds its queue full stays due and waits
+  // for the sweep.
   logic fire_push_ready;
   logic sweep_push_ready;
-  logic entry_bypass;
   logic [FireW-1:0] fire_push_data;
   logic queue_push;
   logic queue_pop;
@@ -321,8 +321,6 @@ module hn_intr
   logic sweep_queue_pop;
   logic sweep_queue_valid;
   logic [FireW-1:0] sweep_queue_data;
-  logic entry_wait;  // a message of the entry lane waits for the head
-  logic sweep_wait;
   logic pick_sweep;
   logic prefer_sweep_q;
   logic head_free;
@@ -334,19 +332,15 @@ module hn_intr
   assign fire_push_data = FireW'({s1_fn, s1_vec_q});
   assign sweep_push = sweep_fire || sweep_resend;
   assign sweep_push_data = FireW'({sweep1_fn, sweep1_vec_q});
-  assign entry_wait = queue_valid || s1_fire;
-  assign sweep_wait = sweep_queue_valid || sweep_push;
-  assign pick_sweep = prefer_sweep_q ? sweep_wait : !entry_wait;
+  assign pick_sweep = prefer_sweep_q ? sweep_queue_valid : !queue_valid;
   assign head_free = !fire_valid_q || fire_pop;
-  assign head_load = head_free && (entry_wait || sweep_wait);
-  assign head_load_data = pick_sweep ? (sweep_queue_valid ? sweep_queue_data : sweep_push_data) :
-      (queue_valid ? queue_data : fire_push_data);
+  assign head_load = head_free && (queue_valid || sweep_queue_valid);
+  assign head_load_data = pick_sweep ? sweep_queue_data : queue_data;
   assign queue_pop = head_free && !pick_sweep && queue_valid;
-  assign entry_bypass = head_free && !pick_sweep && !queue_valid;
-  assign entry_push = s1_fire && (entry_bypass || fire_push_ready);
-  assign queue_push = s1_fire && !entry_bypass && fire_push_ready;
+  assign queue_push = s1_fire && fire_push_ready;
+  assign entry_push = queue_push;
   assign sweep_queue_pop = head_free && pick_sweep && sweep_queue_valid;
-  assign sweep_queue_push = sweep_push && !(head_free && pick_sweep && !sweep_queue_valid);
+  assign sweep_queue_push = sweep_push;
   assign fire_valid = fire_valid_q;
   assign fire_vec = fire_data_q[VecW-1:0];
 
@@ -637,9 +631,7 @@ module hn_intr
     logic head_owned_q;
     logic owned_head;
     logic owned_queue;
-    logic owned_push;
     logic owned_sweep_queue;
-    logic owned_sweep_push;
 
     function automatic logic vec_held(input hn_part_t [NumFunctions-1:0] part,
                                       input logic [FireW-1:0] message);
@@ -652,16 +644,13 @@ module hn_intr
 
     assign owned_head = vec_held(part_i, fire_data_q);
     assign owned_queue = vec_held(part_i, queue_data);
-    assign owned_push = vec_held(part_i, fire_push_data);
     assign owned_sweep_queue = vec_held(part_i, sweep_queue_data);
-    assign owned_sweep_push = vec_held(part_i, sweep_push_data);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_owned_q <= 1'b0;
       end else if (head_load) begin
-        head_owned_q <= pick_sweep ? (sweep_queue_valid ? owned_sweep_queue : owned_sweep_push) :
-            (queue_valid ? owned_queue : owned_push);
+        head_owned_q <= pick_sweep ? owned_sweep_queue : owned_queue;
       end else begin
         head_owned_q <= owned_head;
       end
@@ -731,9 +720,9 @@ module hn_intr
   `HN_ASSERT_STABLE(msix_stable_a, msix_valid_o, msix_ready_i, {msix_addr_o, msix_data_o})
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_i, irq_ready_o, irq_i)
   `HN_ASSERT(irq_vector_in_range_a, irq_valid_i |-> (32'(irq_i.vector) < NumVectors))
-  `HN_ASSERT(fire_fifo_never_overflows_a, queue_push |-> fire_push_ready)
   `HN_ASSERT(sweep_fifo_never_overflows_a, sweep_queue_push |-> sweep_push_ready)
-  `HN_ASSERT(fire_head_first_a, queue_valid || sweep_queue_valid |-> fire_valid)
+  `HN_ASSERT(head_fills_a,
+             !fire_valid_q && (queue_valid || sweep_queue_valid) && !clear |=> fire_valid_q)
   `HN_ASSERT(fire_only_when_not_due_a, s1_fire |-> !due_q[s1_vec_q])
   `HN_ASSERT(sweep_fire_only_when_not_due_a, sweep_fire |-> !due_q[sweep1_vec_q])
   `HN_ASSERT(lanes_apart_a, s1_fire && sweep_fire |-> (s1_vec_q != sweep1_vec_q))
