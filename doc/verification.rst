@@ -1095,7 +1095,7 @@ On the RTL that took an entry only after three sweep ops both rows failed. In
 the boot build vector 0 sent 99 messages for 99 entries where the replay gives
 80, 19 of them with no entry due, vector 1 sent 36 where it gives 30, and
 entries waited 1,086 cycles in all. With the sweep in a lane of its own both
-rows pass (in the boot build vector 0 sent 30 messages for 99 entries, and 24
+rows pass (in the boot build vector 0 sent 28 messages for 99 entries, and 21
 for 112 with the port held).
 
 SR-IOV virtual functions
@@ -2039,7 +2039,7 @@ neither was equivalent:
   in each of the 11 trials of the enterprise build before the testbench
   stopped at its error limit, up to 1,863 clocks (bound 732). With the
   sweep lane the latest are 77 and 444 clocks (bounds 81 and 561), and the
-  entry stream is taken at one entry a clock (1,955 entries in 1,979 clocks
+  entry stream is taken at one entry a clock (1,977 entries in 2,001 clocks
   in the boot build).
 - m65 changed the reset value of the flag that alternates host and CMB read
   returns in the manager port. The specification leaves the order of returns
