@@ -1275,8 +1275,7 @@ module hn_fv_cpl
                    ((act_level <= (ActPtrW + 1)'(ActDepth)) &&
                     (u_cpl.u_act_fifo.wr_ptr_q == ActPtrW'(u_cpl.u_act_fifo.rd_ptr_q + act_level)) &&
                     (!u_cpl.free_offer_q || (act_live[0] && !u_cpl.free_done_q)) &&
-                    (!u_cpl.irq_offer_q || (act_live[0] && !u_cpl.irq_done_q && !act_at[0].err)) &&
-                    (act_live[0] || (!u_cpl.free_done_q && !u_cpl.irq_done_q && !u_cpl.retire_done_q)) &&
+                    (act_live[0] || (!u_cpl.free_done_q && !u_cpl.retire_done_q)) &&
                     (error_q == u_cpl.fatal_q) && ((u_cpl.wr_stale_q & u_cpl.wr_busy_q) == '0)))
   for (genvar j = 0; j < ActDepth; j++) begin : g_act_inv
     `HN_FV_CPL_CHECK(7, inv_act_entry_a, !rst_ni || !act_live[j] ||
@@ -1324,10 +1323,9 @@ module hn_fv_cpl
         if (act_live[j] && (act_at[j].info.sqid == QidW'(q)) && !((j == 0) && u_cpl.retire_done_q)) begin
           retire_owed[q] = retire_owed[q] + 1'b1;
         end
-        if (act_live[j] && !act_at[j].err && (act_at[j].info.vector == cq_vector_i[q]) &&
-            (act_at[j].info.ien == cq_ien_i[q]) && !((j == 0) && u_cpl.irq_done_q)) begin
-          irq_owed[q] = irq_owed[q] + 1'b1;
-        end
+      end
+      if (u_cpl.irq_valid_q && (u_cpl.irq_q.vector == cq_vector_i[q]) && (u_cpl.irq_q.ien == cq_ien_i[q])) begin
+        irq_owed[q] = 5'd1;
       end
       for (int r = 0; r < NumQueues; r++) begin
         if ((cq_vector_i[r] == cq_vector_i[q]) && (cq_ien_i[r] == cq_ien_i[q])) begin

@@ -550,9 +550,10 @@ module hn_cpl
   logic b_take;
   logic [WrIdW-1:0] b_slot;
   logic act_push_ready;
+  logic irq_room;
 
   assign b_slot = b_i.id[WrIdW-1:0];
-  assign b_ready_o = act_push_ready;
+  assign b_ready_o = act_push_ready && irq_room;
   assign b_take = b_valid_i && b_ready_o;
 
   // Writes already on the manager port when the controller reset clears the
@@ -598,17 +599,45 @@ module hn_cpl
   assign fatal_resp_o = fatal_resp_q;
 
   // ---------------------------------------------------------------------------
-  // TAG FREE, RETIRE AND INTERRUPT
+  // INTERRUPT
+  // ---------------------------------------------------------------------------
+  // The entry is handed to the interrupt engine in the cycle after its write
+  // response, not from the head of the response queue, because an entry counts
+  // on its vector when the response returns and the head can wait on the SQ
+  // port or the tag free. A response that errs, or arrives stale after a
+  // clear, makes no offer.
+  logic irq_valid_q;
+  hn_irq_req_t irq_q;
+
+  assign irq_room = !irq_valid_q || irq_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_valid_q <= 1'b0;
+    end else if (irq_room) begin
+      irq_valid_q <= b_take && (b_i.resp == AxiOkay) && !wr_stale_q[b_slot] && !clear;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (irq_room) begin
+      irq_q.vector <= wr_info_q[b_slot].vector;
+      irq_q.ien <= wr_info_q[b_slot].ien;
+    end
+  end
+
+  assign irq_valid_o = irq_valid_q;
+  assign irq_o = irq_q;
+
+  // ---------------------------------------------------------------------------
+  // TAG FREE AND RETIRE
   // ---------------------------------------------------------------------------
   logic act_pop;
   logic act_stale;
   logic need_free;
-  logic need_irq;
   logic free_done_q;
-  logic irq_done_q;
   logic retire_done_q;
   logic free_offer_q;
-  logic irq_offer_q;
   logic [$clog2(ActDepth+1)-1:0] act_level;
 
   hn_fifo #(
@@ -618,9 +647,9 @@ module hn_cpl
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (1'b0),
-      .push_valid_i(b_valid_i),
+      .push_valid_i(b_valid_i && irq_room),
       .push_ready_o(act_push_ready),
-      .push_data_i ({wr_info_q[b_slot], epoch_q, (b_i.resp != AxiOkay), wr_stale_q[b_slot]}),
+      .push_data_i ({wr_info_q[b_slot], epoch_q, wr_stale_q[b_slot]}),
       .pop_valid_o (act_valid),
       .pop_ready_i (act_pop),
       .pop_data_o  (act),
@@ -631,35 +660,26 @@ module hn_cpl
   // the handshake rules require, and nothing else is sent for that entry.
   assign act_stale = act.stale || (act.epoch != epoch_q) || clear;
   assign need_free = !act_stale || free_offer_q;
-  assign need_irq = (!act_stale && !act.err) || irq_offer_q;
   assign retire_req = act_valid && !act_stale && !retire_done_q;
 
   assign free_valid_o = act_valid && need_free && !free_done_q;
   assign free_tag_o = act.info.tag;
-  assign irq_valid_o = act_valid && need_irq && !irq_done_q;
-  assign irq_o.vector = act.info.vector;
-  assign irq_o.ien = act.info.ien;
 
   assign act_pop = act_valid && (!need_free || free_done_q || free_ready_i) &&
-      (!need_irq || irq_done_q || irq_ready_i) && (act_stale || retire_done_q || sq_load_retire);
+      (act_stale || retire_done_q || sq_load_retire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_done_q <= 1'b0;
-      irq_done_q <= 1'b0;
       retire_done_q <= 1'b0;
       free_offer_q <= 1'b0;
-      irq_offer_q <= 1'b0;
     end else begin
       free_offer_q <= free_valid_o && !free_ready_i;
-      irq_offer_q  <= irq_valid_o && !irq_ready_i;
       if (act_pop) begin
         free_done_q <= 1'b0;
-        irq_done_q <= 1'b0;
         retire_done_q <= 1'b0;
       end else begin
         if (free_valid_o && free_ready_i) free_done_q <= 1'b1;
-        if (irq_valid_o && irq_ready_i) irq_done_q <= 1'b1;
         if (sq_load_retire) retire_done_q <= 1'b1;
       end
     end

@@ -59,7 +59,6 @@ package hn_cpl_pkg;
   typedef struct packed {
     hn_cpl_write_t info;
     logic          epoch;
-    logic          err;
     logic          stale;
   } hn_cpl_act_t;
 

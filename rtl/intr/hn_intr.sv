@@ -142,8 +142,13 @@ module hn_intr
   logic m1_valid_q;
   logic m1_offer;
   logic [VecW-1:0] m1_vec_q;
-  logic offer_now_q;  // a message was first offered in this cycle
-  logic [VecW-1:0] offer_vec_q;
+  // The manager port's two B slices and the completion engine's register put
+  // an entry three cycles behind its write response, so a message first
+  // offered in any of the last three cycles still covers it.
+  localparam int unsigned HandOver = 3;
+  logic [HandOver-1:0] offer_recent_q;  // a message was first offered that many cycles ago
+  logic [HandOver-1:0][VecW-1:0] offer_vec_q;
+  logic offer_covers;
 
   assign entry_direct = s0_first || cd_q[irq_i.vector] || s0_time_zero;
   assign irq_ready_o = !clear;
@@ -151,11 +156,16 @@ module hn_intr
   assign s0_valid = take_entry && irq_i.ien;
   assign s0_vec = irq_i.vector;
 
-  // The write response of a stage 0 entry came before any offer of this cycle
-  // or later, so such an offer still covers it.
+  always_comb begin
+    offer_covers = 1'b0;
+    for (int age = 0; age < int'(HandOver); age++) begin
+      if (offer_recent_q[age] && (offer_vec_q[age] == s0_vec)) offer_covers = 1'b1;
+    end
+  end
+
   assign s0_due = !(vinit_active && (vinit_vec == s0_vec)) && (due_q[s0_vec] ||
       (s1_fire && (s1_vec_q == s0_vec)) || (sweep_fire && (sweep1_vec_q == s0_vec)) ||
-      (offer_now_q && (offer_vec_q == s0_vec)));
+      offer_covers);
   assign s0_armed = !(vinit_active && (vinit_vec == s0_vec)) && !(sweep_stop &&
       (sweep1_vec_q == s0_vec)) && ((s1_arm && (s1_vec_q == s0_vec)) ||
       (armed_q[s0_vec] && !(s1_disarm && (s1_vec_q == s0_vec))));
@@ -471,11 +481,11 @@ module hn_intr
       msix_vec_q <= '0;
       msix_addr_q <= '0;
       msix_data_q <= '0;
-      offer_now_q <= 1'b0;
+      offer_recent_q <= '0;
       offer_vec_q <= '0;
     end else begin
-      offer_now_q <= m1_offer && !clear;
-      offer_vec_q <= m1_vec_q;
+      offer_recent_q <= clear ? '0 : {offer_recent_q[HandOver-2:0], m1_offer};
+      offer_vec_q <= {offer_vec_q[HandOver-2:0], m1_vec_q};
       m1_valid_q  <= msg_issue;
       if (msg_issue) m1_vec_q <= fire_vec;
       if (m1_offer && !clear) begin

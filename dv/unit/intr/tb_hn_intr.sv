@@ -124,8 +124,10 @@ module tb_hn_intr;
   bit ready_random;
   bit ready_hold;
 
-  // Return and offer cycles for the timeline check. An entry is presented in
-  // the cycle after its write response, as the completion engine gives it.
+  // Return and offer cycles for the timeline check. An entry is presented
+  // HandOver cycles after its write response at the manager port, as the
+  // port's B slices and the completion engine give it.
+  localparam int HandOver = 3;
   bit timeline_on;
   longint return_times[NumVectors][$];
   longint offer_times[NumVectors][$];
@@ -248,7 +250,7 @@ module tb_hn_intr;
       fail($sformatf("entry on vector %0d, which no function holds", v));
       return;
     end
-    last_irq_time[v] = cycle;
+    last_irq_time[v] = cycle - HandOver;  // its write response
     entries_seen[v]++;
     if (v == m_first[f] || m_cd[v] || coal_time(f) == 0) begin
       firings[v]++;
@@ -325,7 +327,7 @@ module tb_hn_intr;
           ) != 0)) begin
         hn_irq_req_t r;
         r = irq_queue.pop_front();
-        if (timeline_on && r.ien) return_times[r.vector].push_back(cycle);
+        if (timeline_on && r.ien) return_times[r.vector].push_back(cycle - (HandOver - 1));
         irq <= r;
         irq_valid <= 1'b1;
       end else if ((!irq_valid || irq_ready) && irq_queue.size() == 0 && stream_vector >= 0) begin
@@ -1160,6 +1162,8 @@ module tb_hn_intr;
     ready_hold = 1'b1;
     one_entry(2);
     do @(negedge clk); while (!msix_valid);
+    // An entry presented within the hand-over returned before the offer
+    repeat (HandOver) @(negedge clk);
     one_entry(2);
     one_entry(2);
     settle();
