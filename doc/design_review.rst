@@ -41,9 +41,9 @@ First round
      - The arriving page address is written by an operation in the queue's own pipeline, which wakes the CQ (or marks the SQ eligible) in the same order as a head doorbell.
      - ``make test``: ``unit_qctx_ent`` (PRP-list SQs and CQs with reordered page pointer reads), ``top_list_cq_wake_enterprise`` (a PRP-list CQ and SQ with 2,000-cycle host reads), and ``make model`` (CQ pipeline model)
    * - 3
-     - Seventeen commands with PRP lists ask for data within 100 cycles. The seventeenth evicts a cache context whose list read is still in flight, the old fill lands in the new owner's context, and data goes to another command's pages.
+     - Thirty-three commands with PRP lists ask for data within 100 cycles. The thirty-third evicts a cache context whose list read is still in flight, the old fill lands in the new owner's context, and data goes to another command's pages.
      - high
-     - A context is pinned while its fill is outstanding or a request is being expanded from it, allocation waits while all 16 are pinned, and every fill carries its owner's tag and generation.
+     - A context is pinned while its fill is outstanding or a request is being expanded from it, allocation waits while all 32 are pinned, and every fill carries its owner's tag and generation.
      - ``make test``: ``top_prp_contexts_boot`` and ``top_prp_contexts_enterprise`` (48 list commands open at once, checked by the address guard) and ``unit_prp``
    * - 4
      - A fetched command of SQ 7 waits in the reorder buffer behind a slow fetch of SQ 3 and holds no tag yet. Delete SQ sees nothing outstanding and completes, the host deletes the CQ, and the command is later completed to a deleted queue.

@@ -1598,9 +1598,23 @@ holds *P* - (PRP1 mod *P*) bytes of the command's ``total``.
    * - AXI error on a list read
      - Data Transfer Error (0h/04h)
 
-Only the list entries a request needs are read, with the page size of the
-current CC.MPS. After a controller reset with a new CC.MPS, lists are read and
-chained with the new page size.
+The list of a command is read ahead of its requests. When a request of a
+command with a PRP list finds none of the command's entries held, a list
+context is taken for the command and the list is read from the request's
+first entry up to the last entry that the command's ``total`` needs, following
+chained list pages. The reads follow one another without waiting for further
+requests, each at most 512 bytes and within a 4 KiB page, so later requests of
+the command find their entries present. A context holds a whole list (up to 64
+entries), and the engine holds the lists of 32 commands. A request of a 33rd
+command takes the least recently used context that no request or read is
+using, and a command that loses its context has its list read again from the
+first entry its next request needs.
+
+An AXI error on a list read fails the requests that need an entry of the
+failed beat or a later one, and no further entry of that command is read.
+Requests whose entries all arrived before that beat are served. Lists are read
+and chained with the page size of the current CC.MPS, so after a controller
+reset with a new CC.MPS they follow the new page size.
 
 SGL rules
 ~~~~~~~~~

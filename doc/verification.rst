@@ -210,7 +210,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
    * - ``prp_contexts``
      - 48 list commands held at the FTL, each with several DATA requests at
        once
-     - more open list commands than the 16 PRP contexts
+     - more open list commands than the 32 PRP contexts
    * - ``cq_full``
      - four SQs on one CQ of 3 entries, host slow to consume, the CQ's vector
        masked for a while

@@ -266,7 +266,6 @@ module hn_prp
   logic [NumCtx-1:0][EntryCntW-1:0] lo;
   logic [NumCtx-1:0][EntryCntW-1:0] fetched;
   logic [NumCtx-1:0][EntryCntW-1:0] first;
-  logic [NumCtx-1:0][EntryCntW-1:0] need;
   logic [NumCtx-1:0][EntryCntW-1:0] total;
   logic [NumCtx-1:0] parked;
   logic [NumCtx-1:0] busy;
@@ -329,7 +328,6 @@ module hn_prp
       .lo_o               (lo),
       .fetched_o          (fetched),
       .first_o            (first),
-      .need_o             (need),
       .total_o            (total),
       .parked_o           (parked),
       .want_o             (want),
@@ -453,7 +451,7 @@ module hn_prp
   logic [MAxiIdW-1:0] sgl_read_id;
   logic sgl_r_valid;
 
-  // SGL reads use the ID of their context, which never has a list read open.
+  // The SGL walk has one read open at a time, on an ID of its own.
   assign sgl_r_valid  = r_valid_i && sgl_read_open && (r_i.id == sgl_read_id);
   assign fill_r_valid = r_valid_i && !sgl_r_valid;
 
@@ -468,7 +466,6 @@ module hn_prp
       .lo_i         (lo),
       .first_i      (first),
       .fetched_i    (fetched),
-      .need_i       (need),
       .total_i      (total),
       .valid_i      (valid),
       .owner_i      (owner),

@@ -36,7 +36,6 @@ module hn_prp_cache
     output logic          [NumCtx-1:0][EntryCntW-1:0] lo_o,
     output logic          [NumCtx-1:0][EntryCntW-1:0] fetched_o,
     output logic          [NumCtx-1:0][EntryCntW-1:0] first_o,
-    output logic          [NumCtx-1:0][EntryCntW-1:0] need_o,
     output logic          [NumCtx-1:0][EntryCntW-1:0] total_o,
     output logic          [NumCtx-1:0]                parked_o,
     output logic          [NumCtx-1:0]                want_o,
@@ -79,6 +78,8 @@ module hn_prp_cache
   hn_prp_owner_t [NumCtx-1:0] owner_q;
   logic [NumCtx-1:0] failed_q;
   logic [NumCtx-1:0][7:0] fail_sc_q;
+  logic [NumCtx-1:0] read_err_q;  // entries from fetched_q on are lost
+  logic [NumCtx-1:0][7:0] read_sc_q;
   logic [NumCtx-1:0][EntryCntW-1:0] lo_q;  // entries present start here
   logic [NumCtx-1:0][EntryCntW-1:0] fetched_q;  // and end here
   logic [NumCtx-1:0][EntryCntW-1:0] first_q;
@@ -190,45 +191,59 @@ module hn_prp_cache
   assign park_ctx_o = park_idx;
 
   // Readiness
+  // A context wants a read while its parked request lacks entries, and ahead
+  // of any request until every entry of the transfer is present. A failed
+  // list read fails only the requests that need entries past the failure.
+  logic [NumCtx-1:0] lost;  // the parked request needs an entry lost to a read error
+  logic [NumCtx-1:0] ahead;
+
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
       present[i] = (first_q[i] >= lo_q[i]) && (need_q[i] <= fetched_q[i]);
-      want_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && !sgl_q[i] && !failed_q[i]
-                && !abort_i && !present[i];
+      lost[i] = read_err_q[i] && !present[i];
+      ahead[i] = fetched_q[i] < total_q[i];
+      want_o[i] = valid_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i] && !abort_i
+                && ((parked_q[i] && !taken_q[i] && !present[i]) || ahead[i]);
       ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && !sgl_q[i]
-                 && (failed_q[i] || abort_i || present[i]);
+                 && (failed_q[i] || lost[i] || abort_i || present[i]);
       sgl_ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && sgl_q[i];
+      failed_o[i] = failed_q[i] || lost[i];
+      fail_sc_o[i] = failed_q[i] ? fail_sc_q[i] : read_sc_q[i];
+      first_o[i] = parked_q[i] ? first_q[i] : fetched_q[i];
     end
   end
 
   // Table update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      owner_q   <= '0;
-      failed_q  <= '0;
-      fail_sc_q <= '0;
-      fetched_q <= '0;
-      lo_q      <= '0;
-      first_q   <= '0;
-      need_q    <= '0;
-      total_q   <= '0;
-      sgl_q     <= '0;
-      parked_q  <= '0;
-      taken_q   <= '0;
+      valid_q    <= '0;
+      owner_q    <= '0;
+      failed_q   <= '0;
+      fail_sc_q  <= '0;
+      read_err_q <= '0;
+      read_sc_q  <= '0;
+      fetched_q  <= '0;
+      lo_q       <= '0;
+      first_q    <= '0;
+      need_q     <= '0;
+      total_q    <= '0;
+      sgl_q      <= '0;
+      parked_q   <= '0;
+      taken_q    <= '0;
       for (int i = 0; i < NumCtx; i++) rank_q[i] <= RankW'(i);
       touch_valid_q <= 1'b0;
       touch_idx_q   <= '0;
     end else begin
       if (alloc) begin
-        valid_q[park_idx]   <= 1'b1;
-        owner_q[park_idx]   <= place_i.item.owner;
-        failed_q[park_idx]  <= (place_i.item.dptr2[2:0] != 3'b000);
-        fail_sc_q[park_idx] <= ScPrpOffsetInvalid;
-        fetched_q[park_idx] <= '0;
-        lo_q[park_idx]      <= '0;
-        total_q[park_idx]   <= place_i.total;
-        sgl_q[park_idx]     <= place_i.item.sgl;
+        valid_q[park_idx]    <= 1'b1;
+        owner_q[park_idx]    <= place_i.item.owner;
+        failed_q[park_idx]   <= (place_i.item.dptr2[2:0] != 3'b000);
+        fail_sc_q[park_idx]  <= ScPrpOffsetInvalid;
+        read_err_q[park_idx] <= 1'b0;
+        fetched_q[park_idx]  <= '0;
+        lo_q[park_idx]       <= '0;
+        total_q[park_idx]    <= place_i.total;
+        sgl_q[park_idx]      <= place_i.item.sgl;
         if (place_i.item.sgl) failed_q[park_idx] <= 1'b0;
       end
       if (park) begin
@@ -269,8 +284,8 @@ module hn_prp_cache
         fetched_q[fill_done_i.ctx] <= fill_done_i.fetched;
         lo_q[fill_done_i.ctx]      <= fill_done_i.lo;
         if (fill_done_i.fail) begin
-          failed_q[fill_done_i.ctx]  <= 1'b1;
-          fail_sc_q[fill_done_i.ctx] <= fill_done_i.fail_sc;
+          read_err_q[fill_done_i.ctx] <= 1'b1;
+          read_sc_q[fill_done_i.ctx]  <= fill_done_i.fail_sc;
         end
       end
       if (clear_i) begin
@@ -283,12 +298,8 @@ module hn_prp_cache
 
   assign valid_o = valid_q;
   assign owner_o = owner_q;
-  assign failed_o = failed_q;
-  assign fail_sc_o = fail_sc_q;
   assign lo_o = lo_q;
   assign fetched_o = fetched_q;
-  assign first_o = first_q;
-  assign need_o = need_q;
   assign total_o = total_q;
   assign parked_o = parked_q;
 

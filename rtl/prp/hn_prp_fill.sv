@@ -1,4 +1,4 @@
-// PRP list reads of the context cache, one open read per context.
+// PRP list reads of the context cache, one open read per context and slot.
 module hn_prp_fill
   import hn_pkg::*;
   import hn_prp_pkg::*;
@@ -13,7 +13,6 @@ module hn_prp_fill
     input  logic          [    NumCtx-1:0][EntryCntW-1:0] lo_i,
     input  logic          [    NumCtx-1:0][EntryCntW-1:0] first_i,
     input  logic          [    NumCtx-1:0][EntryCntW-1:0] fetched_i,
-    input  logic          [    NumCtx-1:0][EntryCntW-1:0] need_i,
     input  logic          [    NumCtx-1:0][EntryCntW-1:0] total_i,
     input  logic          [    NumCtx-1:0]                valid_i,
     input  hn_prp_owner_t [    NumCtx-1:0]                owner_i,
@@ -39,12 +38,14 @@ module hn_prp_fill
   // ---------------------------------------------------------------------------
   // REQUEST SIDE
   // ---------------------------------------------------------------------------
-  // A read starts at the first entry the parked request lacks. Entries before
-  // it are skipped inside a list page, and a page pointer is read alone to
-  // jump over a whole page, so no entry is read that no request has needed.
+  // A read starts at the first entry the parked request lacks, or where the
+  // last read of the context ended, and runs ahead to the last entry of the
+  // transfer. Entries before a parked request are skipped inside a list page,
+  // and a page pointer is read alone to jump over a whole page.
   hn_prp_fill_state_e state_q, state_d;
   logic [NumCtx-1:0] busy_q, busy_d;
   logic [CtxW-1:0] ctx_q;
+  logic [SlotW-1:0] slot_q;  // read slot, which names the AXI ID
   logic [CtxW-1:0] last_pick_q;
   logic chain_write;  // a page pointer arrived and takes the position RAM
   logic [HostAddrW-1:0] position;  // list qword of the next entry, from its RAM
@@ -54,7 +55,6 @@ module hn_prp_fill
   logic [EntryCntW-1:0] fetched_q;
   logic [EntryCntW-1:0] lo_q;
   logic [EntryCntW-1:0] first_q;
-  logic [EntryCntW-1:0] need_q;
   logic [EntryCntW-1:0] total_q;
 
   logic restart_q;
@@ -65,7 +65,6 @@ module hn_prp_fill
   logic [EntryCntW-1:0] skip_q;
 
   logic [PageQwW-1:0] avail_q;  // entries in the page from the position
-  logic beyond_q;  // the request needs entries past this page
   logic jump_q;  // read only the page pointer
   logic [InPageW-1:0] start_low_q;
   logic [EntryCntW-1:0] start_index_q;
@@ -81,6 +80,20 @@ module hn_prp_fill
 
   logic pick_valid;
   logic [CtxW-1:0] pick_idx;
+  logic [ReadSlots-1:0] slot_busy_q, slot_busy_d;
+  logic slot_any;
+  logic [SlotW-1:0] slot_free;
+  logic start;
+
+  always_comb begin
+    slot_any  = (slot_busy_q != '1);
+    slot_free = '0;
+    for (int i = int'(ReadSlots) - 1; i >= 0; i--) begin
+      if (!slot_busy_q[i]) slot_free = SlotW'(i);
+    end
+  end
+
+  assign start = (state_q == FillIdle) && pick_valid && slot_any;
 
   hn_rr_pick #(
       .N(NumCtx)
@@ -141,7 +154,7 @@ module hn_prp_fill
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      FillIdle:  if (pick_valid) state_d = FillPos;
+      FillIdle:  if (start) state_d = FillPos;
       FillPos:   state_d = FillSpan;
       FillSpan:  state_d = FillStart;
       FillStart: state_d = FillLimit;
@@ -157,12 +170,12 @@ module hn_prp_fill
     if (!rst_ni) begin
       state_q       <= FillIdle;
       ctx_q         <= '0;
+      slot_q        <= '0;
       last_pick_q   <= '0;
       fresh_pick_q  <= 1'b0;
       fetched_q     <= '0;
       lo_q          <= '0;
       first_q       <= '0;
-      need_q        <= '0;
       total_q       <= '0;
       restart_q     <= 1'b0;
       pos_addr_q    <= '0;
@@ -171,7 +184,6 @@ module hn_prp_fill
       remain_q      <= '0;
       skip_q        <= '0;
       avail_q       <= '0;
-      beyond_q      <= 1'b0;
       jump_q        <= 1'b0;
       start_low_q   <= '0;
       start_index_q <= '0;
@@ -187,14 +199,14 @@ module hn_prp_fill
       state_q <= state_d;
       unique case (state_q)
         FillIdle: begin
-          if (pick_valid) begin
+          if (start) begin
             ctx_q        <= pick_idx;
+            slot_q       <= slot_free;
             last_pick_q  <= pick_idx;
             fresh_pick_q <= fresh_q[pick_idx];
             fetched_q    <= fetched_i[pick_idx];
             lo_q         <= lo_i[pick_idx];
             first_q      <= first_i[pick_idx];
-            need_q       <= need_i[pick_idx];
             total_q      <= total_i[pick_idx];
           end
         end
@@ -209,7 +221,6 @@ module hn_prp_fill
         FillSpan: begin
           start_chain_q <= chain_here;
           avail_q       <= avail;
-          beyond_q      <= (PageQwW'(need_q - pos_index_q) > avail);
         end
         FillStart: begin
           jump_q        <= jump;
@@ -219,11 +230,11 @@ module hn_prp_fill
           keep_lo_q     <= !restart_q && (skip_q == '0);
           if (jump) begin
             qwant_q <= ReadQwW'(1);
-          end else if (beyond_q) begin
+          end else if (start_chain_q) begin
             qwant_q <= (page_left_q - PageQwW'(skip_q) > PageQwW'(MaxReadBeats * 4))
                      ? ReadQwW'(MaxReadBeats * 4) : ReadQwW'(page_left_q - PageQwW'(skip_q));
           end else begin
-            qwant_q <= ReadQwW'(need_q - pos_index_q - skip_q);
+            qwant_q <= ReadQwW'(remain_q - skip_q);
           end
         end
         FillLimit: begin
@@ -248,7 +259,7 @@ module hn_prp_fill
 
   always_comb begin
     ar_o      = '0;
-    ar_o.id   = IdPrpBase + MAxiIdW'(ctx_q);
+    ar_o.id   = IdPrpBase + MAxiIdW'(slot_q);
     ar_o.addr = start_addr;
     ar_o.len  = AxiLenW'(beats - 1'b1);
     ar_o.cmb  = 1'b0;
@@ -259,36 +270,52 @@ module hn_prp_fill
   // ---------------------------------------------------------------------------
   // OPEN READS
   // ---------------------------------------------------------------------------
-  hn_prp_read_t [NumCtx-1:0] read_q;
+  // The table is a power of two deep, so no ID indexes past it. The top
+  // word stands for the ID of the SGL walk and keeps its reset value.
+  hn_prp_read_t [(1 << SlotW)-1:0] read_q;
   logic beat_valid_q;
-  // The beat ID is decoded into beat_ctx_q as the beat arrives.
+  // The beat ID is decoded into beat_slot_q as the beat arrives.
   /* verilator lint_off UNUSEDSIGNAL */
   hn_r_t beat_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxW-1:0] r_ctx;
+  logic [SlotW-1:0] r_slot;
   hn_prp_read_t r_read;
-  logic [CtxW-1:0] beat_ctx_q;
+  logic [SlotW-1:0] beat_slot_q;
+  logic [CtxW-1:0] beat_ctx;
   hn_prp_read_t beat_read_q;  // open read of the beat, before the beat counts
   logic beat_last;
   logic beat_err;
+  logic [IdxSW-1:0] beat_index;  // entry in qword 0 of the beat, may be negative
+  logic beat_before;  // the beat starts ahead of the first entry written
+  logic [EntryCntW-1:0] beat_from;
+  logic [EntryCntW-1:0] err_at;
   logic owner_ok;
   logic [QwordW-1:0] chain_ptr;
 
   assign r_ready_o = 1'b1;
-  assign r_ctx     = CtxW'(r_i.id - IdPrpBase);
+  assign r_slot = SlotW'(r_i.id - IdPrpBase);
+  assign beat_ctx = beat_read_q.ctx;
   assign beat_last = (beat_read_q.beat == beat_read_q.beats - 1'b1);
-  assign beat_err  = (beat_q.resp != AxiOkay);
-  assign owner_ok  = valid_i[beat_ctx_q] && (owner_i[beat_ctx_q] == beat_read_q.owner);
+  assign beat_err = (beat_q.resp != AxiOkay);
+  assign owner_ok = valid_i[beat_ctx] && (owner_i[beat_ctx] == beat_read_q.owner);
   assign chain_ptr = beat_q.data[beat_read_q.chain_lane*QwordW+:QwordW];
+
+  // Entries ahead of the first failed beat were written and stay usable.
+  assign beat_index = {beat_read_q.base[EntryCntW+1], beat_read_q.base} +
+      IdxSW'({beat_read_q.beat, 2'b00});
+  assign beat_before = beat_index[IdxSW-1] || (beat_index < IdxSW'(beat_read_q.lo));
+  assign beat_from = beat_before ? beat_read_q.lo : EntryCntW'(beat_index);
+  assign err_at = beat_read_q.err ? beat_read_q.err_at : beat_from;
 
   // The open read of a beat is looked up as the beat arrives, so the entry
   // writes start from registers. A beat of the same read in the cycle before
   // has not counted yet and is bypassed.
   always_comb begin
-    r_read = read_q[r_ctx];
-    if (beat_valid_q && (beat_ctx_q == r_ctx)) begin
-      r_read.beat = beat_read_q.beat + 1'b1;
-      r_read.err  = beat_read_q.err || beat_err;
+    r_read = read_q[r_slot];
+    if (beat_valid_q && (beat_slot_q == r_slot)) begin
+      r_read.beat   = beat_read_q.beat + 1'b1;
+      r_read.err    = beat_read_q.err || beat_err;
+      r_read.err_at = err_at;
     end
   end
 
@@ -296,13 +323,13 @@ module hn_prp_fill
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
       beat_q       <= '0;
-      beat_ctx_q   <= '0;
+      beat_slot_q  <= '0;
       beat_read_q  <= '0;
     end else begin
       beat_valid_q <= r_valid_i;
       if (r_valid_i) begin
         beat_q      <= r_i;
-        beat_ctx_q  <= r_ctx;
+        beat_slot_q <= r_slot;
         beat_read_q <= r_read;
       end
     end
@@ -318,7 +345,7 @@ module hn_prp_fill
           $signed(IdxSW'(lane));
       wr_en_o[bank] = beat_valid_q && owner_ok && !beat_err && !beat_read_q.err &&
           (index >= $signed(IdxSW'(beat_read_q.lo))) && (index < $signed(IdxSW'(beat_read_q.hi)));
-      wr_addr_o[bank] = {beat_ctx_q, index[EntryIdxW-1:BankW]};
+      wr_addr_o[bank] = {beat_ctx, index[EntryIdxW-1:BankW]};
       wr_data_o[bank] = beat_q.data[lane*QwordW+:QwordW];
     end
   end
@@ -329,15 +356,17 @@ module hn_prp_fill
   hn_prp_fill_t done;
   logic done_valid_q;
   hn_prp_fill_t done_q;
+  logic [SlotW-1:0] done_slot_q;
 
   always_comb begin
     done_valid = beat_valid_q && beat_last;
     done = '0;
     done.drop = !owner_ok;
-    done.ctx = beat_ctx_q;
+    done.ctx = beat_ctx;
     done.fetched = beat_read_q.hi;
-    done.lo = beat_read_q.keep_lo ? lo_i[beat_ctx_q] : beat_read_q.lo;
+    done.lo = beat_read_q.keep_lo ? lo_i[beat_ctx] : beat_read_q.lo;
     if (beat_err || beat_read_q.err) begin
+      done.fetched = err_at;
       done.fail = 1'b1;
       done.fail_sc = ScDataXferError;
     end else if (beat_read_q.chain && (chain_ptr[2:0] != 3'b000)) begin
@@ -350,9 +379,13 @@ module hn_prp_fill
     if (!rst_ni) begin
       done_valid_q <= 1'b0;
       done_q <= '0;
+      done_slot_q <= '0;
     end else begin
       done_valid_q <= done_valid;
-      if (done_valid) done_q <= done;
+      if (done_valid) begin
+        done_q <= done;
+        done_slot_q <= beat_slot_q;
+      end
     end
   end
 
@@ -361,8 +394,15 @@ module hn_prp_fill
 
   always_comb begin
     busy_d = busy_q;
-    if (state_q == FillIdle && pick_valid) busy_d[pick_idx] = 1'b1;
-    if (done_valid_q) busy_d[done_q.ctx] = 1'b0;
+    slot_busy_d = slot_busy_q;
+    if (start) begin
+      busy_d[pick_idx] = 1'b1;
+      slot_busy_d[slot_free] = 1'b1;
+    end
+    if (done_valid_q) begin
+      busy_d[done_q.ctx] = 1'b0;
+      slot_busy_d[done_slot_q] = 1'b0;
+    end
   end
 
   assign chain_write = done_valid && beat_read_q.chain && !done.drop && !done.fail;
@@ -370,27 +410,32 @@ module hn_prp_fill
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= '0;
+      slot_busy_q <= '0;
       read_q <= '0;
     end else begin
       busy_q <= busy_d;
+      slot_busy_q <= slot_busy_d;
       // The open read is written in every cycle of the offer, so the write
-      // does not wait for the port's ready. No beat of the context arrives
+      // does not wait for the port's ready. No beat of the slot arrives
       // before the offer is taken, and the last write is the one of that cycle.
       if (ar_valid_o) begin
-        read_q[ctx_q].owner <= owner_i[ctx_q];
-        read_q[ctx_q].base <= (EntryCntW + 2)'(start_index_q) - (EntryCntW + 2)'(start_low_q[4:3]);
-        read_q[ctx_q].lo <= start_index_q;
-        read_q[ctx_q].hi <= start_index_q + data_q;
-        read_q[ctx_q].keep_lo <= keep_lo_q;
-        read_q[ctx_q].chain <= chain_q;
-        read_q[ctx_q].chain_lane <= BankW'(start_low_q[4:3] + BankW'(qwords_q) - 1'b1);
-        read_q[ctx_q].beats <= beats;
-        read_q[ctx_q].beat <= '0;
-        read_q[ctx_q].err <= 1'b0;
+        read_q[slot_q].ctx <= ctx_q;
+        read_q[slot_q].owner <= owner_i[ctx_q];
+        read_q[slot_q].base <= (EntryCntW + 2)'(start_index_q) - (EntryCntW + 2)'(start_low_q[4:3]);
+        read_q[slot_q].lo <= start_index_q;
+        read_q[slot_q].hi <= start_index_q + data_q;
+        read_q[slot_q].keep_lo <= keep_lo_q;
+        read_q[slot_q].chain <= chain_q;
+        read_q[slot_q].chain_lane <= BankW'(start_low_q[4:3] + BankW'(qwords_q) - 1'b1);
+        read_q[slot_q].beats <= beats;
+        read_q[slot_q].beat <= '0;
+        read_q[slot_q].err <= 1'b0;
+        read_q[slot_q].err_at <= '0;
       end
       if (beat_valid_q) begin
-        read_q[beat_ctx_q].beat <= beat_read_q.beat + 1'b1;
-        if (beat_err) read_q[beat_ctx_q].err <= 1'b1;
+        read_q[beat_slot_q].beat   <= beat_read_q.beat + 1'b1;
+        read_q[beat_slot_q].err_at <= err_at;
+        if (beat_err) read_q[beat_slot_q].err <= 1'b1;
       end
     end
   end
@@ -411,7 +456,7 @@ module hn_prp_fill
 
   assign step_write = (state_q == FillNote) && !chain_q && !chain_write;
   assign pos_we = chain_write || step_write;
-  assign pos_waddr = chain_write ? beat_ctx_q : ctx_q;
+  assign pos_waddr = chain_write ? beat_ctx : ctx_q;
   assign pos_wdata = chain_write ? chain_ptr
                    : {pos_addr_q[HostAddrW-1:InPageW], start_low_q + InPageW'({qwords_q, 3'b000})};
 
@@ -425,7 +470,7 @@ module hn_prp_fill
       .waddr_i(pos_waddr),
       .wdata_i(pos_wdata),
       .wmask_i(1'b1),
-      .re_i   (state_q == FillIdle && pick_valid),
+      .re_i   (start),
       .raddr_i(pick_idx),
       .rdata_o(position)
   );
@@ -449,7 +494,7 @@ module hn_prp_fill
       .waddr_i(alloc_ctx_i),
       .wdata_i(alloc_base_i),
       .wmask_i(1'b1),
-      .re_i   (state_q == FillIdle && pick_valid),
+      .re_i   (start),
       .raddr_i(pick_idx),
       .rdata_o(list_base)
   );
@@ -465,15 +510,20 @@ module hn_prp_fill
   `HN_ASSERT(ar_no_4k_cross_a,
              ar_valid_o |-> ({1'b0, start_low_q[11:0]} + 13'({qwords_q, 3'b000}) <= 13'h1000))
   `HN_ASSERT(r_id_in_range_a,
-             r_valid_i |-> (r_i.id >= IdPrpBase) && (r_i.id < IdPrpBase + MAxiIdW'(NumCtx)))
-  `HN_ASSERT(r_only_when_open_a,
-             beat_valid_q |-> busy_q[beat_ctx_q] && (state_q != FillIssue || ctx_q != beat_ctx_q))
-  `HN_ASSERT(r_not_at_issue_a, r_valid_i && ar_valid_o |-> (ctx_q != r_ctx))
-  `HN_ASSERT(beat_read_current_a, beat_valid_q |-> (beat_read_q == read_q[beat_ctx_q]))
+             r_valid_i |-> (r_i.id >= IdPrpBase) && (r_i.id < IdPrpBase + MAxiIdW'(ReadSlots)))
+  `HN_ASSERT(
+      r_only_when_open_a,
+      beat_valid_q |-> slot_busy_q[beat_slot_q] && busy_q[beat_ctx] && (state_q != FillIssue || slot_q != beat_slot_q))
+  `HN_ASSERT(r_not_at_issue_a, r_valid_i && ar_valid_o |-> (slot_q != r_slot))
+  `HN_ASSERT(beat_read_current_a, beat_valid_q |-> (beat_read_q == read_q[beat_slot_q]))
+  `HN_ASSERT(slot_per_read_a, $countones(slot_busy_q) == $countones(busy_q))
   `HN_ASSERT(r_last_matches_a, beat_valid_q |-> (beat_q.last == beat_last))
   `HN_ASSERT(fill_within_window_a, done_valid |-> (beat_read_q.hi <= EntryCntW'(MaxEntries)))
+  `HN_ASSERT(
+      err_within_read_a,
+      done_valid && done.fail |-> (done.fetched >= beat_read_q.lo) && (done.fetched <= beat_read_q.hi))
   `HN_ASSERT(done_while_busy_a, done_valid_q |-> busy_q[done_q.ctx])
-  `HN_ASSERT(pick_not_busy_a, state_q == FillIdle && pick_valid |-> !busy_q[pick_idx])
+  `HN_ASSERT(pick_not_busy_a, start |-> !busy_q[pick_idx] && !slot_busy_q[slot_free])
   `HN_COVER(chain_followed_c, done_valid && beat_read_q.chain)
   `HN_COVER(read_error_c, done_valid && done.fail && done.fail_sc == ScDataXferError)
 

@@ -5,8 +5,11 @@ package hn_prp_pkg;
   // ---------------------------------------------------------------------------
   // SIZES
   // ---------------------------------------------------------------------------
-  localparam int unsigned NumCtx = 16;
+  localparam int unsigned NumCtx = 32;  // commands whose list entries are held
   localparam int unsigned CtxW = $clog2(NumCtx);
+  localparam int unsigned ReadSlots = PrpIds - 1;  // list reads open at once
+  localparam int unsigned SlotW = $clog2(ReadSlots);
+  localparam logic [MAxiIdW-1:0] IdSglRead = IdPrpBase + MAxiIdW'(ReadSlots);
   localparam int unsigned MaxEntries = 64;  // list entries of 256 KiB at 4 KiB pages
   localparam int unsigned EntryIdxW = $clog2(MaxEntries);
   localparam int unsigned EntryCntW = EntryIdxW + 1;
@@ -132,8 +135,9 @@ package hn_prp_pkg;
     FillIssue = 3'd7
   } hn_prp_fill_state_e;
 
-  // Open list read of one context
+  // Open list read of one slot
   typedef struct packed {
+    logic [CtxW-1:0]      ctx;
     hn_prp_owner_t        owner;
     logic [EntryCntW+1:0] base;        // entry index of qword 0 of the first beat, may be negative
     logic [EntryCntW-1:0] lo;          // first entry written
@@ -144,6 +148,7 @@ package hn_prp_pkg;
     logic [4:0]           beats;
     logic [4:0]           beat;
     logic                 err;
+    logic [EntryCntW-1:0] err_at;      // first entry lost to the error
   } hn_prp_read_t;
 
   // SGL descriptor as it sits in host memory, byte 0 at bit 0

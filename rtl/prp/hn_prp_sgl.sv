@@ -152,7 +152,7 @@ module hn_prp_sgl
 
   always_comb begin
     ar_o      = '0;
-    ar_o.id   = IdPrpBase + MAxiIdW'(ctx_q);
+    ar_o.id   = IdSglRead;
     ar_o.addr = fetch_addr_q;
     ar_o.len  = '0;
     ar_o.cmb  = 1'b0;

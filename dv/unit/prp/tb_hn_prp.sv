@@ -3,7 +3,8 @@ module tb_hn_prp;
   import hn_pkg::*;
 
   localparam int unsigned NumIds = PrpIds;
-  localparam int unsigned Window = 24;  // commands in progress, more than the 16 contexts
+  localparam int unsigned Contexts = hn_prp_pkg::NumCtx;  // list cache contexts
+  localparam int unsigned Window = Contexts + 16;  // commands in progress
   localparam longint unsigned Watchdog = 40000;
 
   // ---------------------------------------------------------------------------
@@ -946,14 +947,11 @@ module tb_hn_prp;
     return e;
   endfunction
 
-  // Lines a request may have read: its own entries and the page pointers on the way
-  function automatic void mark_request(prp_cmd c, int off, int len);
-    longint unsigned o = c.prp1 % page_size;
-    longint unsigned first = (o + longint'(off)) / page_size;
-    longint unsigned last = (o + longint'(off) + longint'(len) - 1) / page_size;
+  // Lines the list reads of a command may touch: every entry up to its total,
+  // which is read ahead of the requests, and the page pointers on the way
+  function automatic void mark_command(prp_cmd c);
     if (c.pages <= 2 || c.kind == KindBadListPtr) return;
-    for (longint unsigned k = (first == 0) ? 1 : first; k <= last; k++) begin
-      int i = int'(k) - 1;
+    for (int i = 0; i < c.pages - 1; i++) begin
       for (int p = 0; p < c.entry_page[i]; p++) begin
         mark_line(c.chain_at[p]);
         if (c.kind == KindBadChain) break;
@@ -1198,6 +1196,7 @@ module tb_hn_prp;
   longint unsigned rd_due[NumIds];
   bit r_busy;
   int r_id;
+  int list_ars;
 
   function automatic void check_ar(hn_ax_t a);
     int id;
@@ -1211,6 +1210,7 @@ module tb_hn_prp;
     if (a.len > 15) fail($sformatf("AR len %0d above 15", a.len));
     if (a.cmb) fail("AR sent to the CMB");
     line0 = a.addr >> 5;
+    if (!seg_line.exists(line0)) list_ars++;
     if (((line0 << 5) & 4095) + (longint'(a.len) + 1) * 32 > 4096) begin
       fail($sformatf("AR at %h len %0d crosses 4 KiB", a.addr, a.len));
     end
@@ -1428,8 +1428,7 @@ module tb_hn_prp;
     xfer_valid = 1'b1;
     while (!(xfer_ready && rst_ni) && !stop_drive) @(negedge clk_i);
     e.timed = timed_next;
-    if (!c.sgl && c.pi) mark_request(c, int'(e.hoff), int'(e.hlen));
-    else if (!c.sgl) mark_request(c, off, len);
+    if (!c.sgl) mark_command(c);
     if (!stop_drive) begin
       sb[e.key] = e;
       open_since[e.key] = cycle;
@@ -1437,7 +1436,7 @@ module tb_hn_prp;
       if (c.pages > 2 || c.sgl) begin
         if (open_list_cmds.exists(c)) open_list_cmds[c]++;
         else open_list_cmds[c] = 1;
-        if (open_list_cmds.size() > 16) cov_evict_window++;
+        if (open_list_cmds.size() > Contexts) cov_evict_window++;
       end
     end
     @(negedge clk_i);
@@ -1538,6 +1537,27 @@ module tb_hn_prp;
   function automatic int next_tag();
     return (tag_base++) % NumTags;
   endfunction
+
+  // The first request of a 128 KiB command has the whole list read, so the
+  // later requests of the command find their entries and read nothing.
+  task automatic read_ahead();
+    prp_cmd c;
+    int earlier;
+    force_list = 1'b1;
+    c = new_cmd(next_tag(), epoch_gen % 16, KindGood, 131072, 0);
+    force_list = 1'b0;
+    send(c, 0, 2 * int'(page_size));
+    wait_drained();
+    repeat (2000) @(negedge clk_i);
+    earlier = list_ars;
+    for (int off = 2 * int'(page_size); off < c.total; off += int'(page_size)) begin
+      send(c, off, int'(page_size));
+    end
+    wait_drained();
+    if (list_ars != earlier) begin
+      fail($sformatf("%0d list reads after the first request of a command", list_ars - earlier));
+    end
+  endtask
 
   // Directed cases of the host map, at 4 KiB pages, one request at a time
   task automatic pi_directed();
@@ -1748,13 +1768,14 @@ module tb_hn_prp;
         wait_drained();
         timed_next = 1'b0;
         hold_ready = 1'b0;
+        read_ahead();
         if (PiEn) pi_directed();
       end
       if (SglEn && i == 2) rising_walks(30);
       if (i == 3) begin
         // More list commands at once than contexts, one request each
         force_list = 1'b1;
-        traffic_burst(40);
+        traffic_burst(Contexts + 24);
         force_list = 1'b0;
         wait_drained();
       end
