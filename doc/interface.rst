@@ -1602,13 +1602,14 @@ The list of a command is read ahead of its requests. When a request of a
 command with a PRP list finds none of the command's entries held, a list
 context is taken for the command and the list is read from the request's
 first entry up to the last entry that the command's ``total`` needs, following
-chained list pages. The reads follow one another without waiting for further
-requests, each at most 512 bytes and within a 4 KiB page, so later requests of
-the command find their entries present. A context holds a whole list (up to 64
-entries), and the engine holds the lists of 32 commands. A request of a 33rd
-command takes the least recently used context that no request or read is
-using, and a command that loses its context has its list read again from the
-first entry its next request needs.
+chained list pages. The reads follow one another while a request of the
+command is parked in the engine, each at most 512 bytes and within a 4 KiB
+page, so later requests of the command find their entries present. No list
+read starts while the engine holds no request of its command. A context holds
+a whole list (up to 64 entries), and the engine holds the lists of 32
+commands. A request of a 33rd command takes the least recently used context
+that no request or read is using, and a command that loses its context has its
+list read again from the first entry its next request needs.
 
 An AXI error on a list read fails the requests that need an entry of the
 failed beat or a later one, and no further entry of that command is read.

@@ -191,9 +191,10 @@ module hn_prp_cache
   assign park_ctx_o = park_idx;
 
   // Readiness
-  // A context wants a read while its parked request lacks entries, and ahead
-  // of any request until every entry of the transfer is present. A failed
-  // list read fails only the requests that need entries past the failure.
+  // A context reads only while a request is parked on it, first the entries
+  // that request lacks and then ahead to the end of the transfer, so no list
+  // is read once its command has no request left here. A failed list read
+  // fails only the requests that need entries past the failure.
   logic [NumCtx-1:0] lost;  // the parked request needs an entry lost to a read error
   logic [NumCtx-1:0] ahead;
 
@@ -202,14 +203,13 @@ module hn_prp_cache
       present[i] = (first_q[i] >= lo_q[i]) && (need_q[i] <= fetched_q[i]);
       lost[i] = read_err_q[i] && !present[i];
       ahead[i] = fetched_q[i] < total_q[i];
-      want_o[i] = valid_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i] && !abort_i
-                && ((parked_q[i] && !taken_q[i] && !present[i]) || ahead[i]);
+      want_o[i] = valid_q[i] && parked_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i]
+                && !abort_i && ((!taken_q[i] && !present[i]) || ahead[i]);
       ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && !sgl_q[i]
                  && (failed_q[i] || lost[i] || abort_i || present[i]);
       sgl_ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && sgl_q[i];
       failed_o[i] = failed_q[i] || lost[i];
       fail_sc_o[i] = failed_q[i] ? fail_sc_q[i] : read_sc_q[i];
-      first_o[i] = parked_q[i] ? first_q[i] : fetched_q[i];
     end
   end
 
@@ -299,6 +299,7 @@ module hn_prp_cache
   assign valid_o = valid_q;
   assign owner_o = owner_q;
   assign lo_o = lo_q;
+  assign first_o = first_q;
   assign fetched_o = fetched_q;
   assign total_o = total_q;
   assign parked_o = parked_q;
