@@ -526,5 +526,7 @@ module hn_prp_fill
   `HN_ASSERT(pick_not_busy_a, start |-> !busy_q[pick_idx] && !slot_busy_q[slot_free])
   `HN_COVER(chain_followed_c, done_valid && beat_read_q.chain)
   `HN_COVER(read_error_c, done_valid && done.fail && done.fail_sc == ScDataXferError)
+  `HN_COVER(read_error_late_c, done_valid && done.fail && (done.fetched != beat_read_q.lo))
+  `HN_COVER(slots_full_c, (state_q == FillIdle) && pick_valid && !slot_any)
 
 endmodule
