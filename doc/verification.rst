@@ -844,74 +844,77 @@ half a point of the longer run.
      - boot
      - 4 KiB
      - none
-     - 87.3%
-     - known issue
+     - 97.6%
+     - pass
    * - ``top_perf_seq_write_533_16k_boot``
      - boot
      - 16 KiB
      - none
-     - 70.4%
+     - 79.2%
      - known issue
    * - ``top_perf_seq_write_533_4k_enterprise``
      - enterprise
      - 4 KiB
      - none
-     - 86.0%
-     - known issue
+     - 97.7%
+     - pass
    * - ``top_perf_seq_write_533_16k_enterprise``
      - enterprise
      - 16 KiB
      - none
-     - 71.2%
+     - 78.5%
      - known issue
    * - ``top_perf_seq_write_533_pi512ext_4k_enterprise``
      - enterprise
      - 8 blocks
      - 512+8 extended
-     - 55.8%
+     - 55.0%
      - known issue
    * - ``top_perf_seq_write_533_pi512ext_16k_enterprise``
      - enterprise
      - 32 blocks
      - 512+8 extended
-     - 57.2%
+     - 56.9%
      - known issue
    * - ``top_perf_seq_write_533_pi512sep_4k_enterprise``
      - enterprise
      - 8 blocks
      - 512+8 separate
-     - 55.2%
+     - 54.9%
      - known issue
    * - ``top_perf_seq_write_533_pi512sep_16k_enterprise``
      - enterprise
      - 32 blocks
      - 512+8 separate
-     - 56.6%
+     - 56.5%
      - known issue
    * - ``top_perf_seq_write_533_pi4096sep_4k_enterprise``
      - enterprise
      - 1 block
      - 4096+8 separate
-     - 55.0%
+     - 55.3%
      - known issue
    * - ``top_perf_seq_write_533_pi4096sep_16k_enterprise``
      - enterprise
      - 4 blocks
      - 4096+8 separate
-     - 56.6%
+     - 57.3%
      - known issue
 
-Every row misses the target. Without PI the stall probe puts most of the
-lost cycles down to reads open at the host with no beat due (14.5% of the
-window at 4 KiB and 25.5% at 16 KiB, enterprise). With PI a burst is held by
+The 4 KiB rows without PI meet the target, and the other rows miss it.
+Without PI the stall probe puts most of the lost cycles down to reads open at
+the host with no beat due (2.6% of the window at 4 KiB and 21.4% at 16 KiB,
+enterprise). At 16 KiB the FTL model holds three requests, mostly of one
+command, so the first request of the next command comes in while about two
+requests of data are still to arrive, and its list read waits behind them. With PI a burst is held by
 the PI read window of 32 bursts in 96% of the window, the lane waits for
 landing in 37% to 42% and reads are open at the host in 43% to 45%.
 
 The answer order of the host model moves these figures a long way. With due
 reads answered in AR order and bursts not interleaved (``+IN_ORDER``, run
-by hand on the same rows) they were 97.5%, 63.3%, 97.7% and 78.0% without
-PI, in the order of the table, and 80.5%, 90.5%, 82.8%, 89.5%, 82.7% and
-89.5% with PI.
+by hand on the same rows) they were 100.0%, 88.2%, 100.0% and 88.2% without
+PI, in the order of the table, and 82.9%, 90.5%, 82.4%, 89.3%, 82.3% and
+89.3% with PI.
 
 Sequential writes with PI
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1022,67 +1025,67 @@ The RTL now does the following:
      - Status
    * - ``top_perf_seq_write_fasthost_pi_b1_enterprise``
      - 1
-     - 91.4%
+     - 90.1%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_enterprise``
      - 4
-     - 96.3%
+     - 95.9%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b15_enterprise``
      - 15
-     - 92.1%
+     - 91.9%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b32_enterprise``
      - 32
-     - 94.7%
+     - 96.2%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b126_enterprise``
      - 126, whole buffer
-     - 73.3%
+     - 74.2%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_b118_enterprise``
      - 118
-     - 70.6%
+     - 71.4%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_sep_b1_enterprise``
      - 1, separate
-     - 95.4%
+     - 95.1%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b4_enterprise``
      - 4, separate
-     - 97.4%
+     - 97.2%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b15_enterprise``
      - 15, separate
-     - 96.4%
+     - 95.9%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b32_enterprise``
      - 32, separate
-     - 94.1%
+     - 95.8%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b126_enterprise``
      - 126, separate, whole buffer
-     - 74.5%
+     - 74.9%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_sep_b118_enterprise``
      - 118, separate
-     - 71.0%
+     - 72.0%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b1_enterprise``
      - 1 of 4096+8, separate
-     - 96.6%
+     - 96.0%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b4_enterprise``
      - 4 of 4096+8, separate
-     - 94.9%
+     - 95.9%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b15_enterprise``
      - 15 of 4096+8, separate, whole buffer
-     - 72.4%
+     - 73.2%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b14_enterprise``
      - 14 of 4096+8, separate
-     - 69.5%
+     - 70.5%
      - known issue
 
 Requests of 32 blocks of 4096+8 do not fit the buffer, so the 4096+8 rows
