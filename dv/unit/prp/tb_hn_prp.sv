@@ -149,6 +149,7 @@ module tb_hn_prp;
   longint unsigned page_size;
   bit force_list = 1'b0;
   bit hold_ready = 1'b0;
+  bit desc_block = 1'b0;  // no descriptor taken
   bit timed_next = 1'b0;
   int cov_timed;
   longint unsigned next_page;
@@ -1304,7 +1305,7 @@ module tb_hn_prp;
       // Descriptors
       if (stall_left > 0) stall_left--;
       else if ($urandom_range(0, 99) == 0) stall_left = $urandom_range(5, 60);
-      desc_ready = hold_ready || ((stall_left == 0) && ($urandom_range(0, 3) != 0));
+      desc_ready = !desc_block && (hold_ready || ((stall_left == 0) && ($urandom_range(0, 3) != 0)));
       if (desc_valid && desc_ready) check_desc(desc);
 
       // List reads
@@ -1538,19 +1539,23 @@ module tb_hn_prp;
     return (tag_base++) % NumTags;
   endfunction
 
-  // The first request of a 128 KiB command has the whole list read, so the
-  // later requests of the command find their entries and read nothing.
+  // While the first request of a 128 KiB command is held parked, the whole
+  // list is read, so the later requests of the command read nothing. The
+  // request has more pieces than the host mapping stage holds, so it stays
+  // parked in both builds until descriptors are taken again.
   task automatic read_ahead();
     prp_cmd c;
     int earlier;
     force_list = 1'b1;
     c = new_cmd(next_tag(), epoch_gen % 16, KindGood, 131072, 0);
     force_list = 1'b0;
-    send(c, 0, 2 * int'(page_size));
+    desc_block = 1'b1;
+    send(c, 0, 16 * int'(page_size));
+    repeat (8000) @(negedge clk_i);
+    desc_block = 1'b0;
     wait_drained();
-    repeat (2000) @(negedge clk_i);
     earlier = list_ars;
-    for (int off = 2 * int'(page_size); off < c.total; off += int'(page_size)) begin
+    for (int off = 16 * int'(page_size); off < c.total; off += int'(page_size)) begin
       send(c, off, int'(page_size));
     end
     wait_drained();
