@@ -103,7 +103,6 @@ module hn_prp_cache
   logic [NumCtx-1:0] lru_free;
   logic [NumCtx-1:0] empty_free;
   logic [CtxW-1:0] victim_next;
-  logic [NumCtx-1:0] park_onehot;  // the context a request may park on now
   logic victim_valid_q;
   logic [CtxW-1:0] victim_q;
   logic victim_any;
@@ -143,12 +142,11 @@ module hn_prp_cache
   // The victim is chosen a cycle ahead, with the context that a request may
   // park on now counted as pinned, so the rank compare stays off the placement.
   // A victim pinned since then is not taken, and the request tries again.
-  // That context is taken in one-hot form, because at most one context hits,
-  // so no index is encoded and decoded on the way.
+  // Both the hit and the current victim count as pinned while a request is
+  // placed, which keeps the hit reduction off the victim path.
   always_comb begin
-    park_onehot = hit_any ? hit : (NumCtx'(1) << victim_q);
     pinned_next = pinned;
-    if (place_valid_i && place_i.ctx) pinned_next = pinned | park_onehot;
+    if (place_valid_i && place_i.ctx) pinned_next = pinned | hit | (NumCtx'(1) << victim_q);
     for (int i = 0; i < NumCtx; i++) begin
       empty_free[i] = !valid_q[i] && !pinned_next[i];
       lru_free[i]   = !pinned_next[i];

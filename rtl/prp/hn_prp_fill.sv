@@ -154,7 +154,8 @@ module hn_prp_fill
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      FillIdle:  if (start) state_d = FillPos;
+      FillIdle:  if (start) state_d = FillLoad;
+      FillLoad:  state_d = FillPos;
       FillPos:   state_d = FillSpan;
       FillSpan:  state_d = FillStart;
       FillStart: state_d = FillLimit;
@@ -198,17 +199,21 @@ module hn_prp_fill
     end else begin
       state_q <= state_d;
       unique case (state_q)
+        // The pick is registered before the context's fields are read, so
+        // the table select does not follow the pick in one cycle.
         FillIdle: begin
           if (start) begin
             ctx_q        <= pick_idx;
             slot_q       <= slot_free;
             last_pick_q  <= pick_idx;
-            fresh_pick_q <= fresh_q[pick_idx];
-            fetched_q    <= fetched_i[pick_idx];
-            lo_q         <= lo_i[pick_idx];
-            first_q      <= first_i[pick_idx];
-            total_q      <= total_i[pick_idx];
           end
+        end
+        FillLoad: begin
+          fresh_pick_q <= fresh_q[ctx_q];
+          fetched_q    <= fetched_i[ctx_q];
+          lo_q         <= lo_i[ctx_q];
+          first_q      <= first_i[ctx_q];
+          total_q      <= total_i[ctx_q];
         end
         FillPos: begin
           restart_q   <= restart;
@@ -336,6 +341,16 @@ module hn_prp_fill
   end
 
   // Entry writes, one bank per qword lane
+  // The writes are registered on their way to the entry RAMs, and they land
+  // in the cycle in which the read's result reaches the context table, so
+  // an entry is written before any request can find it present.
+  logic [EntryBanks-1:0] wr_en;
+  logic [EntryBanks-1:0][BankAddrW-1:0] wr_addr;
+  logic [EntryBanks-1:0][QwordW-1:0] wr_data;
+  logic [EntryBanks-1:0] wr_en_q;
+  logic [EntryBanks-1:0][BankAddrW-1:0] wr_addr_q;
+  logic [EntryBanks-1:0][QwordW-1:0] wr_data_q;
+
   always_comb begin
     for (int bank = 0; bank < EntryBanks; bank++) begin
       logic [BankW-1:0] lane;
@@ -343,12 +358,32 @@ module hn_prp_fill
       lane = BankW'(bank) - beat_read_q.base[BankW-1:0];
       index = IdxSW'($signed(beat_read_q.base)) + $signed(IdxSW'({beat_read_q.beat, 2'b00})) +
           $signed(IdxSW'(lane));
-      wr_en_o[bank] = beat_valid_q && owner_ok && !beat_err && !beat_read_q.err &&
+      wr_en[bank] = beat_valid_q && owner_ok && !beat_err && !beat_read_q.err &&
           (index >= $signed(IdxSW'(beat_read_q.lo))) && (index < $signed(IdxSW'(beat_read_q.hi)));
-      wr_addr_o[bank] = {beat_ctx, index[EntryIdxW-1:BankW]};
-      wr_data_o[bank] = beat_q.data[lane*QwordW+:QwordW];
+      wr_addr[bank] = {beat_ctx, index[EntryIdxW-1:BankW]};
+      wr_data[bank] = beat_q.data[lane*QwordW+:QwordW];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q   <= '0;
+      wr_addr_q <= '0;
+      wr_data_q <= '0;
+    end else begin
+      wr_en_q <= wr_en;
+      for (int bank = 0; bank < EntryBanks; bank++) begin
+        if (wr_en[bank]) begin
+          wr_addr_q[bank] <= wr_addr[bank];
+          wr_data_q[bank] <= wr_data[bank];
+        end
+      end
+    end
+  end
+
+  assign wr_en_o   = wr_en_q;
+  assign wr_addr_o = wr_addr_q;
+  assign wr_data_o = wr_data_q;
 
   // Read finished. The result is registered before it reaches the context
   // table, and the context stays busy, so pinned, until it is there.
@@ -470,8 +505,8 @@ module hn_prp_fill
       .waddr_i(pos_waddr),
       .wdata_i(pos_wdata),
       .wmask_i(1'b1),
-      .re_i   (start),
-      .raddr_i(pick_idx),
+      .re_i   (state_q == FillLoad),
+      .raddr_i(ctx_q),
       .rdata_o(position)
   );
 
@@ -494,8 +529,8 @@ module hn_prp_fill
       .waddr_i(alloc_ctx_i),
       .wdata_i(alloc_base_i),
       .wmask_i(1'b1),
-      .re_i   (start),
-      .raddr_i(pick_idx),
+      .re_i   (state_q == FillLoad),
+      .raddr_i(ctx_q),
       .rdata_o(list_base)
   );
 

@@ -124,15 +124,16 @@ package hn_prp_pkg;
     logic [7:0]           fail_sc;
   } hn_prp_fill_t;
 
-  typedef enum logic [2:0] {
-    FillIdle  = 3'd0,
-    FillPos   = 3'd1,
-    FillSpan  = 3'd2,
-    FillStart = 3'd3,
-    FillLimit = 3'd4,
-    FillTrim  = 3'd5,
-    FillNote  = 3'd6,
-    FillIssue = 3'd7
+  typedef enum logic [3:0] {
+    FillIdle  = 4'd0,
+    FillPos   = 4'd1,
+    FillSpan  = 4'd2,
+    FillStart = 4'd3,
+    FillLimit = 4'd4,
+    FillTrim  = 4'd5,
+    FillNote  = 4'd6,
+    FillIssue = 4'd7,
+    FillLoad  = 4'd8
   } hn_prp_fill_state_e;
 
   // Open list read of one slot
