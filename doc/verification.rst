@@ -844,13 +844,13 @@ half a point of the longer run.
      - boot
      - 4 KiB
      - none
-     - 97.6%
+     - 97.8%
      - pass
    * - ``top_perf_seq_write_533_16k_boot``
      - boot
      - 16 KiB
      - none
-     - 79.2%
+     - 80.0%
      - known issue
    * - ``top_perf_seq_write_533_4k_enterprise``
      - enterprise
@@ -862,48 +862,48 @@ half a point of the longer run.
      - enterprise
      - 16 KiB
      - none
-     - 78.5%
+     - 78.8%
      - known issue
    * - ``top_perf_seq_write_533_pi512ext_4k_enterprise``
      - enterprise
      - 8 blocks
      - 512+8 extended
-     - 55.0%
+     - 55.1%
      - known issue
    * - ``top_perf_seq_write_533_pi512ext_16k_enterprise``
      - enterprise
      - 32 blocks
      - 512+8 extended
-     - 56.9%
+     - 57.1%
      - known issue
    * - ``top_perf_seq_write_533_pi512sep_4k_enterprise``
      - enterprise
      - 8 blocks
      - 512+8 separate
-     - 54.9%
+     - 55.7%
      - known issue
    * - ``top_perf_seq_write_533_pi512sep_16k_enterprise``
      - enterprise
      - 32 blocks
      - 512+8 separate
-     - 56.5%
+     - 56.8%
      - known issue
    * - ``top_perf_seq_write_533_pi4096sep_4k_enterprise``
      - enterprise
      - 1 block
      - 4096+8 separate
-     - 55.3%
+     - 54.9%
      - known issue
    * - ``top_perf_seq_write_533_pi4096sep_16k_enterprise``
      - enterprise
      - 4 blocks
      - 4096+8 separate
-     - 57.3%
+     - 56.5%
      - known issue
 
 The 4 KiB rows without PI meet the target, and the other rows miss it.
 Without PI the stall probe puts most of the lost cycles down to reads open at
-the host with no beat due (2.6% of the window at 4 KiB and 21.4% at 16 KiB,
+the host with no beat due (2.6% of the window at 4 KiB and 21.2% at 16 KiB,
 enterprise). At 16 KiB the FTL model holds three requests, mostly of one
 command, so the first request of the next command comes in while about two
 requests of data are still to arrive, and its list read waits behind them. With PI a burst is held by
@@ -1025,7 +1025,7 @@ The RTL now does the following:
      - Status
    * - ``top_perf_seq_write_fasthost_pi_b1_enterprise``
      - 1
-     - 90.1%
+     - 90.0%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_enterprise``
      - 4
@@ -1033,11 +1033,11 @@ The RTL now does the following:
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b15_enterprise``
      - 15
-     - 91.9%
+     - 91.8%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b32_enterprise``
      - 32
-     - 96.2%
+     - 96.1%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b126_enterprise``
      - 126, whole buffer
@@ -1045,39 +1045,39 @@ The RTL now does the following:
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_b118_enterprise``
      - 118
-     - 71.4%
+     - 71.5%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_sep_b1_enterprise``
      - 1, separate
-     - 95.1%
+     - 95.2%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b4_enterprise``
      - 4, separate
-     - 97.2%
+     - 97.0%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b15_enterprise``
      - 15, separate
-     - 95.9%
+     - 96.2%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b32_enterprise``
      - 32, separate
-     - 95.8%
+     - 95.5%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b126_enterprise``
      - 126, separate, whole buffer
-     - 74.9%
+     - 75.0%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_sep_b118_enterprise``
      - 118, separate
-     - 72.0%
+     - 72.3%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b1_enterprise``
      - 1 of 4096+8, separate
-     - 96.0%
+     - 96.1%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b4_enterprise``
      - 4 of 4096+8, separate
-     - 95.9%
+     - 96.0%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b15_enterprise``
      - 15 of 4096+8, separate, whole buffer
@@ -1085,7 +1085,7 @@ The RTL now does the following:
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b14_enterprise``
      - 14 of 4096+8, separate
-     - 70.5%
+     - 70.6%
      - known issue
 
 Requests of 32 blocks of 4096+8 do not fit the buffer, so the 4096+8 rows

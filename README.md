@@ -97,11 +97,11 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 16 cycles boot, 17 enterprise (one stage of doorbell translation) | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 13 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.2%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
+| 128 KiB sequential writes from PRP lists | 90% host read port use | 99.5%, enterprise | `make test` (`top_perf_seq_write_enterprise`) |
 | 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
-| 128 KiB sequential writes with PI, 512+8 type 1 extended, every check, by blocks a DATA request | 90% host read port use | 90.1% (1), 95.9% (4), 91.9% (15), 96.2% (32); 74.2% (126, the whole buffer) and 71.4% (118) missed | `make test` (`top_perf_seq_write_pi_b1_enterprise`, `_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
-| The same with separate metadata, 512+8 | 90% host read port use | 95.1% (1), 97.2% (4), 95.9% (15), 95.8% (32); 74.9% (126) and 72.0% (118) missed | `make test` (`top_perf_seq_write_pi_sep_b*_enterprise`) |
-| The same with separate metadata, 4096+8 | 90% host read port use | 96.0% (1), 95.9% (4); 73.2% (15, the whole buffer) and 70.5% (14) missed | `make test` (`top_perf_seq_write_pi_4k_sep_b*_enterprise`) |
+| 128 KiB sequential writes with PI, 512+8 type 1 extended, every check, by blocks a DATA request | 90% host read port use | 90.0% (1), 95.9% (4), 91.8% (15), 96.1% (32); 74.2% (126, the whole buffer) and 71.5% (118) missed | `make test` (`top_perf_seq_write_pi_b1_enterprise`, `_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
+| The same with separate metadata, 512+8 | 90% host read port use | 95.2% (1), 97.0% (4), 96.2% (15), 95.5% (32); 75.0% (126) and 72.3% (118) missed | `make test` (`top_perf_seq_write_pi_sep_b*_enterprise`) |
+| The same with separate metadata, 4096+8 | 90% host read port use | 96.1% (1), 96.0% (4); 73.2% (15, the whole buffer) and 70.6% (14) missed | `make test` (`top_perf_seq_write_pi_4k_sep_b*_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.579, 0.282, 0.139 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.008 (0.776, 0.192, 0.032 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
@@ -212,7 +212,7 @@ The three layouts are of the RTL of release 1.1 and met every pass criterion of 
 Eleven rows of `dv/tests.list` are marked `known`: six sequential write measurements with PI at the largest request sizes and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
 
 - SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, and per-function fatal state and shutdown. In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
-- Sequential writes with PI reach the 90% target up to DATA requests of 32 blocks, but a request that fills the buffer gets 74.2% (126 blocks of 512+8, extended), 74.9% (126 blocks, separate) and 73.2% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 71.4%, 72.0% and 70.5% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands, so the FTL waits for buffer space in about 20% of cycles. Without PI the same size reaches 91.5%. One design change was made (the pass runs while its request lands); a lane faster than the port, or checks of blocks out of order, would be needed. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB and lets it wait only for the line-aligned run it takes.
+- Sequential writes with PI reach the 90% target up to DATA requests of 32 blocks, but a request that fills the buffer gets 74.2% (126 blocks of 512+8, extended), 75.0% (126 blocks, separate) and 73.2% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 71.5%, 72.3% and 70.6% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands, so the FTL waits for buffer space in about 20% of cycles. Without PI the same size reaches 91.5%. One design change was made (the pass runs while its request lands); a lane faster than the port, or checks of blocks out of order, would be needed. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB and lets it wait only for the line-aligned run it takes.
 - At most 32 read bursts of host-to-controller requests with a PI pass are open at once, because each keeps its read ID until its lines have been written. Against a host with 533 cycles of read latency that caps such writes near 93% of the read port (an estimate, not measured).
 
 - End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route, and the build at 512 queue pairs one of 884.3 x 884.3 um.
