@@ -492,7 +492,7 @@ checked one step late.
 
    "5", "``prove_ring``", "Ring pointers and valid bits, ring slot outcomes and copies, the CQ track FIFO, the modelled pipe and the post FIFO, and the SQ track FIFO: ``inv_ring_ptrs_a``, ``inv_ring_valid_a``, ``inv_ring_fresh_a``, ``inv_ring_unread_a``, ``inv_ring_outcome_a``, ``inv_issue_copy_a``, ``inv_fifo_ptrs_a``, ``inv_track_count_a``, ``inv_track_entry_a``, ``inv_line_entry_a``, ``inv_out_entry_a``, ``inv_sq_fifo_a``, ``inv_sq_entry_a``, ``inv_sq_order_a``. They name no tag state."
    "6", "``prove_tags``", "A ghost of the wait lists compared entry by entry with the list, link and SQ ID RAMs, the wait engine, the drain and repost, and the tags in the ring and pipe: ``inv_list_len_a``, ``inv_listed_a``, ``inv_list_pos_a``, ``inv_list_word_a``, ``inv_list_next_a``, ``inv_wait_state_a``, ``inv_wait_pop_a``, ``inv_wait_peek_a``, ``inv_wait_maps_a``, ``inv_drain_a``, ``inv_drain_busy_a``, ``inv_repost_a``, ``inv_before_run_a``, ``inv_ring_unique_a``, ``inv_ring_tag_a``, ``inv_ring_shadow_a``, ``inv_in_pipe_a``, ``inv_line_unique_a``, ``inv_cq_model_a``."
-   "7", "``prove_write``", "Post responses kept in the ring, the AW, W and write IDs, the work FIFO after the responses, ``fatal_o`` and the retire and message credits, and the watched tag's payload: ``inv_ring_post_a``, ``inv_aw_a``, ``inv_w_a``, ``inv_tag_where_a``, ``inv_wr_a``, ``inv_act_fifo_a``, ``inv_act_entry_a``, ``inv_act_unique_a``, ``inv_credit_a``, ``inv_watch_a``, ``inv_payload_read_a``."
+   "7", "``prove_write``", "Post responses kept in the ring, the AW, W and write IDs, the work FIFO after the responses (tag frees and retires), ``fatal_o``, the retire credits and the message credits against the one interrupt offer registered at a write response, and the watched tag's payload: ``inv_ring_post_a``, ``inv_aw_a``, ``inv_w_a``, ``inv_tag_where_a``, ``inv_wr_a``, ``inv_act_fifo_a``, ``inv_act_entry_a``, ``inv_act_unique_a``, ``inv_credit_a``, ``inv_watch_a``, ``inv_payload_read_a``."
    "8", "``prove_older``", "Every taken tag is listed or in the ring, and of two taken tags of one CQ the one taken first comes first (a lower list position, listed while the other is not, or neither listed and a lower ring age): ``inv_taken_home_a``, ``inv_older_self_a``, ``inv_older_a``."
    "9", "``prove_order``", "The registered wait answer is the waiting bit of the issue head's CQ, and a slot's in-pipe bit is set exactly while its post is out. While a plain post is out, its CQ has no wait list and every older ring entry of its CQ is granted: ``inv_query_a``, ``inv_in_pipe_slot_a``, ``inv_post_alone_a``, ``inv_post_first_a``. ``post_order_a`` then follows in the same step, because a repost is the head of its list."
    "10", "``prove_sqhd``", "The watched SQ's head is its head at the take plus the counted moves, unless the count stands at all ones. An SQ head held in a ring slot of the watched tag lies within those moves, and a head read in flight names the SQ of its slot: ``inv_sq_moved_a``, ``inv_sqhd_ring_a``, ``inv_sq_qid_a``."
