@@ -2022,10 +2022,7 @@ Interrupts
 ----------
 
 A CQ entry of a CQ with IEN 1 counts on the CQ's vector when its write
-response returns. While the completion engine holds write responses back
-(its tag frees or SQ retires wait), up to two responses already taken on
-``m_axi`` count when the engine takes them, so a message first offered in
-between may leave them to the next message. For each vector:
+response returns. For each vector:
 
 - Vector 0, and a vector with coalescing disabled in ``ApbVecCd``, make a
   message due at every entry.

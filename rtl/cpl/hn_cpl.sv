@@ -53,7 +53,8 @@ module hn_cpl
   localparam int unsigned TrackDepth = 16;
   localparam int unsigned TrackLevelW = $clog2(TrackDepth + 1);
   localparam int unsigned WrIdW = $clog2(CplIds);
-  localparam int unsigned ActDepth = 4;
+  localparam int unsigned ActDepth = 8;
+  localparam int unsigned ActLevelW = $clog2(ActDepth + 1);
   localparam int unsigned EntryBits = 128;
 
   logic clear;
@@ -383,8 +384,17 @@ module hn_cpl
     end
   end
 
-  assign write_can = payload_ok_q && wr_free_any && run && (!aw_valid_q || aw_ready_i) &&
-      (!w_valid_q || w_ready_i);
+  // Open writes and responses waiting in the response queue never exceed its
+  // depth, so no write response is held back and each counts on its vector
+  // in the cycle it returns.
+  logic [ActLevelW-1:0] wr_open_q;
+  logic [ActLevelW-1:0] act_level;
+  logic act_room;
+
+  assign act_room = (wr_open_q + act_level) < ActLevelW'(ActDepth);
+
+  assign write_can = payload_ok_q && wr_free_any && run && act_room &&
+      (!aw_valid_q || aw_ready_i) && (!w_valid_q || w_ready_i);
 
   always_comb begin
     if (!hd_slot.repost) list_kind = ListAppend;
@@ -562,7 +572,9 @@ module hn_cpl
     if (!rst_ni) begin
       wr_busy_q  <= '0;
       wr_stale_q <= '0;
+      wr_open_q  <= '0;
     end else begin
+      wr_open_q <= wr_open_q + ActLevelW'(write_load) - ActLevelW'(b_take);
       if (b_take) wr_busy_q[b_slot] <= 1'b0;
       if (write_load) begin
         wr_busy_q[wr_free_id]  <= 1'b1;
@@ -638,7 +650,6 @@ module hn_cpl
   logic free_done_q;
   logic retire_done_q;
   logic free_offer_q;
-  logic [$clog2(ActDepth+1)-1:0] act_level;
 
   hn_fifo #(
       .Width($bits(hn_cpl_act_t)),
@@ -757,6 +768,8 @@ module hn_cpl
   `HN_ASSERT_STABLE(w_stable_a, w_valid_o, w_ready_i, w_o)
   `HN_ASSERT_STABLE(free_stable_a, free_valid_o, free_ready_i, free_tag_o)
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_o, irq_ready_i, irq_o)
+  `HN_ASSERT(b_never_held_a, b_valid_i |-> act_push_ready)
+  `HN_ASSERT(wr_open_count_a, 32'(wr_open_q) == $countones(wr_busy_q))
   // the clear withdraws an offer of the tracker
   `HN_ASSERT(req_stable_a, req_valid_i && !req_ready_o && !clear |=> req_valid_i && $stable(req_i))
   `HN_ASSERT(cq_rsp_expected_a, cq_mine |-> cq_track_valid && (cq_rsp_i.kind == CqOpPost))

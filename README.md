@@ -233,7 +233,7 @@ Eleven rows of `dv/tests.list` are marked `known`: six sequential write measurem
 - After an AXI error on an SQ fetch the entries are dropped without giving back their SQ consume and CQ slot. The error is fatal, and the controller reset clears both.
 - An Abort's target that was fetched and not yet taken by the FTL always reaches the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
 - The completion engine keeps at most one post of each CQ in the CQ pipe and posts leave the ring in order, so a post waiting on an older post of its CQ holds back posts of other CQs behind it. A CQ pipe op takes 4 cycles since the pipe has a stage of its own for the pointer sums, and two ops of one CQ enter it at most every second cycle.
-- The completion engine hands an entry to the interrupt engine in the clock after its write response, three clocks after the response on `m_axi`, and the interrupt engine counts a message first offered in the last three clocks as covering it. While the completion engine holds responses back (its response queue of four waits for tag frees or SQ retires), up to two responses already taken on `m_axi` wait in the manager port and count late, so a message offered in the meantime leaves them to a message of their own, as the specification allows. The interrupt engine takes an entry in every clock, also while messages wait for the `msix` port. A message that finds the entry lane's fire queue full (four messages) stays due and goes out when the sweep next reaches its vector, up to `NumVectors` clocks later.
+- The completion engine hands an entry to the interrupt engine in the clock after its write response, three clocks after the response on `m_axi`, and the interrupt engine counts a message first offered in the last three clocks as covering it. The completion engine never holds a write response back, because it issues an entry write only while its open writes and the responses waiting for their tag free and SQ retire fit in its response queue of eight. The interrupt engine takes an entry in every clock, also while messages wait for the `msix` port. A message that finds the entry lane's fire queue full (four messages) stays due and goes out when the sweep next reaches its vector, up to `NumVectors` clocks later.
 - The timer sweep of the interrupt engine runs in a lane of its own with a RAM of end ticks, which adds 8 fakeregfile_64x64 to each enterprise build by the wrappers' plan. `make synth` has not been run since, so the macro counts and slacks above are those of the RTL before. Synthesized alone (enterprise build, on the macros, with estimated port delays), `hn_intr` takes 34,079 cells against 27,564 before and meets 533 MHz with +14 ps at worst (an entry input into the count RAM) and +41 ps between registers, against +15 ps for both before.
 - The SQ sleep keeps a sleep bit and bound CQ per SQ in flops. The arbiter of the full enterprise build therefore takes about 52,000 cells against about 22,000 without it. A wake list in RAM would be smaller and is not built.
 - The tracker proof assumes that a controller reset clears the tables only once every `be_done` is taken. Its progress bound of 3 cycles leaves out a controller reset and the initializer pass after it, for which the specification gives no bound.
