@@ -1187,7 +1187,7 @@ module hn_fv_cpl
                    fatal)
 
   // Entry writes and the work after their responses
-  localparam int unsigned ActDepth = 4;
+  localparam int unsigned ActDepth = 8;
   localparam int unsigned ActPtrW = $clog2(ActDepth);
 
   hn_cpl_act_t act_at[ActDepth];
@@ -1273,6 +1273,8 @@ module hn_fv_cpl
   end
   `HN_FV_CPL_CHECK(7, inv_act_fifo_a, !rst_ni ||
                    ((act_level <= (ActPtrW + 1)'(ActDepth)) &&
+                    (32'(u_cpl.wr_open_q) == $countones(u_cpl.wr_busy_q)) &&
+                    ((32'(u_cpl.wr_open_q) + 32'(act_level)) <= ActDepth) &&
                     (u_cpl.u_act_fifo.wr_ptr_q == ActPtrW'(u_cpl.u_act_fifo.rd_ptr_q + act_level)) &&
                     (!u_cpl.free_offer_q || (act_live[0] && !u_cpl.free_done_q)) &&
                     (act_live[0] || (!u_cpl.free_done_q && !u_cpl.retire_done_q)) &&
@@ -1308,7 +1310,8 @@ module hn_fv_cpl
                    (u_cpl.hd_valid && (u_cpl.payload == head_payload)))
 
   // Credits of the harness against the entries still owed a retire or a
-  // message. The bound on each message credit keeps the sums from wrapping.
+  // message. At most one message is owed, the registered offer, and the bound
+  // on each message credit keeps the sums from wrapping.
   logic [4:0] retire_owed[NumQueues];
   logic [4:0] irq_owed[NumQueues];
   logic [4:0] irq_credits[NumQueues];
@@ -1338,7 +1341,7 @@ module hn_fv_cpl
   for (genvar q = 0; q < NumQueues; q++) begin : g_credit_inv
     `HN_FV_CPL_CHECK(7, inv_credit_a, !rst_ni ||
                      ((5'(retire_credit_q[q]) == retire_owed[q]) && (irq_credits[q] == irq_owed[q]) &&
-                      (irq_credit_q[q] <= CreditW'(ActDepth))))
+                      (irq_credit_q[q] <= CreditW'(1))))
   end
 
   // CQ model in range

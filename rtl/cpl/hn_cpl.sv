@@ -750,7 +750,7 @@ module hn_cpl
 
   // Ring entries that are not posted stay until the clear of a controller reset
   assign idle_o = (discard || !(|valid_q)) && !(|wr_busy_q) && !aw_valid_q && !w_valid_q && !act_valid &&
-      !cq_op_valid_o && !sq_op_valid_q && !cq_track_valid && !sq_track_valid && wait_idle;
+      !irq_valid_q && !cq_op_valid_o && !sq_op_valid_q && !cq_track_valid && !sq_track_valid && wait_idle;
 
   // ---------------------------------------------------------------------------
   // CHECKS
