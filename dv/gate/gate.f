@@ -1,3 +1,4 @@
++define+HN_NETLIST
 +incdir+../../rtl/common
 +incdir+../tb
 ../../rtl/hn_pkg.sv

@@ -4,10 +4,11 @@
   // While probe_on is set, every cycle without an R beat to the data mover is put down
   // to the first cause that holds, and the PI engine's own waits are counted beside.
   // The probe reads the design by hierarchical names, so the PI counts exist in the
-  // enterprise build only.
+  // enterprise build only, and a netlist run (HN_NETLIST) counts nothing.
   bit probe_on;
   longint unsigned probe_count[string];
 
+`ifndef HN_NETLIST
   always @(posedge clk_i) begin
     if (rst_ni && probe_on) begin
       probe_count["cycles"]++;
@@ -34,6 +35,7 @@
 `endif
     end
   end
+`endif
 
   function automatic void probe_report();
     foreach (probe_count[k])
