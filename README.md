@@ -249,4 +249,4 @@ Nineteen rows of `dv/tests.list` are marked `known`: two sequential write measur
 - Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
 - `.ci/run` takes 2,579 s on two cores, over the half hour aimed at (within the hour it must end in). The new sequential write rows with PI, the SR-IOV rows and the PI and enterprise tracker proofs added about 1,100 s; the six `known` sequential write rows alone take about 160 s of processor time.
-- Of the 81 mutants, m19 and m23 survive and are waived, which is the limit of two (reasons in `dv/mutants/known.tsv`). Rows m07, m16 and m69 left the table when their lines were rewritten.
+- Of the 78 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m67 and m69 left the table when their lines were rewritten.
