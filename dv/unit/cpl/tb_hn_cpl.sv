@@ -828,29 +828,32 @@ module tb_hn_cpl;
     tags[t].posted = 1'b1;
   endtask
 
-  task automatic controller_reset();
-    // an offer still waiting on req stays up across the clear and is taken later
-    traffic_on = 1'b0;
-    ctrl.post_en <= 1'b0;
-    wait_cycles(40);
+  // Clear pulse of a controller reset, then the engine idle and its fatal flag down
+  task automatic clear_engine();
+    int n;
     ctrl.clear <= 1'b1;
     @(posedge clk);
     ctrl.clear <= 1'b0;
     @(posedge clk);
-    begin
-      int n;
-      n = 0;
-      while (!idle || bwait.size() != 0) begin
-        @(posedge clk);
-        n++;
-        if (n > 5000) $fatal(1, "engine not idle after the controller reset");
-      end
+    n = 0;
+    while (!idle || bwait.size() != 0) begin
+      @(posedge clk);
+      n++;
+      if (n > 5000) $fatal(1, "engine not idle after the controller reset");
     end
     if (fatal) fail("fatal_o still set after the controller reset");
     old_by_addr.delete();
     allow_old_free = 1'b0;
     allow_old_irq = 1'b0;
     allow_old_retire = 1'b0;
+  endtask
+
+  task automatic controller_reset();
+    // an offer still waiting on req stays up across the clear and is taken later
+    traffic_on = 1'b0;
+    ctrl.post_en <= 1'b0;
+    wait_cycles(40);
+    clear_engine();
     ctrl.post_en <= 1'b1;
     traffic_on = 1'b1;
   endtask
@@ -941,21 +944,7 @@ module tb_hn_cpl;
       n++;
       if (n > 5000) $fatal(1, "engine not idle before the clear of the controller reset");
     end
-    ctrl.clear <= 1'b1;
-    @(posedge clk);
-    ctrl.clear <= 1'b0;
-    @(posedge clk);
-    n = 0;
-    while (!idle || bwait.size() != 0) begin
-      @(posedge clk);
-      n++;
-      if (n > 5000) $fatal(1, "engine not idle after the controller reset");
-    end
-    if (fatal) fail("fatal_o still set after the controller reset");
-    old_by_addr.delete();
-    allow_old_free = 1'b0;
-    allow_old_irq = 1'b0;
-    allow_old_retire = 1'b0;
+    clear_engine();
     ctrl.data_abort <= 1'b0;
     wait_cycles(3);
     config_cqs(1'b1);
