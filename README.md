@@ -24,7 +24,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering.
 
-The RTL on the main line has moved on from release 1.1, and `make coverage` and `make pnr` have not been run on it (`make formal-release` and `make test-release` have, see the CI section). It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, and shorter paths for timing.
+The RTL on the main line has moved on from release 1.1. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, shorter paths for timing, PRP lists read ahead of their requests, and mends of the data write address, the merging of entries into MSI-X messages, DATA requests in the fatal state and the vector limit of Create I/O CQ. On it `.ci/run`, `make test-release`, `make formal-release` and `make pnr` of the three designs (with `make synth` as its first step) passed, and all three layouts meet the pass criteria. `make coverage` has not been run on it.
 
 ## Features
 
@@ -108,9 +108,9 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.584, 0.279, 0.138 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.007 (0.787, 0.192, 0.021 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
-| CI wall time on two cores | half an hour | 2,579 s on two cores (`taskset -c 0,1`), 412 passed and 0 failed, 5,055 s of processor time (missed, see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -48 ps, enterprise at 64 queue pairs -192 ps, enterprise at 512 queue pairs -147 ps (missed) | `make synth` |
-| Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three on the RTL of release 1.1 (see the layout results), not run since | `make pnr` |
+| CI wall time on two cores | half an hour | 2,408 s on two cores (`taskset -c 0,1`), 427 passed and 0 failed, 4,714 s of processor time (missed, see the CI run time below) | `.ci/run` |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -50 ps, enterprise at 64 queue pairs -162 ps, enterprise at 512 queue pairs -214 ps (missed) | `make synth` (run for each design as the first step of `make pnr`) |
+| Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
@@ -128,15 +128,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL, tests and scripts, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran `make formal-release`, `make synth` and `make test-release` for part of the time. It took 2,579 s and ended with 412 passed and 0 failed, over the half hour aimed at.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL and tests, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran the three layouts of `make pnr` for most of the time. It took 2,408 s and ended with 427 passed and 0 failed, within the hour and over the half hour aimed at.
 
 | Target | Entries | Processor time | Wall time, two cores |
 |---|---|---|---|
-| lint and elaboration | 9 | 57 s | 35 s |
-| `make test` | 255 tests, 11 of them `known` | 2,207 s | 1,104 s |
-| `make mutants` | 73 mutant rows and equivalence proofs | 567 s | 324 s |
-| `make formal` | 70 proofs, 16 simulations | 2,224 s | 1,116 s |
-| `.ci/run` | 412 passed, 0 failed | 5,055 s | 2,579 s |
+| lint and elaboration | 9 | 46 s | 29 s |
+| `make test` | 280 tests, 19 of them `known` | 2,151 s | 1,078 s |
+| `make mutants` | 71 mutant rows and equivalence proofs | 455 s | 261 s |
+| `make formal` | 70 proofs, 16 simulations | 2,058 s | 1,038 s |
+| `.ci/run` | 427 passed, 0 failed | 4,714 s | 2,408 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
@@ -145,9 +145,9 @@ What CI does not run is in `make release`, which every commit to be released pas
 - The completion engine's `prove_tags`, `prove_write` and `cover_deep` in both builds (the enterprise rows `ent_prove_tags`, `ent_prove_write` and `ent_cover`), each a few minutes, and the PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s).
 - The 15 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`, with `ent_prove_s` of the sums stage), whose properties the PRP-list harness proves in CI on the same pipe.
 - The enterprise tracker's `ent_bmc` (18 cycles) and `ent_cover`, and the PI engine's lane covers and bounded progress proofs (`lane_tb_cover`, `lane_fb_cover`, `lane_tb_progress`, `lane_fb_progress`, each about 200 s to 300 s).
-- The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (58 s), `top_perf_rand_read_full_enterprise` (76 s) and `top_perf_rand_read_full_pi_enterprise` (82 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_fasthost_enterprise_macro` (24 s).
+- The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (58 s), `top_perf_rand_read_full_enterprise` (88 s) and `top_perf_rand_read_full_pi_enterprise` (80 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_fasthost_enterprise_macro` (22 s).
 
-On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL, before the last timing change of the APB block and the interrupt engine, which no proof reads, `make formal-release` passed every proof and simulation (117 passed, 0 failed: 101 proofs and 16 simulations, in about 38 minutes with three jobs on six cores shared with other runs). On the present RTL `make test-release` passed its four tests (4 passed, 0 failed, 89 s with four jobs: 129.0 cycles per command over 20,000 random reads, 130.2 with PI). `make coverage` was not run on it.
+On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL `make formal-release` passed every proof and simulation (117 passed, 0 failed: 101 proofs and 16 simulations, in about 40 minutes with two jobs pinned to two cores while layouts ran beside it), and `make test-release` passed its four tests (4 passed, 0 failed, 160 s with two jobs: 129.0 cycles per command over 20,000 random reads, 130.2 with PI). `make coverage` was not run on it.
 
 ## Layout
 
@@ -184,30 +184,30 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-The three layouts are of the RTL of release 1.1 and met every pass criterion of `make pnr` there. The present RTL has not been laid out, and the reset check of the gate-level run now counts 21 control outputs with `cfg_flr_done_o`. They ran on a machine of eight cores, each design as its own steps: the boot build as `make pnr` with `PNR_DESIGNS=boot` on two cores, the enterprise build at 64 queue pairs on three cores and the one at 512 queue pairs on four (its synthesis on two) as `make pnr-synth-NAME`, `pnr-layout-NAME` (with the settings now in `syn/pnr/config.mk`, given on the command line), `pnr-report-NAME`, `pnr-equiv-NAME`, `pnr-gate_smoke-NAME`, `pnr-gate_xcheck-NAME` and `pnr-gate_pi-NAME`, beside `make coverage`, `.ci/run` or the other layout on the remaining cores. `make pnr` was then run whole on the same RTL and scripts and passed every step with the same layout figures: the boot build and the enterprise build at 64 queue pairs with `PNR_NUM_CORES=6` (flow steps 272 s and 555 s), and the build at 512 queue pairs, whose first run there stopped when the disk filled, again with `PNR_DESIGNS=enterprise` on eight cores (7 passed, 0 failed).
+The three layouts are of the present RTL and meet every pass criterion of `make pnr`. Each design ran as `make pnr` with `PNR_DESIGNS` naming it, side by side on a machine of eight cores beside `.ci/run`: the boot build on four cores and the enterprise builds on three each (`PNR_NUM_CORES`), with `PNR_EQUIV_JOBS` of 2 or 3. Every step of each passed (6 passed for the boot build, 7 for each enterprise build).
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs | Make target |
 |---|---|---|---|---|---|
-| Cells in the synthesis netlist | | 359,157 (90,423 registers), 185 macros | 502,510 (122,875 registers), 573 macros | 569,943 (129,760 registers), 706 macros | `make pnr-synth-NAME` |
-| Worst setup slack of the synthesis netlist, before layout | | -37 ps | -129 ps | -124 ps | `make pnr-synth-NAME` |
-| Die | | 478.5 x 478.5 um | 813.5 x 813.5 um | 884.3 x 884.3 um | `make pnr-layout-NAME` |
-| Clock tree latency and skew, as the clock tree step reports them | | 449 to 484 ps, 35.4 ps | 738 to 774 ps, 36.7 ps | 940 to 992 ps, 52.3 ps | `make pnr-layout-NAME` |
-| Hold buffers at the clock tree step and after global routing | | 2,219 and 1,554 | 3,957 and 1,374 | 4,210 and 5,526 | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 360.9 / 31.4 ps, BC 823.5 / 1.6 ps | WC 139.6 / 16.9 ps, BC 735.8 / 1.5 ps | WC 93.4 / 14.4 ps, BC 632.1 / 0.4 ps | `make pnr-report-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | WC 363.6 / 44.4 ps, BC 822.0 / 16.0 ps | WC 148.3 / 21.7 ps, BC 751.3 / 14.2 ps | WC 88.4 / 48.4 ps, BC 663.0 / 1.0 ps | `make pnr-report-NAME` |
-| Global routing overflow after repair | | 551 tracks on 502 edges, all with free tracks | 846 tracks on 838 edges, all with free tracks | 6,488 tracks on 5,490 edges, all with free tracks | `make pnr-layout-NAME` |
-| Router DRC violations | 0 | 28,497 after the first pass, 0 at the end | 42,969 after the first pass, 0 at the end | 48,332 after the first pass, 0 at the end | `make pnr-report-NAME` |
+| Cells in the synthesis netlist | | 373,864 (92,100 registers), 206 macros | 536,461 (128,769 registers), 599 macros | 641,808 (142,805 registers), 740 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | -50 ps | -162 ps | -214 ps | `make pnr-synth-NAME` |
+| Die | | 492.8 x 492.8 um | 831.3 x 831.3 um | 912.6 x 912.6 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 472.6 to 503.4 ps, 30.8 ps | 712.1 to 762.9 ps, 50.9 ps | 754.3 to 806.5 ps, 52.2 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 2,296 and 2,475 | 5,460 and 7,914 | 4,214 and 9,798 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 245.7 / 28.1 ps, BC 796.3 / 0.4 ps | WC 111.5 / 22.3 ps, BC 655.0 / 1.3 ps | WC 154.6 / 36.4 ps, BC 700.6 / 2.3 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 275.5 / 41.9 ps, BC 820.4 / 8.1 ps | WC 151.4 / 33.0 ps, BC 728.9 / 14.7 ps | WC 21.3 / 46.3 ps, BC 728.4 / 2.3 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 347 tracks on 338 edges, all with free tracks | 2,897 tracks on 2,864 edges, all with free tracks | 5,494 tracks on 5,336 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 27,977 after the first pass, 0 at the end | 43,870 after the first pass, 0 at the end | 59,986 after the first pass, 0 at the end | `make pnr-report-NAME` |
 | Unrouted nets | 0 | 0 | 0 | 0 | `make pnr-report-NAME` |
-| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 374.1 / 48.3 ps, BC 824.0 / 9.4 ps, no failing endpoint | WC 189.7 / 16.0 ps, BC 807.8 / 9.8 ps, no failing endpoint | WC 127.8 / 48.5 ps, BC 769.1 / 7.8 ps, no failing endpoint | `make pnr-report-NAME` |
-| Cells after routing, without fill and taps | | 390,269 and 185 macros | 605,529 and 573 macros | 709,488 and 706 macros | `make pnr-report-NAME` |
-| Cell and macro area after routing | | 104,516 um2 | 237,648 um2, of which 156,056 um2 of macros | 283,256 um2, of which 188,937 um2 of macros | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 322.6 / 45.0 ps, BC 822.8 / 9.1 ps, no failing endpoint | WC 203.3 / 32.6 ps, BC 788.9 / 7.5 ps, no failing endpoint | WC 169.5 / 45.9 ps, BC 740.9 / 10.1 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 406,924 and 206 macros | 665,299 and 599 macros | 804,882 and 740 macros | `make pnr-report-NAME` |
+| Cell and macro area after routing | | 111,038 um2, of which 54,320 um2 of macros | 249,943 um2, of which 160,823 um2 of macros | 301,928 um2, of which 195,576 um2 of macros | `make pnr-report-NAME` |
 | GDS | written | written | written | written | `make pnr-layout-NAME` |
-| Layout run time of the flow steps, cores and peak memory | | 835 s on two cores (detailed routing 120 s), 5.0 GB | 931 s on three cores (detailed routing 134 s), 8.3 GB | 1,022 s on four cores (detailed routing 232 s), 9.3 GB | `make pnr-layout-NAME` |
-| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 104 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 64 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 59 s each) | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 16 s | proved register by register in 15 s | `make pnr-equiv_synth-NAME` |
-| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 16 s | proved register by register in 18 s | proved register by register in 14 s | `make pnr-equiv_layout-NAME` |
+| Layout run time of the flow steps, cores and peak memory | | 340 s on four cores, 5.5 GB | 954 s on three cores, 8.7 GB | 1,136 s on three cores, 10.5 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (2 to 89 s each) | 18 modules, `hn_pi` among them, and the top level proved (3 to 63 s each) | 18 modules, `hn_pi` among them, and the top level proved (3 to 63 s each) | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 8 s | proved register by register in 11 s | proved register by register in 13 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 16 s | proved register by register in 20 s | `make pnr-equiv_layout-NAME` |
 | Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
-| Control outputs known after reset from X, routed netlist | all 20 | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | all 20 known for 2,000 cycles (18 of 20 unknown before reset) | `make pnr-gate_xcheck-NAME` |
+| Control outputs known after reset from X, routed netlist | all 21 | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | `make pnr-gate_xcheck-NAME` |
 | Top-level `pi_checks` test on the routed netlist | PASS | no PI engine | PASS | PASS | `make pnr-gate_pi-NAME` |
 
 ## Known issues
@@ -248,5 +248,5 @@ Nineteen rows of `dv/tests.list` are marked `known`: two sequential write measur
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
-- `.ci/run` takes 2,579 s on two cores, over the half hour aimed at (within the hour it must end in). The new sequential write rows with PI, the SR-IOV rows and the PI and enterprise tracker proofs added about 1,100 s; the six `known` sequential write rows alone take about 160 s of processor time.
+- `.ci/run` takes 2,408 s on two cores, over the half hour aimed at (within the hour it must end in). The ten sequential write rows against 533-cycle reads add about 330 s of processor time, and the fourteen `known` performance rows about 490 s.
 - Of the 78 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m67 and m69 left the table when their lines were rewritten.
