@@ -107,7 +107,7 @@ module hn_intr
   logic take_entry;
   logic s0_valid;
   logic [VecW-1:0] s0_vec;
-  logic s0_due;  // a message of the vector is due, or offered in this cycle
+  logic s0_due;  // a message of the vector is due, or first offered in the hand-over
   logic s0_armed;  // timer state after this cycle's updates
 
   logic s1_valid_q;
