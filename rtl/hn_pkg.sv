@@ -819,9 +819,16 @@ package hn_pkg;
     logic            counted;  // at the FTL or the admin engine, in the shutdown count
   } hn_cpl_req_t;
 
+  // Cycle stamp of a write response, taken where it enters the manager port.
+  // It wraps, so it orders only events a few cycles apart (StampAgeMax).
+  localparam int unsigned StampW = 4;
+  localparam int unsigned StampAgeMax = 8;  // oldest response age the interrupt engine takes
+  typedef logic [StampW-1:0] hn_stamp_t;
+
   typedef struct packed {
     logic [VecW-1:0] vector;
     logic            ien;
+    hn_stamp_t       stamp;  // cycle its write response returned
   } hn_irq_req_t;
 
   // Abort lookup
