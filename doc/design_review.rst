@@ -245,5 +245,5 @@ three has a fix yet.
    * - 25
      - A command of 164 KiB with PRP1 at a page start has a list of 40 entries. PRP2 lies at offset F80h of a 4 KiB page, so that list page holds entries 0 to 14 and a pointer to a second page with entries 15 to 39. The FTL asks first for 16 KiB at offset 124 KiB (entries 30 to 33). The read-ahead reads the pointer alone and then entries 30 to 39 in four beats, and the host answers the last beat (entry 39) with SLVERR. The request is served, and the context keeps entries 30 to 38. The FTL then asks for 16 KiB at offset 20 KiB (entries 4 to 7), which lie below the context's first entry, and because no entry is read after the error this request ends with ``DoneXferErr`` and Data Transfer Error. The rule fails only requests that need an entry of the failed beat or a later one, and it gives no outcome for this one. The same request also fails when entries 4 to 7 had arrived in an earlier read and left the context when a later request skipped ahead, although the rule then says it is served.
      - low
-     - Open. The PRP rules should state that after a list read error a request that needs an entry the context does not hold fails as well, unless the engine is changed to read entries below the failed beat again for such a request.
+     - Fixed in the specification. The PRP rules state that after a list read error a request that needs an entry the engine no longer holds fails as well, which is what the engine does.
      - not yet written: ``unit_prp_list_error`` (requests below the context's first entry after a list read error, with and without their entries read before, in both builds)

@@ -1603,7 +1603,8 @@ list read again from the first entry its next request needs.
 
 An AXI error on a list read fails the requests that need an entry of the
 failed beat or a later one, and no further entry of that command is read.
-Requests whose entries all arrived before that beat are served. Lists are read
+Requests whose entries the engine still holds are served, and a request that
+needs an entry it no longer holds fails as well. Lists are read
 and chained with the page size of the current CC.MPS, so after a controller
 reset with a new CC.MPS they follow the new page size.
 

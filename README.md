@@ -217,7 +217,6 @@ Nineteen rows of `dv/tests.list` are marked `known`: two sequential write measur
 - SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, per-function fatal state and shutdown, and the wait of a Delete I/O SQ in its SQ context (the admin engine waits for each Delete before its next command, in both builds). In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
 - 128 KiB sequential writes from PRP lists against 533-cycle reads reach 97.5% (boot) and 97.4% (enterprise) with DATA requests of 4 KiB, but 79.3% and 78.8% with requests of 16 KiB (the `known` rows `top_perf_seq_write_533_16k_*`). The PRP engine reads a command's list ahead from its first DATA request up to the last entry that the command's length needs, and holds the lists of 32 commands. With 16 KiB requests the FTL works on a few commands at a time, so the first request of the next command arrives while about two requests of data are still open at the host, and its list read waits behind them (about 900 cycles in a boot trace). Two changes were made (reading ahead, then 32 list contexts instead of 16). Starting the list read when the command goes to the FTL, before its first DATA request, would hide that wait and is not built.
 - With PI the same writes get 54.8% to 57.5% of the read port (the six `known` rows `top_perf_seq_write_533_pi*_enterprise`). At most 32 read bursts of requests with a PI pass are open at once, because each keeps its read ID until its lines have landed, and the to-buffer lane checks lines in order at the port's rate, so bursts that the host answers out of order hold buffer space until the older ones land. Releasing the read IDs at the last beat took the 4 KiB rows of separate metadata above 90% but the passing fast-host rows below it, because the pass then trails the port by up to 64 bursts, and a window that admits only bursts older than the measured host latency gained 3 to 6 points. Neither is in the RTL. A lane faster than the port, or checks of blocks out of order, would be needed.
-- After an AXI error on a PRP list read, a request that needs list entries below the first entry its context holds fails with Data Transfer Error, because no entry is read after the error, although the PRP rules fail only requests that need an entry of the failed beat or a later one (row 25 of `doc/design_review.rst`, low, open). The command ends with the same status in practice, because a later request needs the failed entry.
 - Against the fast host, sequential writes with PI reach 90% up to DATA requests of 32 blocks, but a request that fills the buffer gets 74.0% (126 blocks of 512+8, extended), 74.8% (126 blocks, separate) and 73.2% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 71.5%, 71.9% and 70.4% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_fasthost_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB.
 
 - End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route, and the build at 512 queue pairs one of 884.3 x 884.3 um.
