@@ -869,6 +869,7 @@
   // 128 KiB writes from PRP lists over four SQs of depth 8, each refilled as it drains. The
   // figure is taken between data beat count/8 and count - count/8 of the whole run, which
   // leaves out the start, before the first list reads return, and the drain at the end.
+  // +WHOLE_BUFFER gives the FTL model all 64 KiB of the buffer instead of 60 KiB.
   task automatic t_perf_seq_write_queues(bit with_pi);
     localparam int unsigned Queues = 4;
     localparam int unsigned Depth = 8;
@@ -881,6 +882,10 @@
     power_on();
     count = 128;
     void'($value$plusargs("COUNT=%d", count));
+    if ($test$plusargs("WHOLE_BUFFER")) begin
+      u_ftl.ftl_whole_buffer = 1;
+      u_ftl.ftl_lines = BufBytes / BufLineBytes;
+    end
     cmd_blocks = 256;
     cmd_beats = 128 * 1024 / 32;
     if (with_pi) begin
@@ -890,7 +895,7 @@
       void'($value$plusargs("DATA_BYTES=%d", ftl_piece_max));
       if (ftl_piece_max % 4 != 0 || ftl_piece_max > FtlSlots * SlotBytes)
         fail($sformatf("DATA requests of %0d bytes do not fit the FTL's buffer", ftl_piece_max));
-      note($sformatf("DATA requests of %0d bytes", ftl_piece_max));
+      note($sformatf("DATA requests of %0d bytes, FTL buffer of %0d lines", ftl_piece_max, u_ftl.ftl_lines));
     end
     ctrl_enable(0, 6, 4, 8);
     if (with_pi) ns_format(1, fmt);
