@@ -1726,6 +1726,7 @@
         if (!found) fork run_test_closure(name, found); join
         if (!found) fork run_test_hold(name, found); join
         if (!found) fork run_test_limits(name, found); join
+        if (!found) fork run_test_prp(name, found); join
         if (!found) fork run_test_pi(name, found); join
         if (!found) fork run_test_sriov(name, found); join
         if (!found) $fatal(1, "FAIL unknown test %s", name);

@@ -427,6 +427,7 @@ module tb_hn_top;
 `include "tb_hn_tests_closure.svh"
 `include "tb_hn_tests_hold.svh"
 `include "tb_hn_tests_limits.svh"
+`include "tb_hn_tests_prp.svh"
 `include "tb_hn_tests_pi.svh"
 `include "tb_hn_tests_sriov.svh"
 `include "tb_hn_tests.svh"
