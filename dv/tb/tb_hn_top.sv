@@ -427,7 +427,6 @@ module tb_hn_top;
 `include "tb_hn_tests_closure.svh"
 `include "tb_hn_tests_hold.svh"
 `include "tb_hn_tests_limits.svh"
-`include "tb_hn_tests_prp.svh"
 `include "tb_hn_tests_pi.svh"
 `include "tb_hn_tests_sriov.svh"
 `include "tb_hn_tests.svh"
@@ -464,5 +463,8 @@ module tb_hn_top;
     run_test(name);
     finish_test();
   end
+
+  // Included after every other process, so its watch leaves their random seeds as they were
+`include "tb_hn_tests_prp.svh"
 
 endmodule
