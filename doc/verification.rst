@@ -223,6 +223,37 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
      - 48 list commands held at the FTL, each with several DATA requests at
        once
      - more open list commands than the 32 PRP contexts
+   * - ``prp_list_ahead``
+     - one list command at a time taken by the FTL, which holds its DATA
+       requests for 3,000 cycles and then asks for 16 KiB at a time in
+       offset order: 128 KiB with lists of 31 and 32 entries, chained after
+       9 and 11 entries, 256 KiB with 64 entries over two list pages, a list
+       across a 4 KiB boundary of a 16 KiB list page, and at 64 KiB pages a
+       list whose first qword is the chain pointer and one of 2 entries
+     - list read ahead of requests. Every entry and chain pointer the
+       command's length needs is read while the requests are held, each
+       once over the whole command. A list read starts at a needed qword,
+       and its last beat holds one. Data, status and the address guard as
+       everywhere.
+   * - ``prp_list_ahead_many``
+     - 40 list commands of 8 KiB to 256 KiB held at the FTL, then moved in
+       random order of commands, four at a time, each in requests of random
+       size and order
+     - data and status of every command, list reads inside their own lists
+       as for ``prp_list_ahead``. Lists may be read again.
+   * - ``prp_list_ahead_err``
+     - SLVERR on the line of one list entry (in the first list page, and in
+       the second after a chain) of a 128 KiB write and two reads held at
+       the FTL, then a request for the first page alone and requests of
+       16 KiB in offset order
+     - the faulty line is read before any request. Requests that need an
+       entry of that line or a later one end with ``DoneXferErr``, and the
+       pages of those entries are never given to the controller, so any
+       access to them fails the guard. A request whose entries all came in
+       before the faulty beat, and every request ahead of the first that
+       fails, ends with ``DoneOk`` and a read's bytes are checked. No list
+       read after the faulty beat, and the command completes with Data
+       Transfer Error.
    * - ``cq_full``
      - four SQs on one CQ of 3 entries, host slow to consume, the CQ's vector
        masked for a while
@@ -858,6 +889,9 @@ doorbell.
   open, so it works on every command it holds at once. A request over 2 KiB
   takes a line-aligned run of the FTL's 60 KiB of buffer, and a waiting
   request starts as soon as its run is free.
+- ``+WHOLE_BUFFER`` gives the FTL model the whole 64 KiB buffer, as
+  ``+FTL_FULL_BUFFER`` does in ``perf_pi_seq_write``, so it holds four
+  requests of 16 KiB instead of three.
 - ``perf_pi_seq_write_queues`` writes the same 128 KiB of data to a type 1
   namespace with 8 bytes of metadata and every check on, in the format that
   ``+LBA_BYTES`` and ``+SEPARATE`` select as for ``perf_pi_seq_write``.
@@ -893,25 +927,49 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - boot
      - 4 KiB
      - none
-     - 97.8%
+     - 97.5%
      - pass
    * - ``top_perf_seq_write_533_16k_boot``
      - boot
      - 16 KiB
      - none
-     - 80.0%
+     - 79.3%
      - known issue
    * - ``top_perf_seq_write_533_4k_enterprise``
      - enterprise
      - 4 KiB
      - none
-     - 97.7%
+     - 97.4%
      - pass
    * - ``top_perf_seq_write_533_16k_enterprise``
      - enterprise
      - 16 KiB
      - none
      - 78.8%
+     - known issue
+   * - ``top_perf_seq_write_533_whole_4k_boot``
+     - boot
+     - 4 KiB, whole buffer
+     - none
+     - 98.6%
+     - pass
+   * - ``top_perf_seq_write_533_whole_16k_boot``
+     - boot
+     - 16 KiB, whole buffer
+     - none
+     - 87.9%
+     - known issue
+   * - ``top_perf_seq_write_533_whole_4k_enterprise``
+     - enterprise
+     - 4 KiB, whole buffer
+     - none
+     - 98.3%
+     - pass
+   * - ``top_perf_seq_write_533_whole_16k_enterprise``
+     - enterprise
+     - 16 KiB, whole buffer
+     - none
+     - 88.3%
      - known issue
    * - ``top_perf_seq_write_533_pi512ext_4k_enterprise``
      - enterprise
@@ -951,13 +1009,22 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - known issue
 
 The 4 KiB rows without PI meet the target, and the other rows miss it.
-Without PI the stall probe puts most of the lost cycles down to reads open at
-the host with no beat due (2.6% of the window at 4 KiB and 21.2% at 16 KiB,
-enterprise). At 16 KiB the FTL model holds three requests, mostly of one
-command, so the first request of the next command comes in while about two
-requests of data are still to arrive, and its list read waits behind them. With PI a burst is held by
-the PI read window of 32 bursts in 96% of the window, the lane waits for
-landing in 37% to 42% and reads are open at the host in 43% to 45%.
+The rows marked whole buffer run with ``+WHOLE_BUFFER``. The figures without
+PI are those of the present RTL. Without PI the stall probe puts most of the
+lost cycles down to reads open at the host with no beat due (2.8% of the
+window at 4 KiB and 21.2% at 16 KiB in the enterprise build, and 1.9% and
+11.3% with the whole buffer). At 16 KiB the FTL model holds three requests,
+mostly of one command, so the first request of the next command comes in
+while about two requests of data are still to arrive, and its list read
+waits behind them. With the whole buffer it holds four. With PI a burst is
+held by the PI read window of 32 bursts in 96% of the window, the lane waits
+for landing in 37% to 42% and reads are open at the host in 43% to 45%.
+
+The figures follow the random streams of the host model, so a testbench
+process declared ahead of the test's own moves them. The watch process of the
+PRP tests, declared there, moved the boot rows at 16 KiB from 79.3% to 79.4%
+and from 87.9% to 88.5%, so ``tb_hn_top`` includes those tests after its
+other processes.
 
 The answer order of the host model moves these figures a long way. With due
 reads answered in AR order and bursts not interleaved (``+IN_ORDER``, run

@@ -97,8 +97,8 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 16 cycles boot, 17 enterprise (one stage of doorbell translation) | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 13 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise (129.2 on the 3,000 commands of `top_perf_rand_read_enterprise`) | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 97.5% boot, 97.4% enterprise | `make test` (`top_perf_seq_write_533_4k_*`) |
-| The same with DATA requests of 16 KiB | 90% host read port use | 79.3% boot, 78.8% enterprise (missed) | `make test` (`top_perf_seq_write_533_16k_*`) |
+| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 97.5% boot, 97.4% enterprise, and 98.6% and 98.3% with the FTL model given the whole buffer | `make test` (`top_perf_seq_write_533_4k_*`, `top_perf_seq_write_533_whole_4k_*`) |
+| The same with DATA requests of 16 KiB | 90% host read port use | 79.3% boot, 78.8% enterprise, and 87.9% and 88.3% with the whole buffer (missed) | `make test` (`top_perf_seq_write_533_16k_*`, `top_perf_seq_write_533_whole_16k_*`) |
 | The same with PI, type 1, every check, 4 KiB and 16 KiB of LBA data a DATA request: 512+8 extended, 512+8 separate, 4096+8 separate | 90% host read port use | 55.1% and 57.5%, 55.1% and 56.7%, 54.8% and 56.5% (missed) | `make test` (`top_perf_seq_write_533_pi*_enterprise`) |
 | 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command (130.4 on the 3,000 commands of `top_perf_rand_read_pi_enterprise`) | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
 | 128 KiB sequential writes against a fast host (reads answered in 4 to 40 cycles, one SQ, the FTL's own request sizes), not the target's condition | none | 99.5% without PI, enterprise | `make test` (`top_perf_seq_write_fasthost_enterprise`) |
@@ -212,11 +212,12 @@ The three layouts are of the present RTL and meet every pass criterion of `make 
 
 ## Known issues
 
-Nineteen rows of `dv/tests.list` are marked `known`: two sequential write measurements without PI and six with PI against 533-cycle reads, six with PI against the fast host at the largest request sizes, and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
+Twenty-five rows of `dv/tests.list` are marked `known`: four sequential write measurements without PI and six with PI against 533-cycle reads, six with PI against the fast host at the largest request sizes, four tests of PRP lists read ahead of their requests, and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
 
 - SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, per-function fatal state and shutdown, and the wait of a Delete I/O SQ in its SQ context (the admin engine waits for each Delete before its next command, in both builds). In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
-- 128 KiB sequential writes from PRP lists against 533-cycle reads reach 97.5% (boot) and 97.4% (enterprise) with DATA requests of 4 KiB, but 79.3% and 78.8% with requests of 16 KiB (the `known` rows `top_perf_seq_write_533_16k_*`). The PRP engine reads a command's list ahead from its first DATA request up to the last entry that the command's length needs, and holds the lists of 32 commands. With 16 KiB requests the FTL works on a few commands at a time, so the first request of the next command arrives while about two requests of data are still open at the host, and its list read waits behind them (about 900 cycles in a boot trace). Two changes were made (reading ahead, then 32 list contexts instead of 16). Starting the list read when the command goes to the FTL, before its first DATA request, would hide that wait and is not built.
+- 128 KiB sequential writes from PRP lists against 533-cycle reads reach 97.5% (boot) and 97.4% (enterprise) with DATA requests of 4 KiB, but 79.3% and 78.8% with requests of 16 KiB (the `known` rows `top_perf_seq_write_533_16k_*`), and 87.9% and 88.3% when the FTL model takes the whole 64 KiB buffer and so holds four requests instead of three (the `known` rows `top_perf_seq_write_533_whole_16k_*`). The PRP engine reads a command's list ahead from its first DATA request up to the last entry that the command's length needs, and holds the lists of 32 commands. With 16 KiB requests the FTL works on a few commands at a time, so the first request of the next command arrives while about two requests of data are still open at the host, and its list read waits behind them (about 900 cycles in a boot trace). Two changes were made (reading ahead, then 32 list contexts instead of 16). Starting the list read when the command goes to the FTL, before its first DATA request, would hide that wait and is not built.
 - With PI the same writes get 54.8% to 57.5% of the read port (the six `known` rows `top_perf_seq_write_533_pi*_enterprise`). At most 32 read bursts of requests with a PI pass are open at once, because each keeps its read ID until its lines have landed, and the to-buffer lane checks lines in order at the port's rate, so bursts that the host answers out of order hold buffer space until the older ones land. Releasing the read IDs at the last beat took the 4 KiB rows of separate metadata above 90% but the passing fast-host rows below it, because the pass then trails the port by up to 64 bursts, and a window that admits only bursts older than the measured host latency gained 3 to 6 points. Neither is in the RTL. A lane faster than the port, or checks of blocks out of order, would be needed.
+- The rows `top_prp_list_ahead_*` and `top_prp_list_ahead_err_*` (both builds) check that the list of a command is read once the command is released towards the FTL, before any DATA request, and they fail because the RTL starts a list read only at the first DATA request of its command. Their other checks pass on the present RTL: every list entry is read once, no read leaves the needed entries, the data and statuses are right, and after SLVERR on a list line only the requests that need an entry of that line or a later one fail.
 - After an AXI error on a PRP list read, a request that needs list entries below the first entry its context holds fails with Data Transfer Error, because no entry is read after the error, although the PRP rules fail only requests that need an entry of the failed beat or a later one (row 25 of `doc/design_review.rst`, low, open). The command ends with the same status in practice, because a later request needs the failed entry.
 - Against the fast host, sequential writes with PI reach 90% up to DATA requests of 32 blocks, but a request that fills the buffer gets 74.0% (126 blocks of 512+8, extended), 74.8% (126 blocks, separate) and 73.2% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 71.5%, 71.9% and 70.4% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_fasthost_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB.
 
@@ -248,5 +249,5 @@ Nineteen rows of `dv/tests.list` are marked `known`: two sequential write measur
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
-- `.ci/run` takes 2,408 s on two cores, over the half hour aimed at (within the hour it must end in). The ten sequential write rows against 533-cycle reads add about 330 s of processor time, and the fourteen `known` performance rows about 490 s.
+- `.ci/run` takes 2,408 s on two cores, over the half hour aimed at (within the hour it must end in). The ten sequential write rows against 533-cycle reads add about 330 s of processor time, and the fourteen `known` performance rows about 490 s. That run predates the four rows with the whole buffer and the six rows of PRP lists read ahead, which took 145 s and 123 s of processor time in a run of the test list on two jobs.
 - Of the 78 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m67 and m69 left the table when their lines were rewritten.
