@@ -464,4 +464,7 @@ module tb_hn_top;
     finish_test();
   end
 
+  // Included after every other process, so its watch leaves their random seeds as they were
+`include "tb_hn_tests_prp.svh"
+
 endmodule
