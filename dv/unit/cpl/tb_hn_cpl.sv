@@ -222,6 +222,13 @@ module tb_hn_cpl;
     if (errors > 10) $fatal(1, "too many errors");
   endfunction
 
+  // A page answer waits as a host event or is in the CQ pipe
+  function automatic bit page_event_due();
+    foreach (host_events[i]) if (host_events[i].kind == CqOpPage) return 1'b1;
+    foreach (cq_pipe[i]) if (cq_pipe[i].kind == CqOpPage) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic int entry_bytes(int q);
     return cqs[q].wide ? 32 : 16;
   endfunction
@@ -1109,6 +1116,8 @@ module tb_hn_cpl;
       int written_before;
       int quiet;
       pipe_op_t pg;
+      // A page answer still due from the traffic would end the wait early
+      while (page_event_due()) @(posedge clk);
       config_cqs(1'b1);
       cqs[1].list = 1'b1;
       cqs[1].page_missing = 1'b1;
