@@ -46,10 +46,11 @@ module hn_fv_cpl
     // Manager port and the tag and interrupt outputs
     input logic  aw_ready_i,
     input logic  w_ready_i,
-    input logic  b_valid_i,
-    input hn_b_t b_i,
-    input logic  free_ready_i,
-    input logic  irq_ready_i
+    input logic      b_valid_i,
+    input hn_b_t     b_i,
+    input hn_stamp_t b_stamp_i,
+    input logic      free_ready_i,
+    input logic      irq_ready_i
 );
   `include "hn_fv_assert.svh"
 
@@ -163,6 +164,7 @@ module hn_fv_cpl
       .b_valid_i     (b_valid_i),
       .b_ready_o     (b_ready),
       .b_i           (b_i),
+      .b_stamp_i     (b_stamp_i),
       .free_valid_o  (free_valid),
       .free_ready_i  (free_ready_i),
       .free_tag_o    (free_tag),
@@ -716,9 +718,18 @@ module hn_fv_cpl
   `HN_FV_CPL_CHECK(10, entry_sqhd_a, !rst_ni || !w_valid || (w_tag != watch_tag_i) ||
                               (QIdxW'(w_sqhd - watch_floor_q) <= watch_moved_q))
 
-  // After the write response: free, retire and message
+  // After the write response: free, retire and message. The message request
+  // carries the stamp of the last response taken, because none is taken
+  // while a request waits. That check names no tag, so the ring task proves it.
+  hn_stamp_t b_stamp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (b_take) b_stamp_q <= b_stamp_i;
+  end
+
   `HN_FV_CPL_CHECK(7, free_after_b_a, !rst_ni || !free_valid || (state_q[free_tag] == TagDone))
   `HN_FV_CPL_CHECK(7, irq_after_b_a, !rst_ni || !irq_valid || (irq_pick != '0))
+  `HN_FV_CPL_CHECK(5, irq_stamp_a, !rst_ni || !irq_valid || (irq.stamp == b_stamp_q))
   `HN_FV_CPL_CHECK(7, sq_op_a, !rst_ni || !sq_op_valid ||
                          ((sq_op.src == SrcCpl) && ((sq_op.kind == SqOpHeadRead) ||
                           ((sq_op.kind == SqOpRetire) && (retire_credit_q[sq_op.qid] != '0)))))

@@ -41,6 +41,7 @@ module hn_fv_cpl_sim
     input logic                 free_done_i,   // that tag's write response was taken
     input logic                 irq_valid_i,
     input logic                 irq_owed_i,    // a CQ of that vector is owed a message
+    input logic                 irq_stamp_ok_i,  // it carries the stamp of the last response taken
     input logic                 retire_valid_i,  // retire op offered
     input logic                 retire_owed_i,
     input logic                 fatal_i,
@@ -75,6 +76,7 @@ module hn_fv_cpl_sim
   `HN_ASSERT(cpl_free_after_b_a, free_valid_i |-> free_done_i)
   `HN_ASSERT(cpl_free_stable_a, free_valid_i && !free_ready_i |=> free_valid_i && $stable(free_tag_i))
   `HN_ASSERT(cpl_irq_after_b_a, irq_valid_i |-> irq_owed_i)
+  `HN_ASSERT(cpl_irq_stamp_a, irq_valid_i |-> irq_stamp_ok_i)
   `HN_ASSERT(cpl_retire_after_b_a, retire_valid_i |-> retire_owed_i)
   `HN_ASSERT(cpl_fatal_a, b_take_i && b_error_i |=> fatal_i)
 

@@ -36,6 +36,8 @@ module tb_hn_fv_cpl;
   logic w_ready = 1'b0;
   logic b_valid = 1'b0;
   hn_b_t b = '0;
+  hn_stamp_t b_stamp = '0;
+  hn_stamp_t b_stamp_taken = '0;  // stamp of the last response taken
   logic free_ready = 1'b0;
   logic irq_ready = 1'b0;
   logic [TagW-1:0] watch_tag;
@@ -77,6 +79,7 @@ module tb_hn_fv_cpl;
       .w_ready_i    (w_ready),
       .b_valid_i    (b_valid),
       .b_i          (b),
+      .b_stamp_i    (b_stamp),
       .free_ready_i (free_ready),
       .irq_ready_i  (irq_ready)
   );
@@ -147,6 +150,7 @@ module tb_hn_fv_cpl;
       .free_done_i    (u_fv.state_q[u_fv.free_tag] == TagDone),
       .irq_valid_i    (u_fv.irq_valid),
       .irq_owed_i     (u_fv.irq_pick != '0),
+      .irq_stamp_ok_i (u_fv.irq.stamp == b_stamp_taken),
       .retire_valid_i (u_fv.sq_op_valid && (u_fv.sq_op.kind == SqOpRetire)),
       .retire_owed_i  (u_fv.retire_credit_q[u_fv.sq_op.qid] != '0),
       .fatal_i        (u_fv.fatal),
@@ -315,7 +319,10 @@ module tb_hn_fv_cpl;
       @(negedge clk);
       clear = 1'b0;
       if (req_taken) req_valid = 1'b0;
-      if (b_taken) b_valid = 1'b0;
+      if (b_taken) begin
+        b_valid = 1'b0;
+        b_stamp_taken = b_stamp;
+      end
 
       // reset controller
       unique case (phase)
@@ -420,6 +427,7 @@ module tb_hn_fv_cpl;
           do id = $urandom_range(0, CplIds - 1); while (!b_due[id]);
           b.id = IdCplBase | MAxiIdW'(id);
           b.resp = ($urandom_range(0, 1999) == 0) ? AxiSlvErr : AxiOkay;
+          b_stamp = hn_stamp_t'($urandom);
           b_valid = 1'b1;
         end
       end

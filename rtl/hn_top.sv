@@ -317,6 +317,7 @@ module hn_top
   logic [NumAwClients-1:0] b_valid;
   logic [NumAwClients-1:0] b_ready;
   hn_b_t b;
+  hn_stamp_t b_stamp;
 
   // CMB side of the manager port
   logic cmb_ar_valid;
@@ -837,6 +838,7 @@ module hn_top
       .b_valid_o      (b_valid),
       .b_ready_i      (b_ready),
       .b_o            (b),
+      .b_stamp_o      (b_stamp),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),
       .m_axi_awlen_o  (m_axi_awlen_o),
@@ -968,6 +970,7 @@ module hn_top
       .b_valid_i     (b_valid[AwCpl]),
       .b_ready_o     (b_ready[AwCpl]),
       .b_i           (b),
+      .b_stamp_i     (b_stamp),
       .free_valid_o  (free_valid),
       .free_ready_i  (free_ready),
       .free_tag_o    (free_tag),

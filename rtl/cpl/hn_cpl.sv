@@ -25,15 +25,16 @@ module hn_cpl
     input  hn_sq_rsp_t sq_rsp_i,
 
     // Entry writes on the manager port
-    output logic   aw_valid_o,
-    input  logic   aw_ready_i,
-    output hn_ax_t aw_o,
-    output logic   w_valid_o,
-    input  logic   w_ready_i,
-    output hn_w_t  w_o,
-    input  logic   b_valid_i,
-    output logic   b_ready_o,
-    input  hn_b_t  b_i,
+    output logic      aw_valid_o,
+    input  logic      aw_ready_i,
+    output hn_ax_t    aw_o,
+    output logic      w_valid_o,
+    input  logic      w_ready_i,
+    output hn_w_t     w_o,
+    input  logic      b_valid_i,
+    output logic      b_ready_o,
+    input  hn_b_t     b_i,
+    input  hn_stamp_t b_stamp_i,   // cycle the B returned
 
     // After the write response
     output logic                   free_valid_o,
@@ -635,6 +636,7 @@ module hn_cpl
     if (irq_room) begin
       irq_q.vector <= wr_info_q[b_slot].vector;
       irq_q.ien <= wr_info_q[b_slot].ien;
+      irq_q.stamp <= b_stamp_i;
     end
   end
 

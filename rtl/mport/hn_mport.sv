@@ -6,21 +6,22 @@ module hn_mport
     input logic rst_ni,
 
     // Clients
-    input  logic   [NumArClients-1:0] ar_valid_i,
-    output logic   [NumArClients-1:0] ar_ready_o,
-    input  hn_ax_t [NumArClients-1:0] ar_i,
-    output logic   [NumArClients-1:0] r_valid_o,
-    input  logic   [NumArClients-1:0] r_ready_i,
-    output hn_r_t                     r_o,
-    input  logic   [NumAwClients-1:0] aw_valid_i,
-    output logic   [NumAwClients-1:0] aw_ready_o,
-    input  hn_ax_t [NumAwClients-1:0] aw_i,
-    input  logic   [NumAwClients-1:0] w_valid_i,
-    output logic   [NumAwClients-1:0] w_ready_o,
-    input  hn_w_t  [NumAwClients-1:0] w_i,
-    output logic   [NumAwClients-1:0] b_valid_o,
-    input  logic   [NumAwClients-1:0] b_ready_i,
-    output hn_b_t                     b_o,
+    input  logic      [NumArClients-1:0] ar_valid_i,
+    output logic      [NumArClients-1:0] ar_ready_o,
+    input  hn_ax_t    [NumArClients-1:0] ar_i,
+    output logic      [NumArClients-1:0] r_valid_o,
+    input  logic      [NumArClients-1:0] r_ready_i,
+    output hn_r_t                        r_o,
+    input  logic      [NumAwClients-1:0] aw_valid_i,
+    output logic      [NumAwClients-1:0] aw_ready_o,
+    input  hn_ax_t    [NumAwClients-1:0] aw_i,
+    input  logic      [NumAwClients-1:0] w_valid_i,
+    output logic      [NumAwClients-1:0] w_ready_o,
+    input  hn_w_t     [NumAwClients-1:0] w_i,
+    output logic      [NumAwClients-1:0] b_valid_o,
+    input  logic      [NumAwClients-1:0] b_ready_i,
+    output hn_b_t                        b_o,
+    output hn_stamp_t                    b_stamp_o,   // cycle the B on b_o returned
 
     // Host memory
     output logic [  MAxiIdW-1:0] m_axi_awid_o,
@@ -91,7 +92,13 @@ module hn_mport
   } r_route_t;
 
   typedef struct packed {
+    hn_stamp_t stamp;
+    hn_b_t     b;
+  } b_stamped_t;
+
+  typedef struct packed {
     logic [AwClW-1:0] client;
+    hn_stamp_t        stamp;
     hn_b_t            b;
   } b_route_t;
 
@@ -351,10 +358,22 @@ module hn_mport
   assign r_o = r_out.r;
 
   // ---------------------------------------------------------------------------
+  // CYCLE STAMP
+  // ---------------------------------------------------------------------------
+  hn_stamp_t stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) stamp_q <= '0;
+    else stamp_q <= stamp_q + 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
   // B ROUTING
   // ---------------------------------------------------------------------------
-  hn_b_t host_b_in;
-  hn_b_t host_b;
+  // A host B is stamped at its handshake on m_axi and a CMB B when the merge
+  // takes it, and the stamp travels with it through both slices.
+  b_stamped_t host_b_in;
+  b_stamped_t host_b;
   logic host_b_valid;
   logic host_b_ready;
   logic cmb_b_valid;
@@ -369,10 +388,10 @@ module hn_mport
   b_route_t b_out;
   logic b_out_valid;
 
-  assign host_b_in = '{id: m_axi_bid_i, resp: m_axi_bresp_i};
+  assign host_b_in = '{stamp: stamp_q, b: '{id: m_axi_bid_i, resp: m_axi_bresp_i}};
 
   hn_mport_slice #(
-      .Width($bits(hn_b_t))
+      .Width($bits(b_stamped_t))
   ) u_b_in_slice (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -386,7 +405,7 @@ module hn_mport
 
   assign cmb_b_valid = CmbEn && cmb_b_valid_i;
   assign b_from_cmb = cmb_b_valid && (!host_b_valid || b_prefer_cmb_q);
-  assign b_sel = b_from_cmb ? cmb_b_i : host_b;
+  assign b_sel = b_from_cmb ? cmb_b_i : host_b.b;
   assign b_sel_valid = host_b_valid || cmb_b_valid;
   assign host_b_ready = b_route_ready && !b_from_cmb;
   assign cmb_b_take = b_route_ready && b_from_cmb;
@@ -398,6 +417,7 @@ module hn_mport
 
   always_comb begin
     b_route.client = '0;
+    b_route.stamp = b_from_cmb ? stamp_q : host_b.stamp;
     b_route.b = b_sel;
     b_route_hit = 1'b0;
     for (int client = 0; client < NumAwClients; client++) begin
@@ -426,6 +446,7 @@ module hn_mport
     if (b_out_valid) b_valid_o[b_out.client] = 1'b1;
   end
   assign b_o = b_out.b;
+  assign b_stamp_o = b_out.stamp;
 
   // ---------------------------------------------------------------------------
   // CMB SIDE

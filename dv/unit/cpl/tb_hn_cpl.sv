@@ -45,6 +45,7 @@ module tb_hn_cpl;
   logic b_valid;
   logic b_ready;
   hn_b_t b;
+  hn_stamp_t b_stamp;
   logic free_valid;
   logic free_ready;
   logic [TagW-1:0] free_tag;
@@ -81,6 +82,7 @@ module tb_hn_cpl;
       .b_valid_i     (b_valid),
       .b_ready_o     (b_ready),
       .b_i           (b),
+      .b_stamp_i     (b_stamp),
       .free_valid_o  (free_valid),
       .free_ready_i  (free_ready),
       .free_tag_o    (free_tag),
@@ -181,7 +183,7 @@ module tb_hn_cpl;
   hn_ax_t aw_seen[$];
   hn_w_t w_seen[$];
   bwait_t bwait[$];
-  int irq_expect[$];  // {vector, ien} packed as vector * 2 + ien
+  int irq_expect[$];  // irq_key() of each owed request
   int retire_expect[NumSq+1];
   int epoch;
 
@@ -220,6 +222,11 @@ module tb_hn_cpl;
     errors++;
     $error("[%0d] %s", cycle, msg);
     if (errors > 10) $fatal(1, "too many errors");
+  endfunction
+
+  // Vector, IEN and the stamp of the write response, as one key
+  function automatic int irq_key(int vector, bit ien, hn_stamp_t stamp);
+    return ((vector * 2 + int'(ien)) << StampW) | int'(stamp);
   endfunction
 
   // A page answer waits as a host event or is in the CQ pipe
@@ -688,7 +695,8 @@ module tb_hn_cpl;
               tags[t].err = bwait[i].err;
               retire_expect[tags[t].sqid]++;
               if (!bwait[i].err)
-                irq_expect.push_back(cqs[tags[t].cqid].vector * 2 + int'(cqs[tags[t].cqid].ien));
+                irq_expect.push_back(irq_key(
+                                     cqs[tags[t].cqid].vector, cqs[tags[t].cqid].ien, b_stamp));
               // the host sees the entry once its write has returned
               for (int s = 0; s < cqs[tags[t].cqid].size; s++) begin
                 if (slot_tag[tags[t].cqid][s] == t) slot_written[tags[t].cqid][s] = 1'b1;
@@ -707,6 +715,7 @@ module tb_hn_cpl;
             b_valid <= 1'b1;
             b.id <= MAxiIdW'(bwait[i].id);
             b.resp <= bwait[i].err ? AxiSlvErr : AxiOkay;
+            b_stamp <= hn_stamp_t'($urandom());
             bwait[i].due = 64'h7FFF_FFFF_FFFF_FFFF;  // presented
             break;
           end
@@ -729,12 +738,13 @@ module tb_hn_cpl;
       if (irq_valid && irq_ready) begin
         int key;
         int found;
-        key   = int'(irq.vector) * 2 + int'(irq.ien);
+        key   = irq_key(int'(irq.vector), irq.ien, irq.stamp);
         found = -1;
         foreach (irq_expect[i]) if (found < 0 && irq_expect[i] == key) found = i;
         if (allow_old_irq) allow_old_irq = 1'b0;
         else if (found < 0)
-          fail($sformatf("irq vector %0d ien %0d not expected", irq.vector, irq.ien));
+          fail($sformatf(
+               "irq vector %0d ien %0d stamp %0d not expected", irq.vector, irq.ien, irq.stamp));
         else irq_expect.delete(found);
       end
       free_ready <= (cq_lat > 0) ? 1'b1 : ($urandom_range(0, 99) < 70);
@@ -1018,6 +1028,7 @@ module tb_hn_cpl;
     req = '0;
     req_valid = 1'b0;
     b = '0;
+    b_stamp = '0;
     b_valid = 1'b0;
     cq_rsp = '0;
     sq_rsp = '0;
