@@ -318,6 +318,7 @@ module hn_top
   logic [NumAwClients-1:0] b_ready;
   hn_b_t b;
   hn_stamp_t b_stamp;
+  hn_stamp_t stamp;
 
   // CMB side of the manager port
   logic cmb_ar_valid;
@@ -839,6 +840,7 @@ module hn_top
       .b_ready_i      (b_ready),
       .b_o            (b),
       .b_stamp_o      (b_stamp),
+      .stamp_o        (stamp),
       .m_axi_awid_o   (m_axi_awid_o),
       .m_axi_awaddr_o (m_axi_awaddr_o),
       .m_axi_awlen_o  (m_axi_awlen_o),
@@ -1002,6 +1004,7 @@ module hn_top
       .win_fn_i         (msix_win_fn),
       .win_rsp_valid_o  (msix_win_rsp_valid),
       .win_rsp_o        (msix_win_rsp),
+      .stamp_i          (stamp),
       .irq_valid_i      (irq_valid),
       .irq_ready_o      (irq_ready),
       .irq_i            (irq),

@@ -28,6 +28,7 @@ module hn_intr
     output hn_win_rsp_t win_rsp_o,
 
     // Entries counted per vector
+    input  hn_stamp_t   stamp_i,      // cycle stamp of the manager port
     input  logic        irq_valid_i,
     output logic        irq_ready_o,
     input  hn_irq_req_t irq_i,
@@ -107,7 +108,7 @@ module hn_intr
   logic take_entry;
   logic s0_valid;
   logic [VecW-1:0] s0_vec;
-  logic s0_due;  // a message of the vector is due, or first offered in the hand-over
+  logic s0_due;  // a message of the vector is due, or first offered after the response
   logic s0_armed;  // timer state after this cycle's updates
 
   logic s1_valid_q;
@@ -142,12 +143,15 @@ module hn_intr
   logic m1_valid_q;
   logic m1_offer;
   logic [VecW-1:0] m1_vec_q;
-  // The manager port's two B slices and the completion engine's register put
-  // an entry three cycles behind its write response, so a message first
-  // offered in any of the last three cycles still covers it.
-  localparam int unsigned HandOver = 3;
-  logic [HandOver-1:0] offer_recent_q;  // a message was first offered that many cycles ago
-  logic [HandOver-1:0][VecW-1:0] offer_vec_q;
+  // An entry reaches the engine two to five cycles after its write response,
+  // so the first offers of the last StampAgeMax cycles are kept. Bit k of the
+  // history is a message first offered on msix k cycles ago, which covers an
+  // entry whose age is above k.
+  localparam int unsigned OfferDepth = StampAgeMax;
+  logic [OfferDepth-1:0] offer_recent_q;
+  logic [OfferDepth-1:0][VecW-1:0] offer_vec_q;
+  hn_stamp_t entry_age;  // cycles since the entry's write response returned
+  logic [OfferDepth-1:0] offer_after_rsp;  // the offer came after the entry's response
   logic offer_covers;
 
   assign entry_direct = s0_first || cd_q[irq_i.vector] || s0_time_zero;
@@ -156,10 +160,16 @@ module hn_intr
   assign s0_valid = take_entry && irq_i.ien;
   assign s0_vec = irq_i.vector;
 
+  // AGE AND COVER
+  assign entry_age = stamp_i - irq_i.stamp;
+
   always_comb begin
     offer_covers = 1'b0;
-    for (int age = 0; age < int'(HandOver); age++) begin
-      if (offer_recent_q[age] && (offer_vec_q[age] == s0_vec)) offer_covers = 1'b1;
+    for (int k = 0; k < int'(OfferDepth); k++) begin
+      offer_after_rsp[k] = (StampW'(k) < entry_age);
+      if (offer_recent_q[k] && offer_after_rsp[k] && (offer_vec_q[k] == s0_vec)) begin
+        offer_covers = 1'b1;
+      end
     end
   end
 
@@ -484,8 +494,8 @@ module hn_intr
       offer_recent_q <= '0;
       offer_vec_q <= '0;
     end else begin
-      offer_recent_q <= clear ? '0 : {offer_recent_q[HandOver-2:0], m1_offer};
-      offer_vec_q <= {offer_vec_q[HandOver-2:0], m1_vec_q};
+      offer_recent_q <= clear ? '0 : {offer_recent_q[OfferDepth-2:0], m1_offer};
+      offer_vec_q <= {offer_vec_q[OfferDepth-2:0], m1_vec_q};
       m1_valid_q  <= msg_issue;
       if (msg_issue) m1_vec_q <= fire_vec;
       if (m1_offer && !clear) begin
@@ -730,6 +740,9 @@ module hn_intr
   `HN_ASSERT_STABLE(msix_stable_a, msix_valid_o, msix_ready_i, {msix_addr_o, msix_data_o})
   `HN_ASSERT_STABLE(irq_stable_a, irq_valid_i, irq_ready_o, irq_i)
   `HN_ASSERT(irq_vector_in_range_a, irq_valid_i |-> (32'(irq_i.vector) < NumVectors))
+  // No B client stalls, the B merge alternates and its input slice is two deep, so ages are 2 to 5
+  `HN_ASSERT(irq_age_in_history_a,
+             irq_valid_i |-> (entry_age != '0) && (32'(entry_age) <= OfferDepth))
   `HN_ASSERT(sweep_fifo_never_overflows_a, sweep_queue_push |-> sweep_push_ready)
   `HN_ASSERT(head_fills_a,
              !fire_valid_q && (queue_valid || sweep_queue_valid) && !clear |=> fire_valid_q)

@@ -23,6 +23,9 @@ module hn_mport
     output hn_b_t                        b_o,
     output hn_stamp_t                    b_stamp_o,   // cycle the B on b_o returned
 
+    // Cycle stamp
+    output hn_stamp_t stamp_o,
+
     // Host memory
     output logic [  MAxiIdW-1:0] m_axi_awid_o,
     output logic [MAxiAddrW-1:0] m_axi_awaddr_o,
@@ -366,6 +369,8 @@ module hn_mport
     if (!rst_ni) stamp_q <= '0;
     else stamp_q <= stamp_q + 1'b1;
   end
+
+  assign stamp_o = stamp_q;
 
   // ---------------------------------------------------------------------------
   // B ROUTING

@@ -41,6 +41,7 @@ module tb_hn_intr;
   hn_vinit_t vinit;
   logic vinit_busy;
   hn_fn_t msix_fn;
+  hn_stamp_t stamp;
   logic irq_valid;
   logic irq_ready;
   hn_irq_req_t irq;
@@ -71,6 +72,7 @@ module tb_hn_intr;
       .win_fn_i         (win_fn),
       .win_rsp_valid_o  (win_rsp_valid),
       .win_rsp_o        (win_rsp),
+      .stamp_i          (stamp),
       .irq_valid_i      (irq_valid),
       .irq_ready_o      (irq_ready),
       .irq_i            (irq),
@@ -94,6 +96,12 @@ module tb_hn_intr;
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
+  end
+
+  // CYCLE STAMP, as the manager port keeps it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp <= '0;
+    else stamp <= stamp + 1'b1;
   end
 
   // ---------------------------------------------------------------------------
@@ -125,9 +133,11 @@ module tb_hn_intr;
   bit ready_hold;
 
   // Return and offer cycles for the timeline check. An entry is presented
-  // HandOver cycles after its write response at the manager port, as the
-  // port's B slices and the completion engine give it.
+  // HandOver cycles after its write response unless it asks for another age
+  // or return cycle. HandOver is the delay of a host response that finds the
+  // manager port's B path empty.
   localparam int HandOver = 3;
+  localparam int AgeMost = StampAgeMax;  // oldest entry the engine takes
   bit timeline_on;
   longint return_times[NumVectors][$];
   longint offer_times[NumVectors][$];
@@ -151,7 +161,14 @@ module tb_hn_intr;
   win_exp_t win_expect[$];
   bit win_busy;  // a request is offered, or answers are outstanding
   bit win_offered;
-  hn_irq_req_t irq_queue[$];
+  typedef struct {
+    hn_irq_req_t r;
+    int          age;  // cycles from its write response to its first cycle on the port
+    longint      ret;  // return cycle, or -1 to take it from the age
+  } entry_t;
+
+  entry_t irq_queue[$];
+  longint irq_return;  // return cycle of the entry on the port
   longint cycle;
   longint last_irq_time[NumVectors];
   longint msg_time[NumVectors];
@@ -250,7 +267,7 @@ module tb_hn_intr;
       fail($sformatf("entry on vector %0d, which no function holds", v));
       return;
     end
-    last_irq_time[v] = cycle - HandOver;  // its write response
+    last_irq_time[v] = irq_return;
     entries_seen[v]++;
     if (v == m_first[f] || m_cd[v] || coal_time(f) == 0) begin
       firings[v]++;
@@ -325,16 +342,24 @@ module tb_hn_intr;
           (irq_burst || $urandom_range(
               0, 2
           ) != 0)) begin
-        hn_irq_req_t r;
-        r = irq_queue.pop_front();
-        if (timeline_on && r.ien) return_times[r.vector].push_back(cycle - (HandOver - 1));
-        irq <= r;
+        entry_t e;
+        int age;
+        e = irq_queue.pop_front();
+        // The entry is first on the port in the next cycle
+        irq_return = (e.ret >= 0) ? e.ret : cycle + 1 - e.age;
+        age = int'(cycle + 1 - irq_return);
+        if (age < 1 || age > AgeMost) fail($sformatf("testbench entry of age %0d", age));
+        if (timeline_on && e.r.ien) return_times[e.r.vector].push_back(irq_return);
+        irq <= e.r;
+        irq.stamp <= stamp + hn_stamp_t'(1 - age);
         irq_valid <= 1'b1;
       end else if ((!irq_valid || irq_ready) && irq_queue.size() == 0 && stream_vector >= 0) begin
         hn_irq_req_t r;
         r = '0;
         r.vector = VecW'(stream_vector);
         r.ien = 1'b1;
+        r.stamp = stamp + hn_stamp_t'(1 - HandOver);
+        irq_return = cycle + 1 - HandOver;
         irq <= r;
         irq_valid <= 1'b1;
       end
@@ -415,13 +440,20 @@ module tb_hn_intr;
     table_write(v, 3, {31'h0, m});
   endtask
 
+  task automatic push_entry(int v, bit ien, int age, longint ret);
+    entry_t e;
+    e.r = '0;
+    e.r.vector = VecW'(v);
+    e.r.ien = ien;
+    e.age = age;
+    e.ret = ret;
+    irq_queue.push_back(e);
+  endtask
+
   task automatic entries(int n, bit only_ien);
-    for (int i = 0; i < n; i++) begin
-      hn_irq_req_t r;
-      r.vector = VecW'($urandom_range(0, NumUsed - 1));
-      r.ien = only_ien ? 1'b1 : ($urandom_range(0, 4) != 0);
-      irq_queue.push_back(r);
-    end
+    for (int i = 0; i < n; i++)
+      push_entry($urandom_range(0, NumUsed - 1), only_ien ? 1'b1 : ($urandom_range(0, 4) != 0),
+                 HandOver, -1);
   endtask
 
   task automatic reset_counters();
@@ -465,10 +497,7 @@ module tb_hn_intr;
   endtask
 
   task automatic one_entry(int v);
-    hn_irq_req_t r;
-    r.vector = VecW'(v);
-    r.ien = 1'b1;
-    irq_queue.push_back(r);
+    push_entry(v, 1'b1, HandOver, -1);
   endtask
 
 
@@ -523,6 +552,8 @@ module tb_hn_intr;
            ));
     $display("%s: vector %0d, %0d entries, %0d messages", phase, v, return_times[v].size(),
              offer_times[v].size());
+    if (offer_times[v].size() != expected || spare != 0 || due)
+      $display("returns %p\nfirst offers %p", return_times[v], offer_times[v]);
   endtask
 
   task automatic timeline_start();
@@ -578,6 +609,114 @@ module tb_hn_intr;
       check_timeline(phase, 0, 1'b1, 0);
       check_timeline(phase, CdVector, 1'b1, 0);
       check_timeline(phase, 1, 1'b0, thr);
+      if (entry_waits != 0)
+        fail($sformatf("%s: entries waited %0d cycles to be taken", phase, entry_waits));
+    end
+    ready_random = 1'b0;
+    irq_burst = 1'b0;
+  endtask
+
+  // ENTRY AGES
+  // Entries reach the engine from one to AgeMost cycles after their write
+  // responses, in any order of return. An entry returned before a message's
+  // first offer cycle is covered by it, and one returned in that cycle or
+  // later counts towards the next.
+  task automatic quiet();
+    do @(negedge clk); while (irq_queue.size() != 0 || irq_valid || !idle || msix_valid);
+    repeat (12) @(negedge clk);
+  endtask
+
+  // One message of a direct vector, and an entry returned in the cycle before
+  // its first offer or in that cycle, presented at each age the engine takes.
+  // The first offer is placed from the latency of a lone entry on the idle
+  // engine, and a case whose offer comes in another cycle fails.
+  task automatic age_edges(int v, string phase);
+    int latency;
+    int n;
+    longint start;
+    n = offer_times[v].size();
+    one_entry(v);
+    start = cycle + 1;
+    quiet();
+    if (offer_times[v].size() != n + 1) begin
+      fail($sformatf("%s: a lone entry of vector %0d gave no single message", phase, v));
+      return;
+    end
+    latency = int'(offer_times[v][n] - start);
+    for (int age = 1; age <= AgeMost; age++) begin
+      for (int late = 0; late < 2; late++) begin
+        longint ret;
+        int earlier;
+        n = offer_times[v].size();
+        earlier = messages[v];
+        one_entry(v);
+        start = cycle + 1;
+        ret   = start + latency - 1 + late;
+        while (cycle + 1 < ret + age) @(negedge clk);
+        push_entry(v, 1'b1, age, ret);
+        quiet();
+        if (offer_times[v].size() <= n || offer_times[v][n] != start + latency)
+          fail($sformatf(
+               "%s: vector %0d first offered out of its cycle, case of age %0d not placed",
+               phase,
+               v,
+               age
+               ));
+        else if (messages[v] - earlier != 1 + late)
+          fail($sformatf(
+               "%s: vector %0d, entry of age %0d returned %0d cycles after the first offer: %0d messages, %0d expected",
+               phase,
+               v,
+               age,
+               late - 1,
+               messages[v] - earlier,
+               1 + late
+               ));
+      end
+    end
+  endtask
+
+  task automatic entry_age();
+    int thr;
+    thr = 2;
+    fw_cfg.timer_prescale = '0;
+    fw_cfg.coal_thr = 8'(thr);
+    fw_cfg.coal_time = 8'd2;
+    irq_gap = 0;
+    irq_burst = 1'b1;
+    for (int pass = 0; pass < 2; pass++) begin
+      string phase;
+      phase = (pass == 0) ? "entry ages" : "entry ages, port held";
+      // counts start from zero in each pass
+      controller_clear();
+      ready_random = (pass == 1);
+      reset_counters();
+      timeline_start();
+      if (pass == 0) begin
+        age_edges(0, phase);
+        age_edges(CdVector, phase);
+      end
+
+      // Bursts of entries of random ages on a few vectors, so that returns
+      // fall on both sides of each first offer and the history holds offers
+      // of other vectors
+      for (int round = 0; round < 60; round++) begin
+        repeat ($urandom_range(1, 6)) push_entry(0, 1'b1, $urandom_range(1, AgeMost), -1);
+        repeat ($urandom_range(1, 6)) push_entry(1, 1'b1, $urandom_range(1, AgeMost), -1);
+        repeat ($urandom_range(1, 6)) push_entry(CdVector, 1'b1, $urandom_range(1, AgeMost), -1);
+        for (int v = 2; v < NumUsed; v++)
+        if (v != CdVector && $urandom_range(0, 1))
+          push_entry(v, 1'b1, $urandom_range(1, AgeMost), -1);
+        if ($urandom_range(0, 3) == 0) push_entry(2, 1'b0, $urandom_range(1, AgeMost), -1);
+        repeat ($urandom_range(0, 12)) @(negedge clk);
+      end
+      settle();
+      timeline_on = 1'b0;
+      for (int v = 0; v < NumUsed; v++) begin
+        return_times[v].sort();
+        if (v == 0 || v == CdVector) check_timeline(phase, v, 1'b1, 0);
+        else check_timeline(phase, v, 1'b0, thr);
+      end
       if (entry_waits != 0)
         fail($sformatf("%s: entries waited %0d cycles to be taken", phase, entry_waits));
     end
@@ -1019,6 +1158,7 @@ module tb_hn_intr;
     vec_cfg_valid = 1'b0;
     win_req = '0;
     irq = '0;
+    irq_return = -1;
     win_req_valid = 1'b0;
     irq_valid = 1'b0;
     msix_enable = 1'b0;
@@ -1078,6 +1218,13 @@ module tb_hn_intr;
 
     if ($test$plusargs("DUE_BURSTS")) begin
       due_bursts();
+      if (errors == 0) $display("PASS");
+      else $fatal(1, "FAIL with %0d errors", errors);
+      $finish;
+    end
+
+    if ($test$plusargs("ENTRY_AGE")) begin
+      entry_age();
       if (errors == 0) $display("PASS");
       else $fatal(1, "FAIL with %0d errors", errors);
       $finish;
