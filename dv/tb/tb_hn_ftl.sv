@@ -132,6 +132,9 @@ module tb_hn_ftl
   ftl_piece buf_pieces[$];  // pieces with buffer accesses open
   ftl_piece data_open[int];  // by done key
   ftl_piece done_q[$];  // be_done taken this cycle
+  longint unsigned complete_at[int];  // COMPLETEs a test queues at a cycle, by tag
+  longint unsigned complete_taken[int];  // cycle each COMPLETE was taken on be_rsp, by tag
+  int complete_cqid[int];  // CQ of each COMPLETE on its way, by tag
 
   // Buffer space. Requests without metadata take 2 KiB slots in FIFO order. Requests with
   // metadata, and larger ones without, take runs of lines anywhere below ftl_lines, and a slot
@@ -177,6 +180,8 @@ module tb_hn_ftl
     buf_pieces.delete();
     data_open.delete();
     done_q.delete();
+    complete_at.delete();
+    complete_cqid.delete();
     rd_wait.delete();
     buf_q.delete();
     buf_cur = null;
@@ -218,7 +223,11 @@ module tb_hn_ftl
 
       // be_rsp, one queue so an ACK stays behind every earlier response
       if (rsp_valid_o && rsp_ready_i) begin
-        if (rsp_q[0].kind == RspComplete) complete_cycle = cycle;
+        if (rsp_q[0].kind == RspComplete) begin
+          complete_cycle = cycle;
+          complete_taken[rsp_q[0].tag] = cycle;
+          note_cmb_entry(rsp_q[0].tag);
+        end
         if (rsp_q[0].kind == RspData) ftl_data_taken++;
         void'(rsp_q.pop_front());
         rsp_valid_o <= 0;
@@ -520,7 +529,23 @@ module tb_hn_ftl
     r.dw1 = ftl_dw1(f.sqe);
     f.completed = 1;
     held.delete(f.tag);
+    if (f.host != null) complete_cqid[f.tag] = f.host.cqid;
     rsp_q.push_back(r);
+  endfunction
+
+  // No port shows when an entry written to a CQ in the CMB counts on its vector, so the capture
+  // model takes it as an entry that its vector may cover from the cycle its COMPLETE is taken
+  function automatic void note_cmb_entry(int tag);
+    int cqid, v;
+    if (!complete_cqid.exists(tag)) return;
+    cqid = complete_cqid[tag];
+    complete_cqid.delete(tag);
+    if (!cqs.exists(cqid) || !cqs[cqid].cmb) return;
+    v = cq_vector_of(cqid);
+    if (v < 0) return;
+    if (!msix_entries.exists(v)) msix_entries[v] = 0;
+    msix_entries[v]++;
+    msix_cmb_at[v].push_back(cycle);
   endfunction
 
   // Moves a command as far as it can go this cycle. A command left to the test stays where it is.
@@ -1036,6 +1061,16 @@ module tb_hn_ftl
     // Free space to waiting pieces, in order
     while (slot_wait.size() != 0 && space_free_for(slot_wait[0])) piece_start(slot_wait.pop_front());
 
+    // COMPLETEs a test placed at this cycle
+    begin
+      int due[$];
+      foreach (complete_at[tag]) if (complete_at[tag] <= cycle) due.push_back(tag);
+      foreach (due[i]) begin
+        complete_at.delete(due[i]);
+        manual_complete(due[i]);
+      end
+    end
+
     // Commands held by ftl_hold
     foreach (hold_q[i]) begin
       ftl_cmd f;
@@ -1118,6 +1153,12 @@ module tb_hn_ftl
     f = held[tag];
     f.state = CmdOver;
     complete(f);
+  endfunction
+
+  // COMPLETE of a command left to the test, queued on be_rsp at the given cycle
+  function automatic void complete_at_cycle(int tag, longint unsigned at);
+    complete_taken.delete(tag);
+    complete_at[tag] = at;
   endfunction
 
   // Tag and generation the FTL holds a host command under

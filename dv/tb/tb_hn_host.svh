@@ -268,6 +268,7 @@
     msix_msgs.delete();
     msix_last_offer.delete();
     msix_entry_at.delete();
+    msix_cmb_at.delete();
   endtask
 
   function automatic tb_sq new_sq(int qid, int unsigned size, int unsigned es, int cqid);

@@ -69,6 +69,10 @@ module tb_hn_host_mem
   int unsigned hold_b_id_lo = 1;
   int unsigned hold_b_id_hi = 0;
 
+  // With hold_cq_b set, the write response of a CQ entry waits for the cycle a test gives it, by entry key
+  bit hold_cq_b;
+  longint unsigned cq_b_release_at[int];
+
   // ---------------------------------------------------------------------------
   // OUTSTANDING TRANSACTIONS
   // ---------------------------------------------------------------------------
@@ -101,6 +105,7 @@ module tb_hn_host_mem
     bit is_data;
     bit is_cq;
     int cqid;
+    int key;
   } b_t;
 
   rd_t rd_q[$];
@@ -127,6 +132,12 @@ module tb_hn_host_mem
   function automatic bit rd_held(rd_t r);
     if (r.next != 0) return 0;
     return (r.id >= hold_id_lo && r.id <= hold_id_hi) || (r.addr >= hold_addr_lo && r.addr <= hold_addr_hi);
+  endfunction
+
+  function automatic bit b_held(b_t b);
+    if (b.id >= hold_b_id_lo && b.id <= hold_b_id_hi) return 1;
+    if (!hold_cq_b || !b.is_cq) return 0;
+    return !cq_b_release_at.exists(b.key) || cycle < cq_b_release_at[b.key];
   endfunction
 
   function automatic bit stall(int setting, int unsigned fallback);
@@ -402,6 +413,7 @@ module tb_hn_host_mem
         w.next = 0;
         w.err = 0;
         w.is_cq = 0;
+        w.key = -1;
         w.owner = -1;
         if (awid_i >= IdDmaWrBase && awid_i < IdFetchBase && mem.perm.exists(awaddr_i >> 5)) begin
           w.owner = mem.perm[awaddr_i>>5].owner;
@@ -462,6 +474,7 @@ module tb_hn_host_mem
             b.is_data = aw_q[0].owner != -1;
             b.is_cq = aw_q[0].is_cq;
             b.cqid = aw_q[0].cqid;
+            b.key = aw_q[0].key;
             b_q.push_back(b);
             void'(aw_q.pop_front());
           end
@@ -494,7 +507,7 @@ module tb_hn_host_mem
         int ready_ix[$];
         ready_ix.delete();
         foreach (b_q[i])
-          if (b_q[i].due <= cycle && !(b_q[i].id >= hold_b_id_lo && b_q[i].id <= hold_b_id_hi)) ready_ix.push_back(i);
+          if (b_q[i].due <= cycle && !b_held(b_q[i])) ready_ix.push_back(i);
         if (ready_ix.size() != 0 && !stall(b_stall, stall_pct / 2)) begin
           cur_b = pick_of(ready_ix);
           bvalid_o <= 1;

@@ -41,6 +41,11 @@ module tb_hn_msix
       covered_at[v] = msix_entry_at[v].pop_front();
       n++;
     end
+    // A message with no host entry before it may be the one of a CQ entry in the CMB
+    if (n == 0 && msix_cmb_at.exists(v) && msix_cmb_at[v].size() != 0 && msix_cmb_at[v][0] < cycle) begin
+      void'(msix_cmb_at[v].pop_front());
+      n = 1;
+    end
     if (n == 0)
       fail($sformatf("msix: vector %0d offered with no CQ entry counted on it since %s", v,
                      msix_last_offer.exists(v) ? $sformatf("its message at cycle %0d (last entry at cycle %0d)",

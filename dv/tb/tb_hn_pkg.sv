@@ -875,6 +875,7 @@ package tb_hn_pkg;
     longint unsigned list_base[$];
     int vector;
     bit ien;
+    bit cmb;  // placed in the controller memory buffer
     int unsigned head;  // host consume position
     bit phase;  // expected phase at head
     int unsigned db_head;  // head as last sent by doorbell
@@ -908,6 +909,7 @@ package tb_hn_pkg;
   int unsigned msix_msgs[int];  // messages offered, by vector
   longint unsigned msix_last_offer[int];
   longint unsigned msix_entry_at[int][$];  // write response cycles of entries no message covers yet
+  longint unsigned msix_cmb_at[int][$];  // COMPLETE cycles of CMB CQ entries, whose count cycle no port shows
   int unsigned msix_count;
 
   function automatic int cq_vector_of(int cqid);

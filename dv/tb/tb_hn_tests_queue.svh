@@ -621,7 +621,7 @@
   endtask
 
   task automatic cmb_create_cq(input int qid, input int unsigned size, input longint unsigned off, input bit pc,
-                               output tb_cmd c);
+                               output tb_cmd c, input bit ien = 0, input int vector = 0);
     tb_cq q;
     q = new();
     q.qid = qid;
@@ -629,10 +629,12 @@
     q.es = 1 << ((cc_iocqes == 5) ? 5 : 4);
     q.pc = 1;
     q.base = refm.cba + off;
-    q.vector = 0;
-    q.ien = 0;
+    q.vector = vector;
+    q.ien = ien;
+    q.cmb = 1;
     q.phase = 1;
-    c = admin_cmd(AdmCreateIoCq, {16'(size - 1), 16'(qid)}, {16'h0, 14'h0, 1'b0, pc}, 0, refm.cba + off);
+    c = admin_cmd(AdmCreateIoCq, {16'(size - 1), 16'(qid)}, {16'(vector), 14'h0, ien, pc}, 0, refm.cba + off);
+    if (ien && vector < host_num_vec && !vec_addr.exists(vector)) msix_program(vector);
     run_admin(c);
     if (c.ok_status[0] == StOk) begin
       q.live = 1;
