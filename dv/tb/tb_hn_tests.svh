@@ -1723,6 +1723,7 @@
         if (!found) fork run_test_limits(name, found); join
         if (!found) fork run_test_pi(name, found); join
         if (!found) fork run_test_sriov(name, found); join
+        if (!found) fork run_test_meet(name, found); join
         if (!found) $fatal(1, "FAIL unknown test %s", name);
       end
     endcase

@@ -429,6 +429,7 @@ module tb_hn_top;
 `include "tb_hn_tests_limits.svh"
 `include "tb_hn_tests_pi.svh"
 `include "tb_hn_tests_sriov.svh"
+`include "tb_hn_tests_meet.svh"
 `include "tb_hn_tests.svh"
 
   // ---------------------------------------------------------------------------
