@@ -236,7 +236,7 @@ three has a fix yet.
      - In the enterprise build CQ 2 is in host memory on vector 1, which has coalescing disabled, and CQ 1 is a CMB CQ with IEN 0. The write response of entry E1 of CQ 2 makes a message due, which an idle engine first offers on ``msix`` 8 cycles later, in cycle *m*. The host returns the B of entry E2 of CQ 2 in cycle *m* - 1, and the CMB answers an entry write of CQ 1 in cycle *m*. The B merge of the manager port passes the CMB response first, because the last response it passed came from the host, so E2 reaches the interrupt engine in cycle *m* + 3, when the message has left the window. E2 then makes a second message due, although its response returned while the first message was due and not yet offered, so the first message covers it. With a threshold instead, E2 is counted and the next message comes one entry early.
      - low
      - Open. Each write response should carry the cycle in which it entered the block, from the host and the CMB alike, and a message should cover an entry only when it was first offered after that cycle.
-     - not yet written: ``unit_intr_handover_ent`` (the manager port's B path and the interrupt engine together, with host and CMB responses one cycle either side of a message's first offer and meeting at the B merge, checked against the messages the specification gives)
+     - ``make test``: ``top_intr_cmb_meet_enterprise`` and ``top_intr_cmb_meet_thr_enterprise`` (host responses swept across a first offer with a CMB COMPLETE swept around them, both fail on the present RTL). Not yet written: ``unit_intr_handover_ent`` (the manager port's B path and the interrupt engine together, with host and CMB responses one cycle either side of a message's first offer and meeting at the B merge, checked against the messages the specification gives)
    * - 24
      - A CMB CQ on vector 1, with coalescing disabled, posts entries E1 and E2. The message of E1 is first offered on ``msix`` in cycle *m*, and the CMB returns the write response of E2 in the same cycle. A CMB response passes only the B output slice, so E2 reaches the interrupt engine in cycle *m* + 2 and is taken as covered by the message first offered two cycles before. The specification counts an entry whose response returns while the message is being offered towards the next message, so a second message is due and none is offered. Under a threshold or a timer E2 is not counted at all, and the last entry of a burst gets no message after its write response.
      - low

@@ -43,8 +43,10 @@ Testbench
        (``youngest_first``), SLVERR or DECERR injection by line
        (``err_resp``), reads held back by ID or start address range and write
        responses by ID range until the test releases them (``hold_id_lo``,
-       ``hold_addr_lo`` and ``hold_b_id_lo`` with their upper bounds), and
-       the address guard
+       ``hold_addr_lo`` and ``hold_b_id_lo`` with their upper bounds), the
+       write response of each CQ entry held until a cycle the test gives it
+       by SQID and CID (``hold_cq_b``, ``cq_b_release_at``), and the address
+       guard
    * - FTL model (``tb_hn_ftl``)
      - takes ``be_cmd`` with back-pressure, splits each command into DATA
        requests of random size in random order with at most four open (of
@@ -56,7 +58,9 @@ Testbench
        (``inject_rsp``), whose ``be_done`` it then expects (``expect_done``).
        A command marked ``ftl_manual`` waits for the test, which sends its
        DATA requests through the model (``run_piece``) and its COMPLETE
-       (``manual_complete``).
+       (``manual_complete``), at once or in a given cycle
+       (``complete_at_cycle``). The cycle each COMPLETE was taken is kept by
+       tag (``complete_taken``).
        One clocked block steps the command records (start latency, issue,
        drain, tail latency, hold) and the DATA request records (buffer slot,
        fill, ``be_done``, check).
@@ -69,7 +73,9 @@ Testbench
      - samples the cover points below as covergroups at the ports
    * - MSI-X capture (``tb_hn_msix``)
      - records every message with its cycle and checks it against the table
-       and the rules
+       and the rules. An entry of a CMB CQ with IEN 1 is known to it only
+       from the cycle its COMPLETE was taken on ``be_rsp``, and a message
+       with no host entry before it may cover one such entry.
    * - interrupt monitor (``tb_hn_tests_periph.svh``)
      - records the cycle of every CQ entry's OKAY write response by vector and
        the first cycle of every MSI-X offer, for the interrupt tests' windows
@@ -435,6 +441,38 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        later ones no second message comes within TIME ticks and a sweep, and
        with later ones one comes after TIME - 1 to TIME ticks. The three more
        entries give exactly one message, at the third.
+   * - ``intr_cmb_meet``
+     - enterprise, CMB enabled. CQ 1 in the CMB with IEN 0 and SQ 1 on it,
+       CQ 2 in host memory on vector 1 with coalescing disabled and SQ 2 on
+       it, ``msix_ready_i`` always 1. The FTL holds flush commands of both
+       SQs. In each trial host memory holds the write responses of entries E1
+       and E2 of CQ 2 and returns them in chosen cycles, and the FTL model
+       queues the COMPLETE of one SQ 1 command in a chosen cycle. One trial
+       first measures the offer latency *L* of one entry. The sweep then puts
+       E2 1 to *L* + 3 cycles after E1 and the COMPLETE -4 *L* to 4 cycles
+       from E2.
+     - Interrupts: the write responses and first offers of vector 1 are
+       replayed in cycle order against the counting rules. An offer needs a
+       message due, every due message is offered within 100 cycles, and an
+       entry whose B comes before a first offer is covered by it, so E1 and
+       E2 before the first offer give one message. At least one trial must
+       put a B in the cycle before a first offer. Fails on the present RTL
+       (row 23 of the design review).
+   * - ``intr_cmb_meet_thr``
+     - as ``intr_cmb_meet`` with vector 1 at THR 1 and the timer stopped
+       (prescale 0). E1 and E2 come in consecutive cycles, E3 is swept as E2
+       above with the COMPLETE around it, and E4 and E5 follow 4 *L* + 40
+       and 8 *L* + 80 cycles after E3.
+     - as ``intr_cmb_meet``. The replay counts which entry makes each
+       message due, so E3 before the first offer is covered and E5 makes the
+       second message due. Fails on the present RTL.
+   * - ``intr_cmb_meet_ien``
+     - as ``intr_cmb_meet`` with CQ 1 at IEN 1 on vector 1
+     - as ``intr_cmb_meet``, with the CMB entry placed in whichever cycle
+       from its COMPLETE to the end of the trial explains the messages,
+       because no port shows when a CMB entry's write response returns. The
+       capture model lets a message with no host entry before it cover one
+       CMB entry whose COMPLETE was taken earlier.
    * - ``bad_doorbell``
      - Number of Queues 4/4, doorbells for missing queues (above the
        allocation and the highest doorbell included), tails and heads at or
@@ -2364,9 +2402,12 @@ all passed, in 760 s with five jobs.
 Known limits
 ------------
 
-- Queues in the CMB are driven by ``cmb_queues`` with IEN 0 only, so MSI-X
-  messages for a CMB CQ are not checked. SGLs are driven by ``sgl`` only, with
-  fixed shapes.
+- Queues in the CMB are driven by ``cmb_queues`` with IEN 0. A CMB CQ with
+  IEN 1 is driven by ``intr_cmb_meet_ien`` only, and its messages are checked
+  loosely. The specification does not say in which cycle the write response
+  of an entry in the CMB returns, so a CMB entry may stand for any one cycle
+  from its COMPLETE on, and a late host entry next to it cannot be told from
+  a late CMB entry. SGLs are driven by ``sgl`` only, with fixed shapes.
 - Random initial states are run with seed 1 in the boot build and seeds 1
   to 3 in the enterprise build. Seeds 1 to 5 of both builds passed when they
   were last run by hand.

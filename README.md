@@ -240,7 +240,7 @@ Nineteen rows of `dv/tests.list` are marked `known`: two sequential write measur
 - An Abort's target that was fetched and not yet taken by the FTL always reaches the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
 - The completion engine keeps at most one post of each CQ in the CQ pipe and posts leave the ring in order, so a post waiting on an older post of its CQ holds back posts of other CQs behind it. A CQ pipe op takes 4 cycles since the pipe has a stage of its own for the pointer sums, and two ops of one CQ enter it at most every second cycle.
 - The completion engine hands an entry to the interrupt engine in the clock after its write response, three clocks after the response on `m_axi`, and the interrupt engine counts a message first offered in the last three clocks as covering it. The completion engine never holds a write response back, because it issues an entry write only while its open writes and the responses waiting for their tag free and SQ retire fit in its response queue of eight. The interrupt engine takes an entry in every clock, also while messages wait for the `msix` port. A message that finds the entry lane's fire queue full (four messages) stays due and goes out when the sweep next reaches its vector, up to `NumVectors` clocks later.
-- The three-clock window holds for a host write response that passes the manager port's two B slices without a wait. A CMB response passes only the output slice and reaches the interrupt engine in two clocks, and a host response that loses a clock to a CMB response at the B merge takes four, so an entry near a message's first offer can get a message of its own, or be taken as covered by a message offered in the clock of its response (rows 23 and 24 of `doc/design_review.rst`, low, open). A cycle stamp on each response, against which a message's first offer is compared, would remove the assumption.
+- The three-clock window holds for a host write response that passes the manager port's two B slices without a wait. A CMB response passes only the output slice and reaches the interrupt engine in two clocks, and a host response that loses a clock to a CMB response at the B merge takes four, so an entry near a message's first offer can get a message of its own, or be taken as covered by a message offered in the clock of its response (rows 23 and 24 of `doc/design_review.rst`, low, open). A cycle stamp on each response, against which a message's first offer is compared, would remove the assumption. The rows `top_intr_cmb_meet_enterprise` and `top_intr_cmb_meet_thr_enterprise` fail on row 23. Row 24 cannot be seen at the ports, because the specification gives no cycle for the write response of a CMB entry.
 - The timer sweep of the interrupt engine runs in a lane of its own with a RAM of end ticks, which adds 8 fakeregfile_64x64 to each enterprise build by the wrappers' plan, and the PRP engine's 32 list contexts double its list entry RAM. Synthesized alone (enterprise build, on the macros, with estimated port delays), `hn_intr` takes 34,079 cells against 27,564 before the sweep lane.
 - The SQ sleep keeps a sleep bit and bound CQ per SQ in flops. The arbiter of the full enterprise build therefore takes about 52,000 cells against about 22,000 without it. A wake list in RAM would be smaller and is not built.
 - The tracker proof assumes that a controller reset clears the tables only once every `be_done` is taken. Its progress bound of 3 cycles leaves out a controller reset and the initializer pass after it, for which the specification gives no bound.
