@@ -1729,6 +1729,7 @@
         if (!found) fork run_test_prp(name, found); join
         if (!found) fork run_test_pi(name, found); join
         if (!found) fork run_test_sriov(name, found); join
+        if (!found) fork run_test_meet(name, found); join
         if (!found) $fatal(1, "FAIL unknown test %s", name);
       end
     endcase
