@@ -216,12 +216,12 @@ planned in the test plan's section on SR-IOV and have not been run.
 Interrupt hand-over, fatal state and list read-ahead
 ----------------------------------------------------
 
-The interrupt engine takes each CQ entry three cycles after its write
-response, and counts a message first offered in the last three cycles as
-covering it. That holds only for a host response that passes the manager
-port's two B slices without a wait, which rows 23 and 24 break. Row 25 is a
-list read error meeting a request below the context's window. None of the
-three has a fix yet.
+When these rows were found, the interrupt engine took each CQ entry three
+cycles after its write response and counted a message first offered in the
+last three cycles as covering it. That holds only for a host response that
+passes the manager port's two B slices without a wait, which rows 23 and 24
+break. Row 25 is a list read error meeting a request below the context's
+window.
 
 .. list-table::
    :header-rows: 1
@@ -235,13 +235,13 @@ three has a fix yet.
    * - 23
      - In the enterprise build CQ 2 is in host memory on vector 1, which has coalescing disabled, and CQ 1 is a CMB CQ with IEN 0. The write response of entry E1 of CQ 2 makes a message due, which an idle engine first offers on ``msix`` 8 cycles later, in cycle *m*. The host returns the B of entry E2 of CQ 2 in cycle *m* - 1, and the CMB answers an entry write of CQ 1 in cycle *m*. The B merge of the manager port passes the CMB response first, because the last response it passed came from the host, so E2 reaches the interrupt engine in cycle *m* + 3, when the message has left the window. E2 then makes a second message due, although its response returned while the first message was due and not yet offered, so the first message covers it. With a threshold instead, E2 is counted and the next message comes one entry early.
      - low
-     - Open. Each write response should carry the cycle in which it entered the block, from the host and the CMB alike, and a message should cover an entry only when it was first offered after that cycle.
-     - ``make test``: ``top_intr_cmb_meet_enterprise`` and ``top_intr_cmb_meet_thr_enterprise`` (host responses swept across a first offer with a CMB COMPLETE swept around them, both fail on the present RTL). Not yet written: ``unit_intr_handover_ent`` (the manager port's B path and the interrupt engine together, with host and CMB responses one cycle either side of a message's first offer and meeting at the B merge, checked against the messages the specification gives)
+     - Fixed. Each write response carries a cycle stamp taken where it enters the manager port (its ``m_axi`` B handshake, or the cycle the B merge takes a CMB response). The interrupt engine keeps the first offers of the last eight cycles and counts as covering an entry only those first offered after its response.
+     - ``make test``: ``top_intr_cmb_meet_enterprise`` and ``top_intr_cmb_meet_thr_enterprise`` (host responses swept across a first offer with a CMB COMPLETE swept around them), ``unit_intr_entry_age`` and ``unit_intr_entry_age_ent`` (entries of every age from 1 to 8 one cycle either side of a first offer), and ``irq_stamp_a`` of the completion engine proof (``prove_ring``)
    * - 24
      - A CMB CQ on vector 1, with coalescing disabled, posts entries E1 and E2. The message of E1 is first offered on ``msix`` in cycle *m*, and the CMB returns the write response of E2 in the same cycle. A CMB response passes only the B output slice, so E2 reaches the interrupt engine in cycle *m* + 2 and is taken as covered by the message first offered two cycles before. The specification counts an entry whose response returns while the message is being offered towards the next message, so a second message is due and none is offered. Under a threshold or a timer E2 is not counted at all, and the last entry of a burst gets no message after its write response.
      - low
-     - Open. The cycle stamp proposed in row 23 fixes this case too, because the window is then measured from the response of each entry and no longer assumes three cycles.
-     - not yet written: ``unit_intr_handover_ent`` (as row 23, with CMB responses in the cycle of a message's first offer)
+     - Fixed by the stamp of row 23. A CMB entry reaches the engine two cycles after its response, and a message first offered in the cycle of that response no longer covers it.
+     - ``unit_intr_entry_age`` and ``unit_intr_entry_age_ent`` (ages 1 to 8, which take in the two cycles of a CMB response). At the top level no port shows the cycle of a CMB response, so ``top_intr_cmb_meet_ien_enterprise`` checks a CMB CQ with IEN 1 only within the cycles from its COMPLETE to the end of a trial.
    * - 25
      - A command of 164 KiB with PRP1 at a page start has a list of 40 entries. PRP2 lies at offset F80h of a 4 KiB page, so that list page holds entries 0 to 14 and a pointer to a second page with entries 15 to 39. The FTL asks first for 16 KiB at offset 124 KiB (entries 30 to 33). The read-ahead reads the pointer alone and then entries 30 to 39 in four beats, and the host answers the last beat (entry 39) with SLVERR. The request is served, and the context keeps entries 30 to 38. The FTL then asks for 16 KiB at offset 20 KiB (entries 4 to 7), which lie below the context's first entry, and because no entry is read after the error this request ends with ``DoneXferErr`` and Data Transfer Error. The rule fails only requests that need an entry of the failed beat or a later one, and it gives no outcome for this one. The same request also fails when entries 4 to 7 had arrived in an earlier read and left the context when a later request skipped ahead, although the rule then says it is served.
      - low

@@ -2023,7 +2023,10 @@ Interrupts
 ----------
 
 A CQ entry of a CQ with IEN 1 counts on the CQ's vector when its write
-response returns. For each vector:
+response returns. The write response of an entry in host memory returns in
+the cycle of its B handshake on ``m_axi``. An entry of a CMB CQ has its
+response returned in the cycle the manager port takes the CMB's write
+response, which no port shows. For each vector:
 
 - Vector 0, and a vector with coalescing disabled in ``ApbVecCd``, make a
   message due at every entry.
@@ -2038,9 +2041,10 @@ response returns. For each vector:
   makes every entry due at once. A prescale of 0 stops the timer, and then
   only the count makes messages due.
 - When a message becomes due the count and timer restart from zero. Entries
-  that arrive while a message is due but not yet offered are covered by it.
-  An entry whose write response returns while the message is being offered
-  counts towards the next message.
+  whose write responses return while a message is due, before the cycle in
+  which it is first offered on ``msix``, are covered by it. An entry whose
+  write response returns in that cycle or later counts towards the next
+  message.
 - A due message is offered on ``msix`` when ``cfg_msix_enable_i`` is 1,
   ``cfg_msix_mask_i`` is 0 and the vector's Mask bit is 0. Otherwise its PBA
   bit is set and it is offered when all three allow it. The PBA bit clears

@@ -487,8 +487,8 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        message due, every due message is offered within 100 cycles, and an
        entry whose B comes before a first offer is covered by it, so E1 and
        E2 before the first offer give one message. At least one trial must
-       put a B in the cycle before a first offer. Fails on the present RTL
-       (row 23 of the design review).
+       put a B in the cycle before a first offer (row 23 of the design
+       review).
    * - ``intr_cmb_meet_thr``
      - as ``intr_cmb_meet`` with vector 1 at THR 1 and the timer stopped
        (prescale 0). E1 and E2 come in consecutive cycles, E3 is swept as E2
@@ -496,7 +496,7 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        and 8 *L* + 80 cycles after E3.
      - as ``intr_cmb_meet``. The replay counts which entry makes each
        message due, so E3 before the first offer is covered and E5 makes the
-       second message due. Fails on the present RTL.
+       second message due.
    * - ``intr_cmb_meet_ien``
      - as ``intr_cmb_meet`` with CQ 1 at IEN 1 on vector 1
      - as ``intr_cmb_meet``, with the CMB entry placed in whichever cycle
@@ -1372,8 +1372,9 @@ Interrupt engine
 ----------------
 
 ``tb_hn_intr`` (``dv/unit/intr``) stands in for the completion engine and
-hands each entry to the interrupt engine in the cycle after its write
-response. Its model counts entries per vector, and it checks the table, PBA,
+the manager port. It keeps a cycle stamp, stamps each entry with the cycle
+of its write response and hands it over three cycles later, unless a test
+asks for another age. Its model counts entries per vector, and it checks the table, PBA,
 masks, coalescing, the timer under an entry in every cycle and, in the
 enterprise build, vectors moved between functions.
 
@@ -1389,6 +1390,12 @@ offer, and replays them by the counting rule of the specification
 message, and one returned in or after the offer cycle counts towards the
 next. The number of messages must match the replay, no message may go out
 with no entry due, and no entry may wait to be taken.
+
+The ``unit_intr_entry_age`` rows (both builds) hand over, at every age from
+1 to 8, an entry returned one cycle before a message's first offer and one
+returned in that cycle, then bursts of random ages on 8 vectors with the
+message port always ready and then ready at random. Message counts are
+checked against the same replay, with the entries sorted by return cycle.
 
 On the RTL that took an entry only after three sweep ops both rows failed. In
 the boot build vector 0 sent 99 messages for 99 entries where the replay gives
@@ -2471,8 +2478,8 @@ Known limits
 
 - Queues in the CMB are driven by ``cmb_queues`` with IEN 0. A CMB CQ with
   IEN 1 is driven by ``intr_cmb_meet_ien`` only, and its messages are checked
-  loosely. The specification does not say in which cycle the write response
-  of an entry in the CMB returns, so a CMB entry may stand for any one cycle
+  loosely. No port shows in which cycle the write response of an entry in
+  the CMB returns, so a CMB entry may stand for any one cycle
   from its COMPLETE on, and a late host entry next to it cannot be told from
   a late CMB entry. SGLs are driven by ``sgl`` only, with fixed shapes.
 - Random initial states are run with seed 1 in the boot build and seeds 1
