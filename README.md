@@ -239,14 +239,14 @@ Twenty-five rows of `dv/tests.list` are marked `known`: four sequential write me
 - In the fatal state the completion engine takes and drops every completion, and the controller reset that follows frees the tags. It knows the fatal state as CSTS.RDY set with posting stopped, which holds because the reset controller stops posting while ready only in the fatal state. A fatal flag in the controls would say so directly.
 - An Abort's target that was fetched and not yet taken by the FTL always reaches the FTL without `CtlAbort`, the other outcome the specification allows, so `top_abort_states_*` and `top_abort_dispatch_*` see only that one.
 - The completion engine keeps at most one post of each CQ in the CQ pipe and posts leave the ring in order, so a post waiting on an older post of its CQ holds back posts of other CQs behind it. A CQ pipe op takes 4 cycles since the pipe has a stage of its own for the pointer sums, and two ops of one CQ enter it at most every second cycle.
-- The completion engine hands an entry to the interrupt engine in the clock after its write response, three clocks after the response on `m_axi`, and the interrupt engine counts a message first offered in the last three clocks as covering it. The completion engine never holds a write response back, because it issues an entry write only while its open writes and the responses waiting for their tag free and SQ retire fit in its response queue of eight. The interrupt engine takes an entry in every clock, also while messages wait for the `msix` port. A message that finds the entry lane's fire queue full (four messages) stays due and goes out when the sweep next reaches its vector, up to `NumVectors` clocks later.
-- The three-clock window holds for a host write response that passes the manager port's two B slices without a wait. A CMB response passes only the output slice and reaches the interrupt engine in two clocks, and a host response that loses a clock to a CMB response at the B merge takes four, so an entry near a message's first offer can get a message of its own, or be taken as covered by a message offered in the clock of its response (rows 23 and 24 of `doc/design_review.rst`, low, open). A cycle stamp on each response, against which a message's first offer is compared, would remove the assumption. The rows `top_intr_cmb_meet_enterprise` and `top_intr_cmb_meet_thr_enterprise` fail on row 23. Row 24 cannot be seen at the ports, because the specification gives no cycle for the write response of a CMB entry.
+- Each write response carries the cycle stamp it got where it entered the manager port (its B handshake on `m_axi`, or the clock the B merge takes a CMB response), and the interrupt engine counts as covering an entry only a message first offered after that clock. Entries reach the engine two to five clocks after their responses, and it keeps the first offers of the last eight clocks. The completion engine never holds a write response back, because it issues an entry write only while its open writes and the responses waiting for their tag free and SQ retire fit in its response queue of eight. The interrupt engine takes an entry in every clock, also while messages wait for the `msix` port. A message that finds the entry lane's fire queue full (four messages) stays due and goes out when the sweep next reaches its vector, up to `NumVectors` clocks later.
+- No port shows the clock in which the write response of a CMB CQ entry returns, so the top-level rows check a CMB CQ with IEN 1 only loosely (`top_intr_cmb_meet_ien_enterprise`). The unit rows `unit_intr_entry_age*` check entries of every age from one to eight clocks.
 - The timer sweep of the interrupt engine runs in a lane of its own with a RAM of end ticks, which adds 8 fakeregfile_64x64 to each enterprise build by the wrappers' plan, and the PRP engine's 32 list contexts double its list entry RAM. Synthesized alone (enterprise build, on the macros, with estimated port delays), `hn_intr` takes 34,079 cells against 27,564 before the sweep lane.
 - The SQ sleep keeps a sleep bit and bound CQ per SQ in flops. The arbiter of the full enterprise build therefore takes about 52,000 cells against about 22,000 without it. A wake list in RAM would be smaller and is not built.
 - The tracker proof assumes that a controller reset clears the tables only once every `be_done` is taken. Its progress bound of 3 cycles leaves out a controller reset and the initializer pass after it, for which the specification gives no bound.
 - The completion engine is proved by k-induction in both builds, with CQs of 2 to 4 entries and narrowed entry fields, and in the enterprise build with every I/O CQ a PRP-list CQ whose page answers come in any order. That a woken completion is then posted, and the progress bound of 48 cycles, are checked in simulation only. The proof model never creates or deletes a CQ, so a list CQ deleted and created again with page answers still out is not in it. CI proves groups 8 to 11 on invariants of groups 6 and 7 that only a release run proves.
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
-- Lines 108 to 113 and 119 to 121 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
+- Lines 118 to 123 and 129 to 131 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
 - `.ci/run` takes 2,408 s on two cores, over the half hour aimed at (within the hour it must end in). The ten sequential write rows against 533-cycle reads add about 330 s of processor time, and the fourteen `known` performance rows about 490 s. That run predates the four rows with the whole buffer and the six rows of PRP lists read ahead, which took 145 s and 123 s of processor time in a run of the test list on two jobs.
 - Of the 78 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m67 and m69 left the table when their lines were rewritten.
