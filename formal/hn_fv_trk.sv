@@ -101,6 +101,12 @@ module hn_fv_trk
     ctrl.data_abort = data_abort_i;
   end
 
+  // The list hint only starts PRP list reads early, and no property here covers it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hint_valid;
+  hn_xfer_t hint;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   hn_trk u_trk (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -122,6 +128,8 @@ module hn_fv_trk
       .xfer_valid_o     (xfer_valid_o),
       .xfer_ready_i     (xfer_ready_i),
       .xfer_o           (xfer_o),
+      .hint_valid_o     (hint_valid),
+      .hint_o           (hint),
       .ddone_valid_i    (ddone_valid_i),
       .ddone_ready_o    (ddone_ready_o),
       .ddone_i          (ddone_i),

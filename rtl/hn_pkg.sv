@@ -653,6 +653,7 @@ package hn_pkg;
     logic [TagW-1:0] tag;
     logic [GenW-1:0] gen;
     hn_trk_rec_t     rec;
+    logic [15:0]     nlb;  // CDW12 15:0, sizes the list read-ahead, not stored
   } hn_trk_wr_t;
 
   typedef struct packed {

@@ -249,6 +249,8 @@ module hn_top
   logic prp_xfer_valid;
   logic prp_xfer_ready;
   hn_xfer_t prp_xfer;
+  logic hint_valid;
+  hn_xfer_t hint;
   logic desc_valid;
   logic desc_ready;
   hn_desc_t desc;
@@ -599,6 +601,8 @@ module hn_top
       .xfer_valid_o     (xfer_valid),
       .xfer_ready_i     (xfer_ready),
       .xfer_o           (xfer),
+      .hint_valid_o     (hint_valid),
+      .hint_o           (hint),
       .ddone_valid_i    (ddone_valid),
       .ddone_ready_o    (ddone_ready),
       .ddone_i          (ddone),
@@ -740,6 +744,8 @@ module hn_top
       .xfer_valid_i(prp_xfer_valid),
       .xfer_ready_o(prp_xfer_ready),
       .xfer_i      (prp_xfer),
+      .hint_valid_i(hint_valid),
+      .hint_i      (hint),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready),
       .desc_o      (desc),

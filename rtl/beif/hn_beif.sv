@@ -667,7 +667,7 @@ module hn_beif
 
   logic unused_ctrl;
   assign unused_ctrl = ^{ctrl_i, rsp_head.ack_kind, rsp_head.ack_sqid, rsp_head.ack_fn, cmd_level,
-                        rsp_level, evt_ready[EvtSlotBeif], rec_i.rec};
+                        rsp_level, evt_ready[EvtSlotBeif], rec_i.rec, rec_i.nlb};
 
   // ---------------------------------------------------------------------------
   // CHECKS

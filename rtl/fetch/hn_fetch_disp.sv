@@ -342,7 +342,8 @@ module hn_fetch_disp
               dptr2: disp_q.entry.sqe[319:256],
               dest: disp_dest,
               pi: disp_pi
-          }
+          },
+          nlb: disp_q.entry.sqe[399:384]
       };
 
   logic sent;

@@ -9,6 +9,8 @@ module hn_prp
     input  logic     xfer_valid_i,
     output logic     xfer_ready_o,
     input  hn_xfer_t xfer_i,
+    input  logic     hint_valid_i,
+    input  hn_xfer_t hint_i,
     output logic     desc_valid_o,
     input  logic     desc_ready_i,
     output hn_desc_t desc_o,
@@ -57,6 +59,39 @@ module hn_prp
   assign ctrl_unused = ctrl_i;
 
   // ---------------------------------------------------------------------------
+  // LIST HINTS
+  // ---------------------------------------------------------------------------
+  // A hint names a whole command at its release, so its list can be read before
+  // the first DATA request. It only starts reads early, so it has no ready: one
+  // that finds the register full, or comes during a data abort, is dropped, and
+  // the command's requests read the list as they would without it. A waiting
+  // hint enters only in a cycle without a request on the port.
+  // The controls gate the valid flag alone, so they stay off the wide load.
+  logic hint_valid_q;
+  hn_xfer_t hint_q;
+  logic hint_take;
+  logic hint_load;
+  logic in_hint;  // the input takes the hint this cycle
+  hn_xfer_t in_xfer;
+
+  assign hint_load = hint_valid_i && (!hint_valid_q || hint_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_valid_q <= 1'b0;
+      hint_q <= '0;
+    end else begin
+      hint_valid_q <= (hint_load || (hint_valid_q && !hint_take)) && live_q &&
+          !ctrl_i.data_abort && !ctrl_i.clear;
+      if (hint_load) hint_q <= hint_i;
+    end
+  end
+
+  assign in_hint   = !xfer_valid_i;
+  assign hint_take = hint_valid_q && in_hint && in_push_ready && live_q;
+  assign in_xfer   = in_hint ? hint_q : xfer_i;
+
+  // ---------------------------------------------------------------------------
   // HOST BYTES
   // ---------------------------------------------------------------------------
   // In the enterprise build the stages that convert ranges to host bytes take
@@ -70,19 +105,22 @@ module hn_prp
   hn_xfer_t host_xfer;
   /* verilator lint_on UNUSEDSIGNAL */
   hn_prp_pi_t host_pi;
+  logic host_hint;
   logic host_idle;
 
   if (PiEn) begin : g_host
     hn_prp_host u_host (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (xfer_valid_i && live_q),
+        .in_valid_i ((xfer_valid_i && live_q) || hint_take),
         .in_ready_o (in_push_ready),
-        .in_i       (xfer_i),
+        .in_i       (in_xfer),
+        .in_hint_i  (in_hint),
         .out_valid_o(host_valid),
         .out_ready_i(host_ready),
         .out_o      (host_xfer),
         .out_pi_o   (host_pi),
+        .out_hint_o (host_hint),
         .idle_o     (host_idle)
     );
 
@@ -94,18 +132,18 @@ module hn_prp
     /* verilator lint_on UNUSEDSIGNAL */
 
     hn_fifo #(
-        .Width($bits(hn_xfer_t)),
+        .Width($bits(hn_xfer_t) + 1),
         .Depth(2)
     ) u_in_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .clear_i     (1'b0),
-        .push_valid_i(xfer_valid_i && live_q),
+        .push_valid_i((xfer_valid_i && live_q) || hint_take),
         .push_ready_o(in_push_ready),
-        .push_data_i (xfer_i),
+        .push_data_i ({in_hint, in_xfer}),
         .pop_valid_o (in_valid),
         .pop_ready_i (host_ready),
-        .pop_data_o  (host_xfer),
+        .pop_data_o  ({host_hint, host_xfer}),
         .level_o     (in_level)
     );
 
@@ -156,6 +194,7 @@ module hn_prp
     pos_new.item.pi = host_pi;
     pos_new.finish = in_base + PosW'(host_xfer.req.offset) + PosW'(host_xfer.req.length) - PosW'(1);
     pos_new.total = PosW'(in_offset) + PosW'(host_xfer.req.total) - PosW'(1);
+    pos_new.hint = host_hint;
   end
 
   // Positions wait in two registered slots, so the take of the page stage,
@@ -185,6 +224,8 @@ module hn_prp
   // ---------------------------------------------------------------------------
   // A request that finds its context busy with another request, or no context
   // free, steps aside into the retry queue, so requests of other commands pass.
+  // A hint needs a context only for a PRP list that fits one, which host bytes
+  // of interleaved metadata can pass, and is dropped otherwise.
   logic page_valid_q;
   logic page_load;
   logic page_done;
@@ -210,11 +251,13 @@ module hn_prp
     pos_place = '0;
     pos_place.item = pos.item;
     pos_place.item.list = (total_page >= PageIdxW'(2)) && !pos.item.sgl;
-    pos_place.ctx = pos.item.sgl
-                  || ((total_page >= PageIdxW'(2)) && (end_page != '0) && !pos.item.bad);
+    pos_place.ctx = (pos.item.sgl && !pos.hint)
+                  || ((total_page >= PageIdxW'(2)) && (end_page != '0) && !pos.item.bad
+                      && (!pos.hint || (total_page <= PageIdxW'(MaxEntries))));
     pos_place.need = EntryCntW'(end_page);
     pos_place.first = (start_page == '0) ? '0 : EntryCntW'(start_page - 1'b1);
     pos_place.total = EntryCntW'(total_page);
+    pos_place.hint = pos.hint;
   end
 
   assign retry_push = page_valid_q && !placed && retry_ready;
@@ -290,6 +333,9 @@ module hn_prp
 
   logic park;
   logic alloc;
+  logic hint_alloc;
+  logic ahead_ok;
+  logic ahead_left;
   logic [CtxW-1:0] park_idx;
   logic byp_push;
   logic byp_ready;
@@ -306,7 +352,9 @@ module hn_prp
       .park_o             (park),
       .alloc_o            (alloc),
       .park_ctx_o         (park_idx),
+      .hint_alloc_o       (hint_alloc),
       .busy_i             (busy),
+      .ahead_ok_i         (ahead_ok),
       .take_valid_i       (take_valid),
       .take_ctx_i         (take_ctx),
       .sgl_take_valid_i   (sgl_take_valid),
@@ -331,12 +379,14 @@ module hn_prp
       .total_o            (total),
       .parked_o           (parked),
       .want_o             (want),
+      .ahead_left_o       (ahead_left),
       .ready_o            (ready),
       .sgl_ready_o        (sgl_ready)
   );
 
-  assign byp_push = page_valid_q && !page_q.ctx;
-  assign placed   = (byp_push && byp_ready) || park;
+  // A hint is done at placement, whether it takes a context or not.
+  assign byp_push = page_valid_q && !page_q.ctx && !page_q.hint;
+  assign placed   = (byp_push && byp_ready) || park || (page_valid_q && page_q.hint);
 
   // ---------------------------------------------------------------------------
   // PARKED REQUESTS AND BYPASS
@@ -460,6 +510,8 @@ module hn_prp
       .rst_ni       (rst_ni),
       .mps_i        (ctrl_i.mps),
       .want_i       (want),
+      .parked_i     (parked),
+      .ahead_ok_o   (ahead_ok),
       .alloc_valid_i(alloc),
       .alloc_ctx_i  (park_idx),
       .alloc_base_i (page_q.item.dptr2),
@@ -696,8 +748,9 @@ module hn_prp
     end
   end
 
-  assign idle_o = !in_valid && host_idle && !pos_valid && !page_valid_q && !retry_valid
-                && !byp_valid && (parked == '0) && fill_idle && expand_idle && sgl_idle && map_idle;
+  assign idle_o = !hint_valid_q && !in_valid && host_idle && !pos_valid && !page_valid_q
+                && !retry_valid && !byp_valid && (parked == '0) && !ahead_left && fill_idle
+                && expand_idle && sgl_idle && map_idle;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
@@ -714,5 +767,12 @@ module hn_prp
              page_valid_q && page_q.ctx && !page_q.item.sgl |-> (page_q.need <= page_q.total))
   `HN_ASSERT_STABLE(desc_stable_a, desc_valid_o, desc_ready_i, desc_o)
   `HN_ASSERT_STABLE(ar_stable_a, ar_valid_o, ar_ready_i, ar_o)
+  `HN_ASSERT_KNOWN(hint_valid_known_a, hint_valid_i)
+  `HN_ASSERT(hint_ctx_prp_a, page_valid_q && page_q.hint && page_q.ctx |-> !page_q.item.sgl)
+  `HN_ASSERT(hint_never_retried_a, retry_push |-> !page_q.hint)
+  `HN_ASSERT(hint_alloc_only_a, hint_alloc |-> page_valid_q && page_q.hint && alloc && !park)
+  `HN_COVER(hint_dropped_full_c, hint_valid_i && hint_valid_q && !hint_take)
+  `HN_COVER(hint_waits_c, hint_valid_q && xfer_valid_i)
+  `HN_COVER(hint_no_context_c, page_valid_q && page_q.hint && page_q.ctx && !alloc)
 
 endmodule

@@ -14,7 +14,9 @@ module hn_prp_cache
     output logic                                      park_o,
     output logic                                      alloc_o,
     output logic          [  CtxW-1:0]                park_ctx_o,
+    output logic                                      hint_alloc_o,
     input  logic          [NumCtx-1:0]                busy_i,
+    input  logic                                      ahead_ok_i,
     input  logic                                      take_valid_i,
     input  logic          [  CtxW-1:0]                take_ctx_i,
     input  logic                                      sgl_take_valid_i,
@@ -39,6 +41,7 @@ module hn_prp_cache
     output logic          [NumCtx-1:0][EntryCntW-1:0] total_o,
     output logic          [NumCtx-1:0]                parked_o,
     output logic          [NumCtx-1:0]                want_o,
+    output logic                                      ahead_left_o,
     output logic          [NumCtx-1:0]                ready_o,
     output logic          [NumCtx-1:0]                sgl_ready_o
 );
@@ -88,6 +91,9 @@ module hn_prp_cache
   logic [NumCtx-1:0] sgl_q;  // owner uses an SGL
   logic [NumCtx-1:0] parked_q;
   logic [NumCtx-1:0] taken_q;
+  logic [NumCtx-1:0] hinted_q;  // reads on to the list end without a request
+  logic [NumCtx-1:0] spent_q;  // a request has taken the last entry
+  logic [NumCtx-1:0] hint_new_q;  // hinted in the cycle before, rank not yet moved
   logic [NumCtx-1:0][RankW-1:0] rank_q;  // 0 is least recently used
   logic touch_valid_q;
   logic [CtxW-1:0] touch_idx_q;
@@ -101,16 +107,20 @@ module hn_prp_cache
   logic [CtxW-1:0] hit_idx;
   logic [NumCtx-1:0] pinned_next;
   logic [NumCtx-1:0] lru_free;
-  logic [NumCtx-1:0] empty_free;
+  logic [NumCtx-1:0] reuse_free;
   logic [CtxW-1:0] victim_next;
   logic victim_valid_q;
+  logic victim_reuse_q;  // the victim is empty or spent
   logic [CtxW-1:0] victim_q;
   logic victim_any;
   logic park;
   logic alloc;
+  logic hint_alloc;
   logic [CtxW-1:0] park_idx;
 
-  assign pinned = parked_q | busy_i;
+  // A context just taken by a hint is pinned for one cycle, until its rank
+  // has moved, so the victim search does not take it as least recently used.
+  assign pinned = parked_q | busy_i | hint_new_q;
 
   // Owners are matched as the request enters placement, against the table
   // with the allocation of that cycle, so the compare stays off the placement.
@@ -138,7 +148,9 @@ module hn_prp_cache
     end
   end
 
-  // An empty context goes first, else the least recently used unpinned one.
+  // An empty or spent context goes first, else the least recently used
+  // unpinned one. A hint takes only the first kind, so it never evicts a list
+  // whose entries a request may still need.
   // The victim is chosen a cycle ahead, with the context that a request may
   // park on now counted as pinned, so the rank compare stays off the placement.
   // A victim pinned since then is not taken, and the request tries again.
@@ -148,34 +160,41 @@ module hn_prp_cache
     pinned_next = pinned;
     if (place_valid_i && place_i.ctx) pinned_next = pinned | hit | (NumCtx'(1) << victim_q);
     for (int i = 0; i < NumCtx; i++) begin
-      empty_free[i] = !valid_q[i] && !pinned_next[i];
+      reuse_free[i] = (!valid_q[i] || spent_q[i]) && !pinned_next[i];
       lru_free[i]   = !pinned_next[i];
       for (int j = 0; j < NumCtx; j++) begin
         if (j != i && !pinned_next[j] && rank_q[j] < rank_q[i]) lru_free[i] = 1'b0;
       end
     end
-    victim_next = (empty_free != '0) ? lowest_set(empty_free) : lowest_set(lru_free);
+    victim_next = (reuse_free != '0) ? lowest_set(reuse_free) : lowest_set(lru_free);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_valid_q <= 1'b0;
+      victim_reuse_q <= 1'b0;
       victim_q <= '0;
     end else begin
       victim_valid_q <= (pinned_next != '1);
+      victim_reuse_q <= (reuse_free != '0);
       victim_q <= victim_next;
     end
   end
 
   assign victim_any = victim_valid_q && !pinned[victim_q];
 
-  // A request parks on its own context, or takes a victim
+  // A request parks on its own context, or takes a victim. A hint of a command
+  // that has no context takes an empty or spent one, else it is dropped.
   always_comb begin
     park = 1'b0;
     alloc = 1'b0;
+    hint_alloc = 1'b0;
     park_idx = hit_any ? hit_idx : victim_q;
     if (place_valid_i && place_i.ctx) begin
-      if (hit_any) begin
+      if (place_i.hint) begin
+        hint_alloc = !hit_any && victim_any && victim_reuse_q;
+        alloc = hint_alloc;
+      end else if (hit_any) begin
         park = !parked_q[hit_idx];
       end else begin
         park  = victim_any;
@@ -186,23 +205,34 @@ module hn_prp_cache
 
   assign park_o = park;
   assign alloc_o = alloc;
+  assign hint_alloc_o = hint_alloc;
   assign park_ctx_o = park_idx;
 
   // Readiness
-  // A context reads only while a request is parked on it, first the entries
-  // that request lacks and then ahead to the end of the transfer, so no list
-  // is read once its command has no request left here. A failed list read
-  // fails only the requests that need entries past the failure.
+  // A context reads while a request is parked on it, first the entries that
+  // request lacks and then ahead to the end of the transfer. A hinted context
+  // also reads ahead with no request parked, when the fill allows it. Other
+  // lists are not read once their command has no request left here. A failed
+  // list read fails only the requests that need entries the context does not
+  // hold.
   logic [NumCtx-1:0] lost;  // the parked request needs an entry lost to a read error
   logic [NumCtx-1:0] ahead;
+  logic [NumCtx-1:0] can_read;
+  logic [NumCtx-1:0] keep_reading;
+  logic [NumCtx-1:0] hint_left;  // a hinted list still has entries to read
 
   always_comb begin
     for (int i = 0; i < NumCtx; i++) begin
       present[i] = (first_q[i] >= lo_q[i]) && (need_q[i] <= fetched_q[i]);
       lost[i] = read_err_q[i] && !present[i];
       ahead[i] = fetched_q[i] < total_q[i];
-      want_o[i] = valid_q[i] && parked_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i]
-                && !abort_i && ((!taken_q[i] && !present[i]) || ahead[i]);
+      can_read[i] = valid_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i] && !abort_i &&
+          (parked_q[i] || ahead_ok_i);
+      keep_reading[i] = parked_q[i] || hinted_q[i];
+      hint_left[i] = valid_q[i] && hinted_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i] &&
+          !abort_i && ahead[i];
+      want_o[i] = can_read[i] && ((parked_q[i] && !taken_q[i] && !present[i]) ||
+                                  (keep_reading[i] && ahead[i]));
       ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && !sgl_q[i]
                  && (failed_q[i] || lost[i] || abort_i || present[i]);
       sgl_ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && sgl_q[i];
@@ -228,6 +258,9 @@ module hn_prp_cache
       sgl_q      <= '0;
       parked_q   <= '0;
       taken_q    <= '0;
+      hinted_q   <= '0;
+      spent_q    <= '0;
+      hint_new_q <= '0;
       for (int i = 0; i < NumCtx; i++) rank_q[i] <= RankW'(i);
       touch_valid_q <= 1'b0;
       touch_idx_q   <= '0;
@@ -242,18 +275,29 @@ module hn_prp_cache
         lo_q[park_idx]       <= '0;
         total_q[park_idx]    <= place_i.total;
         sgl_q[park_idx]      <= place_i.item.sgl;
+        hinted_q[park_idx]   <= place_i.hint;
+        spent_q[park_idx]    <= 1'b0;
+        first_q[park_idx]    <= '0;
+        need_q[park_idx]     <= '0;
         if (place_i.item.sgl) failed_q[park_idx] <= 1'b0;
       end
+
+      // A request's total replaces the hint's, which may count too few bytes
+      // when the FTL's LBA data size is unknown here.
       if (park) begin
         parked_q[park_idx] <= 1'b1;
         need_q[park_idx]   <= place_i.need;
         first_q[park_idx]  <= place_i.first;
+        total_q[park_idx]  <= place_i.total;
+        if (!place_i.item.sgl && (place_i.need == place_i.total)) spent_q[park_idx] <= 1'b1;
       end
 
-      // The LRU order moves a cycle after the park, when the context is
-      // already pinned, so the late update never picks a wrong victim.
-      touch_valid_q <= park;
+      // The LRU order moves a cycle after the park or the hint, when the
+      // context is already pinned, so the late update never picks a wrong victim.
+      touch_valid_q <= park || hint_alloc;
       touch_idx_q   <= park_idx;
+      hint_new_q    <= '0;
+      if (hint_alloc) hint_new_q[park_idx] <= 1'b1;
       if (touch_valid_q) begin
         for (int i = 0; i < NumCtx; i++) begin
           if (rank_q[i] > rank_q[touch_idx_q]) rank_q[i] <= rank_q[i] - 1'b1;
@@ -290,10 +334,12 @@ module hn_prp_cache
         valid_q  <= '0;
         parked_q <= '0;
         taken_q  <= '0;
+        hinted_q <= '0;
       end
     end
   end
 
+  assign ahead_left_o = (hint_left != '0);
   assign valid_o = valid_q;
   assign owner_o = owner_q;
   assign lo_o = lo_q;
@@ -324,7 +370,14 @@ module hn_prp_cache
   `HN_ASSERT(clear_without_reads_a, clear_i |-> (busy_i == '0))
   `HN_ASSERT(fill_owner_kept_a, fill_done_valid_i |-> !fill_done_i.drop)
   `HN_ASSERT(ranks_unique_a, $onehot(lru_free) || (pinned_next == '1))
+  `HN_ASSERT(hint_reuses_only_a, hint_alloc |-> !valid_q[park_idx] || spent_q[park_idx])
+  `HN_ASSERT(hint_never_parks_a, park |-> !place_i.hint)
   `HN_COVER(all_pinned_c, place_valid_i && place_i.ctx && !hit_any && !victim_any)
   `HN_COVER(evict_c, alloc && valid_q[park_idx])
+  `HN_COVER(hint_alloc_c, hint_alloc)
+  `HN_COVER(hint_reuse_spent_c, hint_alloc && valid_q[park_idx])
+  `HN_COVER(hint_dropped_c, place_valid_i && place_i.ctx && place_i.hint && !hit_any && !hint_alloc)
+  `HN_COVER(park_on_hint_c, park && hinted_q[park_idx])
+  `HN_COVER(read_ahead_unparked_c, |(want_o & hinted_q & ~parked_q))
 
 endmodule

@@ -7,6 +7,8 @@ module hn_prp_fill
     input  logic                                          rst_ni,
     input  logic          [           3:0]                mps_i,
     input  logic          [    NumCtx-1:0]                want_i,
+    input  logic          [    NumCtx-1:0]                parked_i,
+    output logic                                          ahead_ok_o,
     input  logic                                          alloc_valid_i,
     input  logic          [      CtxW-1:0]                alloc_ctx_i,
     input  logic          [ HostAddrW-1:0]                alloc_base_i,
@@ -94,6 +96,30 @@ module hn_prp_fill
   end
 
   assign start = (state_q == FillIdle) && pick_valid && slot_any;
+
+  // A context with no request parked reads ahead only while no such read is
+  // open, no parked context wants a read and more than SpareSlots slots are
+  // free, so hinted lists trickle in beside the data and never delay a
+  // request's own entries. The flag is a flop, a cycle late, and the context
+  // table applies it to its wants, which keeps it off the pick.
+  localparam int unsigned SpareSlots = 2;
+  localparam int unsigned FreeW = $clog2(ReadSlots + 1);
+  logic [FreeW-1:0] slots_free;
+  logic ahead_ok_q;
+
+  always_comb begin
+    slots_free = '0;
+    for (int i = 0; i < int'(ReadSlots); i++) slots_free = slots_free + FreeW'(!slot_busy_q[i]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ahead_ok_q <= 1'b0;
+    else
+      ahead_ok_q <= (slots_free > FreeW'(SpareSlots)) && ((want_i & parked_i & ~busy_q) == '0) &&
+          ((busy_q & ~parked_i) == '0);
+  end
+
+  assign ahead_ok_o = ahead_ok_q;
 
   hn_rr_pick #(
       .N(NumCtx)
@@ -563,5 +589,6 @@ module hn_prp_fill
   `HN_COVER(read_error_c, done_valid && done.fail && done.fail_sc == ScDataXferError)
   `HN_COVER(read_error_late_c, done_valid && done.fail && (done.fetched != beat_read_q.lo))
   `HN_COVER(slots_full_c, (state_q == FillIdle) && pick_valid && !slot_any)
+  `HN_COVER(ahead_open_c, (busy_q & ~parked_i) != '0)
 
 endmodule

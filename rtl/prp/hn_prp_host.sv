@@ -8,10 +8,12 @@ module hn_prp_host
     input  logic       in_valid_i,
     output logic       in_ready_o,
     input  hn_xfer_t   in_i,
+    input  logic       in_hint_i,
     output logic       out_valid_o,
     input  logic       out_ready_i,
     output hn_xfer_t   out_o,
     output hn_prp_pi_t out_pi_o,
+    output logic       out_hint_o,
     output logic       idle_o
 );
   `include "hn_assert.svh"
@@ -39,6 +41,7 @@ module hn_prp_host
     logic [1:0]           lbads;
     hn_prp_map_e          map;
     logic                 convert;  // metadata interleaved in the host bytes
+    logic                 hint;
   } carry_t;
 
   typedef struct packed {
@@ -74,6 +77,7 @@ module hn_prp_host
     t_d.carry.mptr = in_i.pi.mptr;
     t_d.carry.lbads = in_i.pi.fmt.lbads;
     t_d.carry.convert = has_md && in_i.pi.fmt.ext && md_moved;
+    t_d.carry.hint = in_hint_i;
     t_d.md_count = has_md ? in_i.pi.fmt.md_units : '0;
     if (!has_md) t_d.carry.map = MapPlain;
     else if (in_i.pi.fmt.ext) t_d.carry.map = md_moved ? MapPlain : MapGap;
@@ -191,6 +195,7 @@ module hn_prp_host
   // ---------------------------------------------------------------------------
   hn_xfer_t b_xfer_q;
   hn_prp_pi_t b_pi_q;
+  logic b_hint_q;
   hn_xfer_t b_xfer_d;
   hn_prp_pi_t b_pi_d;
 
@@ -251,11 +256,13 @@ module hn_prp_host
       b_valid_q <= 1'b0;
       b_xfer_q  <= '0;
       b_pi_q    <= '0;
+      b_hint_q  <= 1'b0;
     end else if (b_ready) begin
       b_valid_q <= p_valid_q;
       if (p_valid_q) begin
         b_xfer_q <= b_xfer_d;
         b_pi_q   <= b_pi_d;
+        b_hint_q <= p_q.carry.hint;
       end
     end
   end
@@ -263,13 +270,14 @@ module hn_prp_host
   assign out_valid_o = b_valid_q;
   assign out_o = b_xfer_q;
   assign out_pi_o = b_pi_q;
+  assign out_hint_o = b_hint_q;
   assign idle_o = !t_valid_q && !a_valid_q && !p_valid_q && !b_valid_q;
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
   `HN_ASSERT_KNOWN(out_valid_known_a, out_valid_o)
-  `HN_ASSERT_STABLE(out_stable_a, out_valid_o, out_ready_i, {out_o, out_pi_o})
+  `HN_ASSERT_STABLE(out_stable_a, out_valid_o, out_ready_i, {out_o, out_pi_o, out_hint_o})
   `HN_ASSERT(units_in_range_a, in_valid_i |-> (in_i.pi.fmt.md_units <= MdUnitW'(MdUnitMax)))
 `ifndef SYNTHESIS
   logic [XferLenW-1:0] in_ranges;
@@ -280,7 +288,9 @@ module hn_prp_host
 `endif
 
   `HN_ASSERT(whole_blocks_a, in_valid_i && has_md |-> ((in_ranges & in_block_mask) == '0))
-  `HN_ASSERT(host_total_in_range_a, out_valid_o |-> (32'(out_o.req.total) <= MaxXferBytes))
+  // A hint whose host bytes pass 256 KiB is dropped at placement.
+  `HN_ASSERT(host_total_in_range_a,
+             out_valid_o && !out_hint_o |-> (32'(out_o.req.total) <= MaxXferBytes))
   `HN_ASSERT(host_range_in_total_a,
              out_valid_o |-> (out_o.req.offset + out_o.req.length <= out_o.req.total))
   `HN_ASSERT(md_dword_aligned_a,

@@ -80,6 +80,7 @@ package hn_prp_pkg;
     hn_prp_item_t         item;
     logic [PosW-1:0]      finish; // last byte of the request
     logic [PosW-1:0]      total;  // last byte of the transfer
+    logic                 hint;   // a whole command's list read-ahead, not a request
   } hn_prp_pos_t;
 
   // A request at the placement stage
@@ -89,6 +90,7 @@ package hn_prp_pkg;
     logic [EntryCntW-1:0] first;  // first list entry of the request
     logic [EntryCntW-1:0] need;   // list entries up to the request end
     logic [EntryCntW-1:0] total;  // list entries of the transfer
+    logic                 hint;
   } hn_prp_place_t;
 
   // One piece between the generator and the address stage

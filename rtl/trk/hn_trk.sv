@@ -29,6 +29,8 @@ module hn_trk
     output logic          xfer_valid_o,
     input  logic          xfer_ready_i,
     output hn_xfer_t      xfer_o,
+    output logic          hint_valid_o,
+    output hn_xfer_t      hint_o,
     input  logic          ddone_valid_i,
     output logic          ddone_ready_o,
     input  hn_data_done_t ddone_i,
@@ -347,6 +349,55 @@ module hn_trk
   assign rec_rdata = hn_trk_rec_t'({rec_base_rdata, pi_rdata});
 
   // ---------------------------------------------------------------------------
+  // LIST HINT
+  // ---------------------------------------------------------------------------
+  // A PRP Read or Write for the FTL is offered to the PRP engine as its record is
+  // written, ahead of be_cmd, so that its list can be read before the first DATA
+  // request. The hint counts NLB + 1 blocks of the resolved LBA data size, or of
+  // 512 bytes without a format, which never exceeds the bytes the command moves.
+  // Transfers past 256 KiB get no hint, because their DATA requests are refused.
+  // The fields are taken in every cycle and the valid flag only with the record.
+  logic hint_kind;
+  logic hint_fits;
+  logic [1:0] hint_lbads;
+  logic [XferLenW-1:0] hint_total;
+  logic hint_valid_q;
+  hn_xfer_t hint_d;
+  hn_xfer_t hint_q;
+
+  always_comb begin
+    hint_lbads = (PiEn && rec_wr_i.rec.pi.fmt.valid) ? rec_wr_i.rec.pi.fmt.lbads : 2'd0;
+    hint_kind = (rec_wr_i.rec.dest == DestFtl) && (rec_wr_i.rec.psdt == PsdtPrp) &&
+        ((rec_wr_i.rec.opcode == NvmWrite) || (rec_wr_i.rec.opcode == NvmRead));
+    hint_fits = ((rec_wr_i.nlb >> (5'd9 - 5'(hint_lbads))) == '0);
+    hint_total = XferLenW'({10'(rec_wr_i.nlb[8:0]) + 10'd1, 9'd0} << hint_lbads);
+
+    hint_d = '0;
+    hint_d.req.tag = rec_wr_i.tag;
+    hint_d.req.gen = rec_wr_i.gen;
+    hint_d.req.total = hint_total;
+    hint_d.req.length = hint_total;
+    hint_d.to_host = (rec_wr_i.rec.opcode[1:0] == XferCtrlToHost);
+    hint_d.psdt = rec_wr_i.rec.psdt;
+    hint_d.dptr1 = rec_wr_i.rec.dptr1;
+    hint_d.dptr2 = rec_wr_i.rec.dptr2;
+    hint_d.pi = PiEn ? rec_wr_i.rec.pi : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_valid_q <= 1'b0;
+      hint_q <= '0;
+    end else begin
+      hint_valid_q <= rec_we && hint_kind && hint_fits && !ctrl_i.clear;
+      hint_q <= hint_d;
+    end
+  end
+
+  assign hint_valid_o = hint_valid_q;
+  assign hint_o = hint_q;
+
+  // ---------------------------------------------------------------------------
   // STAGE REGISTER
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -611,6 +662,8 @@ module hn_trk
 `endif
 
   `HN_ASSERT(cpl_after_done_a, cpl_valid_o |-> (owed_q[cpl_o.tag] == '0))
+  `HN_ASSERT(hint_total_in_range_a, hint_valid_o |-> (32'(hint_o.req.total) <= MaxXferBytes))
+  `HN_COVER(hint_c, hint_valid_o)
   `HN_COVER(data_gate_cover_c, cpl_push && s1_valid_q && (s1_kind_q == OpDone))
   `HN_COVER(abort_found_cover_c, rsp_valid && rsp_d.found)
 

@@ -178,9 +178,9 @@ module hn_trk_admit
   end
 
   logic unused_fields;
-  assign unused_fields = ^{rec_wr_i.rec, data_i.reqid, data_i.total, data_i.offset, data_i.length,
-                           data_i.buf_addr, data_i.fw, ddone_i.reqid, ddone_i.done, ddone_i.status,
-                           ddone_i.fw, ddone_i.mark};
+  assign unused_fields = ^{rec_wr_i.rec, rec_wr_i.nlb, data_i.reqid, data_i.total, data_i.offset,
+                           data_i.length, data_i.buf_addr, data_i.fw, ddone_i.reqid, ddone_i.done,
+                           ddone_i.status, ddone_i.fw, ddone_i.mark};
 
   // ---------------------------------------------------------------------------
   // CHECKS

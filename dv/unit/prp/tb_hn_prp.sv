@@ -16,6 +16,8 @@ module tb_hn_prp;
   logic xfer_valid;
   logic xfer_ready;
   hn_xfer_t xfer;
+  logic hint_valid;
+  hn_xfer_t hint;
   logic desc_valid;
   logic desc_ready;
   hn_desc_t desc;
@@ -36,6 +38,8 @@ module tb_hn_prp;
       .xfer_valid_i(xfer_valid),
       .xfer_ready_o(xfer_ready),
       .xfer_i      (xfer),
+      .hint_valid_i(hint_valid),
+      .hint_i      (hint),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready),
       .desc_o      (desc),
@@ -128,6 +132,7 @@ module tb_hn_prp;
     byte err_sc;
     bit may_abort;
     bit timed;  // pieces must leave one per cycle
+    bit strict;  // fails only as must_err says, whatever the command's planted fault
     longint unsigned first_cycle;
     hn_pi_mark_t mark;
     // Requests of commands with metadata, checked dword by dword against the host map
@@ -151,6 +156,8 @@ module tb_hn_prp;
   bit hold_ready = 1'b0;
   bit desc_block = 1'b0;  // no descriptor taken
   bit timed_next = 1'b0;
+  bit strict_next = 1'b0;
+  int lost_from = -1;  // first list entry a strict request cannot get, -1 for none
   int cov_timed;
   longint unsigned next_page;
 
@@ -1107,7 +1114,7 @@ module tb_hn_prp;
         end
       end
       ok = (e.must_err && d.err_status.sc == e.err_sc)
-         || (e.cmd.planted_sc != 0 && d.err_status.sc == e.cmd.planted_sc)
+         || (!e.strict && e.cmd.planted_sc != 0 && d.err_status.sc == e.cmd.planted_sc)
          || (e.may_abort && d.err_status.sc == ScAbortRequested);
       if (!ok || d.err_status.sct != SctGeneric || !d.err_status.dnr || !d.last
           || d.length != 0) begin
@@ -1198,6 +1205,7 @@ module tb_hn_prp;
   bit r_busy;
   int r_id;
   int list_ars;
+  int read_count[longint unsigned];  // beats read of each line
 
   function automatic void check_ar(hn_ax_t a);
     int id;
@@ -1212,6 +1220,7 @@ module tb_hn_prp;
     if (a.cmb) fail("AR sent to the CMB");
     line0 = a.addr >> 5;
     if (!seg_line.exists(line0)) list_ars++;
+    for (int b = 0; b <= int'(a.len); b++) read_count[line0+b]++;
     if (((line0 << 5) & 4095) + (longint'(a.len) + 1) * 32 > 4096) begin
       fail($sformatf("AR at %h len %0d crosses 4 KiB", a.addr, a.len));
     end
@@ -1429,6 +1438,14 @@ module tb_hn_prp;
     xfer_valid = 1'b1;
     while (!(xfer_ready && rst_ni) && !stop_drive) @(negedge clk_i);
     e.timed = timed_next;
+    e.strict = strict_next;
+    if (strict_next && !c.sgl && !c.pi && c.pages > 2 && lost_from >= 0) begin
+      // Pages k of the request need list entry k - 1
+      longint unsigned o = c.prp1 % page_size;
+      longint unsigned last = (o + longint'(off) + longint'(len) - 1) / page_size;
+      e.must_err = (last >= 1) && (last - 1 >= longint'(lost_from));
+      e.err_sc = e.must_err ? ScDataXferError : 0;
+    end
     if (!c.sgl) mark_command(c);
     if (!stop_drive) begin
       sb[e.key] = e;
@@ -1722,6 +1739,195 @@ module tb_hn_prp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // LIST HINTS
+  // ---------------------------------------------------------------------------
+  int cov_hint;
+  int cov_hint_err;
+
+  // The hint of a command's release: its whole transfer, offset 0, no buffer
+  task automatic send_hint(prp_cmd c);
+    hint = '0;
+    hint.req.tag = TagW'(c.tag);
+    hint.req.gen = GenW'(c.gen);
+    hint.req.total = XferLenW'(c.pi ? c.data_total : c.total);
+    hint.req.length = hint.req.total;
+    hint.to_host = c.to_host;
+    hint.psdt = PsdtPrp;
+    hint.dptr1 = c.prp1;
+    hint.dptr2 = c.prp2;
+    hint.pi = c.pi ? pi_fields(c) : no_md_fields();
+    hint_valid = 1'b1;
+    @(negedge clk_i);
+    hint_valid = 1'b0;
+    hint = '0;
+    cov_hint++;
+  endtask
+
+  task automatic wait_idle();
+    longint unsigned waited = 0;
+    repeat (4) @(negedge clk_i);
+    while (!idle) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > Watchdog) $fatal(1, "tb_hn_prp: not idle %0d cycles after a hint", waited);
+    end
+  endtask
+
+  // Lines that hold the entries and page pointers of a command's list
+  function automatic void list_lines(prp_cmd c, ref bit lines[longint unsigned]);
+    lines.delete();
+    foreach (c.entry_at[i]) lines[c.entry_at[i]>>5] = 1'b1;
+    foreach (c.chain_at[i]) lines[c.chain_at[i]>>5] = 1'b1;
+  endfunction
+
+  function automatic int reads_of(prp_cmd c);
+    bit lines [longint unsigned];
+    int n = 0;
+    list_lines(c, lines);
+    foreach (lines[l]) if (read_count.exists(l)) n += read_count[l];
+    return n;
+  endfunction
+
+  // Every line of the list was read, and each exactly once
+  function automatic void check_whole_list(prp_cmd c, string what);
+    bit lines[longint unsigned];
+    list_lines(c, lines);
+    foreach (lines[l]) begin
+      if (!read_count.exists(l) || read_count[l] != 1) begin
+        fail($sformatf(
+             "%s: list line %h read %0d times, want once",
+             what,
+             l << 5,
+             read_count.exists(
+                 l
+             ) ? read_count[l] : 0
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  function automatic prp_cmd list_cmd(int total, int off);
+    prp_cmd c;
+    force_list = 1'b1;
+    c = new_cmd(next_tag(), epoch_gen % 16, KindGood, total, off);
+    force_list = 1'b0;
+    return c;
+  endfunction
+
+  // Requests of four pages each in offset order, each drained before the next
+  task automatic send_in_order(prp_cmd c);
+    int step = 4 * int'(page_size);
+    for (int off = 0; off < c.total; off += step) begin
+      send(c, off, (c.total - off < step) ? c.total - off : step);
+      wait_drained();
+    end
+  endtask
+
+  task automatic hint_cases();
+    prp_cmd c;
+    prp_cmd held[$];
+    int reads_before;
+
+    // A hint reads the whole list, chained pages included, before any request,
+    // and the requests that follow read nothing more
+    controller_reset(0);
+    read_count.delete();
+    c = list_cmd(131072 + 4 * $urandom_range(1, 1023), 4 * $urandom_range(0, 1023));
+    mark_command(c);
+    send_hint(c);
+    wait_idle();
+    check_whole_list(c, "hinted command");
+    reads_before = list_ars;
+    send_in_order(c);
+    if (list_ars != reads_before)
+      fail($sformatf("%0d list reads after a hint", list_ars - reads_before));
+
+    // With metadata interleaved, the host bytes decide the entries read
+    if (PiEn) begin
+      read_count.delete();
+      c = new_pi_cmd(next_tag(), epoch_gen % 16, 1'b0, PiConv, 248, 0, KindGood, SglGood, 0, 1);
+      if (c.pages != 32) fail($sformatf("248 blocks of 520 bytes on %0d pages, want 32", c.pages));
+      mark_command(c);
+      send_hint(c);
+      wait_idle();
+      check_whole_list(c, "hinted command with metadata");
+      reads_before = list_ars;
+      for (int blk = 0; blk < 248; blk += 31) begin
+        send(c, blk * 512, 31 * 512);
+        wait_drained();
+      end
+      if (list_ars != reads_before)
+        fail($sformatf("%0d list reads after a hint with metadata", list_ars - reads_before));
+    end
+
+    // Hints of as many commands as contexts take every context. The next hint
+    // finds none empty or spent and is dropped, so its lines, not marked as
+    // needed, must not be read, and its requests read the list as before.
+    controller_reset(0);
+    read_count.delete();
+    held.delete();
+    for (int n = 0; n < Contexts; n++) begin
+      held.push_back(list_cmd(65536, 0));
+      mark_command(held[n]);
+      send_hint(held[n]);
+      repeat ($urandom_range(0, 3)) @(negedge clk_i);
+    end
+    wait_idle();
+    foreach (held[n]) check_whole_list(held[n], "one of as many hints as contexts");
+    c = list_cmd(65536, 0);
+    send_hint(c);
+    wait_idle();
+    reads_before = list_ars;
+    send_in_order(c);
+    if (reads_of(c) == 0) fail("the requests of a dropped hint read no list");
+    if (list_ars == reads_before) fail("no list read after a dropped hint");
+
+    // The last hinted command runs to its end without a read, which leaves its
+    // context spent, and the next hint takes a spent context
+    reads_before = list_ars;
+    send_in_order(held[Contexts-1]);
+    if (list_ars != reads_before)
+      fail($sformatf("%0d list reads by the last hinted command", list_ars - reads_before));
+    read_count.delete();
+    c = list_cmd(98304, 0);
+    mark_command(c);
+    send_hint(c);
+    wait_idle();
+    check_whole_list(c, "hint on a spent context");
+    reads_before = list_ars;
+    send_in_order(c);
+    if (list_ars != reads_before)
+      fail($sformatf("%0d list reads after a hint on a spent context", list_ars - reads_before));
+
+    // An AXI error on a hint's read: the requests whose entries arrived before
+    // the failed beat are served, and every one that needs a later entry fails
+    controller_reset(0);
+    begin
+      int tries = 0;
+      do begin
+        err_line.delete();
+        force_list = 1'b1;
+        c = new_cmd(next_tag(), epoch_gen % 16, KindAxiErr, 4096 * $urandom_range(12, 60), 0);
+        force_list = 1'b0;
+        lost_from = -1;
+        foreach (c.reach_sc[i]) if (c.reach_sc[i] != 0 && lost_from < 0) lost_from = i;
+        tries++;
+      end while ((lost_from < 8 || lost_from > c.pages - 6) && tries < 100);
+      if (tries == 100) fail("no list error far enough inside a list");
+    end
+    mark_command(c);
+    send_hint(c);
+    wait_idle();
+    strict_next = 1'b1;
+    send_in_order(c);
+    strict_next = 1'b0;
+    lost_from   = -1;
+    err_line.delete();
+    cov_hint_err++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   int mps_order[5] = '{0, 3, 1, 4, 2};
@@ -1739,6 +1945,8 @@ module tb_hn_prp;
     ctrl = '0;
     xfer_valid = 1'b0;
     xfer = '0;
+    hint_valid = 1'b0;
+    hint = '0;
     ctrl.mps = 4'd0;
     page_size = 64'h1000;
     next_page = (rand64() & 64'h0000_FFFF_FFF0_0000) | 64'h0001_0000_0000_0000;
@@ -1774,6 +1982,7 @@ module tb_hn_prp;
         timed_next = 1'b0;
         hold_ready = 1'b0;
         read_ahead();
+        hint_cases();
         if (PiEn) pi_directed();
       end
       if (SglEn && i == 2) rising_walks(30);
@@ -1814,6 +2023,8 @@ module tb_hn_prp;
     if (!cov_sc.exists(ScAbortRequested)) fail("abort status never seen");
     if (cov_reset == 0) fail("no reset in traffic");
     if (cov_timed == 0) fail("no cached request was timed");
+    if (cov_hint_err == 0) fail("no list error on a hint's read");
+    $display("tb_hn_prp: %0d list hints", cov_hint);
     if (SglEn) begin
       $display("tb_hn_prp: %0d bit bucket pieces, %0d segments followed", cov_bucket, cov_followed);
       foreach (cov_sgl_sc[sc])

@@ -32,6 +32,8 @@ module tb_hn_trk;
   logic xfer_valid;
   logic xfer_ready;
   hn_xfer_t xfer;
+  logic hint_valid;
+  hn_xfer_t hint;
   logic ddone_valid;
   logic ddone_ready;
   hn_data_done_t ddone;
@@ -88,6 +90,8 @@ module tb_hn_trk;
       .xfer_valid_o     (xfer_valid),
       .xfer_ready_i     (xfer_ready),
       .xfer_o           (xfer),
+      .hint_valid_o     (hint_valid),
+      .hint_o           (hint),
       .ddone_valid_i    (ddone_valid),
       .ddone_ready_o    (ddone_ready),
       .ddone_i          (ddone),
@@ -557,6 +561,60 @@ module tb_hn_trk;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // LIST HINTS
+  // ---------------------------------------------------------------------------
+  // A PRP Read or Write released to the FTL is named to the PRP engine in the
+  // cycle after its record is taken, with NLB + 1 blocks of the format's data
+  // size (512 bytes without one) as its whole transfer, if that fits 256 KiB.
+  bit hint_due;
+  hn_xfer_t hint_want;
+  int n_hint;
+
+  function automatic bit expect_hint(input hn_trk_wr_t w, output hn_xfer_t h);
+    longint unsigned bytes;
+    int unsigned d;
+    d = (PiEn && w.rec.pi.fmt.valid) ? (512 << w.rec.pi.fmt.lbads) : 512;
+    bytes = (longint'(w.nlb) + 1) * longint'(d);
+    h = '0;
+    h.req.tag = w.tag;
+    h.req.gen = w.gen;
+    h.req.total = XferLenW'(bytes);
+    h.req.length = XferLenW'(bytes);
+    h.to_host = (w.rec.opcode == NvmRead);
+    h.psdt = w.rec.psdt;
+    h.dptr1 = w.rec.dptr1;
+    h.dptr2 = w.rec.dptr2;
+    h.pi = PiEn ? w.rec.pi : '0;
+    return (w.rec.dest == DestFtl) && (w.rec.psdt == PsdtPrp) && (bytes <= MaxXferBytes) &&
+        ((w.rec.opcode == NvmRead) || (w.rec.opcode == NvmWrite));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hint_due <= 1'b0;
+    end else begin
+      if (hint_valid != hint_due) begin
+        fail($sformatf("hint valid %0b, want %0b", hint_valid, hint_due));
+      end else if (hint_valid && (hint != hint_want)) begin
+        fail($sformatf(
+             "hint of tag %0d total %0d, want tag %0d total %0d",
+             hint.req.tag,
+             hint.req.total,
+             hint_want.req.tag,
+             hint_want.req.total
+             ));
+      end
+      if (hint_valid) n_hint++;
+      hint_due <= 1'b0;
+      if (rec_valid && rec_ready && !ctrl.clear) begin
+        hn_xfer_t h;
+        hint_due  <= expect_hint(rec, h);
+        hint_want <= h;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // MONITOR
   // ---------------------------------------------------------------------------
   int cycle;
@@ -805,6 +863,8 @@ module tb_hn_trk;
     cid_next[w.rec.sqid] += 1 + (chance(10) ? 3 * Sets : 0);
     w.rec.opcode = 8'($urandom);
     if (chance(90)) w.rec.opcode[1:0] = chance(50) ? XferCtrlToHost : XferHostToCtrl;
+    if (chance(30)) w.rec.opcode = chance(50) ? NvmRead : NvmWrite;
+    w.nlb = chance(60) ? 16'($urandom_range(0, 600)) : 16'($urandom);
     w.rec.psdt = 2'($urandom);
     w.rec.dptr1 = {$urandom, $urandom};
     w.rec.dptr2 = {$urandom, $urandom};
@@ -1504,6 +1564,8 @@ module tb_hn_trk;
     $display("tb_hn_trk: %0d transfers with metadata, %0d PI check failures", n_md_moved, n_pi_err);
     $display("tb_hn_trk: %0d be_done with an NVMe status, %0d records met a waiting request",
              n_nvme, n_race);
+    $display("tb_hn_trk: %0d list hints", n_hint);
+    if (n_hint < 20) fail("too few list hints");
     if (n_gate == 0 || n_abort_found == 0 || n_evt == 0 || n_xfer < 1000)
       fail("stimulus missed a case");
     if (PiEn && ((n_md_moved < 500) || (n_pi_err == 0) || (n_nvme < 10)))
