@@ -893,31 +893,31 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - boot
      - 4 KiB
      - none
-     - 97.8%
+     - 98.2%
      - pass
    * - ``top_perf_seq_write_533_16k_boot``
      - boot
      - 16 KiB
      - none
-     - 80.0%
+     - 83.1%
      - known issue
    * - ``top_perf_seq_write_533_4k_enterprise``
      - enterprise
      - 4 KiB
      - none
-     - 97.7%
+     - 98.3%
      - pass
    * - ``top_perf_seq_write_533_16k_enterprise``
      - enterprise
      - 16 KiB
      - none
-     - 78.8%
+     - 82.4%
      - known issue
    * - ``top_perf_seq_write_533_pi512ext_4k_enterprise``
      - enterprise
      - 8 blocks
      - 512+8 extended
-     - 55.1%
+     - 55.0%
      - known issue
    * - ``top_perf_seq_write_533_pi512ext_16k_enterprise``
      - enterprise
@@ -929,41 +929,43 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - enterprise
      - 8 blocks
      - 512+8 separate
-     - 55.7%
+     - 55.6%
      - known issue
    * - ``top_perf_seq_write_533_pi512sep_16k_enterprise``
      - enterprise
      - 32 blocks
      - 512+8 separate
-     - 56.8%
+     - 56.4%
      - known issue
    * - ``top_perf_seq_write_533_pi4096sep_4k_enterprise``
      - enterprise
      - 1 block
      - 4096+8 separate
-     - 54.9%
+     - 55.1%
      - known issue
    * - ``top_perf_seq_write_533_pi4096sep_16k_enterprise``
      - enterprise
      - 4 blocks
      - 4096+8 separate
-     - 56.5%
+     - 56.8%
      - known issue
 
 The 4 KiB rows without PI meet the target, and the other rows miss it.
 Without PI the stall probe puts most of the lost cycles down to reads open at
-the host with no beat due (2.6% of the window at 4 KiB and 21.2% at 16 KiB,
-enterprise). At 16 KiB the FTL model holds three requests, mostly of one
-command, so the first request of the next command comes in while about two
-requests of data are still to arrive, and its list read waits behind them. With PI a burst is held by
-the PI read window of 32 bursts in 96% of the window, the lane waits for
-landing in 37% to 42% and reads are open at the host in 43% to 45%.
+the host with no beat due (1.9% of the window at 4 KiB and 17.7% at 16 KiB,
+enterprise). Each list is read from the command's release, so a request seldom
+waits for its entries. At 16 KiB the FTL model holds three requests, and the
+host answers the due reads of all three in random order, so they finish close
+together, and the next three start their reads together and wait a host
+latency. With PI a burst is held by the PI read window of 32 bursts in 96% of
+the window, the lane waits for landing in 37% to 42% and reads are open at
+the host in 43% to 45%.
 
 The answer order of the host model moves these figures a long way. With due
 reads answered in AR order and bursts not interleaved (``+IN_ORDER``, run
-by hand on the same rows) they were 100.0%, 88.2%, 100.0% and 88.2% without
-PI, in the order of the table, and 82.9%, 90.5%, 82.4%, 89.3%, 82.3% and
-89.3% with PI.
+by hand on the same rows) they were 100.0% on all four rows without PI, and
+82.9%, 90.4%, 82.4%, 89.3%, 82.3% and 89.2% with PI, in the order of the
+table.
 
 Sequential writes with PI
 ~~~~~~~~~~~~~~~~~~~~~~~~~
