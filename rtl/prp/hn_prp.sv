@@ -62,28 +62,26 @@ module hn_prp
   // LIST HINTS
   // ---------------------------------------------------------------------------
   // A hint names a whole command at its release, so its list can be read before
-  // the first DATA request. It only starts reads early, so it has no ready: one
-  // that finds the register full, or comes during a data abort, is dropped, and
-  // the command's requests read the list as they would without it. A waiting
-  // hint enters only in a cycle without a request on the port.
-  // The controls gate the valid flag alone, so they stay off the wide load.
+  // the first DATA request. It only starts reads early, so it has no ready: a
+  // waiting hint is replaced by the next one, and one is dropped during a data
+  // abort, after which the command's requests read the list as they would
+  // without it. A waiting hint enters only in a cycle without a request on the
+  // port. The register loads on the hint's valid alone, so the port handshake
+  // and the controls stay off its wide enable.
   logic hint_valid_q;
   hn_xfer_t hint_q;
   logic hint_take;
-  logic hint_load;
   logic in_hint;  // the input takes the hint this cycle
   hn_xfer_t in_xfer;
-
-  assign hint_load = hint_valid_i && (!hint_valid_q || hint_take);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hint_valid_q <= 1'b0;
       hint_q <= '0;
     end else begin
-      hint_valid_q <= (hint_load || (hint_valid_q && !hint_take)) && live_q &&
+      hint_valid_q <= (hint_valid_i || (hint_valid_q && !hint_take)) && live_q &&
           !ctrl_i.data_abort && !ctrl_i.clear;
-      if (hint_load) hint_q <= hint_i;
+      if (hint_valid_i) hint_q <= hint_i;
     end
   end
 
@@ -771,7 +769,7 @@ module hn_prp
   `HN_ASSERT(hint_ctx_prp_a, page_valid_q && page_q.hint && page_q.ctx |-> !page_q.item.sgl)
   `HN_ASSERT(hint_never_retried_a, retry_push |-> !page_q.hint)
   `HN_ASSERT(hint_alloc_only_a, hint_alloc |-> page_valid_q && page_q.hint && alloc && !park)
-  `HN_COVER(hint_dropped_full_c, hint_valid_i && hint_valid_q && !hint_take)
+  `HN_COVER(hint_replaced_c, hint_valid_i && hint_valid_q && !hint_take)
   `HN_COVER(hint_waits_c, hint_valid_q && xfer_valid_i)
   `HN_COVER(hint_no_context_c, page_valid_q && page_q.hint && page_q.ctx && !alloc)
 
