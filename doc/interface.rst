@@ -1594,25 +1594,25 @@ transfer to the PRP engine: NLB + 1 blocks of the resolved LBA data size, or
 of 512 bytes without a format, converted to host bytes as a request is. NVMe
 requires the list to describe that transfer, so every entry read for a hint
 lies in the host's list. A hint is dropped when its data bytes exceed 256 KiB,
-when its list needs more than 64 entries, when the engine still holds an
-earlier hint, or during a data abort. When the transfer needs a PRP list and
-the engine holds no context for the command, the hint takes a context that is
-empty or spent (a request of its command has taken the last entry), and it is
-dropped when there is none. A request of a command without a context takes an
-empty or spent context, else the least recently used one that no request or
-read is using. A hinted list is read from the first entry up to the last entry
-that the transfer needs, with or without a request of the command in the
-engine. Any other list is read from the first entry its request needs up to
-the last entry of the request's ``total``, and only while a request of the
-command is parked in the engine. A request's ``total`` replaces a hint's, so a
-list that the hint sized too short is read on from the first request. Reads
-follow chained list pages, each is at most 512 bytes and within a 4 KiB page,
-and later requests find their entries present or arriving. A context holds a
-whole list (up to 64 entries), and the engine holds the lists of 32 commands.
-Reads for contexts without a parked request are open one at a time, wait while
-a context with one needs a read, and leave two of the 15 list read IDs to
-requests. A command that loses its context has its list read again from the
-first entry its next request needs.
+when its list needs more than 64 entries, when the next hint arrives before it
+has entered the engine's request path, or during a data abort. When the
+transfer needs a PRP list and the engine holds no context for the command, the
+hint takes a context that is empty or spent (a request of its command has
+taken the last entry), and it is dropped when there is none. A request of a
+command without a context takes an empty or spent context, else the least
+recently used one that no request or read is using. A hinted list is read from
+the first entry up to the last entry that the transfer needs, with or without
+a request of the command in the engine. Any other list is read from the first
+entry its request needs up to the last entry of the request's ``total``, and
+only while a request of the command is parked in the engine. A request's
+``total`` replaces a hint's, so a list that the hint sized too short is read
+on from the first request. Reads follow chained list pages, each is at most
+512 bytes and within a 4 KiB page, and later requests find their entries
+present or arriving. A context holds a whole list (up to 64 entries), and the
+engine holds the lists of 32 commands. Reads for contexts without a parked
+request are open one at a time, wait while a context with one needs a read,
+and leave two of the 15 list read IDs to requests. A command that loses its
+context has its list read again from the first entry its next request needs.
 
 An AXI error on a list read fails the requests that need an entry of the
 failed beat or a later one, and no further entry of that command is read.
