@@ -893,7 +893,7 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - boot
      - 4 KiB
      - none
-     - 98.2%
+     - 98.8%
      - pass
    * - ``top_perf_seq_write_533_16k_boot``
      - boot
@@ -905,7 +905,7 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - enterprise
      - 4 KiB
      - none
-     - 98.3%
+     - 98.8%
      - pass
    * - ``top_perf_seq_write_533_16k_enterprise``
      - enterprise
@@ -929,7 +929,7 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - enterprise
      - 8 blocks
      - 512+8 separate
-     - 55.6%
+     - 55.1%
      - known issue
    * - ``top_perf_seq_write_533_pi512sep_16k_enterprise``
      - enterprise
@@ -941,7 +941,7 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - enterprise
      - 1 block
      - 4096+8 separate
-     - 55.1%
+     - 54.9%
      - known issue
    * - ``top_perf_seq_write_533_pi4096sep_16k_enterprise``
      - enterprise
@@ -952,7 +952,7 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
 
 The 4 KiB rows without PI meet the target, and the other rows miss it.
 Without PI the stall probe puts most of the lost cycles down to reads open at
-the host with no beat due (1.9% of the window at 4 KiB and 17.7% at 16 KiB,
+the host with no beat due (1.4% of the window at 4 KiB and 17.7% at 16 KiB,
 enterprise). Each list is read from the command's release, so a request seldom
 waits for its entries. At 16 KiB the FTL model holds three requests, and the
 host answers the due reads of all three in random order, so they finish close

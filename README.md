@@ -97,13 +97,13 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 16 cycles boot, 17 enterprise (one stage of doorbell translation) | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 13 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise (129.2 on the 3,000 commands of `top_perf_rand_read_enterprise`) | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 98.2% boot, 98.3% enterprise | `make test` (`top_perf_seq_write_533_4k_*`) |
+| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 98.8% boot, 98.8% enterprise | `make test` (`top_perf_seq_write_533_4k_*`) |
 | The same with DATA requests of 16 KiB | 90% host read port use | 83.1% boot, 82.4% enterprise (missed) | `make test` (`top_perf_seq_write_533_16k_*`) |
-| The same with PI, type 1, every check, 4 KiB and 16 KiB of LBA data a DATA request: 512+8 extended, 512+8 separate, 4096+8 separate | 90% host read port use | 55.0% and 57.1%, 55.6% and 56.4%, 55.1% and 56.8% (missed) | `make test` (`top_perf_seq_write_533_pi*_enterprise`) |
+| The same with PI, type 1, every check, 4 KiB and 16 KiB of LBA data a DATA request: 512+8 extended, 512+8 separate, 4096+8 separate | 90% host read port use | 55.0% and 57.1%, 55.1% and 56.4%, 54.9% and 56.8% (missed) | `make test` (`top_perf_seq_write_533_pi*_enterprise`) |
 | 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command (130.4 on the 3,000 commands of `top_perf_rand_read_pi_enterprise`) | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
 | 128 KiB sequential writes against a fast host (reads answered in 4 to 40 cycles, one SQ, the FTL's own request sizes), not the target's condition | none | 99.3% without PI, enterprise | `make test` (`top_perf_seq_write_fasthost_enterprise`) |
-| The same with PI, 512+8 type 1 extended, every check, by blocks a DATA request, fast host | none | 90.2% (1), 95.8% (4), 91.6% (15), 95.8% (32), 74.9% (126, the whole buffer), 72.0% (118) | `make test` (`top_perf_seq_write_fasthost_pi_b1_enterprise`, `_pi_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
-| The same with separate metadata, 512+8, fast host | none | 95.1% (1), 96.8% (4), 95.9% (15), 95.5% (32), 75.5% (126), 72.5% (118) | `make test` (`top_perf_seq_write_fasthost_pi_sep_b*_enterprise`) |
+| The same with PI, 512+8 type 1 extended, every check, by blocks a DATA request, fast host | none | 90.2% (1), 95.9% (4), 91.6% (15), 95.8% (32), 74.9% (126, the whole buffer), 72.0% (118) | `make test` (`top_perf_seq_write_fasthost_pi_b1_enterprise`, `_pi_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
+| The same with separate metadata, 512+8, fast host | none | 95.2% (1), 96.9% (4), 95.9% (15), 95.5% (32), 75.5% (126), 72.5% (118) | `make test` (`top_perf_seq_write_fasthost_pi_sep_b*_enterprise`) |
 | The same with separate metadata, 4096+8, fast host | none | 95.9% (1), 96.0% (4), 73.8% (15, the whole buffer), 70.8% (14) | `make test` (`top_perf_seq_write_fasthost_pi_4k_sep_b*_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.584, 0.279, 0.138 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.007 (0.787, 0.192, 0.021 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
@@ -215,8 +215,8 @@ The three layouts are of the present RTL and meet every pass criterion of `make 
 Nineteen rows of `dv/tests.list` are marked `known`: two sequential write measurements without PI and six with PI against 533-cycle reads, six with PI against the fast host at the largest request sizes, and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
 
 - SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, per-function fatal state and shutdown, and the wait of a Delete I/O SQ in its SQ context (the admin engine waits for each Delete before its next command, in both builds). In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
-- 128 KiB sequential writes from PRP lists against 533-cycle reads reach 98.2% (boot) and 98.3% (enterprise) with DATA requests of 4 KiB, but 83.1% and 82.4% with requests of 16 KiB (the `known` rows `top_perf_seq_write_533_16k_*`). The PRP engine reads each command's list from its release, so a request seldom waits for its entries, and with due reads answered in AR order (`+IN_ORDER`) these rows reach 100.0% (88.2% before the read-ahead moved to the release). The loss is in the host model's default answer order. The FTL holds three requests of 16 KiB, the data mover keeps up to 64 reads open, and the host answers the due reads in random order with bursts interleaved, so the last burst of the oldest request waits behind those of later requests. A request then holds its buffer space for 1,840 cycles on average from DATA to `be_done` (boot row), against 1,538 in order, and the three requests of the window finish close together, so the next three start their reads together and the port waits a host latency. Pacing the data reads to the port, so that fewer of them are due at once, is not built.
-- With PI the same writes get 55.0% to 57.1% of the read port (the six `known` rows `top_perf_seq_write_533_pi*_enterprise`). At most 32 read bursts of requests with a PI pass are open at once, because each keeps its read ID until its lines have landed, and the to-buffer lane checks lines in order at the port's rate, so bursts that the host answers out of order hold buffer space until the older ones land. Releasing the read IDs at the last beat took the 4 KiB rows of separate metadata above 90% but the passing fast-host rows below it, because the pass then trails the port by up to 64 bursts, and a window that admits only bursts older than the measured host latency gained 3 to 6 points. Neither is in the RTL. A lane faster than the port, or checks of blocks out of order, would be needed.
+- 128 KiB sequential writes from PRP lists against 533-cycle reads reach 98.8% (boot) and 98.8% (enterprise) with DATA requests of 4 KiB, but 83.1% and 82.4% with requests of 16 KiB (the `known` rows `top_perf_seq_write_533_16k_*`). The PRP engine reads each command's list from its release, so a request seldom waits for its entries, and with due reads answered in AR order (`+IN_ORDER`) these rows reach 100.0% (88.2% before the read-ahead moved to the release). The loss is in the host model's default answer order. The FTL holds three requests of 16 KiB, the data mover keeps up to 64 reads open, and the host answers the due reads in random order with bursts interleaved, so the last burst of the oldest request waits behind those of later requests. A request then holds its buffer space for 1,840 cycles on average from DATA to `be_done` (boot row), against 1,538 in order, and the three requests of the window finish close together, so the next three start their reads together and the port waits a host latency. Pacing the data reads to the port, so that fewer of them are due at once, is not built.
+- With PI the same writes get 54.9% to 57.1% of the read port (the six `known` rows `top_perf_seq_write_533_pi*_enterprise`). At most 32 read bursts of requests with a PI pass are open at once, because each keeps its read ID until its lines have landed, and the to-buffer lane checks lines in order at the port's rate, so bursts that the host answers out of order hold buffer space until the older ones land. Releasing the read IDs at the last beat took the 4 KiB rows of separate metadata above 90% but the passing fast-host rows below it, because the pass then trails the port by up to 64 bursts, and a window that admits only bursts older than the measured host latency gained 3 to 6 points. Neither is in the RTL. A lane faster than the port, or checks of blocks out of order, would be needed.
 - After an AXI error on a PRP list read, a request that needs list entries below the first entry its context holds fails with Data Transfer Error, because no entry is read after the error, although the PRP rules fail only requests that need an entry of the failed beat or a later one (row 25 of `doc/design_review.rst`, low, open). The command ends with the same status in practice, because a later request needs the failed entry.
 - Against the fast host, sequential writes with PI reach 90% up to DATA requests of 32 blocks, but a request that fills the buffer gets 74.9% (126 blocks of 512+8, extended), 75.5% (126 blocks, separate) and 73.8% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 72.0%, 72.5% and 70.8% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_fasthost_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB.
 
