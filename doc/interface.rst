@@ -222,6 +222,15 @@ order with no interleaving. An ID is never reused while a transaction on it is
 outstanding, so every response may be returned in any order. A SLVERR or
 DECERR response is handled as described under errors.
 
+Data reads are paced to the host. The data mover times one data read at a
+time, from its issue to its first R beat (the host's AR to R latency plus
+the block's own AR and R paths), and keeps the least time of the current and the
+previous group of 16 samples, which is 2,047 cycles before the first group
+ends. It issues a data read only while the beats of its open data reads are
+fewer than that time plus 128, and it never has more than 64 data reads open.
+A host that answers due reads in any order then holds about 128 beats of
+them, so the bursts of one DATA request land close together.
+
 .. list-table:: Manager ID ranges
    :header-rows: 1
    :widths: 25 20 55

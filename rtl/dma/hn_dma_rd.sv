@@ -112,6 +112,7 @@ module hn_dma_rd
   logic ar_valid_q;
   hn_ax_t ar_q;
   logic issue;
+  logic open_ok;
   hn_dma_place_t place;
   ctx_t ctx_wdata;
   logic [NumIds-1:0] residue_q;  // the last beat spills into one more buffer line
@@ -119,7 +120,7 @@ module hn_dma_rd
   logic [NumIds-1:0] id_err_q;  // an earlier beat of the burst had an error
 
   assign place = hn_dma_place(burst_i.host_addr[8:2], burst_i.bytes[BurstLenW-1:2], burst_i.buf_dw);
-  assign burst_ready_o = rst_ni && id_avail && pi_room && (!ar_valid_q || ar_ready_i);
+  assign burst_ready_o = rst_ni && id_avail && pi_room && open_ok && (!ar_valid_q || ar_ready_i);
   assign issue = burst_valid_i && burst_ready_o;
   assign id_free_pop = issue && id_fresh_q[IdW];
 
@@ -175,6 +176,20 @@ module hn_dma_rd
   assign b_spill = b_valid_q && b_last_q && residue_q[b_id_q];
   assign r_ready_o = rst_ni && (pool_used_q <= PoolCntW'(PoolLimit)) && !spill_full;
   assign a_go = r_valid_i && r_ready_o;
+
+  hn_dma_pace #(
+      .NumIds(NumIds)
+  ) u_pace (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .issue_i         (issue),
+      .issue_id_i      (id_next),
+      .issue_beats_m1_i(place.beats_m1),
+      .beat_i          (a_go),
+      .first_i         (b_valid_q && b_first_q),
+      .first_id_i      (b_id_q),
+      .open_ok_o       (open_ok)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1,0 +1,109 @@
+// Read pacing: keeps the beats of open data reads near the host's read latency.
+module hn_dma_pace
+  import hn_pkg::*;
+  import hn_dma_pkg::*;
+#(
+    parameter int unsigned NumIds = DmaRdIds,
+    localparam int unsigned IdW = $clog2(NumIds)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic             issue_i,           // a read is issued
+    input logic [  IdW-1:0] issue_id_i,
+    input logic [BeatW-1:0] issue_beats_m1_i,
+    input logic             beat_i,            // an R beat is taken
+    input logic             first_i,           // the first beat of a read, a cycle later
+    input logic [  IdW-1:0] first_id_i,
+
+    output logic open_ok_o  // a new read may be issued
+);
+  `include "hn_assert.svh"
+
+  // The host answers due reads in any order, so reads issued far ahead of the
+  // latency only wait at the host, mixed with those of later requests. Reads
+  // are issued while the open beats stay below the least latency seen lately
+  // plus a margin. Every read is timed from its issue to its first beat, and
+  // the least sample of this window and the last one is used, so a longer
+  // latency is taken up within two windows.
+  localparam int unsigned OpenW = $clog2(NumIds * 16 + 1);
+  localparam int unsigned LatW = 13;  // latencies are counted modulo 8,192 cycles
+  localparam logic [LatW-1:0] LatMax = '1;
+  localparam int unsigned MarginBeats = 128;
+  localparam int unsigned WindowSamples = 16;
+  localparam int unsigned SampleW = $clog2(WindowSamples);
+
+  // OPEN BEATS
+  logic [OpenW-1:0] open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_q <= '0;
+    else open_q <= open_q + (issue_i ? OpenW'(issue_beats_m1_i) + OpenW'(1) : '0) - OpenW'(beat_i);
+  end
+
+  // ISSUE STAMPS
+  logic [LatW-1:0] now_q;
+  logic [NumIds-1:0][LatW-1:0] stamp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) now_q <= '0;
+    else now_q <= now_q + 1'b1;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i) stamp_q[issue_id_i] <= now_q;
+  end
+
+  // SAMPLES
+  logic sample_valid_q;
+  logic [LatW-1:0] sample_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sample_valid_q <= 1'b0;
+      sample_q <= '0;
+    end else begin
+      sample_valid_q <= first_i;
+      sample_q <= now_q - stamp_q[first_id_i];
+    end
+  end
+
+  // LEAST LATENCY
+  logic [LatW-1:0] least_cur_q;
+  logic [LatW-1:0] least_prev_q;
+  logic [SampleW-1:0] samples_q;
+  logic [LatW-1:0] least;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      least_cur_q <= LatMax;
+      least_prev_q <= LatMax;
+      samples_q <= '0;
+    end else if (sample_valid_q) begin
+      samples_q <= samples_q + 1'b1;
+      if (samples_q == SampleW'(WindowSamples - 1)) begin
+        least_prev_q <= (sample_q < least_cur_q) ? sample_q : least_cur_q;
+        least_cur_q  <= LatMax;
+      end else if (sample_q < least_cur_q) begin
+        least_cur_q <= sample_q;
+      end
+    end
+  end
+
+  assign least = (least_cur_q < least_prev_q) ? least_cur_q : least_prev_q;
+
+  // LIMIT
+  logic open_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) open_ok_q <= 1'b1;
+    else open_ok_q <= ((LatW + 1)'(open_q) < ((LatW + 1)'(least) + (LatW + 1)'(MarginBeats)));
+  end
+
+  assign open_ok_o = open_ok_q;
+
+  `HN_ASSERT(open_no_underflow_a, beat_i && !issue_i |-> (open_q != '0))
+  `HN_ASSERT(open_bound_a, 32'(open_q) <= NumIds * 16)
+  `HN_COVER(paced_c, !open_ok_q)
+
+endmodule
