@@ -496,7 +496,7 @@ module hn_intr
     end else begin
       offer_recent_q <= clear ? '0 : {offer_recent_q[OfferDepth-2:0], m1_offer};
       offer_vec_q <= {offer_vec_q[OfferDepth-2:0], m1_vec_q};
-      m1_valid_q  <= msg_issue;
+      m1_valid_q <= msg_issue;
       if (msg_issue) m1_vec_q <= fire_vec;
       if (m1_offer && !clear) begin
         msix_valid_q <= 1'b1;
