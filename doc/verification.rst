@@ -965,50 +965,50 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - boot
      - 4 KiB
      - none
-     - 98.8%
+     - 100.0%
      - pass
    * - ``top_perf_seq_write_533_16k_boot``
      - boot
      - 16 KiB
      - none
-     - 83.1%
-     - known issue
+     - 98.9%
+     - pass
    * - ``top_perf_seq_write_533_4k_enterprise``
      - enterprise
      - 4 KiB
      - none
-     - 98.8%
+     - 100.0%
      - pass
    * - ``top_perf_seq_write_533_16k_enterprise``
      - enterprise
      - 16 KiB
      - none
-     - 82.4%
-     - known issue
+     - 98.6%
+     - pass
    * - ``top_perf_seq_write_533_whole_4k_boot``
      - boot
      - 4 KiB, whole buffer
      - none
-     - 98.6%
+     - 100.0%
      - pass
    * - ``top_perf_seq_write_533_whole_16k_boot``
      - boot
      - 16 KiB, whole buffer
      - none
-     - 87.9%
-     - known issue
+     - 100.0%
+     - pass
    * - ``top_perf_seq_write_533_whole_4k_enterprise``
      - enterprise
      - 4 KiB, whole buffer
      - none
-     - 98.3%
+     - 100.0%
      - pass
    * - ``top_perf_seq_write_533_whole_16k_enterprise``
      - enterprise
      - 16 KiB, whole buffer
      - none
-     - 88.3%
-     - known issue
+     - 100.0%
+     - pass
    * - ``top_perf_seq_write_533_pi512ext_4k_enterprise``
      - enterprise
      - 8 blocks
@@ -1046,22 +1046,18 @@ and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
      - 56.8%
      - known issue
 
-The 4 KiB rows without PI meet the target, and the other rows miss it.
-Without PI the stall probe puts most of the lost cycles down to reads open at
-the host with no beat due (1.4% of the window at 4 KiB and 17.7% at 16 KiB,
-enterprise). Each list is read from the command's release, so a request seldom
-waits for its entries. At 16 KiB the FTL model holds three requests, and the
-host answers the due reads of all three in random order, so they finish close
-together, and the next three start their reads together and wait a host
-latency. With PI a burst is held by the PI read window of 32 bursts in 96% of
-the window, the lane waits for landing in 37% to 42% and reads are open at
-the host in 43% to 45%.
-
-The answer order of the host model moves these figures a long way. With due
-reads answered in AR order and bursts not interleaved (``+IN_ORDER``, run
-by hand on the same rows) they were 100.0% on all four rows without PI, and
-82.9%, 90.4%, 82.4%, 89.3%, 82.3% and 89.2% with PI, in the order of the
-table.
+The rows without PI meet the target, and the rows with PI miss it. Without
+PI the stall probe puts most of the lost cycles down to reads open at the
+host with no beat due (1.7% of the window at 16 KiB, enterprise). Each list
+is read from the command's release, so a request seldom waits for its
+entries, and the data reads are paced to the host's latency, so the host
+holds only about 128 beats of due reads and the bursts of one request land
+close together. Before the pacing the 16 KiB rows gave 83.1% and 82.4%,
+because the host answered the due reads of all three requests of the FTL in
+random order, so they finished close together and the next three started
+their reads together and waited a host latency. With PI a burst is held by
+the PI read window of 32 bursts in 96% of the window, the lane waits for
+landing in 37% to 42% and reads are open at the host in 43% to 45%.
 
 Sequential writes with PI
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -55,16 +55,31 @@ module hn_dma_pace
   end
 
   // SAMPLES
+  // The ID is registered here and the stamp read a cycle before the subtract,
+  // to keep the 64-way read off the landing stage's ID and away from the add.
+  // Both stages add the same two cycles to every sample.
+  logic first_q;
+  logic [IdW-1:0] first_id_q;
+  logic read_valid_q;
+  logic [LatW-1:0] read_stamp_q;
   logic sample_valid_q;
   logic [LatW-1:0] sample_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_q <= 1'b0;
+      first_id_q <= '0;
+      read_valid_q <= 1'b0;
+      read_stamp_q <= '0;
       sample_valid_q <= 1'b0;
       sample_q <= '0;
     end else begin
-      sample_valid_q <= first_i;
-      sample_q <= now_q - stamp_q[first_id_i];
+      first_q <= first_i;
+      first_id_q <= first_id_i;
+      read_valid_q <= first_q;
+      read_stamp_q <= stamp_q[first_id_q];
+      sample_valid_q <= read_valid_q;
+      sample_q <= now_q - read_stamp_q;
     end
   end
 
