@@ -24,7 +24,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering.
 
-The RTL on the main line has moved on from release 1.1. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, shorter paths for timing, PRP lists read ahead of their requests, and mends of the data write address, the merging of entries into MSI-X messages, DATA requests in the fatal state and the vector limit of Create I/O CQ. On it `.ci/run`, `make test-release`, `make formal-release` and `make pnr` of the three designs (with `make synth` as its first step) passed, and all three layouts meet the pass criteria. `make coverage` has not been run on it.
+The RTL on the main line has moved on from release 1.1. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, shorter paths for timing, PRP lists read from the release of their command, data reads paced to the host's read latency, and mends of the data write address, the merging of entries into MSI-X messages (now by the cycle stamp of each write response), DATA requests in the fatal state and the vector limit of Create I/O CQ. RUNS_ON_PRESENT_RTL
 
 ## Features
 
@@ -97,14 +97,14 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 16 cycles boot, 17 enterprise (one stage of doorbell translation) | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 13 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise (129.2 on the 3,000 commands of `top_perf_rand_read_enterprise`) | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 98.8% boot, 98.8% enterprise | `make test` (`top_perf_seq_write_533_4k_*`) |
-| The same with DATA requests of 16 KiB | 90% host read port use | 83.1% boot, 82.4% enterprise (missed) | `make test` (`top_perf_seq_write_533_16k_*`) |
+| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 100.0% boot, 100.0% enterprise, and the same with the FTL model given the whole buffer | `make test` (`top_perf_seq_write_533_4k_*`, `top_perf_seq_write_533_whole_4k_*`) |
+| The same with DATA requests of 16 KiB | 90% host read port use | 98.9% boot, 98.6% enterprise, and 100.0% in both with the whole buffer | `make test` (`top_perf_seq_write_533_16k_*`, `top_perf_seq_write_533_whole_16k_*`) |
 | The same with PI, type 1, every check, 4 KiB and 16 KiB of LBA data a DATA request: 512+8 extended, 512+8 separate, 4096+8 separate | 90% host read port use | 55.0% and 57.1%, 55.1% and 56.4%, 54.9% and 56.8% (missed) | `make test` (`top_perf_seq_write_533_pi*_enterprise`) |
 | 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command (130.4 on the 3,000 commands of `top_perf_rand_read_pi_enterprise`) | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
-| 128 KiB sequential writes against a fast host (reads answered in 4 to 40 cycles, one SQ, the FTL's own request sizes), not the target's condition | none | 99.3% without PI, enterprise | `make test` (`top_perf_seq_write_fasthost_enterprise`) |
-| The same with PI, 512+8 type 1 extended, every check, by blocks a DATA request, fast host | none | 90.2% (1), 95.9% (4), 91.6% (15), 95.8% (32), 74.9% (126, the whole buffer), 72.0% (118) | `make test` (`top_perf_seq_write_fasthost_pi_b1_enterprise`, `_pi_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
-| The same with separate metadata, 512+8, fast host | none | 95.2% (1), 96.9% (4), 95.9% (15), 95.5% (32), 75.5% (126), 72.5% (118) | `make test` (`top_perf_seq_write_fasthost_pi_sep_b*_enterprise`) |
-| The same with separate metadata, 4096+8, fast host | none | 95.9% (1), 96.0% (4), 73.8% (15, the whole buffer), 70.8% (14) | `make test` (`top_perf_seq_write_fasthost_pi_4k_sep_b*_enterprise`) |
+| 128 KiB sequential writes against a fast host (reads answered in 4 to 40 cycles, one SQ, the FTL's own request sizes), not the target's condition | none | 99.9% without PI, enterprise | `make test` (`top_perf_seq_write_fasthost_enterprise`) |
+| The same with PI, 512+8 type 1 extended, every check, by blocks a DATA request, fast host | none | 90.4% (1), 96.5% (4), 92.2% (15), 96.5% (32), 76.0% (126, the whole buffer), 73.5% (118) | `make test` (`top_perf_seq_write_fasthost_pi_b1_enterprise`, `_pi_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
+| The same with separate metadata, 512+8, fast host | none | 95.7% (1), 97.6% (4), 96.6% (15), 96.3% (32), 76.6% (126), 73.8% (118) | `make test` (`top_perf_seq_write_fasthost_pi_sep_b*_enterprise`) |
+| The same with separate metadata, 4096+8, fast host | none | 96.6% (1), 96.8% (4), 75.1% (15, the whole buffer), 73.4% (14) | `make test` (`top_perf_seq_write_fasthost_pi_4k_sep_b*_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.584, 0.279, 0.138 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.007 (0.787, 0.192, 0.021 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
@@ -212,12 +212,11 @@ The three layouts are of the present RTL and meet every pass criterion of `make 
 
 ## Known issues
 
-Twenty-five rows of `dv/tests.list` are marked `known`: four sequential write measurements without PI and six with PI against 533-cycle reads, six with PI against the fast host at the largest request sizes, four tests of PRP lists read ahead of their requests, and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
+Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measurements with PI against 533-cycle reads, six with PI against the fast host at the largest request sizes, and five SR-IOV tests of parts not built yet (each named below). Each line below is a missed target, a part not built or a weakness, with its reason.
 
 - SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, per-function fatal state and shutdown, and the wait of a Delete I/O SQ in its SQ context (the admin engine waits for each Delete before its next command, in both builds). In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
-- 128 KiB sequential writes from PRP lists against 533-cycle reads reach 98.8% (boot) and 98.8% (enterprise) with DATA requests of 4 KiB, but 83.1% and 82.4% with requests of 16 KiB (the `known` rows `top_perf_seq_write_533_16k_*`). The PRP engine reads each command's list from its release, so a request seldom waits for its entries, and with due reads answered in AR order (`+IN_ORDER`) these rows reach 100.0% (88.2% before the read-ahead moved to the release). The loss is in the host model's default answer order. The FTL holds three requests of 16 KiB, the data mover keeps up to 64 reads open, and the host answers the due reads in random order with bursts interleaved, so the last burst of the oldest request waits behind those of later requests. A request then holds its buffer space for 1,840 cycles on average from DATA to `be_done` (boot row), against 1,538 in order, and the three requests of the window finish close together, so the next three start their reads together and the port waits a host latency. Pacing the data reads to the port, so that fewer of them are due at once, is not built.
-- With PI the same writes get 54.9% to 57.1% of the read port (the six `known` rows `top_perf_seq_write_533_pi*_enterprise`). At most 32 read bursts of requests with a PI pass are open at once, because each keeps its read ID until its lines have landed, and the to-buffer lane checks lines in order at the port's rate, so bursts that the host answers out of order hold buffer space until the older ones land. Releasing the read IDs at the last beat took the 4 KiB rows of separate metadata above 90% but the passing fast-host rows below it, because the pass then trails the port by up to 64 bursts, and a window that admits only bursts older than the measured host latency gained 3 to 6 points. Neither is in the RTL. A lane faster than the port, or checks of blocks out of order, would be needed.
-- Against the fast host, sequential writes with PI reach 90% up to DATA requests of 32 blocks, but a request that fills the buffer gets 74.9% (126 blocks of 512+8, extended), 75.5% (126 blocks, separate) and 73.8% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 72.0%, 72.5% and 70.8% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_fasthost_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB.
+- With PI, 128 KiB sequential writes from PRP lists against 533-cycle reads get 54.9% to 57.1% of the read port (the six `known` rows `top_perf_seq_write_533_pi*_enterprise`). At most 32 read bursts of requests with a PI pass are open at once, because each keeps its read ID until its lines have landed, and the to-buffer lane checks lines in order at the port's rate, so bursts that the host answers out of order hold buffer space until the older ones land. Releasing the read IDs at the last beat took the 4 KiB rows of separate metadata above 90% but the passing fast-host rows below it, because the pass then trails the port by up to 64 bursts, and a window that admits only bursts older than the measured host latency gained 3 to 6 points. Neither is in the RTL. A lane faster than the port, or checks of blocks out of order, would be needed.
+- Against the fast host, sequential writes with PI reach 90% up to DATA requests of 32 blocks, but a request that fills the buffer gets 76.0% (126 blocks of 512+8, extended), 76.6% (126 blocks, separate) and 75.1% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 73.5%, 73.8% and 73.4% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_fasthost_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB.
 
 - End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route, and the build at 512 queue pairs one of 884.3 x 884.3 um.
 - Synthesis of each changed unit alone at 533 MHz, with estimated port delays: `hn_pi` +83 ps, the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable), with +13 ps or more on its new module.
@@ -226,6 +225,8 @@ Twenty-five rows of `dv/tests.list` are marked `known`: four sequential write me
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
 - The PI engine's random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 3 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
+- The tracker hints each PRP Read or Write to the PRP engine as its record is written, sized as NLB + 1 blocks of the resolved LBA data size, or of 512 bytes in the boot build, which has no formats. A boot-build FTL with larger blocks gets only part of each list read ahead, and the first request reads the rest. A hint takes only an empty context or one whose last entry a request has taken, so a context whose command ends early (aborted, failed, or moved fewer bytes by the FTL) stays until a request evicts it, and hints can be dropped meanwhile.
+- The data mover paces its reads by the least latency of the current and the previous 16 reads. When the host's latency rises, reads are held to the old latency plus 128 beats for up to two such groups. The unit test's stream at 533-cycle reads follows traffic at short latencies, and it reaches 0.970 of the R channel in `unit_dma` and 0.914 in `unit_dma_ent`, against 1.000 and 0.937 without the pacing. Latencies are counted modulo 8,192 cycles, so a host slower than that is paced as a fast one. The pacing is checked by the sequential write rows at the top level only, and no unit test compares it with a model.
 - `make synth` misses 533 MHz on the present RTL by 50 ps (boot), 162 ps (enterprise at 64 queue pairs) and 214 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The leading paths are the SQ pipe's claim count (boot and 64 queue pairs), on RTL that met timing in earlier runs, and at 512 queue pairs the R data into the fetch unit's admin reorder buffer, whose RTL did not change. Slack on such paths has moved by up to about 200 ps between runs of the same RTL. The layouts of the same netlists meet setup at the slow corner with 169.5 ps or more after routing (see the layout results).
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
