@@ -222,14 +222,16 @@ order with no interleaving. An ID is never reused while a transaction on it is
 outstanding, so every response may be returned in any order. A SLVERR or
 DECERR response is handled as described under errors.
 
-Data reads are paced to the host. The data mover times one data read at a
-time, from its issue to its first R beat (the host's AR to R latency plus
-the block's own AR and R paths), and keeps the least time of the current and the
-previous group of 16 samples, which is 2,047 cycles before the first group
-ends. It issues a data read only while the beats of its open data reads are
-fewer than that time plus 128, and it never has more than 64 data reads open.
-A host that answers due reads in any order then holds about 128 beats of
-them, so the bursts of one DATA request land close together.
+Data reads are paced to the host. The data mover times each data read
+whose first R beat comes after a cycle in which it was offered no R beat,
+from the read's issue to that beat (the host's AR to R latency plus the
+block's own AR and R paths, with 13-bit counts that wrap at 8,192 cycles).
+The first such time stands for the host's latency, and from the end of each
+group of 16 times the mean of the group. Once it has a time, it issues a data
+read only while the beats of its open data reads are fewer than that latency
+plus 128. It never has more than 64 data reads open. A host that answers due
+reads in any order then holds about 128 beats of them, so the bursts of one
+DATA request land close together.
 
 .. list-table:: Manager ID ranges
    :header-rows: 1

@@ -9,12 +9,12 @@ module hn_dma_pace
     input logic clk_i,
     input logic rst_ni,
 
-    input logic             issue_i,           // a read is issued
-    input logic [  IdW-1:0] issue_id_i,
+    input logic issue_i,  // a read is issued
+    input logic [IdW-1:0] issue_id_i,
     input logic [BeatW-1:0] issue_beats_m1_i,
-    input logic             beat_i,            // an R beat is taken
-    input logic             first_i,           // the first beat of a read, a cycle later
-    input logic [  IdW-1:0] first_id_i,
+    input logic beat_i,  // an R beat is taken
+    input logic first_i,  // a first beat after a cycle without R, a cycle later
+    input logic [IdW-1:0] first_id_i,
 
     output logic open_ok_o  // a new read may be issued
 );
@@ -22,13 +22,11 @@ module hn_dma_pace
 
   // The host answers due reads in any order, so reads issued far ahead of the
   // latency only wait at the host, mixed with those of later requests. Reads
-  // are issued while the open beats stay below the least latency seen lately
-  // plus a margin. Every read is timed from its issue to its first beat, and
-  // the least sample of this window and the last one is used, so a longer
-  // latency is taken up within two windows.
+  // are issued while the open beats stay below the host's mean latency plus a
+  // margin. Only a read whose first beat follows a cycle without R is timed,
+  // because its latency holds little wait behind other due reads.
   localparam int unsigned OpenW = $clog2(NumIds * 16 + 1);
   localparam int unsigned LatW = 13;  // latencies are counted modulo 8,192 cycles
-  localparam logic [LatW-1:0] LatMax = '1;
   localparam int unsigned MarginBeats = 128;
   localparam int unsigned WindowSamples = 16;
   localparam int unsigned SampleW = $clog2(WindowSamples);
@@ -83,36 +81,47 @@ module hn_dma_pace
     end
   end
 
-  // LEAST LATENCY
-  logic [LatW-1:0] least_cur_q;
-  logic [LatW-1:0] least_prev_q;
+  // MEAN LATENCY
+  // The first sample stands for the latency until a window of samples ends,
+  // and each window's mean from then on. Reads are not paced before it.
+  localparam int unsigned SumW = LatW + SampleW;
+  logic sampled_q;
+  logic [LatW-1:0] mean_q;
+  logic [SumW-1:0] sum_q;
   logic [SampleW-1:0] samples_q;
-  logic [LatW-1:0] least;
+  logic [SumW-1:0] sum_next;
+
+  assign sum_next = sum_q + SumW'(sample_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      least_cur_q <= LatMax;
-      least_prev_q <= LatMax;
+      sampled_q <= 1'b0;
+      mean_q <= '0;
+      sum_q <= '0;
       samples_q <= '0;
     end else if (sample_valid_q) begin
+      sampled_q <= 1'b1;
+      if (!sampled_q) mean_q <= sample_q;
       samples_q <= samples_q + 1'b1;
       if (samples_q == SampleW'(WindowSamples - 1)) begin
-        least_prev_q <= (sample_q < least_cur_q) ? sample_q : least_cur_q;
-        least_cur_q  <= LatMax;
-      end else if (sample_q < least_cur_q) begin
-        least_cur_q <= sample_q;
+        mean_q <= LatW'(sum_next >> SampleW);
+        sum_q  <= '0;
+      end else begin
+        sum_q <= sum_next;
       end
     end
   end
-
-  assign least = (least_cur_q < least_prev_q) ? least_cur_q : least_prev_q;
 
   // LIMIT
   logic open_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) open_ok_q <= 1'b1;
-    else open_ok_q <= ((LatW + 1)'(open_q) < ((LatW + 1)'(least) + (LatW + 1)'(MarginBeats)));
+    if (!rst_ni) begin
+      open_ok_q <= 1'b1;
+    end else begin
+      open_ok_q <= !sampled_q ||
+          ((LatW + 1)'(open_q) < ((LatW + 1)'(mean_q) + (LatW + 1)'(MarginBeats)));
+    end
   end
 
   assign open_ok_o = open_ok_q;

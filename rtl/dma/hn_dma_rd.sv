@@ -167,6 +167,8 @@ module hn_dma_rd
   logic b_first_q;
   logic b_marked_q;  // the beat's burst belongs to a request with a PI pass
   logic [BeatW-1:0] b_beat_q;
+  logic r_valid_prev_q;
+  logic b_after_idle_q;  // no R was offered in the cycle before the beat
   logic b_spill;
   logic spill_full;
   logic [PoolCntW-1:0] pool_used_q;
@@ -186,7 +188,7 @@ module hn_dma_rd
       .issue_id_i      (id_next),
       .issue_beats_m1_i(place.beats_m1),
       .beat_i          (a_go),
-      .first_i         (b_valid_q && b_first_q),
+      .first_i         (b_valid_q && b_first_q && b_after_idle_q),
       .first_id_i      (b_id_q),
       .open_ok_o       (open_ok)
   );
@@ -203,7 +205,10 @@ module hn_dma_rd
       b_first_q <= 1'b0;
       b_marked_q <= 1'b0;
       b_beat_q <= '0;
+      r_valid_prev_q <= 1'b0;
+      b_after_idle_q <= 1'b0;
     end else begin
+      r_valid_prev_q <= r_valid_i;
       if (b_valid_q && b_err_q) id_err_q[b_id_q] <= 1'b1;
       if (issue) begin
         beat_q[id_next] <= '0;
@@ -220,6 +225,7 @@ module hn_dma_rd
         b_first_q <= (beat_q[a_id] == '0);
         b_marked_q <= id_marked_q[a_id];
         b_beat_q <= beat_q[a_id];
+        b_after_idle_q <= !r_valid_prev_q;
       end
     end
   end

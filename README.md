@@ -97,8 +97,9 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 16 cycles boot, 17 enterprise (one stage of doorbell translation) | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 13 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise (129.2 on the 3,000 commands of `top_perf_rand_read_enterprise`) | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 100.0% boot, 100.0% enterprise, and the same with the FTL model given the whole buffer | `make test` (`top_perf_seq_write_533_4k_*`, `top_perf_seq_write_533_whole_4k_*`) |
-| The same with DATA requests of 16 KiB | 90% host read port use | 98.9% boot, 98.6% enterprise, and 100.0% in both with the whole buffer | `make test` (`top_perf_seq_write_533_16k_*`, `top_perf_seq_write_533_whole_16k_*`) |
+| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | FIG4K | `make test` (`top_perf_seq_write_533_4k_*`, `top_perf_seq_write_533_whole_4k_*`) |
+| The same with DATA requests of 16 KiB | 90% host read port use | FIG16K | `make test` (`top_perf_seq_write_533_16k_*`, `top_perf_seq_write_533_whole_16k_*`) |
+| The same with DATA requests of 16 KiB and reads answered in 133 to 933 cycles (boot) or 283 to 783 cycles (enterprise), not the target's condition | none | FIGSPREAD | `make test` (`top_perf_seq_write_spread_16k_*`) |
 | The same with PI, type 1, every check, 4 KiB and 16 KiB of LBA data a DATA request: 512+8 extended, 512+8 separate, 4096+8 separate | 90% host read port use | 55.0% and 57.1%, 55.1% and 56.4%, 54.9% and 56.8% (missed) | `make test` (`top_perf_seq_write_533_pi*_enterprise`) |
 | 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command (130.4 on the 3,000 commands of `top_perf_rand_read_pi_enterprise`) | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
 | 128 KiB sequential writes against a fast host (reads answered in 4 to 40 cycles, one SQ, the FTL's own request sizes), not the target's condition | none | 99.9% without PI, enterprise | `make test` (`top_perf_seq_write_fasthost_enterprise`) |
@@ -226,7 +227,7 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 - The PI engine's random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 3 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
 - The tracker hints each PRP Read or Write to the PRP engine as its record is written, sized as NLB + 1 blocks of the resolved LBA data size, or of 512 bytes in the boot build, which has no formats. A boot-build FTL with larger blocks gets only part of each list read ahead, and the first request reads the rest. A hint takes only an empty context or one whose last entry a request has taken, so a context whose command ends early (aborted, failed, or moved fewer bytes by the FTL) stays until a request evicts it, and hints can be dropped meanwhile.
-- The data mover paces its reads by the least latency of the current and the previous 16 reads. When the host's latency rises, reads are held to the old latency plus 128 beats for up to two such groups. The unit test's stream at 533-cycle reads follows traffic at short latencies, and it reaches 0.970 of the R channel in `unit_dma` and 0.914 in `unit_dma_ent`, against 1.000 and 0.937 without the pacing. Latencies are counted modulo 8,192 cycles, so a host slower than that is paced as a fast one. The pacing is checked by the sequential write rows at the top level only, and no unit test compares it with a model.
+- The data mover paces its reads to the mean latency of the reads whose first beat follows a cycle without R, in groups of 16, and to the first such read alone until the first group ends. Such a read can still have waited behind other clients' beats or the host's interleaving, so the mean runs a little above the host's own latency. Latencies are counted modulo 8,192 cycles, so a host slower than that is paced as a fast one. The unit test's stream at 533-cycle reads follows traffic at short latencies and reaches 0.964 of the R channel in `unit_dma` and 0.934 in `unit_dma_ent`, against 1.000 and 0.937 without the pacing. The pacing is checked by the sequential write rows at the top level only, and no unit test compares it with a model.
 - `make synth` misses 533 MHz on the present RTL by 50 ps (boot), 162 ps (enterprise at 64 queue pairs) and 214 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The leading paths are the SQ pipe's claim count (boot and 64 queue pairs), on RTL that met timing in earlier runs, and at 512 queue pairs the R data into the fetch unit's admin reorder buffer, whose RTL did not change. Slack on such paths has moved by up to about 200 ps between runs of the same RTL. The layouts of the same netlists meet setup at the slow corner with 169.5 ps or more after routing (see the layout results).
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
