@@ -17,6 +17,9 @@ fourth table. A round on three mechanisms that changed after release 1.1 (the
 hand-over of CQ entries to the interrupt engine, the fatal state of the
 completion engine and the PRP list read-ahead) found the three cases of the
 fifth table, two in the interrupt hand-over and one in the list read-ahead.
+A round on the cycle stamp of write responses, the list hints at command
+release and the pacing of data reads found the three cases of the sixth
+table.
 
 Each finding names the test or run that covers it. A test that does not exist
 yet is named as not yet written.
@@ -247,3 +250,38 @@ window.
      - low
      - Fixed in the specification. The PRP rules state that after a list read error a request that needs an entry the engine no longer holds fails as well, which is what the engine does.
      - not yet written: ``unit_prp_list_error`` (requests below the context's first entry after a list read error, with and without their entries read before, in both builds)
+
+Stamped entries, list hints and read pacing
+-------------------------------------------
+
+The review worked cases through the three mechanisms on their RTL and
+measured the pacing against hosts whose latency varies. It found no fault in
+the covering of entries by cycle stamp: the completion engine never holds a
+write response, so a host response reaches the interrupt engine 3 to 6
+cycles after its handshake and a CMB response 2 cycles after the merge takes
+it, inside the 8 cycles the engine keeps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - Command A (tag 109, generation 5) is hinted and its list read, and it ends with no DATA request. Contexts are matched on tag and generation and nothing releases one when its command ends, so the context stays. The tracker hands out tags in FIFO order, and about 16 uses of the tag later (some 7,900 I/O commands in the boot build, 32,500 in the enterprise build) command B gets tag 109 with generation 5 again. B's hint finds A's context and takes nothing, and B's requests park on it, find A's entries present and move B's data to A's pages. The same happens when A ran to its end and left its context spent, and with SGL contexts.
+     - high
+     - FIXROW26
+     - TESTROW26
+   * - 27
+     - The FTL fails a hinted 128 KiB Write with no DATA request while other requests keep the list fill busy. The hinted context goes on reading ahead after the command's CQ entry is posted, following chain pointers in memory the host may have reused. A hint that waits at the engine's input behind requests can also enter after its command completed and read the whole list.
+     - medium
+     - FIXROW27
+     - TESTROW27
+   * - 28
+     - 128 KiB sequential writes with 16 KiB DATA requests, host reads answered in 133 to 933 cycles at random (533 on average). The data mover paced its reads to the least latency seen plus 128 beats, so it kept about 270 beats open where the mean latency needs over 533, and the read port reached 57.5% against 91.1% without the pacing (81.2% against 86.6% at 283 to 783 cycles).
+     - low
+     - Fixed. Reads are paced to the mean latency of reads whose first beat follows a cycle without R, which carry little wait behind other due reads, plus 128 beats. The same writes now reach 98.5% at 133 to 933 cycles and 99.2% at 283 to 783, and 97.2% at a fixed 533.
+     - ``make test``: ``top_perf_seq_write_spread_16k_boot`` (133 to 933 cycles) and ``top_perf_seq_write_spread_16k_enterprise`` (283 to 783 cycles), both failing below 90%
