@@ -1622,6 +1622,12 @@ engine holds the lists of 32 commands. Reads for contexts without a parked
 request are open one at a time, wait while a context with one needs a read,
 and leave two of the 15 list read IDs to requests. A command that loses its
 context has its list read again from the first entry its next request needs.
+When the tracker takes the free of a tag, the engine releases every context
+of that tag and drops each hint of it that waits at the input or has not yet
+been placed (up to four such frees are kept while hints are in flight, and
+past that every hint then in flight is dropped). No read of the command's
+list is offered more than three cycles after the free, and the beats of a
+read still open are discarded.
 
 An AXI error on a list read fails the requests that need an entry of the
 failed beat or a later one, and no further entry of that command is read.

@@ -748,6 +748,8 @@ module hn_top
       .xfer_i      (prp_xfer),
       .hint_valid_i(hint_valid),
       .hint_i      (hint),
+      .free_valid_i(free_valid && free_ready),
+      .free_tag_i  (free_tag),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready),
       .desc_o      (desc),

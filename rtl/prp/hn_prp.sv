@@ -3,24 +3,26 @@ module hn_prp
   import hn_pkg::*;
   import hn_prp_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  hn_ctrl_t ctrl_i,
-    input  logic     xfer_valid_i,
-    output logic     xfer_ready_o,
-    input  hn_xfer_t xfer_i,
-    input  logic     hint_valid_i,
-    input  hn_xfer_t hint_i,
-    output logic     desc_valid_o,
-    input  logic     desc_ready_i,
-    output hn_desc_t desc_o,
-    output logic     ar_valid_o,
-    input  logic     ar_ready_i,
-    output hn_ax_t   ar_o,
-    input  logic     r_valid_i,
-    output logic     r_ready_o,
-    input  hn_r_t    r_i,
-    output logic     idle_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  hn_ctrl_t            ctrl_i,
+    input  logic                xfer_valid_i,
+    output logic                xfer_ready_o,
+    input  hn_xfer_t            xfer_i,
+    input  logic                hint_valid_i,
+    input  hn_xfer_t            hint_i,
+    input  logic                free_valid_i,
+    input  logic     [TagW-1:0] free_tag_i,
+    output logic                desc_valid_o,
+    input  logic                desc_ready_i,
+    output hn_desc_t            desc_o,
+    output logic                ar_valid_o,
+    input  logic                ar_ready_i,
+    output hn_ax_t              ar_o,
+    input  logic                r_valid_i,
+    output logic                r_ready_o,
+    input  hn_r_t               r_i,
+    output logic                idle_o
 );
   `include "hn_assert.svh"
 
@@ -73,13 +75,15 @@ module hn_prp
   logic hint_take;
   logic in_hint;  // the input takes the hint this cycle
   hn_xfer_t in_xfer;
+  logic hint_freed;  // the waiting hint's tag was freed
+  logic hint_stale;  // the hint entering placement was freed on its way
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hint_valid_q <= 1'b0;
       hint_q <= '0;
     end else begin
-      hint_valid_q <= (hint_valid_i || (hint_valid_q && !hint_take)) && live_q &&
+      hint_valid_q <= (hint_valid_i || (hint_valid_q && !hint_take && !hint_freed)) && live_q &&
           !ctrl_i.data_abort && !ctrl_i.clear;
       if (hint_valid_i) hint_q <= hint_i;
     end
@@ -251,7 +255,7 @@ module hn_prp
     pos_place.item.list = (total_page >= PageIdxW'(2)) && !pos.item.sgl;
     pos_place.ctx = (pos.item.sgl && !pos.hint)
                   || ((total_page >= PageIdxW'(2)) && (end_page != '0) && !pos.item.bad
-                      && (!pos.hint || (total_page <= PageIdxW'(MaxEntries))));
+                      && (!pos.hint || ((total_page <= PageIdxW'(MaxEntries)) && !hint_stale)));
     pos_place.need = EntryCntW'(end_page);
     pos_place.first = (start_page == '0) ? '0 : EntryCntW'(start_page - 1'b1);
     pos_place.total = EntryCntW'(total_page);
@@ -337,6 +341,7 @@ module hn_prp
   logic [CtxW-1:0] park_idx;
   logic byp_push;
   logic byp_ready;
+  logic [NumCtx-1:0] freed;  // contexts of a freed tag
 
   hn_prp_cache u_cache (
       .clk_i              (clk_i),
@@ -367,6 +372,7 @@ module hn_prp
       .sgl_release_sc_i   (sgl_release_sc),
       .fill_done_valid_i  (fill_done_valid),
       .fill_done_i        (fill_done),
+      .freed_i            (freed),
       .valid_o            (valid),
       .owner_o            (owner),
       .failed_o           (failed),
@@ -385,6 +391,29 @@ module hn_prp
   // A hint is done at placement, whether it takes a context or not.
   assign byp_push = page_valid_q && !page_q.ctx && !page_q.hint;
   assign placed   = (byp_push && byp_ready) || park || (page_valid_q && page_q.hint);
+
+  // ---------------------------------------------------------------------------
+  // TAG FREES
+  // ---------------------------------------------------------------------------
+  // The tracker's tag free ends every context of the tag. Hints of the tag on
+  // their way to placement are dropped, so none takes a context after it.
+  hn_prp_free u_free (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (ctrl_i.clear),
+      .free_valid_i(free_valid_i && live_q),
+      .free_tag_i  (free_tag_i),
+      .wait_tag_i  (hint_q.req.tag),
+      .wait_freed_o(hint_freed),
+      .hint_enter_i(hint_take),
+      .hint_place_i(page_valid_q && page_q.hint),
+      .next_tag_i  (pos.item.owner.tag),
+      .next_stale_o(hint_stale),
+      .owner_i     (owner),
+      .alloc_i     (alloc),
+      .alloc_ctx_i (park_idx),
+      .release_o   (freed)
+  );
 
   // ---------------------------------------------------------------------------
   // PARKED REQUESTS AND BYPASS
@@ -507,6 +536,7 @@ module hn_prp
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .mps_i        (ctrl_i.mps),
+      .freed_i      (freed),
       .want_i       (want),
       .parked_i     (parked),
       .ahead_ok_o   (ahead_ok),

@@ -31,6 +31,7 @@ module hn_prp_cache
     input  logic          [       7:0]                sgl_release_sc_i,
     input  logic                                      fill_done_valid_i,
     input  hn_prp_fill_t                              fill_done_i,
+    input  logic          [NumCtx-1:0]                freed_i,
     output logic          [NumCtx-1:0]                valid_o,
     output hn_prp_owner_t [NumCtx-1:0]                owner_o,
     output logic          [NumCtx-1:0]                failed_o,
@@ -265,6 +266,15 @@ module hn_prp_cache
       touch_valid_q <= 1'b0;
       touch_idx_q   <= '0;
     end else begin
+      // A freed context is empty from here on. It stays pinned while a read
+      // of it is open, and the fill drops the beats of that read.
+      for (int i = 0; i < NumCtx; i++) begin
+        if (freed_i[i]) begin
+          valid_q[i]  <= 1'b0;
+          hinted_q[i] <= 1'b0;
+        end
+      end
+
       if (alloc) begin
         valid_q[park_idx]    <= 1'b1;
         owner_q[park_idx]    <= place_i.item.owner;
@@ -368,7 +378,8 @@ module hn_prp_cache
   `HN_ASSERT(sgl_take_parked_a,
              sgl_take_valid_i |-> parked_q[sgl_take_ctx_i] && !taken_q[sgl_take_ctx_i])
   `HN_ASSERT(clear_without_reads_a, clear_i |-> (busy_i == '0))
-  `HN_ASSERT(fill_owner_kept_a, fill_done_valid_i |-> !fill_done_i.drop)
+  `HN_ASSERT(fill_owner_kept_a, fill_done_valid_i && fill_done_i.drop |-> !valid_q[fill_done_i.ctx])
+  `HN_ASSERT(freed_unparked_a, (freed_i & parked_q) == '0)
   `HN_ASSERT(ranks_unique_a, $onehot(lru_free) || (pinned_next == '1))
   `HN_ASSERT(hint_reuses_only_a, hint_alloc |-> !valid_q[park_idx] || spent_q[park_idx])
   `HN_ASSERT(hint_never_parks_a, park |-> !place_i.hint)
@@ -379,5 +390,6 @@ module hn_prp_cache
   `HN_COVER(hint_dropped_c, place_valid_i && place_i.ctx && place_i.hint && !hit_any && !hint_alloc)
   `HN_COVER(park_on_hint_c, park && hinted_q[park_idx])
   `HN_COVER(read_ahead_unparked_c, |(want_o & hinted_q & ~parked_q))
+  `HN_COVER(freed_in_read_c, |(freed_i & valid_q & busy_i))
 
 endmodule

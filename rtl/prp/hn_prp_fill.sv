@@ -6,6 +6,7 @@ module hn_prp_fill
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic          [           3:0]                mps_i,
+    input  logic          [    NumCtx-1:0]                freed_i,
     input  logic          [    NumCtx-1:0]                want_i,
     input  logic          [    NumCtx-1:0]                parked_i,
     output logic                                          ahead_ok_o,
@@ -96,6 +97,13 @@ module hn_prp_fill
   end
 
   assign start = (state_q == FillIdle) && pick_valid && slot_any;
+
+  // A read not yet offered is given up when its context is freed, so no list
+  // read of a command starts after its tag free. An offer is kept until taken.
+  logic cancel;
+
+  assign cancel = (state_q != FillIdle) && (state_q != FillIssue) &&
+      (freed_i[ctx_q] || !valid_i[ctx_q]);
 
   // A context with no request parked reads ahead only while no such read is
   // open, no parked context wants a read and more than SpareSlots slots are
@@ -191,6 +199,7 @@ module hn_prp_fill
       FillIssue: if (ar_ready_i) state_d = FillIdle;
       default:   state_d = FillIdle;
     endcase
+    if (cancel) state_d = FillIdle;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -464,6 +473,10 @@ module hn_prp_fill
       busy_d[done_q.ctx] = 1'b0;
       slot_busy_d[done_slot_q] = 1'b0;
     end
+    if (cancel) begin
+      busy_d[ctx_q] = 1'b0;
+      slot_busy_d[slot_q] = 1'b0;
+    end
   end
 
   assign chain_write = done_valid && beat_read_q.chain && !done.drop && !done.fail;
@@ -590,5 +603,7 @@ module hn_prp_fill
   `HN_COVER(read_error_late_c, done_valid && done.fail && (done.fetched != beat_read_q.lo))
   `HN_COVER(slots_full_c, (state_q == FillIdle) && pick_valid && !slot_any)
   `HN_COVER(ahead_open_c, (busy_q & ~parked_i) != '0)
+  `HN_COVER(cancel_c, cancel)
+  `HN_ASSERT(cancel_not_open_a, cancel |-> !(done_valid_q && (done_q.ctx == ctx_q)))
 
 endmodule

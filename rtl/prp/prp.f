@@ -1,5 +1,6 @@
 hn_prp_pkg.sv
 hn_prp_fill.sv
+hn_prp_free.sv
 hn_prp_expand.sv
 hn_prp_sgl.sv
 hn_prp_cache.sv
