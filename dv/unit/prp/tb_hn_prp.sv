@@ -18,6 +18,8 @@ module tb_hn_prp;
   hn_xfer_t xfer;
   logic hint_valid;
   hn_xfer_t hint;
+  logic free_valid;
+  logic [TagW-1:0] free_tag;
   logic desc_valid;
   logic desc_ready;
   hn_desc_t desc;
@@ -40,6 +42,8 @@ module tb_hn_prp;
       .xfer_i      (xfer),
       .hint_valid_i(hint_valid),
       .hint_i      (hint),
+      .free_valid_i(free_valid),
+      .free_tag_i  (free_tag),
       .desc_valid_o(desc_valid),
       .desc_ready_i(desc_ready),
       .desc_o      (desc),
@@ -1206,6 +1210,9 @@ module tb_hn_prp;
   int r_id;
   int list_ars;
   int read_count[longint unsigned];  // beats read of each line
+  bit slow_reads = 1'b0;  // list reads answer late, so a tag free finds them open
+  longint unsigned freed_line[longint unsigned];  // cycle of the tag free of each list line
+  bit ar_held = 1'b0;  // the AR offer seen last cycle was not taken
 
   function automatic void check_ar(hn_ax_t a);
     int id;
@@ -1272,7 +1279,25 @@ module tb_hn_prp;
     rd_line[id]  = line0;
     rd_beats[id] = int'(a.len) + 1;
     rd_beat[id]  = 0;
-    rd_due[id]   = cycle + 64'($urandom_range(2, 400));
+    rd_due[id]   = cycle + (slow_reads ? 64'(600) : 64'($urandom_range(2, 400)));
+  endfunction
+
+  // A list read may be offered up to FreeLag cycles after the free of its
+  // command's tag, and never later.
+  localparam longint unsigned FreeLag = 3;
+
+  function automatic void check_offer(hn_ax_t a);
+    longint unsigned line0 = a.addr >> 5;
+    for (int b = 0; b <= int'(a.len); b++) begin
+      if (freed_line.exists(line0 + b) && cycle > freed_line[line0+b] + FreeLag) begin
+        fail($sformatf(
+             "AR at %h offered %0d cycles after the tag free of its list",
+             a.addr,
+             cycle - freed_line[line0+b]
+             ));
+        break;
+      end
+    end
   endfunction
 
   function automatic hn_r_t make_beat(int id);
@@ -1308,6 +1333,7 @@ module tb_hn_prp;
       r_valid = 1'b0;
       r = '0;
       ar_ready = 1'b0;
+      ar_held = 1'b0;
       desc_ready = 1'b0;
     end else begin
       in_reset = 1'b0;
@@ -1318,8 +1344,10 @@ module tb_hn_prp;
       if (desc_valid && desc_ready) check_desc(desc);
 
       // List reads
+      if (ar_valid && !ar_held) check_offer(ar);
       ar_ready = ($urandom_range(0, 2) != 0);
       if (ar_valid && ar_ready) check_ar(ar);
+      ar_held = ar_valid && !ar_ready;
 
       // Returns, one beat a cycle, interleaved across IDs
       if (r_take) begin
@@ -1711,6 +1739,7 @@ module tb_hn_prp;
     next_page = (rand64() & 64'h0000_FFFF_FFF0_0000) | 64'h0001_0000_0000_0000;
     needed_line.delete();
     err_line.delete();
+    freed_line.delete();
     epoch_gen++;
   endtask
 
@@ -1928,6 +1957,216 @@ module tb_hn_prp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // TAG FREES
+  // ---------------------------------------------------------------------------
+  int cov_free;
+
+  // The tracker takes the free of a command's tag. Its list lines may be read
+  // for FreeLag cycles more, and never after that.
+  task automatic send_free(prp_cmd c);
+    bit lines[longint unsigned];
+    free_valid = 1'b1;
+    free_tag   = TagW'(c.tag);
+    @(posedge clk_i);
+    if (!c.sgl) begin
+      list_lines(c, lines);
+      foreach (lines[l]) freed_line[l] = cycle;
+    end
+    @(negedge clk_i);
+    free_valid = 1'b0;
+    free_tag   = '0;
+    cov_free++;
+  endtask
+
+  // Commands of one page or two, which need no context, take the tag through
+  // the 15 generations between two commands with the same owner.
+  task automatic cycle_generations(int tag, int gen);
+    for (int k = 1; k < 16; k++) begin
+      prp_cmd c;
+      c = new_cmd(tag, (gen + k) % 16, KindGood, 4096 * $urandom_range(1, 2), 0);
+      send_in_order(c);
+      send_free(c);
+    end
+  endtask
+
+  function automatic prp_cmd own_list(int tag, int gen);
+    prp_cmd c;
+    force_list = 1'b1;
+    c = new_cmd(tag, gen, KindGood, 65536, 0);
+    force_list = 1'b0;
+    return c;
+  endfunction
+
+  function automatic prp_cmd chained_cmd(int tag, int gen);
+    prp_cmd c;
+    force_list = 1'b1;
+    do begin
+      c = new_cmd(tag, gen, KindGood, 262144, 0);
+    end while (c.chains == 0);
+    force_list = 1'b0;
+    return c;
+  endfunction
+
+  // A command whose list is held when its tag is freed, then the command 16
+  // generations later with the same tag and generation and a list of its own.
+  // Every piece of the later one must come from its own list.
+  task automatic stale_owner_cases();
+    prp_cmd a;
+    prp_cmd b;
+    int tag;
+    int gen;
+
+    // Hinted, list read, no request
+    controller_reset(0);
+    tag = next_tag();
+    gen = epoch_gen % 16;
+    a   = own_list(tag, gen);
+    mark_command(a);
+    send_hint(a);
+    wait_idle();
+    send_free(a);
+    cycle_generations(tag, gen);
+    b = own_list(tag, gen);
+    mark_command(b);
+    send_hint(b);
+    wait_idle();
+    send_in_order(b);
+    send_free(b);
+    $display("tb_hn_prp: stale owner of a hinted list, %0d errors", errors);
+
+    // Run to its end, so its context is spent
+    controller_reset(0);
+    tag = next_tag();
+    gen = epoch_gen % 16;
+    a   = own_list(tag, gen);
+    send_in_order(a);
+    send_free(a);
+    cycle_generations(tag, gen);
+    b = own_list(tag, gen);
+    send_in_order(b);
+    send_free(b);
+    $display("tb_hn_prp: stale owner of a spent list, %0d errors", errors);
+
+    // An SGL walk kept at the end of a first request
+    if (SglEn) begin
+      int split;
+      controller_reset(0);
+      tag = next_tag();
+      gen = epoch_gen % 16;
+      do begin
+        a = new_sgl_cmd(tag, gen, SglGood);
+      end while (a.planted_sc != 0 || a.followed == 0 || a.total < 64);
+      split = 4 * $urandom_range(1, a.total / 8);
+      send(a, 0, split);
+      wait_drained();
+      send_free(a);
+      cycle_generations(tag, gen);
+      do begin
+        b = new_sgl_cmd(tag, gen, SglGood);
+      end while (b.planted_sc != 0 || b.total <= split);
+      send(b, split, b.total - split);
+      wait_drained();
+      send(b, 0, split);
+      wait_drained();
+      send_free(b);
+      $display("tb_hn_prp: stale owner of an SGL walk, %0d errors", errors);
+    end
+  endtask
+
+  // A hinted command is freed with the read of its list open. No read of that
+  // list follows, and the late beats land in no context: the next command
+  // with the same tag and generation gets only its own entries.
+  task automatic freed_in_read();
+    prp_cmd a;
+    prp_cmd b;
+    int tag;
+    int gen;
+    int reads_before;
+    longint unsigned waited = 0;
+    controller_reset(0);
+    tag = next_tag();
+    gen = epoch_gen % 16;
+    a   = chained_cmd(tag, gen);
+    mark_command(a);
+    slow_reads   = 1'b1;
+    reads_before = list_ars;
+    send_hint(a);
+    while (list_ars == reads_before) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > Watchdog) $fatal(1, "tb_hn_prp: no list read after a hint");
+    end
+    repeat (20) @(negedge clk_i);
+    begin
+      bit lines[longint unsigned];
+      bit open = 1'b0;
+      list_lines(a, lines);
+      foreach (rd_open[id]) if (rd_open[id] && lines.exists(rd_line[id])) open = 1'b1;
+      if (!open) fail("no read of the list open at its tag free");
+    end
+    send_free(a);
+    b = chained_cmd(tag, gen);
+    mark_command(b);
+    send_hint(b);
+    slow_reads = 1'b0;
+    wait_idle();
+    send_in_order(b);
+    send_free(b);
+  endtask
+
+  // A hint that waits at the input behind requests when its tag is freed is
+  // dropped, so its list, marked as needed by no one, is never read.
+  task automatic freed_while_waiting();
+    prp_cmd a;
+    int tag;
+    int stuck = 0;
+    bit sent_all = 1'b0;
+    controller_reset(0);
+    tag = next_tag();
+    a = chained_cmd(tag, epoch_gen % 16);
+    desc_block = 1'b1;
+    fork
+      begin
+        for (int n = 0; n < 24; n++) begin
+          prp_cmd c;
+          c = new_cmd(next_tag(), epoch_gen % 16, KindGood, 4096, 0);
+          send(c, 0, c.total);
+        end
+        sent_all = 1'b1;
+      end
+      begin
+        while (stuck < 8 && !sent_all) begin
+          @(negedge clk_i);
+          stuck = (xfer_valid && !xfer_ready) ? stuck + 1 : 0;
+        end
+        if (sent_all) fail("requests never held at the input");
+        send_hint(a);
+        repeat (2) @(negedge clk_i);
+        if (!xfer_valid || xfer_ready) fail("the hint was not held at the input at its free");
+        send_free(a);
+        repeat (6) @(negedge clk_i);
+        desc_block = 1'b0;
+      end
+    join
+    wait_drained();
+    wait_idle();
+    if (reads_of(a) != 0)
+      fail($sformatf("%0d beats read of a list freed at the input", reads_of(a)));
+  endtask
+
+  task automatic tag_free_cases();
+    int earlier = errors;
+    stale_owner_cases();
+    $display("tb_hn_prp: stale owners, %0d errors", errors - earlier);
+    earlier = errors;
+    freed_in_read();
+    $display("tb_hn_prp: free with a list read open, %0d errors", errors - earlier);
+    earlier = errors;
+    freed_while_waiting();
+    $display("tb_hn_prp: free of a waiting hint, %0d errors", errors - earlier);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   int mps_order[5] = '{0, 3, 1, 4, 2};
@@ -1941,12 +2180,16 @@ module tb_hn_prp;
       ScAbortRequested
   };
 
+  string test_name;
+
   initial begin
     ctrl = '0;
     xfer_valid = 1'b0;
     xfer = '0;
     hint_valid = 1'b0;
     hint = '0;
+    free_valid = 1'b0;
+    free_tag = '0;
     ctrl.mps = 4'd0;
     page_size = 64'h1000;
     next_page = (rand64() & 64'h0000_FFFF_FFF0_0000) | 64'h0001_0000_0000_0000;
@@ -1954,6 +2197,17 @@ module tb_hn_prp;
     @(negedge clk_i);
     rst_ni = 1'b1;
     ctrl.ready = 1'b1;
+
+    // The tag free cases alone
+    if ($value$plusargs("TEST=%s", test_name)) begin
+      if (test_name != "tag_free") $fatal(1, "tb_hn_prp: unknown test %s", test_name);
+      tag_free_cases();
+      controller_reset(0);
+      if (cov_free == 0) fail("no tag free sent");
+      if (errors == 0) $display("PASS");
+      else $fatal(1, "tb_hn_prp: %0d errors", errors);
+      $finish;
+    end
 
     foreach (mps_order[i]) begin
       controller_reset(mps_order[i]);
@@ -1983,6 +2237,7 @@ module tb_hn_prp;
         hold_ready = 1'b0;
         read_ahead();
         hint_cases();
+        tag_free_cases();
         if (PiEn) pi_directed();
       end
       if (SglEn && i == 2) rising_walks(30);
@@ -2024,6 +2279,7 @@ module tb_hn_prp;
     if (cov_reset == 0) fail("no reset in traffic");
     if (cov_timed == 0) fail("no cached request was timed");
     if (cov_hint_err == 0) fail("no list error on a hint's read");
+    if (cov_free == 0) fail("no tag free sent");
     $display("tb_hn_prp: %0d list hints", cov_hint);
     if (SglEn) begin
       $display("tb_hn_prp: %0d bit bucket pieces, %0d segments followed", cov_bucket, cov_followed);
