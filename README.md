@@ -225,7 +225,7 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
 - The PI engine's random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 3 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
-- The tracker hints each PRP Read or Write to the PRP engine as its record is written, sized as NLB + 1 blocks of the resolved LBA data size, or of 512 bytes in the boot build, which has no formats. A boot-build FTL with larger blocks gets only part of each list read ahead, and the first request reads the rest. A hint takes only an empty context or one whose last entry a request has taken, so a context whose command ends early (aborted, failed, or moved fewer bytes by the FTL) stays until a request evicts it, and hints can be dropped meanwhile.
+- The tracker hints each PRP Read or Write to the PRP engine as its record is written, sized as NLB + 1 blocks of the resolved LBA data size, or of 512 bytes in the boot build, which has no formats. A boot-build FTL with larger blocks gets only part of each list read ahead, and the first request reads the rest. A hint takes only an empty context or one whose last entry a request has taken. A context whose command ends early (aborted, failed, or moved fewer bytes by the FTL) stays until the command's tag is freed, and hints can be dropped meanwhile.
 - The data mover paces its reads by the least latency of the current and the previous 16 reads. When the host's latency rises, reads are held to the old latency plus 128 beats for up to two such groups. The unit test's stream at 533-cycle reads follows traffic at short latencies, and it reaches 0.970 of the R channel in `unit_dma` and 0.914 in `unit_dma_ent`, against 1.000 and 0.937 without the pacing. Latencies are counted modulo 8,192 cycles, so a host slower than that is paced as a fast one. The pacing is checked by the sequential write rows at the top level only, and no unit test compares it with a model.
 - `make synth` misses 533 MHz on the present RTL by 50 ps (boot), 162 ps (enterprise at 64 queue pairs) and 214 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The leading paths are the SQ pipe's claim count (boot and 64 queue pairs), on RTL that met timing in earlier runs, and at 512 queue pairs the R data into the fetch unit's admin reorder buffer, whose RTL did not change. Slack on such paths has moved by up to about 200 ps between runs of the same RTL. The layouts of the same netlists meet setup at the slow corner with 169.5 ps or more after routing (see the layout results).
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
