@@ -173,8 +173,10 @@ module tb_hn_prp;
   bit seg_line[longint unsigned];  // lines that hold part of a segment
 
   prp_exp sb[int];  // open requests by {tag, gen, reqid}
-  prp_cmd active[$];
-  int active_reqs[prp_cmd];
+  int open_reqs[prp_cmd];  // requests of each command not yet finished
+  bit free_in_traffic = 1'b0;
+  prp_cmd free_wait[$];  // commands whose tags are freed when their requests finish
+  longint unsigned free_due[prp_cmd];
 
   // Coverage tallies, each must be hit
   int cov_mps[5];
@@ -1081,6 +1083,10 @@ module tb_hn_prp;
 
   function automatic void retire(prp_exp e);
     sb.delete(e.key);
+    if (open_reqs.exists(e.cmd)) begin
+      open_reqs[e.cmd]--;
+      if (open_reqs[e.cmd] == 0) open_reqs.delete(e.cmd);
+    end
     open_since.delete(e.key);
     if (open_list_cmds.exists(e.cmd)) begin
       open_list_cmds[e.cmd]--;
@@ -1477,6 +1483,8 @@ module tb_hn_prp;
     if (!c.sgl) mark_command(c);
     if (!stop_drive) begin
       sb[e.key] = e;
+      if (open_reqs.exists(c)) open_reqs[c]++;
+      else open_reqs[c] = 1;
       open_since[e.key] = cycle;
       last_progress = cycle;
       if (c.pages > 2 || c.sgl) begin
@@ -1561,7 +1569,10 @@ module tb_hn_prp;
       send(win[w], win[w].req_off[0], win[w].req_len[0]);
       void'(win[w].req_off.pop_front());
       void'(win[w].req_len.pop_front());
-      if (win[w].req_off.size() == 0) win.delete(w);
+      if (win[w].req_off.size() == 0) begin
+        if (free_in_traffic) free_wait.push_back(win[w]);
+        win.delete(w);
+      end
       if ($urandom_range(0, 7) == 0) repeat ($urandom_range(1, 6)) @(negedge clk_i);
     end
     tag_base += ncmds;
@@ -1740,6 +1751,8 @@ module tb_hn_prp;
     needed_line.delete();
     err_line.delete();
     freed_line.delete();
+    free_wait.delete();
+    free_due.delete();
     epoch_gen++;
   endtask
 
@@ -1756,6 +1769,9 @@ module tb_hn_prp;
     join
     repeat (3) @(posedge clk_i);
     sb.delete();
+    open_reqs.delete();
+    free_wait.delete();
+    free_due.delete();
     open_since.delete();
     open_list_cmds.delete();
     needed_line.delete();
@@ -1977,6 +1993,30 @@ module tb_hn_prp;
     free_tag   = '0;
     cov_free++;
   endtask
+
+  // In traffic, a command's tag is freed a few cycles after its last request
+  // has finished, as the tracker frees it after the completion.
+  initial begin
+    forever begin
+      int ready;
+      prp_cmd c;
+      @(negedge clk_i);
+      ready = -1;
+      foreach (free_wait[i]) begin
+        c = free_wait[i];
+        if (!free_due.exists(c) && !open_reqs.exists(c)) begin
+          free_due[c] = cycle + 64'($urandom_range(4, 40));
+        end
+        if (ready < 0 && free_due.exists(c) && free_due[c] <= cycle) ready = i;
+      end
+      if (ready >= 0 && rst_ni && !ctrl.data_abort) begin
+        c = free_wait[ready];
+        free_wait.delete(ready);
+        free_due.delete(c);
+        send_free(c);
+      end
+    end
+  end
 
   // Commands of one page or two, which need no context, take the tag through
   // the 15 generations between two commands with the same owner.
@@ -2211,6 +2251,7 @@ module tb_hn_prp;
 
     foreach (mps_order[i]) begin
       controller_reset(mps_order[i]);
+      free_in_traffic = (i % 2 == 1);
       traffic(70);
       wait_drained();
       if (i == 1) begin
@@ -2267,6 +2308,7 @@ module tb_hn_prp;
         abort_phase = 1'b0;
       end
     end
+    free_in_traffic = 1'b0;
     controller_reset(0);
 
     // Every rule of the plan must have been met
@@ -2280,7 +2322,7 @@ module tb_hn_prp;
     if (cov_timed == 0) fail("no cached request was timed");
     if (cov_hint_err == 0) fail("no list error on a hint's read");
     if (cov_free == 0) fail("no tag free sent");
-    $display("tb_hn_prp: %0d list hints", cov_hint);
+    $display("tb_hn_prp: %0d list hints, %0d tag frees", cov_hint, cov_free);
     if (SglEn) begin
       $display("tb_hn_prp: %0d bit bucket pieces, %0d segments followed", cov_bucket, cov_followed);
       foreach (cov_sgl_sc[sc])
