@@ -22,7 +22,7 @@ module hn_prp_free
   `include "hn_assert.svh"
 
   localparam int unsigned Slots = 4;  // tags freed while older hints are in flight
-  localparam int unsigned SeqW = 4;  // hint counts, above the hints the path holds
+  localparam int unsigned SeqW = 4;  // hint counts, wider than the hints in flight need
 
   // ---------------------------------------------------------------------------
   // INPUT REGISTERS
