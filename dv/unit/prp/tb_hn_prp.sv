@@ -2194,6 +2194,65 @@ module tb_hn_prp;
       fail($sformatf("%0d beats read of a list freed at the input", reads_of(a)));
   endtask
 
+  // Requests of one page that the engine takes while no descriptor leaves it
+  task automatic held_capacity(output int taken);
+    bit stop_fill = 1'b0;
+    int stuck = 0;
+    taken = 0;
+    desc_block = 1'b1;
+    fork
+      while (!stop_fill) begin
+        prp_cmd c;
+        c = new_cmd(next_tag(), epoch_gen % 16, KindGood, 4096, 0);
+        send(c, 0, c.total);
+        if (!stop_fill) taken++;
+      end
+      begin
+        while (stuck < 16) begin
+          @(negedge clk_i);
+          stuck = (xfer_valid && !xfer_ready) ? stuck + 1 : 0;
+        end
+        stop_fill  = 1'b1;
+        desc_block = 1'b0;
+      end
+    join
+    wait_drained();
+    wait_idle();
+  endtask
+
+  // A hint takes the last place the engine has while descriptors are held,
+  // so it waits between the input and placement. The free of its tag drops
+  // it, with the tag kept in the engine's list, or after four frees of other
+  // tags have filled that list.
+  task automatic freed_in_flight(int others);
+    prp_cmd a;
+    prp_cmd other;
+    int capacity;
+    controller_reset(0);
+    held_capacity(capacity);
+    a = chained_cmd(next_tag(), epoch_gen % 16);
+    desc_block = 1'b1;
+    for (int n = 0; n < capacity - 1; n++) begin
+      prp_cmd c;
+      c = new_cmd(next_tag(), epoch_gen % 16, KindGood, 4096, 0);
+      send(c, 0, c.total);
+    end
+    repeat (20) @(negedge clk_i);
+    send_hint(a);
+    repeat (8) @(negedge clk_i);
+    for (int n = 0; n < others; n++) begin
+      other = new_cmd(next_tag(), epoch_gen % 16, KindGood, 4096, 0);
+      send_free(other);
+    end
+    send_free(a);
+    repeat (6) @(negedge clk_i);
+    desc_block = 1'b0;
+    wait_drained();
+    wait_idle();
+    if (reads_of(a) != 0)
+      fail($sformatf("%0d beats read of a list freed on its way to placement", reads_of(a)));
+  endtask
+
   task automatic tag_free_cases();
     int earlier = errors;
     stale_owner_cases();
@@ -2204,6 +2263,13 @@ module tb_hn_prp;
     earlier = errors;
     freed_while_waiting();
     $display("tb_hn_prp: free of a waiting hint, %0d errors", errors - earlier);
+    earlier = errors;
+    freed_in_flight(0);
+    $display("tb_hn_prp: free of a hint on its way, %0d errors", errors - earlier);
+    earlier = errors;
+    freed_in_flight(4);
+    $display("tb_hn_prp: free of a hint on its way after four others, %0d errors",
+             errors - earlier);
   endtask
 
   // ---------------------------------------------------------------------------
