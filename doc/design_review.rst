@@ -273,13 +273,13 @@ it, inside the 8 cycles the engine keeps.
    * - 26
      - Command A (tag 109, generation 5) is hinted and its list read, and it ends with no DATA request. Contexts are matched on tag and generation and nothing releases one when its command ends, so the context stays. The tracker hands out tags in FIFO order, and about 16 uses of the tag later (some 7,900 I/O commands in the boot build, 32,500 in the enterprise build) command B gets tag 109 with generation 5 again. B's hint finds A's context and takes nothing, and B's requests park on it, find A's entries present and move B's data to A's pages. The same happens when A ran to its end and left its context spent, and with SGL contexts.
      - high
-     - FIXROW26
-     - TESTROW26
+     - Fixed. The PRP engine takes the tracker's tag free and releases every context of the tag (compared on the tag alone), so no context outlives its command. A context with a read open stays pinned until the read ends and its late beats are dropped.
+     - ``make test``: ``unit_prp_tag_free`` and ``unit_prp_tag_free_ent`` (a hinted command with no request, and one run to its end, freed and its tag taken through 15 more generations before the next command of the same tag and generation, with an SGL walk in the enterprise build, checked against the unit's model; both fail on the RTL before the fix)
    * - 27
      - The FTL fails a hinted 128 KiB Write with no DATA request while other requests keep the list fill busy. The hinted context goes on reading ahead after the command's CQ entry is posted, following chain pointers in memory the host may have reused. A hint that waits at the engine's input behind requests can also enter after its command completed and read the whole list.
      - medium
-     - FIXROW27
-     - TESTROW27
+     - Fixed. At the tag free the engine stops the reads of the tag's contexts within three cycles and drops a hint of the tag waiting at its input. Up to four tags freed while hints are in flight between the input and placement are kept, a hint of such a tag takes no context, and a fifth free drops every hint then in flight.
+     - ``make test``: ``unit_prp_tag_free`` and ``unit_prp_tag_free_ent`` (a command freed with its list read open, a hint freed while waiting at the input, and hints freed between the input and placement, alone and after four other frees)
    * - 28
      - 128 KiB sequential writes with 16 KiB DATA requests, host reads answered in 133 to 933 cycles at random (533 on average). The data mover paced its reads to the least latency seen plus 128 beats, so it kept about 270 beats open where the mean latency needs over 533, and the read port reached 57.5% against 91.1% without the pacing (81.2% against 86.6% at 283 to 783 cycles).
      - low
