@@ -1393,6 +1393,25 @@ entries waited 1,086 cycles in all. With the sweep in a lane of its own both
 rows pass (in the boot build vector 0 sent 28 messages for 99 entries, and 21
 for 112 with the port held).
 
+PRP and SGL engine
+------------------
+
+``tb_hn_prp`` (``dv/unit/prp``) drives the engine's request, hint and tag
+free ports and answers its list reads from a host model. Besides its random
+traffic, in which every second page-size pass frees each command's tag 4 to
+40 cycles after its last request, it checks the list hints: a hint reads the
+whole list before any request and a later request reads nothing more, a 33rd
+hint finds no free context and is dropped, a spent context takes a new hint,
+and an AXI error on a hinted read fails only the requests past the failed
+beat. The ``unit_prp_tag_free`` rows (both builds) free a hinted command with
+no request, and one run to its end, then take the tag through 15 more
+generations, so the next command of the same tag and generation must get its
+own list (in the enterprise build also after an SGL walk). They also free a
+command with its list read open (no read of that list more than three
+cycles after the free), a hint waiting at the input, and hints between the
+input and placement, alone and after four other frees. Every one of these
+cases failed before the engine took the tag free.
+
 SR-IOV virtual functions
 ------------------------
 
