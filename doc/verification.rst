@@ -944,12 +944,10 @@ reads wait 533 cycles with nothing else open, and the drain of the last
 commands. The test fails below 90%. The stall probe counts inside the
 window only.
 
-The count was chosen on the rows ``_4k_enterprise``, ``_16k_boot`` and
-``_pi512ext_16k_enterprise`` at 32, 64, 128 and 256 commands. They gave
-88.2%, 87.7%, 86.0% and 86.4%, then 70.2%, 70.1%, 70.4% and 70.6%, then
-56.7%, 56.9%, 57.2% and 57.1%, so 128 commands hold the figure to within
-half a point of the longer run. Seeds 2 and 3 at 128 commands gave 85.4%
-and 86.5%, 70.3% and 70.2%, and 57.0% and 56.9% on the same rows.
+The count of 128 commands is the shortest at which the rows
+``_4k_enterprise``, ``_16k_boot`` and ``_pi512ext_16k_enterprise`` came
+within half a point of a run of 256 commands, and seeds 2 and 3 came within
+a point of seed 1.
 
 .. list-table:: ``make test`` rows, 533-cycle reads, seed 1
    :header-rows: 1
@@ -1052,12 +1050,12 @@ host with no beat due (1.7% of the window at 16 KiB, enterprise). Each list
 is read from the command's release, so a request seldom waits for its
 entries, and the data reads are paced to the host's latency, so the host
 holds only about 128 beats of due reads and the bursts of one request land
-close together. Before the pacing the 16 KiB rows gave 83.1% and 82.4%,
-because the host answered the due reads of all three requests of the FTL in
-random order, so they finished close together and the next three started
-their reads together and waited a host latency. With PI a burst is held by
-the PI read window of 32 bursts in 96% of the window, the lane waits for
-landing in 37% to 42% and reads are open at the host in 43% to 45%.
+close together. Without the pacing the host would answer the due reads of
+all three requests of the FTL in random order, so they would finish close
+together, and the next three would start their reads together and wait a
+host latency. With PI a burst is held by the PI read window of 32 bursts in
+96% of the window, the lane waits for landing in 37% to 42% and reads are
+open at the host in 43% to 45%.
 
 Sequential writes with PI
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1386,13 +1384,6 @@ returned in that cycle, then bursts of random ages on 8 vectors with the
 message port always ready and then ready at random. Message counts are
 checked against the same replay, with the entries sorted by return cycle.
 
-On the RTL that took an entry only after three sweep ops both rows failed. In
-the boot build vector 0 sent 99 messages for 99 entries where the replay gives
-80, 19 of them with no entry due, vector 1 sent 36 where it gives 30, and
-entries waited 1,086 cycles in all. With the sweep in a lane of its own both
-rows pass (in the boot build vector 0 sent 28 messages for 99 entries, and 21
-for 112 with the port held).
-
 PRP and SGL engine
 ------------------
 
@@ -1409,8 +1400,33 @@ generations, so the next command of the same tag and generation must get its
 own list (in the enterprise build also after an SGL walk). They also free a
 command with its list read open (no read of that list more than three
 cycles after the free), a hint waiting at the input, and hints between the
-input and placement, alone and after four other frees. Every one of these
-cases failed before the engine took the tag free.
+input and placement, alone and after four other frees.
+
+Data read pacing
+----------------
+
+``tb_hn_dma_pace`` (``dv/unit/dma``) drives the data mover's pacing alone, as
+the read engine does: it issues reads of random length on free IDs whenever
+the pacing allows, and a host model answers each after a latency drawn from
+a range, one beat a cycle, with due reads picked at random and 3% of
+cycles left without a beat. An ID issues again no sooner than two cycles
+after its last beat, as the read engine's free list returns it. The model
+times each read whose first beat follows a cycle without a beat, modulo
+8,192 cycles, and keeps the limit of the specification (Host memory manager): the
+first time, then the mean of each group of 16, plus 128 beats. In every cycle
+it checks that a read issues only with fewer open beats than the limit, and
+that the pacing holds reads back only at the limit or above. The engine's
+times run a few cycles over the model's, because it stamps them behind its
+own stages, so both checks allow 4 beats, and for 8 cycles after a new limit
+either the old or the new one holds.
+
+The rows run 3,000 reads of 12 to 16 beats at 533 cycles
+(``unit_dma_pace``), of 1 to 16 beats at 100 to 900 cycles
+(``unit_dma_pace_spread``) and at 4 to 40 cycles with one cycle in ten idle
+(``unit_dma_pace_short``), and 600 reads of 16 beats at 9,000 cycles, which
+the engine counts as 808 (``unit_dma_pace_wrap``). Each fails with fewer
+than 32 timed reads, if the pacing never held a read back, or if no read
+issued within 16 beats of the limit.
 
 SR-IOV virtual functions
 ------------------------
