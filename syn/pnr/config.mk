@@ -36,6 +36,14 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# TIMING REPAIR
+# Hold is repaired to 10 ps in the boot build, because with no margin the
+# routed wires took one write data pin of a register file macro in the fetch
+# unit 2.2 ps below its hold time at BC.
+ifeq ($(PNR_DESIGN),boot)
+export HOLD_SLACK_MARGIN ?= 10
+endif
+
 # HOOKS
 # The reset tree is built by repair_design after global placement, so the steps
 # before it time data pins only.
