@@ -875,21 +875,21 @@ failing and listed as a known issue.
    * - R beats per cycle, 128 KiB writes, 533-cycle reads
      - ``perf_seq_write_queues``
      - 90%
-     - missed, see Sequential writes
+     - 97.2% to 100.0%, see Sequential writes
    * - weighted class shares (HPW 3, MPW 1, LPW 0)
      - ``wrr``
      - within 3%
-     - 0.576, 0.285, 0.139 against 0.571, 0.286, 0.143
+     - 0.584, 0.279, 0.138 against 0.571, 0.286, 0.143
    * - weighted class shares (7/3/1 AB 0, 31/15/0 AB 2, 255/63/7 AB 7)
      - ``wrr_classes``
      - within 3%
-     - 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143. 0.653, 0.326, 0.020
-       against 0.653, 0.327, 0.020. 0.777, 0.195, 0.028 against 0.780,
+     - 0.571, 0.286, 0.143 against 0.571, 0.286, 0.143. 0.656, 0.324, 0.020
+       against 0.653, 0.327, 0.020. 0.787, 0.192, 0.021 against 0.780,
        0.195, 0.024 (enterprise)
    * - cycles per command, 4 KiB random reads of a 4096+8 type 1 namespace, separate metadata, PRCHK 111b
      - ``perf_pi_rand_read``
      - 170
-     - 130.2 over 20,000 commands, 130.4 over 3,000 (enterprise)
+     - 130.2 over 20,000 commands, 130.5 over 3,000 (enterprise)
    * - R beats per cycle, 128 KiB writes to a type 1 namespace with 8 bytes of metadata, PRCHK 111b, 533-cycle reads
      - ``perf_pi_seq_write_queues``
      - 90%
@@ -949,7 +949,7 @@ The count of 128 commands is the shortest at which the rows
 within half a point of a run of 256 commands, and seeds 2 and 3 came within
 a point of seed 1.
 
-.. list-table:: ``make test`` rows, 533-cycle reads, seed 1
+.. list-table:: ``make test`` rows, seed 1
    :header-rows: 1
    :widths: 44 12 10 14 10 10
 
@@ -963,13 +963,13 @@ a point of seed 1.
      - boot
      - 4 KiB
      - none
-     - 100.0%
+     - 99.9%
      - pass
    * - ``top_perf_seq_write_533_16k_boot``
      - boot
      - 16 KiB
      - none
-     - 98.9%
+     - 97.2%
      - pass
    * - ``top_perf_seq_write_533_4k_enterprise``
      - enterprise
@@ -981,19 +981,19 @@ a point of seed 1.
      - enterprise
      - 16 KiB
      - none
-     - 98.6%
+     - 97.3%
      - pass
    * - ``top_perf_seq_write_533_whole_4k_boot``
      - boot
      - 4 KiB, whole buffer
      - none
-     - 100.0%
+     - 99.9%
      - pass
    * - ``top_perf_seq_write_533_whole_16k_boot``
      - boot
      - 16 KiB, whole buffer
      - none
-     - 100.0%
+     - 99.5%
      - pass
    * - ``top_perf_seq_write_533_whole_4k_enterprise``
      - enterprise
@@ -1005,7 +1005,19 @@ a point of seed 1.
      - enterprise
      - 16 KiB, whole buffer
      - none
-     - 100.0%
+     - 99.8%
+     - pass
+   * - ``top_perf_seq_write_spread_16k_boot``
+     - boot
+     - 16 KiB, reads in 133 to 933 cycles
+     - none
+     - 98.5%
+     - pass
+   * - ``top_perf_seq_write_spread_16k_enterprise``
+     - enterprise
+     - 16 KiB, reads in 283 to 783 cycles
+     - none
+     - 99.5%
      - pass
    * - ``top_perf_seq_write_533_pi512ext_4k_enterprise``
      - enterprise
@@ -1046,7 +1058,7 @@ a point of seed 1.
 
 The rows without PI meet the target, and the rows with PI miss it. Without
 PI the stall probe puts most of the lost cycles down to reads open at the
-host with no beat due (1.7% of the window at 16 KiB, enterprise). Each list
+host with no beat due (2.9% of the window at 16 KiB, enterprise). Each list
 is read from the command's release, so a request seldom waits for its
 entries, and the data reads are paced to the host's latency, so the host
 holds only about 128 beats of due reads and the bursts of one request land
@@ -1166,72 +1178,74 @@ The RTL now does the following:
      - Status
    * - ``top_perf_seq_write_fasthost_pi_b1_enterprise``
      - 1
-     - 90.0%
+     - 90.5%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_enterprise``
      - 4
-     - 95.9%
+     - 96.3%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b15_enterprise``
      - 15
-     - 91.8%
+     - 92.1%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b32_enterprise``
      - 32
-     - 96.1%
+     - 96.6%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_b126_enterprise``
      - 126, whole buffer
-     - 74.2%
+     - 76.0%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_b118_enterprise``
      - 118
-     - 71.5%
+     - 73.6%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_sep_b1_enterprise``
      - 1, separate
-     - 95.2%
+     - 95.7%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b4_enterprise``
      - 4, separate
-     - 97.0%
+     - 97.5%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b15_enterprise``
      - 15, separate
-     - 96.2%
+     - 96.3%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b32_enterprise``
      - 32, separate
-     - 95.5%
+     - 96.5%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_sep_b126_enterprise``
      - 126, separate, whole buffer
-     - 75.0%
+     - 76.3%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_sep_b118_enterprise``
      - 118, separate
-     - 72.3%
+     - 74.0%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b1_enterprise``
      - 1 of 4096+8, separate
-     - 96.1%
+     - 96.6%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b4_enterprise``
      - 4 of 4096+8, separate
-     - 96.0%
+     - 96.7%
      - passes
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b15_enterprise``
      - 15 of 4096+8, separate, whole buffer
-     - 73.2%
+     - 75.2%
      - known issue
    * - ``top_perf_seq_write_fasthost_pi_4k_sep_b14_enterprise``
      - 14 of 4096+8, separate
-     - 70.6%
+     - 73.6%
      - known issue
 
 Requests of 32 blocks of 4096+8 do not fit the buffer, so the 4096+8 rows
-stop at 15 blocks. Without PI (``+NO_PI``, run by hand) the same sizes now
-keep 95.0% to 99.2% at 1 to 32 blocks and 91.5% at 126 blocks.
+stop at 15 blocks. Without PI (``+NO_PI``) the 512+8 extended rows keep
+94.5% to 99.8% at 1 to 32 blocks and 93.6% at 126 blocks. These five runs
+were taken by ``dv/run_tests.sh`` on a list of the rows with ``+NO_PI``
+added, not by a make target.
 
 The largest requests still miss the target. A request that fills the buffer
 lets the FTL start the next one only after its ``be_done``. When its last
@@ -1405,20 +1419,20 @@ input and placement, alone and after four other frees.
 Data read pacing
 ----------------
 
-``tb_hn_dma_pace`` (``dv/unit/dma``) drives the data mover's pacing alone, as
-the read engine does: it issues reads of random length on free IDs whenever
-the pacing allows, and a host model answers each after a latency drawn from
-a range, one beat a cycle, with due reads picked at random and 3% of
-cycles left without a beat. An ID issues again no sooner than two cycles
+``tb_hn_dma_pace`` (``dv/unit/dma``) drives the data mover's pacing alone,
+as the read engine does: it issues reads of random length on free IDs
+whenever the pacing allows, and a host model answers each after a latency
+drawn from a range, one beat a cycle, with due reads picked at random and 3%
+of cycles left without a beat. An ID issues again no sooner than two cycles
 after its last beat, as the read engine's free list returns it. The model
 times each read whose first beat follows a cycle without a beat, modulo
-8,192 cycles, and keeps the limit of the specification (Host memory manager): the
-first time, then the mean of each group of 16, plus 128 beats. In every cycle
-it checks that a read issues only with fewer open beats than the limit, and
-that the pacing holds reads back only at the limit or above. The engine's
-times run a few cycles over the model's, because it stamps them behind its
-own stages, so both checks allow 4 beats, and for 8 cycles after a new limit
-either the old or the new one holds.
+8,192 cycles, and keeps the limit of the specification (Host memory
+manager): the first time, then the mean of each group of 16, plus 128 beats.
+In every cycle it checks that a read issues only with fewer open beats than
+the limit, and that the pacing holds reads back only at the limit or above.
+The engine's times run a few cycles over the model's, because it stamps them
+behind its own stages, so both checks allow 4 beats, and for 8 cycles after
+a new limit either the old or the new one holds.
 
 The rows run 3,000 reads of 12 to 16 beats at 533 cycles
 (``unit_dma_pace``), of 1 to 16 beats at 100 to 900 cycles
@@ -2243,14 +2257,26 @@ in order:
    * - m67 and m68
      - ``draw.sh --unit intr 2 rtl/intr/hn_intr.sv:134-195`` (entry and sweep
        selection of the aggregation pipeline), after m58 left the table
+   * - m69 to m74
+     - a prp unit draw over the host-byte conversion, the buffer mapping
+       (``hn_prp_map``) and the lines of ``hn_prp`` changed for PI. m70 lies
+       in the boot branch and runs against ``unit_prp``
+   * - m75 to m84
+     - a pi unit draw over the files of ``rtl/pi``
+   * - m85 to m87
+     - chosen, not drawn: the margin, the window sum and the stamp read of the
+       data read pacing, each against a row of its own unit test
 
 m58 left the table because its line was rewritten when the sweep was given
 three ops in four while entries wait (see below), and m67 left it when the
 same line was rewritten again for the sweep's own lane. m19 and m56 left
 when the completion engine's interrupt offer moved from the head of its
 response queue to the write response, which removed the offer flag and the
-interrupt term of the pop line. A row whose line is gone leaves. Of the 68 rows, 36 are in control logic. Every unit has at least
-four.
+interrupt term of the pop line. m69 left when the idle line of
+``hn_prp_host`` was rewritten for its product stage. A row whose line is
+gone leaves. Of the 81 rows, 41 are in control logic. Every unit has at
+least four but the completion engine (2) and the interrupt engine (3), whose
+other rows left.
 
 Results
 ~~~~~~~
@@ -2284,8 +2310,9 @@ Results
      - ``unit_dma_ent``, 4
      - m48 and m49 equivalent
    * - dma
-     - 6
-     - ``unit_dma_ent``, all 6
+     - 8
+     - ``unit_dma_ent``, 5, and ``unit_dma_pace``, ``unit_dma_pace_spread``
+       and ``unit_dma_pace_short``, one each
      -
    * - qm
      - 4
@@ -2308,9 +2335,13 @@ Results
      - ``unit_beif_ent`` and ``top_en_clear_enterprise``, all 4
      -
    * - prp
-     - 5
-     - ``unit_prp_ent``, 2
+     - 10
+     - ``unit_prp_ent``, 6, and ``unit_prp``, 1 (m70)
      - m09, m12 and m20 equivalent
+   * - pi
+     - 10
+     - ``unit_pi_ent``, 8
+     - m82 and m84 equivalent
    * - cpl
      - 2
      - ``unit_cpl_ent``, both
@@ -2325,7 +2356,7 @@ Results
      - m21 and m61 equivalent
 
 The table gives the rows of the units above. In the last run of ``make
-mutants`` all 78 rows of the table ran (71 passed, 0 failed): 63 are killed,
+mutants`` all 81 rows of the table ran (74 passed, 0 failed): 66 are killed,
 14 are equivalent and 1 is waived (m23). The reasons are in
 ``dv/mutants/known.tsv``.
 

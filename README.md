@@ -97,29 +97,29 @@ The targets are the requirements' figures.
 | Idle tail doorbell to first fetch AR | 20 cycles | 16 cycles boot, 17 enterprise (one stage of doorbell translation) | `make test` (`top_latency_*`) |
 | Idle FTL COMPLETE to CQ entry AW | 24 cycles | 13 cycles, both builds | `make test` (`top_latency_*`) |
 | 4 KiB random reads, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 129.0 cycles per command, enterprise (129.2 on the 3,000 commands of `top_perf_rand_read_enterprise`) | `make test-release` (`top_perf_rand_read_full_enterprise`) |
-| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | FIG4K | `make test` (`top_perf_seq_write_533_4k_*`, `top_perf_seq_write_533_whole_4k_*`) |
-| The same with DATA requests of 16 KiB | 90% host read port use | FIG16K | `make test` (`top_perf_seq_write_533_16k_*`, `top_perf_seq_write_533_whole_16k_*`) |
-| The same with DATA requests of 16 KiB and reads answered in 133 to 933 cycles (boot) or 283 to 783 cycles (enterprise), not the target's condition | none | FIGSPREAD | `make test` (`top_perf_seq_write_spread_16k_*`) |
+| 128 KiB sequential writes from PRP lists, four SQs at depth 8, 533-cycle reads, FTL answering at once, DATA requests of 4 KiB in offset order | 90% host read port use | 99.9% boot, 100.0% enterprise, and 99.9% and 100.0% with the whole buffer | `make test` (`top_perf_seq_write_533_4k_*`, `top_perf_seq_write_533_whole_4k_*`) |
+| The same with DATA requests of 16 KiB | 90% host read port use | 97.2% boot, 97.3% enterprise, and 99.5% and 99.8% with the whole buffer | `make test` (`top_perf_seq_write_533_16k_*`, `top_perf_seq_write_533_whole_16k_*`) |
+| The same with DATA requests of 16 KiB and reads answered in 133 to 933 cycles (boot) or 283 to 783 cycles (enterprise), not the target's condition | none | 98.5% boot, 99.5% enterprise | `make test` (`top_perf_seq_write_spread_16k_*`) |
 | The same with PI, type 1, every check, 4 KiB and 16 KiB of LBA data a DATA request: 512+8 extended, 512+8 separate, 4096+8 separate | 90% host read port use | 55.0% and 57.1%, 55.1% and 56.4%, 54.9% and 56.8% (missed) | `make test` (`top_perf_seq_write_533_pi*_enterprise`) |
-| 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command (130.4 on the 3,000 commands of `top_perf_rand_read_pi_enterprise`) | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
+| 4 KiB random reads with PI, 4096+8 type 1, separate metadata, every check, 64 queues at depth 64, 533-cycle reads, 20,000 commands | 170 cycles per command | 130.2 cycles per command (130.5 on the 3,000 commands of `top_perf_rand_read_pi_enterprise`) | `make test-release` (`top_perf_rand_read_full_pi_enterprise`) |
 | 128 KiB sequential writes against a fast host (reads answered in 4 to 40 cycles, one SQ, the FTL's own request sizes), not the target's condition | none | 99.9% without PI, enterprise | `make test` (`top_perf_seq_write_fasthost_enterprise`) |
-| The same with PI, 512+8 type 1 extended, every check, by blocks a DATA request, fast host | none | 90.4% (1), 96.5% (4), 92.2% (15), 96.5% (32), 76.0% (126, the whole buffer), 73.5% (118) | `make test` (`top_perf_seq_write_fasthost_pi_b1_enterprise`, `_pi_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
-| The same with separate metadata, 512+8, fast host | none | 95.7% (1), 97.6% (4), 96.6% (15), 96.3% (32), 76.6% (126), 73.8% (118) | `make test` (`top_perf_seq_write_fasthost_pi_sep_b*_enterprise`) |
-| The same with separate metadata, 4096+8, fast host | none | 96.6% (1), 96.8% (4), 75.1% (15, the whole buffer), 73.4% (14) | `make test` (`top_perf_seq_write_fasthost_pi_4k_sep_b*_enterprise`) |
+| The same with PI, 512+8 type 1 extended, every check, by blocks a DATA request, fast host | none | 90.5% (1), 96.3% (4), 92.1% (15), 96.6% (32), 76.0% (126, the whole buffer), 73.6% (118) | `make test` (`top_perf_seq_write_fasthost_pi_b1_enterprise`, `_pi_enterprise`, `_b15_`, `_b32_`, `_b126_`, `_b118_`) |
+| The same with separate metadata, 512+8, fast host | none | 95.7% (1), 97.5% (4), 96.3% (15), 96.5% (32), 76.3% (126), 74.0% (118) | `make test` (`top_perf_seq_write_fasthost_pi_sep_b*_enterprise`) |
+| The same with separate metadata, 4096+8, fast host | none | 96.6% (1), 96.7% (4), 75.2% (15, the whole buffer), 73.6% (14) | `make test` (`top_perf_seq_write_fasthost_pi_4k_sep_b*_enterprise`) |
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.584, 0.279, 0.138 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.007 (0.787, 0.192, 0.021 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
 | CI wall time on two cores | half an hour | 2,408 s on two cores (`taskset -c 0,1`), 427 passed and 0 failed, 4,714 s of processor time (missed, see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -50 ps, enterprise at 64 queue pairs -162 ps, enterprise at 512 queue pairs -214 ps (missed) | `make synth` (run for each design as the first step of `make pnr`) |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot +14 ps, enterprise at 64 queue pairs -183 ps, enterprise at 512 queue pairs -164 ps (missed) | `make synth` (run for each design as the first step of `make pnr`) |
 | Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst paths |
 |---|---|---|---|---|---|---|
-| Boot | 373,864 | 92,100 | 107,825 | 206 | -50 ps | SQ pipe forward count to the claim's owed count (`u_qctx.u_sqpipe.b_fwd_cnt_q` to `c_owed_back_q`), then the PRP list fill (-17 ps) |
-| Enterprise, 64 queue pairs | 536,461 | 128,769 | 237,217 | 599 | -162 ps | SQ pipe pointer RAM read to the claim's owed count (`u_qctx.u_sqpipe.u_ptr_ram` to `c_owed_back_q`), then the data mover (-101 ps), the PI engine (-86 ps), the register block (-66 ps) and the backend interface (-56 ps) |
-| Enterprise, 512 queue pairs | 641,808 | 142,805 | 285,935 | 740 | -214 ps | R data into the admin reorder buffer of the fetch unit (`u_fetch.r_q` to `u_adm_rob`), then the PI engine's from-buffer lane (-141 ps), the PRP list cache (-92 ps), the SQ pipe (-85 ps) and the MSI-X mask input of the interrupt engine (-72 ps) |
+| Boot | 381,159 | 93,703 | 108,974 | 206 | +14 ps | SQ pipe forward position to the claim's available count (`u_qctx.u_sqpipe.b_fwd_pos_q` to `c_avail8_q`), then the tracker (+33 ps), the completion engine (+37 ps) and the data mover (+39 ps) |
+| Enterprise, 64 queue pairs | 542,776 | 130,621 | 238,368 | 599 | -183 ps | SQ pipe pointer RAM read to the claim's available count (`u_qctx.u_sqpipe.u_ptr_ram` to `c_avail8_q`), then the PI engine's from-buffer lane (-152 ps), the fetch unit (-61 ps), the PRP engine (-60 ps) and the data mover (-58 ps) |
+| Enterprise, 512 queue pairs | 653,268 | 144,672 | 287,243 | 740 | -164 ps | the interrupt engine's sweep vector into its sweep FIFO (`u_intr.sweep1_vec_q` to `u_sweep_fifo`), then the arbiter (-55 ps), the SQ pipe (-32 ps), the backend interface (-28 ps) and the completion engine (-12 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says.
 
@@ -146,13 +146,13 @@ What CI does not run is in `make release`, which every commit to be released pas
 - The completion engine's `prove_tags`, `prove_write` and `cover_deep` in both builds (the enterprise rows `ent_prove_tags`, `ent_prove_write` and `ent_cover`), each a few minutes, and the PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s).
 - The 15 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`, with `ent_prove_s` of the sums stage), whose properties the PRP-list harness proves in CI on the same pipe.
 - The enterprise tracker's `ent_bmc` (18 cycles) and `ent_cover`, and the PI engine's lane covers and bounded progress proofs (`lane_tb_cover`, `lane_fb_cover`, `lane_tb_progress`, `lane_fb_progress`, each about 200 s to 300 s).
-- The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (58 s), `top_perf_rand_read_full_enterprise` (88 s) and `top_perf_rand_read_full_pi_enterprise` (80 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_fasthost_enterprise_macro` (22 s).
+- The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (81 s), `top_perf_rand_read_full_enterprise` (148 s) and `top_perf_rand_read_full_pi_enterprise` (128 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_fasthost_enterprise_macro` (24 s), in the run of `make test-release` given below.
 
-On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL `make formal-release` passed every proof and simulation (117 passed, 0 failed: 101 proofs and 16 simulations, in about 40 minutes with two jobs pinned to two cores while layouts ran beside it), and `make test-release` passed its four tests (4 passed, 0 failed, 160 s with two jobs: 129.0 cycles per command over 20,000 random reads, 130.2 with PI). `make coverage` was not run on it.
+On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL `make formal-release` passed every proof and simulation (117 passed, 0 failed: 101 proofs and 16 simulations, in 28 minutes with four jobs on six cores shared with the last steps of `make pnr`), and `make test-release` passed its four tests (4 passed, 0 failed, 234 s with two jobs: 129.0 cycles per command over 20,000 random reads, 130.2 with PI). `make coverage` was not run on it.
 
 ## Layout
 
-The boot build and the enterprise build at 64 and at 512 queue pairs (`NAME` is `boot`, `enterprise_ioq64` or `enterprise`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise builds the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step, and `make pnr-grt-NAME` stops after global routing. The flow keeps the database of every step, about 10 GB for the boot build, 18 GB at 64 queue pairs and 24 GB at 512, so `make pnr` needs about 60 GB of free disk.
+The boot build and the enterprise build at 64 and at 512 queue pairs (`NAME` is `boot`, `enterprise_ioq64` or `enterprise`) are placed and routed whole on ASAP7 by the OpenROAD flow scripts, from the synthesis netlist. All three use one config (`syn/pnr/config.mk`) and the SDC of synthesis (`syn/hn_top.sdc`), and are timed at the slow (WC) and fast (BC) corners, with the macros' typical model at both. `make pnr` runs outside CI, one layout at a time on every core (`PNR_NUM_CORES`, by default `nproc`). For each design it runs synthesis, the layout, the report, the equivalence checks and the gate-level runs (the smoke test and the reset check, and in the enterprise builds the PI test `pi_checks`), with a PASS or FAIL line for each step, then `N passed, N failed`. `make pnr-resume-NAME` goes on from the last finished flow step, and `make pnr-grt-NAME` stops after global routing. The flow keeps the database of every step, about 11 GB for the boot build, 20 GB at 64 queue pairs and 24 GB at 512, so `make pnr` needs about 60 GB of free disk.
 
 `make synth`, `make pnr` and every `pnr-*` target read these variables, and stop at once with the variable's name when the flow or the platform is not where it points:
 
@@ -169,6 +169,7 @@ These settings differ from the flow's defaults:
 
 - `CORE_UTILIZATION` 45 with aspect ratio 1 and `PLACE_DENSITY` 0.60, which leave over half the core to routing and buffers around the macros, and `MACRO_PLACE_HALO` 2 2, the halo that the RAM plan counts.
 - The enterprise builds take `CORE_UTILIZATION` 35, `PLACE_DENSITY` 0.50 and `MACRO_PLACE_HALO` 4 4, because the wires among the register files of the tracker and the completion engine do not fit in less room: at 64 queue pairs, with the settings above and at 40% and 0.55, global routing ended with congestion there, and at 35% and 0.50 with 2 um halos detailed routing left 686 violations on M6 over the completion engine's payload macros; at 512 queue pairs, on the RTL of release 1.0 and before it, global routing ended with overflow at 40%, 45% and 50% with 2 um halos, most of it among the tracker's state macros.
+- The boot build repairs hold to 10 ps (`HOLD_SLACK_MARGIN`), because with no margin the routed wires left a write data pin of a register file macro in the fetch unit 2.2 ps short of its hold time at BC.
 - `GDS_ALLOW_EMPTY` for the macros, which have no GDS.
 - Recovery and removal checks are off in the floorplan and global placement steps (`syn/pnr/data_pins_only.tcl`), because the reset net stays unbuffered until repair_design after global placement.
 - The port delays, given against a virtual clock `clk_io` with separate minimum and maximum values on every port, are moved onto `clk` before the clock tree is built (`syn/pnr/ports_on_tree.tcl`), measured from the register nearest the middle of the core. Each corner then times the ports with its own insertion delay, which a virtual clock cannot do.
@@ -185,28 +186,28 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-The three layouts are of the present RTL and meet every pass criterion of `make pnr`. Each design ran as `make pnr` with `PNR_DESIGNS` naming it, side by side on a machine of eight cores beside `.ci/run`: the boot build on four cores and the enterprise builds on three each (`PNR_NUM_CORES`), with `PNR_EQUIV_JOBS` of 2 or 3. Every step of each passed (6 passed for the boot build, 7 for each enterprise build).
+The three layouts are of the present RTL and meet every pass criterion of `make pnr`. Each design ran as `make pnr` with `PNR_DESIGNS` naming it, side by side on six cores of a machine of eight whose other two ran `.ci/run`: the boot build with two cores and the enterprise builds with three each (`PNR_NUM_CORES`), and `PNR_EQUIV_JOBS` of 2. Every step of each passed (6 passed for the boot build, 7 for each enterprise build).
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs | Make target |
 |---|---|---|---|---|---|
-| Cells in the synthesis netlist | | 373,864 (92,100 registers), 206 macros | 536,461 (128,769 registers), 599 macros | 641,808 (142,805 registers), 740 macros | `make pnr-synth-NAME` |
-| Worst setup slack of the synthesis netlist, before layout | | -50 ps | -162 ps | -214 ps | `make pnr-synth-NAME` |
-| Die | | 492.8 x 492.8 um | 831.3 x 831.3 um | 912.6 x 912.6 um | `make pnr-layout-NAME` |
-| Clock tree latency and skew, as the clock tree step reports them | | 472.6 to 503.4 ps, 30.8 ps | 712.1 to 762.9 ps, 50.9 ps | 754.3 to 806.5 ps, 52.2 ps | `make pnr-layout-NAME` |
-| Hold buffers at the clock tree step and after global routing | | 2,296 and 2,475 | 5,460 and 7,914 | 4,214 and 9,798 | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 245.7 / 28.1 ps, BC 796.3 / 0.4 ps | WC 111.5 / 22.3 ps, BC 655.0 / 1.3 ps | WC 154.6 / 36.4 ps, BC 700.6 / 2.3 ps | `make pnr-report-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | WC 275.5 / 41.9 ps, BC 820.4 / 8.1 ps | WC 151.4 / 33.0 ps, BC 728.9 / 14.7 ps | WC 21.3 / 46.3 ps, BC 728.4 / 2.3 ps | `make pnr-report-NAME` |
-| Global routing overflow after repair | | 347 tracks on 338 edges, all with free tracks | 2,897 tracks on 2,864 edges, all with free tracks | 5,494 tracks on 5,336 edges, all with free tracks | `make pnr-layout-NAME` |
-| Router DRC violations | 0 | 27,977 after the first pass, 0 at the end | 43,870 after the first pass, 0 at the end | 59,986 after the first pass, 0 at the end | `make pnr-report-NAME` |
+| Cells in the synthesis netlist | | 381,159 (93,703 registers), 206 macros | 542,776 (130,621 registers), 599 macros | 653,268 (144,672 registers), 740 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | +14 ps | -183 ps | -164 ps | `make pnr-synth-NAME` |
+| Die | | 495.4 x 495.4 um | 833.2 x 833.2 um | 914.6 x 914.6 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 476.2 to 504.7 ps, 28.5 ps | 722.7 to 771.3 ps, 48.6 ps | 792.5 to 838.0 ps, 45.5 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 2,567 and 1,947 | 6,384 and 5,149 | 5,930 and 3,761 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 300.6 / 27.7 ps, BC 820.5 / 10.2 ps | WC 63.2 / 19.5 ps, BC 577.1 / 5.3 ps | WC 38.8 / 25.6 ps, BC 583.9 / 2.1 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 348.1 / 44.7 ps, BC 822.7 / 16.3 ps | WC 203.1 / 46.7 ps, BC 724.8 / 13.9 ps | WC 74.6 / 36.6 ps, BC 654.6 / 10.6 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 962 tracks on 948 edges, all with free tracks | 2,129 tracks on 2,082 edges, all with free tracks | 1,852 tracks on 1,821 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 30,072 after the first pass, 0 at the end | 42,076 after the first pass, 0 at the end | 56,264 after the first pass, 0 at the end | `make pnr-report-NAME` |
 | Unrouted nets | 0 | 0 | 0 | 0 | `make pnr-report-NAME` |
-| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 322.6 / 45.0 ps, BC 822.8 / 9.1 ps, no failing endpoint | WC 203.3 / 32.6 ps, BC 788.9 / 7.5 ps, no failing endpoint | WC 169.5 / 45.9 ps, BC 740.9 / 10.1 ps, no failing endpoint | `make pnr-report-NAME` |
-| Cells after routing, without fill and taps | | 406,924 and 206 macros | 665,299 and 599 macros | 804,882 and 740 macros | `make pnr-report-NAME` |
-| Cell and macro area after routing | | 111,038 um2, of which 54,320 um2 of macros | 249,943 um2, of which 160,823 um2 of macros | 301,928 um2, of which 195,576 um2 of macros | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 362.1 / 44.9 ps, BC 825.5 / 13.2 ps, no failing endpoint | WC 245.0 / 46.2 ps, BC 786.0 / 7.5 ps, no failing endpoint | WC 141.9 / 27.6 ps, BC 730.9 / 9.0 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 417,258 and 206 macros | 661,260 and 599 macros | 805,752 and 740 macros | `make pnr-report-NAME` |
+| Cell and macro area after routing | | 112,370 um2, of which 54,320 um2 of macros | 250,114 um2, of which 160,823 um2 of macros | 302,164 um2, of which 195,576 um2 of macros | `make pnr-report-NAME` |
 | GDS | written | written | written | written | `make pnr-layout-NAME` |
-| Layout run time of the flow steps, cores and peak memory | | 340 s on four cores, 5.5 GB | 954 s on three cores, 8.7 GB | 1,136 s on three cores, 10.5 GB | `make pnr-layout-NAME` |
-| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (2 to 89 s each) | 18 modules, `hn_pi` among them, and the top level proved (3 to 63 s each) | 18 modules, `hn_pi` among them, and the top level proved (3 to 63 s each) | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 8 s | proved register by register in 11 s | proved register by register in 13 s | `make pnr-equiv_synth-NAME` |
-| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 16 s | proved register by register in 20 s | `make pnr-equiv_layout-NAME` |
+| Layout run time, cores and peak memory | | 821 s on two cores, 5.5 GB | 1,404 s on three cores, 8.0 GB | 1,713 s on three cores, 9.7 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 100 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 75 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 91 s each) | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 19 s | proved register by register in 21 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 18 s | proved register by register in 26 s | proved register by register in 34 s | `make pnr-equiv_layout-NAME` |
 | Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X, routed netlist | all 21 | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | `make pnr-gate_xcheck-NAME` |
 | Top-level `pi_checks` test on the routed netlist | PASS | no PI engine | PASS | PASS | `make pnr-gate_pi-NAME` |
@@ -217,7 +218,7 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 
 - SR-IOV virtual functions are specified in `doc/interface.rst` and built only in part, so the README does not list them as a feature. Built and tested at the top level (`top_sriov_*` rows that are not `known`): the partition table with every refusal rule, the per-function arbitration and coalescing registers, per-function CC, AQA, ASQ and ACQ with the doorbell translation and its count check, the VF view of the CMB window, per-function MSI-X tables, PBA, enable and function mask with the function on each message, and the vector initializer. Not built: the VF enable (a VF's CSTS.RDY stays 0), function and local queue numbers in the queue contexts, per-function page and entry sizes, Feature 07h per function, the function pick and in-flight limits, admin tags per function (the enterprise build still holds 16 admin tags for all admin SQs, where the specification gives 8 to each function), the function of each manager transaction (every `m_axi` user field is 0), the function reset, FLR and `cfg_flr_done_o`, per-function fatal state and shutdown, and the wait of a Delete I/O SQ in its SQ context (the admin engine waits for each Delete before its next command, in both builds). In the enterprise build CC.EN cleared on the PF still runs the whole-controller reset with `CtlFlushAll`, where the specification gives a function reset with `CtlFlushFn`. The five `known` rows `top_sriov_vf_io`, `top_sriov_pf_offset`, `top_sriov_flr_idle`, `top_sriov_vf_enable_clear` and `top_sriov_limit` (enterprise) fail for these reasons. The mutant table has no rows drawn on the new SR-IOV lines yet.
 - With PI, 128 KiB sequential writes from PRP lists against 533-cycle reads get 54.9% to 57.1% of the read port (the six `known` rows `top_perf_seq_write_533_pi*_enterprise`). At most 32 read bursts of requests with a PI pass are open at once, because each keeps its read ID until its lines have landed, and the to-buffer lane checks lines in order at the port's rate, so bursts that the host answers out of order hold buffer space until the older ones land. Releasing the read IDs at the last beat took the 4 KiB rows of separate metadata above 90% but the passing fast-host rows below it, because the pass then trails the port by up to 64 bursts, and a window that admits only bursts older than the measured host latency gained 3 to 6 points. Neither is in the RTL. A lane faster than the port, or checks of blocks out of order, would be needed.
-- Against the fast host, sequential writes with PI reach 90% up to DATA requests of 32 blocks, but a request that fills the buffer gets 76.0% (126 blocks of 512+8, extended), 76.6% (126 blocks, separate) and 75.1% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 73.5%, 73.8% and 73.4% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_fasthost_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB.
+- Against the fast host, sequential writes with PI reach 90% up to DATA requests of 32 blocks, but a request that fills the buffer gets 76.0% (126 blocks of 512+8, extended), 76.3% (126 blocks, separate) and 75.2% (15 blocks of 4096+8, separate), and with the FTL model's default setting, which keeps 4 KiB of the buffer for firmware, 73.6%, 74.0% and 73.6% at the largest sizes that fit (118, 118 and 14 blocks). These are the six `known` rows `top_perf_seq_write_fasthost_pi_{b126,b118,sep_b126,sep_b118,4k_sep_b15,4k_sep_b14}_enterprise`. Such a request lets the next start only after its `be_done`, and its pass, which reads one line a cycle, still trails the bursts that the host answered out of order when the last one lands. The rows with the whole buffer use the FTL model option `+FTL_FULL_BUFFER`, which gives the model all 64 KiB.
 
 - End-to-end data protection adds 106,779 cells, 25,413 registers and 7 macros to the enterprise build at 64 queue pairs (`make synth`: 502,510 cells against 395,731 in release 1.0), 75,923 to 76,270 of the cells in the PI engine, whose two lanes each hold a 256-bit CRC stage, per-block check stages and their FIFOs. Its layout needs a die of 813.5 x 813.5 um against 670.0 x 670.0 um in release 1.0, because the wires among the register files of the tracker and the completion engine need 35% utilization and 4 um macro halos to route, and the build at 512 queue pairs one of 884.3 x 884.3 um.
 - Synthesis of each changed unit alone at 533 MHz, with estimated port delays: `hn_pi` +83 ps, the fetch unit's new release paths +196 ps or more, the tracker -107 to -169 ps over six runs against -89 ps before, on existing paths (abort index, state RAM read enable), with +13 ps or more on its new module.
@@ -227,8 +228,8 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 - The PI engine's random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 3 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
 - The tracker hints each PRP Read or Write to the PRP engine as its record is written, sized as NLB + 1 blocks of the resolved LBA data size, or of 512 bytes in the boot build, which has no formats. A boot-build FTL with larger blocks gets only part of each list read ahead, and the first request reads the rest. A hint takes only an empty context or one whose last entry a request has taken. A context whose command ends early (aborted, failed, or moved fewer bytes by the FTL) stays until the command's tag is freed, and hints can be dropped meanwhile.
-- The data mover paces its reads to the mean latency of the reads whose first beat follows a cycle without R, in groups of 16, and to the first such read alone until the first group ends. Such a read can still have waited behind other clients' beats or the host's interleaving, so the mean runs a little above the host's own latency. Latencies are counted modulo 8,192 cycles, so a host slower than that is paced as a fast one. The unit test's stream at 533-cycle reads follows traffic at short latencies and reaches 0.964 of the R channel in `unit_dma` and 0.934 in `unit_dma_ent`, against 1.000 and 0.937 without the pacing. The pacing is checked by the sequential write rows at the top level only, and no unit test compares it with a model.
-- `make synth` misses 533 MHz on the present RTL by 50 ps (boot), 162 ps (enterprise at 64 queue pairs) and 214 ps (enterprise at 512 queue pairs), and the 100 ps margin aimed at. The leading paths are the SQ pipe's claim count (boot and 64 queue pairs), on RTL that met timing in earlier runs, and at 512 queue pairs the R data into the fetch unit's admin reorder buffer, whose RTL did not change. Slack on such paths has moved by up to about 200 ps between runs of the same RTL. The layouts of the same netlists meet setup at the slow corner with 169.5 ps or more after routing (see the layout results).
+- The data mover paces its reads to the mean latency of the reads whose first beat follows a cycle without R, in groups of 16, and to the first such read alone until the first group ends. Such a read can still have waited behind other clients' beats or the host's interleaving, so the mean runs a little above the host's own latency. Latencies are counted modulo 8,192 cycles, so a host slower than that is paced as a fast one. The unit test's stream at 533-cycle reads follows traffic at short latencies and reaches 0.964 of the R channel in `unit_dma` and 0.934 in `unit_dma_ent`, against 1.000 and 0.937 without the pacing. The unit rows `unit_dma_pace*` check the limit against a model of the rule within 4 beats, so a fault of a beat or two in the margin or the times is not caught.
+- `make synth` misses 533 MHz on the present RTL by 183 ps (enterprise at 64 queue pairs) and 164 ps (enterprise at 512 queue pairs), and the boot build meets it with 14 ps, short of the 100 ps margin aimed at. The leading paths are the SQ pipe's claim count (boot and 64 queue pairs), on RTL that met timing in earlier runs, and at 512 queue pairs the interrupt engine's sweep FIFO input. Slack on such paths has moved by up to about 200 ps between runs of the same RTL. The layouts of the same netlists meet setup at the slow corner with 141.9 ps or more after routing (see the layout results).
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
 - Because the fakeram7 views cover their pins and M4 power straps with one obstruction, the router does not check wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. This cannot be checked without a layout of the macros.
@@ -250,4 +251,4 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 - Lines 118 to 123 and 129 to 131 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
 - `.ci/run` takes 2,408 s on two cores, over the half hour aimed at (within the hour it must end in). The ten sequential write rows against 533-cycle reads add about 330 s of processor time, and the fourteen `known` performance rows about 490 s. That run predates the four rows with the whole buffer and the six rows of PRP lists read ahead, which took 145 s and 123 s of processor time in a run of the test list on two jobs.
-- Of the 78 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m67 and m69 left the table when their lines were rewritten.
+- Of the 81 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m58, m67 and m69 left the table when their lines were rewritten.
