@@ -24,7 +24,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering.
 
-The RTL on the main line has moved on from release 1.1. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, shorter paths for timing, PRP lists read from the release of their command, data reads paced to the host's read latency, and mends of the data write address, the merging of entries into MSI-X messages (now by the cycle stamp of each write response), DATA requests in the fatal state and the vector limit of Create I/O CQ. RUNS_ON_PRESENT_RTL
+The RTL on the main line has moved on from release 1.1. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, shorter paths for timing, PRP lists read from the release of their command, data reads paced to the host's read latency, and mends of the data write address, the merging of entries into MSI-X messages (now by the cycle stamp of each write response), DATA requests in the fatal state and the vector limit of Create I/O CQ. On the present RTL `.ci/run` passed (455 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make synth` for the three builds (the first step of `make pnr` for each) and every step of `make pnr` for the three designs, whose layouts meet the pass criteria. `make coverage` was not run on it.
 
 ## Features
 
@@ -109,7 +109,7 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.584, 0.279, 0.138 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.007 (0.787, 0.192, 0.021 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
-| CI wall time on two cores | half an hour | 2,408 s on two cores (`taskset -c 0,1`), 427 passed and 0 failed, 4,714 s of processor time (missed, see the CI run time below) | `.ci/run` |
+| CI wall time on two cores | half an hour | 2,957 s on two cores (`taskset -c 0,1`), 455 passed and 0 failed, 5,816 s of processor time (missed, see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot +14 ps, enterprise at 64 queue pairs -183 ps, enterprise at 512 queue pairs -164 ps (missed) | `make synth` (run for each design as the first step of `make pnr`) |
 | Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
 
@@ -129,15 +129,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL and tests, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an eight-core machine whose other cores ran the three layouts of `make pnr` for most of the time. It took 2,408 s and ended with 427 passed and 0 failed, within the hour and over the half hour aimed at.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL and tests, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an otherwise idle machine of eight cores. It took 2,957 s and ended with 455 passed and 0 failed, within the hour and over the half hour aimed at. An earlier run of the same tests while the other six cores ran `make pnr` and `make formal-release` took 3,152 s.
 
 | Target | Entries | Processor time | Wall time, two cores |
 |---|---|---|---|
-| lint and elaboration | 9 | 46 s | 29 s |
-| `make test` | 280 tests, 19 of them `known` | 2,151 s | 1,078 s |
-| `make mutants` | 71 mutant rows and equivalence proofs | 455 s | 261 s |
-| `make formal` | 70 proofs, 16 simulations | 2,058 s | 1,038 s |
-| `.ci/run` | 427 passed, 0 failed | 4,714 s | 2,408 s |
+| lint and elaboration | 9 | 51 s | 32 s |
+| `make test` | 303 tests, 17 of them `known` | 2,722 s | 1,362 s |
+| `make mutants` | 81 mutant rows, 74 tallied (killed rows and equivalence proofs) | 600 s | 336 s |
+| `make formal` | 70 proofs, 16 simulations | 2,443 s | 1,226 s |
+| `.ci/run` | 455 passed, 0 failed | 5,816 s | 2,957 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
@@ -250,5 +250,5 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - Lines 118 to 123 and 129 to 131 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
-- `.ci/run` takes 2,408 s on two cores, over the half hour aimed at (within the hour it must end in). The ten sequential write rows against 533-cycle reads add about 330 s of processor time, and the fourteen `known` performance rows about 490 s. That run predates the four rows with the whole buffer and the six rows of PRP lists read ahead, which took 145 s and 123 s of processor time in a run of the test list on two jobs.
+- `.ci/run` takes 2,957 s on two cores, over the half hour aimed at and 11 minutes inside the hour it must end in, so a machine a fifth slower would miss the hour. The ten sequential write rows without PI against 533-cycle or spread reads take about 240 s of processor time, and the twelve `known` performance rows about 420 s (in the run beside the layouts).
 - Of the 81 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m58, m67 and m69 left the table when their lines were rewritten.
