@@ -1613,7 +1613,10 @@ taken the last entry), and it is dropped when there is none. A request of a
 command without a context takes an empty or spent context, else the least
 recently used one that no request or read is using. A hinted list is read from
 the first entry up to the last entry that the transfer needs, with or without
-a request of the command in the engine. Any other list is read from the first
+a request of the command in the engine. Where the hint's count ends on the
+last qword of a list page, that qword is read only once a request of the
+command has parked, because the request's ``total`` decides whether it is an
+entry or the pointer to the next list page. Any other list is read from the first
 entry its request needs up to the last entry of the request's ``total``, and
 only while a request of the command is parked in the engine. A request's
 ``total`` replaces a hint's, so a list that the hint sized too short is read

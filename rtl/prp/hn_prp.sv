@@ -312,6 +312,7 @@ module hn_prp
   logic [NumCtx-1:0][EntryCntW-1:0] fetched;
   logic [NumCtx-1:0][EntryCntW-1:0] first;
   logic [NumCtx-1:0][EntryCntW-1:0] total;
+  logic [NumCtx-1:0] firm;
   logic [NumCtx-1:0] parked;
   logic [NumCtx-1:0] busy;
   logic [NumCtx-1:0] want;
@@ -320,6 +321,8 @@ module hn_prp
 
   logic fill_done_valid;
   hn_prp_fill_t fill_done;
+  logic hint_end_valid;
+  logic [CtxW-1:0] hint_end_ctx;
   logic take_valid;
   logic [CtxW-1:0] take_ctx;
   logic release_valid;
@@ -372,6 +375,8 @@ module hn_prp
       .sgl_release_sc_i   (sgl_release_sc),
       .fill_done_valid_i  (fill_done_valid),
       .fill_done_i        (fill_done),
+      .hint_end_valid_i   (hint_end_valid),
+      .hint_end_ctx_i     (hint_end_ctx),
       .freed_i            (freed),
       .valid_o            (valid),
       .owner_o            (owner),
@@ -381,6 +386,7 @@ module hn_prp
       .fetched_o          (fetched),
       .first_o            (first),
       .total_o            (total),
+      .firm_o             (firm),
       .parked_o           (parked),
       .want_o             (want),
       .ahead_left_o       (ahead_left),
@@ -533,35 +539,38 @@ module hn_prp
   assign fill_r_valid = r_valid_i && !sgl_r_valid;
 
   hn_prp_fill u_fill (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .mps_i        (ctrl_i.mps),
-      .freed_i      (freed),
-      .want_i       (want),
-      .parked_i     (parked),
-      .ahead_ok_o   (ahead_ok),
-      .alloc_valid_i(alloc),
-      .alloc_ctx_i  (park_idx),
-      .alloc_base_i (page_q.item.dptr2),
-      .lo_i         (lo),
-      .first_i      (first),
-      .fetched_i    (fetched),
-      .total_i      (total),
-      .valid_i      (valid),
-      .owner_i      (owner),
-      .busy_o       (busy),
-      .ar_valid_o   (fill_ar_valid),
-      .ar_ready_i   (fill_ar_ready),
-      .ar_o         (fill_ar),
-      .r_valid_i    (fill_r_valid),
-      .r_ready_o    (fill_r_ready),
-      .r_i          (r_i),
-      .wr_en_o      (wr_en),
-      .wr_addr_o    (wr_addr),
-      .wr_data_o    (wr_data),
-      .done_valid_o (fill_done_valid),
-      .done_o       (fill_done),
-      .idle_o       (fill_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .mps_i           (ctrl_i.mps),
+      .freed_i         (freed),
+      .want_i          (want),
+      .parked_i        (parked),
+      .ahead_ok_o      (ahead_ok),
+      .alloc_valid_i   (alloc),
+      .alloc_ctx_i     (park_idx),
+      .alloc_base_i    (page_q.item.dptr2),
+      .lo_i            (lo),
+      .first_i         (first),
+      .fetched_i       (fetched),
+      .total_i         (total),
+      .firm_i          (firm),
+      .valid_i         (valid),
+      .owner_i         (owner),
+      .busy_o          (busy),
+      .ar_valid_o      (fill_ar_valid),
+      .ar_ready_i      (fill_ar_ready),
+      .ar_o            (fill_ar),
+      .r_valid_i       (fill_r_valid),
+      .r_ready_o       (fill_r_ready),
+      .r_i             (r_i),
+      .wr_en_o         (wr_en),
+      .wr_addr_o       (wr_addr),
+      .wr_data_o       (wr_data),
+      .done_valid_o    (fill_done_valid),
+      .done_o          (fill_done),
+      .hint_end_valid_o(hint_end_valid),
+      .hint_end_ctx_o  (hint_end_ctx),
+      .idle_o          (fill_idle)
   );
 
   // ---------------------------------------------------------------------------

@@ -31,6 +31,8 @@ module hn_prp_cache
     input  logic          [       7:0]                sgl_release_sc_i,
     input  logic                                      fill_done_valid_i,
     input  hn_prp_fill_t                              fill_done_i,
+    input  logic                                      hint_end_valid_i,
+    input  logic          [  CtxW-1:0]                hint_end_ctx_i,
     input  logic          [NumCtx-1:0]                freed_i,
     output logic          [NumCtx-1:0]                valid_o,
     output hn_prp_owner_t [NumCtx-1:0]                owner_o,
@@ -40,6 +42,7 @@ module hn_prp_cache
     output logic          [NumCtx-1:0][EntryCntW-1:0] fetched_o,
     output logic          [NumCtx-1:0][EntryCntW-1:0] first_o,
     output logic          [NumCtx-1:0][EntryCntW-1:0] total_o,
+    output logic          [NumCtx-1:0]                firm_o,
     output logic          [NumCtx-1:0]                parked_o,
     output logic          [NumCtx-1:0]                want_o,
     output logic                                      ahead_left_o,
@@ -93,6 +96,8 @@ module hn_prp_cache
   logic [NumCtx-1:0] parked_q;
   logic [NumCtx-1:0] taken_q;
   logic [NumCtx-1:0] hinted_q;  // reads on to the list end without a request
+  logic [NumCtx-1:0] firm_q;  // the total is a request's, not a hint's
+  logic [NumCtx-1:0] held_q;  // the hinted read waits for a request's total
   logic [NumCtx-1:0] spent_q;  // a request has taken the last entry
   logic [NumCtx-1:0] hint_new_q;  // hinted in the cycle before, rank not yet moved
   logic [NumCtx-1:0][RankW-1:0] rank_q;  // 0 is least recently used
@@ -229,9 +234,9 @@ module hn_prp_cache
       ahead[i] = fetched_q[i] < total_q[i];
       can_read[i] = valid_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i] && !abort_i &&
           (parked_q[i] || ahead_ok_i);
-      keep_reading[i] = parked_q[i] || hinted_q[i];
-      hint_left[i] = valid_q[i] && hinted_q[i] && !sgl_q[i] && !failed_q[i] && !read_err_q[i] &&
-          !abort_i && ahead[i];
+      keep_reading[i] = parked_q[i] || (hinted_q[i] && !held_q[i]);
+      hint_left[i] = valid_q[i] && hinted_q[i] && !held_q[i] && !sgl_q[i] && !failed_q[i] &&
+          !read_err_q[i] && !abort_i && ahead[i];
       want_o[i] = can_read[i] && ((parked_q[i] && !taken_q[i] && !present[i]) ||
                                   (keep_reading[i] && ahead[i]));
       ready_o[i] = valid_q[i] && parked_q[i] && !taken_q[i] && !sgl_q[i]
@@ -260,6 +265,8 @@ module hn_prp_cache
       parked_q   <= '0;
       taken_q    <= '0;
       hinted_q   <= '0;
+      firm_q     <= '0;
+      held_q     <= '0;
       spent_q    <= '0;
       hint_new_q <= '0;
       for (int i = 0; i < NumCtx; i++) rank_q[i] <= RankW'(i);
@@ -286,16 +293,26 @@ module hn_prp_cache
         total_q[park_idx]    <= place_i.total;
         sgl_q[park_idx]      <= place_i.item.sgl;
         hinted_q[park_idx]   <= place_i.hint;
+        firm_q[park_idx]     <= !place_i.hint;
+        held_q[park_idx]     <= 1'b0;
         spent_q[park_idx]    <= 1'b0;
         first_q[park_idx]    <= '0;
         need_q[park_idx]     <= '0;
         if (place_i.item.sgl) failed_q[park_idx] <= 1'b0;
       end
 
+      // A hinted list whose read stopped short of a page's last qword waits
+      // for a request, because only the request's total tells whether that
+      // qword is an entry or the pointer to the next page.
+      if (hint_end_valid_i && !firm_q[hint_end_ctx_i] && !(park && (park_idx == hint_end_ctx_i)))
+        held_q[hint_end_ctx_i] <= 1'b1;
+
       // A request's total replaces the hint's, which may count too few bytes
       // when the FTL's LBA data size is unknown here.
       if (park) begin
         parked_q[park_idx] <= 1'b1;
+        firm_q[park_idx]   <= 1'b1;
+        held_q[park_idx]   <= 1'b0;
         need_q[park_idx]   <= place_i.need;
         first_q[park_idx]  <= place_i.first;
         total_q[park_idx]  <= place_i.total;
@@ -356,6 +373,7 @@ module hn_prp_cache
   assign first_o = first_q;
   assign fetched_o = fetched_q;
   assign total_o = total_q;
+  assign firm_o = firm_q;
   assign parked_o = parked_q;
 
   // ---------------------------------------------------------------------------
@@ -383,12 +401,16 @@ module hn_prp_cache
   `HN_ASSERT(ranks_unique_a, $onehot(lru_free) || (pinned_next == '1))
   `HN_ASSERT(hint_reuses_only_a, hint_alloc |-> !valid_q[park_idx] || spent_q[park_idx])
   `HN_ASSERT(hint_never_parks_a, park |-> !place_i.hint)
+  `HN_ASSERT(firm_when_parked_a, (parked_q & ~firm_q) == '0)
+  `HN_ASSERT(held_only_hinted_a, (held_q & (firm_q | ~hinted_q) & valid_q) == '0)
   `HN_COVER(all_pinned_c, place_valid_i && place_i.ctx && !hit_any && !victim_any)
   `HN_COVER(evict_c, alloc && valid_q[park_idx])
   `HN_COVER(hint_alloc_c, hint_alloc)
   `HN_COVER(hint_reuse_spent_c, hint_alloc && valid_q[park_idx])
   `HN_COVER(hint_dropped_c, place_valid_i && place_i.ctx && place_i.hint && !hit_any && !hint_alloc)
   `HN_COVER(park_on_hint_c, park && hinted_q[park_idx])
+  `HN_COVER(hint_end_c, hint_end_valid_i && !firm_q[hint_end_ctx_i])
+  `HN_COVER(park_after_hint_end_c, park && valid_q[park_idx] && held_q[park_idx])
   `HN_COVER(read_ahead_unparked_c, |(want_o & hinted_q & ~parked_q))
   `HN_COVER(freed_in_read_c, |(freed_i & valid_q & busy_i))
 

@@ -17,6 +17,7 @@ module hn_prp_fill
     input  logic          [    NumCtx-1:0][EntryCntW-1:0] first_i,
     input  logic          [    NumCtx-1:0][EntryCntW-1:0] fetched_i,
     input  logic          [    NumCtx-1:0][EntryCntW-1:0] total_i,
+    input  logic          [    NumCtx-1:0]                firm_i,
     input  logic          [    NumCtx-1:0]                valid_i,
     input  hn_prp_owner_t [    NumCtx-1:0]                owner_i,
     output logic          [    NumCtx-1:0]                busy_o,
@@ -31,6 +32,8 @@ module hn_prp_fill
     output logic          [EntryBanks-1:0][   QwordW-1:0] wr_data_o,
     output logic                                          done_valid_o,
     output hn_prp_fill_t                                  done_o,
+    output logic                                          hint_end_valid_o,
+    output logic          [      CtxW-1:0]                hint_end_ctx_o,
     output logic                                          idle_o
 );
   `include "hn_assert.svh"
@@ -59,6 +62,7 @@ module hn_prp_fill
   logic [EntryCntW-1:0] lo_q;
   logic [EntryCntW-1:0] first_q;
   logic [EntryCntW-1:0] total_q;
+  logic firm_q;  // the total is a request's and cannot grow
 
   logic restart_q;
   logic [HostAddrW-1:0] pos_addr_q;  // where the walk stands
@@ -73,6 +77,7 @@ module hn_prp_fill
   logic [EntryCntW-1:0] start_index_q;
   logic [PageQwW-1:0] start_left_q;
   logic start_chain_q;  // the page ends in a pointer
+  logic start_held_q;  // the page's last qword waits for a request's total
   logic keep_lo_q;
 
   logic [ReadQwW-1:0] qwant_q;
@@ -153,6 +158,7 @@ module hn_prp_fill
 
   // Skip inside the page, or jump over it
   logic chain_here;
+  logic held_here;
   logic [PageQwW-1:0] avail;
   logic jump;
   logic [InPageW-1:0] skip_low;
@@ -160,11 +166,14 @@ module hn_prp_fill
   logic [InPageW-4:0] page_qw_mask;
 
   // The last qword of the page needs no adder, and the skip is summed while
-  // the jump compare settles.
+  // the jump compare settles. A hint's total may still grow, so a list that
+  // it ends on a page's last qword is read only up to that qword, which may
+  // turn out to be the pointer to the next page.
   always_comb begin
     chain_here = PageQwW'(remain_q) > page_left_q;
-    avail = chain_here ? page_left_q - 1'b1 : PageQwW'(remain_q);
-    jump = (PageQwW'(skip_q) >= avail_q);
+    held_here = !firm_q && (PageQwW'(remain_q) == page_left_q);
+    avail = (chain_here || held_here) ? page_left_q - 1'b1 : PageQwW'(remain_q);
+    jump = (PageQwW'(skip_q) >= avail_q) && !start_held_q;
     skip_low = pos_addr_q[InPageW-1:0] + InPageW'({skip_q, 3'b000});
     page_qw_mask = (InPageW - 3)'(page_mask(mps_i) >> 3);
     jump_low = {pos_addr_q[InPageW-1:3] | page_qw_mask, 3'b000};
@@ -194,7 +203,7 @@ module hn_prp_fill
       FillSpan:  state_d = FillStart;
       FillStart: state_d = FillLimit;
       FillLimit: state_d = FillTrim;
-      FillTrim:  state_d = FillNote;
+      FillTrim:  state_d = (qread == '0) ? FillIdle : FillNote;
       FillNote:  if (chain_q || !chain_write) state_d = FillIssue;
       FillIssue: if (ar_ready_i) state_d = FillIdle;
       default:   state_d = FillIdle;
@@ -213,6 +222,7 @@ module hn_prp_fill
       lo_q          <= '0;
       first_q       <= '0;
       total_q       <= '0;
+      firm_q        <= 1'b0;
       restart_q     <= 1'b0;
       pos_addr_q    <= '0;
       pos_index_q   <= '0;
@@ -225,6 +235,7 @@ module hn_prp_fill
       start_index_q <= '0;
       start_left_q  <= '0;
       start_chain_q <= 1'b0;
+      start_held_q  <= 1'b0;
       keep_lo_q     <= 1'b0;
       qwant_q       <= '0;
       limit_q       <= '0;
@@ -238,9 +249,9 @@ module hn_prp_fill
         // the table select does not follow the pick in one cycle.
         FillIdle: begin
           if (start) begin
-            ctx_q        <= pick_idx;
-            slot_q       <= slot_free;
-            last_pick_q  <= pick_idx;
+            ctx_q       <= pick_idx;
+            slot_q      <= slot_free;
+            last_pick_q <= pick_idx;
           end
         end
         FillLoad: begin
@@ -249,6 +260,7 @@ module hn_prp_fill
           lo_q         <= lo_i[ctx_q];
           first_q      <= first_i[ctx_q];
           total_q      <= total_i[ctx_q];
+          firm_q       <= firm_i[ctx_q];
         end
         FillPos: begin
           restart_q   <= restart;
@@ -260,6 +272,7 @@ module hn_prp_fill
         end
         FillSpan: begin
           start_chain_q <= chain_here;
+          start_held_q  <= held_here;
           avail_q       <= avail;
         end
         FillStart: begin
@@ -273,6 +286,8 @@ module hn_prp_fill
           end else if (start_chain_q) begin
             qwant_q <= (page_left_q - PageQwW'(skip_q) > PageQwW'(MaxReadBeats * 4))
                      ? ReadQwW'(MaxReadBeats * 4) : ReadQwW'(page_left_q - PageQwW'(skip_q));
+          end else if (start_held_q) begin
+            qwant_q <= ReadQwW'(avail_q - PageQwW'(skip_q));
           end else begin
             qwant_q <= ReadQwW'(remain_q - skip_q);
           end
@@ -306,6 +321,14 @@ module hn_prp_fill
   end
 
   assign ar_valid_o = (state_q == FillIssue);
+
+  // Hinted read reaches the held qword
+  // A read with nothing left before the held qword is given up untaken.
+  logic give_up;
+
+  assign give_up = (state_q == FillTrim) && (qread == '0);
+  assign hint_end_valid_o = (state_q == FillTrim) && start_held_q && (qread == qwant_q);
+  assign hint_end_ctx_o = ctx_q;
 
   // ---------------------------------------------------------------------------
   // OPEN READS
@@ -473,7 +496,7 @@ module hn_prp_fill
       busy_d[done_q.ctx] = 1'b0;
       slot_busy_d[done_slot_q] = 1'b0;
     end
-    if (cancel) begin
+    if (cancel || give_up) begin
       busy_d[ctx_q] = 1'b0;
       slot_busy_d[slot_q] = 1'b0;
     end
@@ -604,6 +627,10 @@ module hn_prp_fill
   `HN_COVER(slots_full_c, (state_q == FillIdle) && pick_valid && !slot_any)
   `HN_COVER(ahead_open_c, (busy_q & ~parked_i) != '0)
   `HN_COVER(cancel_c, cancel)
+  `HN_COVER(held_read_c, hint_end_valid_o && (qread != '0))
+  `HN_COVER(held_empty_c, give_up)
+  `HN_ASSERT(give_up_held_a, give_up |-> start_held_q)
+  `HN_ASSERT(held_no_chain_a, ar_valid_o && start_held_q |-> !chain_q && !jump_q)
   `HN_ASSERT(cancel_not_open_a, cancel |-> !(done_valid_q && (done_q.ctx == ctx_q)))
 
 endmodule
