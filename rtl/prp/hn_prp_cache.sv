@@ -304,8 +304,7 @@ module hn_prp_cache
       // A hinted list whose read stopped short of a page's last qword waits
       // for a request, because only the request's total tells whether that
       // qword is an entry or the pointer to the next page.
-      if (hint_end_valid_i && !firm_q[hint_end_ctx_i] && !(park && (park_idx == hint_end_ctx_i)))
-        held_q[hint_end_ctx_i] <= 1'b1;
+      if (hint_end_valid_i && !firm_q[hint_end_ctx_i]) held_q[hint_end_ctx_i] <= 1'b1;
 
       // A request's total replaces the hint's, which may count too few bytes
       // when the FTL's LBA data size is unknown here.

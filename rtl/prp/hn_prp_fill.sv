@@ -173,7 +173,7 @@ module hn_prp_fill
     chain_here = PageQwW'(remain_q) > page_left_q;
     held_here = !firm_q && (PageQwW'(remain_q) == page_left_q);
     avail = (chain_here || held_here) ? page_left_q - 1'b1 : PageQwW'(remain_q);
-    jump = (PageQwW'(skip_q) >= avail_q) && !start_held_q;
+    jump = (PageQwW'(skip_q) >= avail_q);
     skip_low = pos_addr_q[InPageW-1:0] + InPageW'({skip_q, 3'b000});
     page_qw_mask = (InPageW - 3)'(page_mask(mps_i) >> 3);
     jump_low = {pos_addr_q[InPageW-1:3] | page_qw_mask, 3'b000};
@@ -203,7 +203,7 @@ module hn_prp_fill
       FillSpan:  state_d = FillStart;
       FillStart: state_d = FillLimit;
       FillLimit: state_d = FillTrim;
-      FillTrim:  state_d = (qread == '0) ? FillIdle : FillNote;
+      FillTrim:  state_d = FillNote;
       FillNote:  if (chain_q || !chain_write) state_d = FillIssue;
       FillIssue: if (ar_ready_i) state_d = FillIdle;
       default:   state_d = FillIdle;
@@ -322,12 +322,8 @@ module hn_prp_fill
 
   assign ar_valid_o = (state_q == FillIssue);
 
-  // Hinted read reaches the held qword
-  // A read with nothing left before the held qword is given up untaken.
-  logic give_up;
-
-  assign give_up = (state_q == FillTrim) && (qread == '0);
-  assign hint_end_valid_o = (state_q == FillTrim) && start_held_q && (qread == qwant_q);
+  // Hinted read up to the held qword
+  assign hint_end_valid_o = (state_q == FillTrim) && start_held_q;
   assign hint_end_ctx_o = ctx_q;
 
   // ---------------------------------------------------------------------------
@@ -496,7 +492,7 @@ module hn_prp_fill
       busy_d[done_q.ctx] = 1'b0;
       slot_busy_d[done_slot_q] = 1'b0;
     end
-    if (cancel || give_up) begin
+    if (cancel) begin
       busy_d[ctx_q] = 1'b0;
       slot_busy_d[slot_q] = 1'b0;
     end
@@ -627,10 +623,11 @@ module hn_prp_fill
   `HN_COVER(slots_full_c, (state_q == FillIdle) && pick_valid && !slot_any)
   `HN_COVER(ahead_open_c, (busy_q & ~parked_i) != '0)
   `HN_COVER(cancel_c, cancel)
-  `HN_COVER(held_read_c, hint_end_valid_o && (qread != '0))
-  `HN_COVER(held_empty_c, give_up)
-  `HN_ASSERT(give_up_held_a, give_up |-> start_held_q)
+  `HN_COVER(held_read_c, hint_end_valid_o)
   `HN_ASSERT(held_no_chain_a, ar_valid_o && start_held_q |-> !chain_q && !jump_q)
+  // A hinted list has two entries or more and ends within 64 of the first, so
+  // a held read starts where the list starts, is never empty and is never cut.
+  `HN_ASSERT(held_read_whole_a, hint_end_valid_o |-> (qread == qwant_q) && (qread != '0))
   `HN_ASSERT(cancel_not_open_a, cancel |-> !(done_valid_q && (done_q.ctx == ctx_q)))
 
 endmodule
