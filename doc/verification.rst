@@ -260,6 +260,23 @@ Each test runs in both builds unless noted, on a fixed seed, and ends with a
        fails, ends with ``DoneOk`` and a read's bytes are checked. No list
        read after the faulty beat, and the command completes with Data
        Transfer Error.
+   * - ``prp_list_ahead_chain``
+     - one list command at a time, a write and then a read of each layout,
+       held at the FTL for 3,000 cycles and then asked for in requests of
+       16 KiB in offset order, started one a cycle as the FTL's buffer allows.
+       PRP1 is a page start and PRP2 lies 1, 2, 3 or 5 entries ahead of the
+       last qword of list page L1, which points to L2. The FTL moves 4 KiB
+       blocks, so the hint counts an eighth of the data: NLB 23 (96 KiB) with
+       each layout, and NLB 31, 39 and 55, whose hints end on the pointer's
+       slot. The enterprise build uses an NSID whose ``ApbNsFmt`` entry holds
+       4 KiB blocks without VALID. Every qword of the page after L1 names a
+       page that is never given to the controller.
+     - the hint's entries short of the last qword of L1 are read before any
+       request. The data in command order (the FTL's buffer against the
+       host's pages for a write, the host's pages for a read), ``DoneOk``
+       and Success. No write to L1, L2 or the page after L1, no data access
+       outside the command's pages, and no list read outside L1 and L2 or
+       past the entries the command needs.
    * - ``cq_full``
      - four SQs on one CQ of 3 entries, host slow to consume, the CQ's vector
        masked for a while
@@ -1408,13 +1425,55 @@ traffic, in which every second page-size pass frees each command's tag 4 to
 whole list before any request and a later request reads nothing more, a 33rd
 hint finds no free context and is dropped, a spent context takes a new hint,
 and an AXI error on a hinted read fails only the requests past the failed
-beat. The ``unit_prp_tag_free`` rows (both builds) free a hinted command with
+beat. Where a hinted list ends on the last qword of a list page, the model
+expects that qword unread before the first request and read alone by it.
+The ``unit_prp_tag_free`` rows (both builds) free a hinted command with
 no request, and one run to its end, then take the tag through 15 more
 generations, so the next command of the same tag and generation must get its
 own list (in the enterprise build also after an SGL walk). They also free a
 command with its list read open (no read of that list more than three
 cycles after the free), a hint waiting at the input, and hints between the
 input and placement, alone and after four other frees.
+
+The ``unit_prp_short_hint`` rows (both builds, also run inside ``unit_prp``
+and ``unit_prp_ent``) hint fewer bytes than the requests move, as a hint of
+512-byte blocks does for an FTL with larger blocks. The first case is 24
+blocks of 4 KiB with PRP1 at a page start and PRP2 at offset FF0h, so the
+hint counts two entries and the qword at FF8h is the pointer to the second
+list page. The other cases place the end of the hint's count on the last
+qword of the first, second or third list page, after 0, 1, 2, 3 or 5 entries
+on that page, with a first list page that holds only its pointer among them.
+That qword is the pointer to the next list page in about half the cases
+and the last entry of the request's list in the others. Every case runs in
+both directions at a page size of 4 KiB, and subsets run at 8, 16 and
+64 KiB, because a request moves at most 256 KiB. A hint of two pages needs
+no list and reads nothing.
+
+The requests follow in one of four ways. In the first three the engine is
+let go idle after the hint, and the model walks the host's list as far as
+the hint counts. The lines of the hint's entries and page pointers, without
+the held qword, must have been read once each and no other list line at all,
+and the engine must stay idle for 100 more cycles. Then come:
+
+- the first request, drained, and idle again, after which every list line
+  has been read once, the held qword's line twice if the hint read it for an
+  earlier qword, and the later requests read nothing
+- requests of four pages back to back in offset order
+- requests of random size and order back to back
+
+In the fourth way the first request comes 0 to 39 cycles after the hint, so
+that in some cases it parks while the hint reads its first list page.
+
+Every list read must lie between the first and the last list qword of one
+list page, and every descriptor must carry the host address that the model's
+entries give.
+
+Mutants m88 to m99 (chosen, not drawn) put faults on the lines of
+``hn_prp_fill`` and ``hn_prp_cache`` that hold the last qword back: the
+held compare, the read length, the held flag of a read and its end, and the
+setting and clearing of the firm and held flags. The short hint rows kill
+all twelve, five of them (m88, m92, m97, m98 and m99) by assertions of the
+design.
 
 Data read pacing
 ----------------
@@ -2266,6 +2325,10 @@ in order:
    * - m85 to m87
      - chosen, not drawn: the margin, the window sum and the stamp read of the
        data read pacing, each against a row of its own unit test
+   * - m88 to m99
+     - chosen, not drawn: the lines of the PRP list fill and context table that
+       hold a hinted read short of a list page's last qword, against the
+       ``unit_prp_short_hint`` rows
 
 m58 left the table because its line was rewritten when the sweep was given
 three ops in four while entries wait (see below), and m67 left it when the
@@ -2274,7 +2337,7 @@ when the completion engine's interrupt offer moved from the head of its
 response queue to the write response, which removed the offer flag and the
 interrupt term of the pop line. m69 left when the idle line of
 ``hn_prp_host`` was rewritten for its product stage. A row whose line is
-gone leaves. Of the 81 rows, 41 are in control logic. Every unit has at
+gone leaves. Of the 93 rows, 51 are in control logic. Every unit has at
 least four but the completion engine (2) and the interrupt engine (3), whose
 other rows left.
 
@@ -2335,8 +2398,9 @@ Results
      - ``unit_beif_ent`` and ``top_en_clear_enterprise``, all 4
      -
    * - prp
-     - 10
-     - ``unit_prp_ent``, 6, and ``unit_prp``, 1 (m70)
+     - 22
+     - ``unit_prp_ent``, 6, ``unit_prp``, 1 (m70), and ``unit_prp_short_hint``
+       and ``unit_prp_short_hint_ent``, 6 each
      - m09, m12 and m20 equivalent
    * - pi
      - 10

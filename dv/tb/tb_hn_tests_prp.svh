@@ -64,13 +64,19 @@
   // Entries the command's length needs, walked from PRP2 with the chain rule, and the chain
   // pointers on the way. Nothing for a command without a list.
   function automatic void prp_list_of(tb_cmd c, output longint unsigned ent[$], output longint unsigned ptr[$]);
+    prp_list_for(c, c.total, ent, ptr);
+  endfunction
+
+  // The same for a transfer of the given length, such as the hint's
+  function automatic void prp_list_for(tb_cmd c, int unsigned total, output longint unsigned ent[$],
+                                       output longint unsigned ptr[$]);
     longint unsigned p, a;
     int unsigned first, n, i;
     ent.delete();
     ptr.delete();
     p = page_bytes();
     first = p - c.sqe[32*6+:64] % p;
-    n = (c.total <= first) ? 0 : (c.total - first + p - 1) / p;
+    n = (total <= first) ? 0 : (total - first + p - 1) / p;
     if (n < 2) return;
     a = c.sqe[32*8+:64];
     i = 0;
@@ -483,6 +489,238 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // CHAIN POINTER IN THE LAST QWORD OF A HINTED LIST
+  // ---------------------------------------------------------------------------
+  // The FTL moves 4 KiB blocks that the block does not know, so a hint counts an eighth of the
+  // bytes that the requests move (12 KiB of 96 KiB at NLB 23). When the hint's entries reach the
+  // last qword of list page L1, the requests' total makes that qword the pointer to L2.
+  localparam int unsigned ChainBlockBytes = 4096;  // the FTL's block
+  localparam int unsigned ChainReqBytes = 16384;
+  localparam int unsigned ChainDecoys = 4;
+
+  bit chain_watch;
+  longint unsigned chain_frame_l1;  // 4 KiB frames of the two list pages and the page after L1
+  longint unsigned chain_frame_l2;
+  longint unsigned chain_frame_after;
+  bit chain_data_frame[longint unsigned];  // frames of the pages the PRPs name
+  int unsigned chain_open;  // DATA requests not yet ended
+
+  // Writes and data reads against the pages of the command, list reads against the list pages
+  always @(posedge clk_i) begin
+    if (rst_ni && chain_watch && m_awvalid && m_awready) begin
+      longint unsigned f;
+      f = m_awaddr >> 12;
+      if (f == chain_frame_l1 || f == chain_frame_l2)
+        fail($sformatf("host write id %h at %h in a list page", m_awid, m_awaddr));
+      else if (f == chain_frame_after)
+        fail($sformatf("host write id %h at %h in the page after list page L1", m_awid, m_awaddr));
+      else if (m_awid >= IdDmaWrBase && m_awid < IdFetchBase && !chain_data_frame.exists(f))
+        fail($sformatf("data write at %h outside the pages the PRPs name", m_awaddr));
+    end
+    if (rst_ni && chain_watch && m_arvalid && m_arready) begin
+      longint unsigned f;
+      f = m_araddr >> 12;
+      if (m_arid < IdDmaWrBase && !chain_data_frame.exists(f))
+        fail($sformatf("data read at %h outside the pages the PRPs name", m_araddr));
+      if (m_arid >= IdPrpBase && m_arid < IdQmBase && f == chain_frame_after)
+        fail($sformatf("list read at %h of %0d beats in the page after list page L1", m_araddr, m_arlen + 1));
+      else if (m_arid >= IdPrpBase && m_arid < IdQmBase && f != chain_frame_l1 && f != chain_frame_l2)
+        fail($sformatf("list read at %h of %0d beats outside list pages L1 and L2", m_araddr, m_arlen + 1));
+    end
+  end
+
+  // PRP1 is a page start and PRP2 lies the given number of entries ahead of the last qword of
+  // L1, which points to L2. Every qword of the page after L1 names a decoy page that holds other
+  // data and is never given to the controller. Runs at a 4 KiB page size only.
+  task automatic prp_chain_case(bit to_host, int unsigned nlb, int unsigned ahead, int nsid);
+    string what;
+    tb_sq q;
+    tb_cmd c;
+    int key, tag, gen;
+    int unsigned pages, requests, missing, twice, late, hint_n;
+    longint unsigned p, l1, l2, after, prp2, a, taken_at, release_at, first_missing;
+    longint unsigned decoy[$], ent[$], ptr[$], hint[$], hint_ptr[$];
+    what = $sformatf("%s of NLB %0d in 4 KiB blocks, %0d %s ahead of the chain pointer", to_host ? "Read" : "Write",
+                     nlb, ahead, (ahead == 1) ? "entry" : "entries");
+    step(what);
+    prp_watch_clear();
+    p = page_bytes();
+    q = sqs[1];
+    while (q.space() == 0) @(posedge clk_i);
+    key = (q.qid << 16) | q.next_cid;
+
+    c = new();
+    c.kind = KindIo;
+    c.to_host = to_host;
+    c.has_data = 1;
+    c.total = (nlb + 1) * ChainBlockBytes;
+    c.total_given = 1;
+    c.lba = {$urandom, $urandom} & 64'h0000_FFFF_FFFF_FFFF;
+    c.sqe = '0;
+    c.sqe[7:0] = to_host ? NvmRead : NvmWrite;
+    c.sqe[32*1+:32] = 32'(nsid);
+    c.sqe[32*10+:64] = c.lba;
+    c.sqe[32*12+:16] = nlb;
+    c.ftl_manual = 1;
+    c.ok_status.push_back(StOk);
+
+    // L1 and the page after it in one piece
+    l1 = mem.alloc(2 * p, p);
+    after = l1 + p;
+    l2 = mem.alloc(p, p);
+    c.alloc_base.push_back(l1);
+    c.alloc_len.push_back(2 * p);
+    c.alloc_base.push_back(l2);
+    c.alloc_len.push_back(p);
+
+    // Data pages
+    pages = c.total / p;
+    for (int unsigned i = 0; i < pages; i++) begin
+      a = mem.alloc(p, p);
+      c.alloc_base.push_back(a);
+      c.alloc_len.push_back(p);
+      c.seg_addr.push_back(a);
+      c.seg_len.push_back(p);
+      mem.grant(a, p, RgnData, key, !to_host, to_host);
+      if (!to_host) mem.fill_pat(a, p, seed_write(c.lba), i * p);
+    end
+
+    // Decoys
+    for (int i = 0; i < ChainDecoys; i++) begin
+      a = mem.alloc(p, p);
+      c.alloc_base.push_back(a);
+      c.alloc_len.push_back(p);
+      decoy.push_back(a);
+      mem.fill_pat(a, p, seed_write(c.lba) ^ 64'hDEC0_0000, 0);
+    end
+    for (longint unsigned o = 0; o < p; o += 8) mem.wr64(after + o, decoy[(o/8)%ChainDecoys]);
+
+    // Lists
+    prp2 = l1 + p - 8 * (ahead + 1);
+    for (int unsigned i = 1; i < pages; i++) begin
+      a = (i <= ahead) ? prp2 + 8 * (i - 1) : l2 + 8 * (i - 1 - ahead);
+      mem.wr64(a, c.seg_addr[i]);
+      mem.grant(a, 8, RgnList, key, 1, 0);
+    end
+    mem.wr64(l1 + p - 8, l2);
+    mem.grant(l1 + p - 8, 8, RgnList, key, 1, 0);
+    c.sqe[32*6+:64] = c.seg_addr[0];
+    c.sqe[32*8+:64] = prp2;
+
+    submit(q, c, 0);
+    if (c.key() != key) fail("tb: CID changed between data placement and submit");
+    prp_note_need(c);
+    prp_list_of(c, ent, ptr);
+    if (ent.size() != pages - 1 || ptr.size() != 1 || ptr[0] != l1 + p - 8)
+      fail($sformatf("%s: tb: the walk gives %0d entries and %0d chain pointers", what, ent.size(), ptr.size()));
+    foreach (ent[i])
+      if (mem.rd64(ent[i]) != c.seg_addr[i+1]) fail($sformatf("%s: tb: entry %0d at %h", what, i + 1, ent[i]));
+
+    // The hint's own walk, 512-byte blocks because the command resolves to no format
+    prp_list_for(c, (nlb + 1) * LbaBytes, hint, hint_ptr);
+    hint_n = hint.size();
+    if (hint_n != 0)
+      note($sformatf("%s: the hint counts %0d entries, the last at L1 + %h", what, hint_n, hint[hint_n-1] - l1));
+
+    chain_frame_l1 = l1 >> 12;
+    chain_frame_l2 = l2 >> 12;
+    chain_frame_after = after >> 12;
+    chain_data_frame.delete();
+    foreach (c.seg_addr[i]) chain_data_frame[c.seg_addr[i]>>12] = 1;
+    chain_watch = 1;
+    ring_sq(q);
+    prp_wait_ftl(c, what, tag, gen);
+    if (tag < 0) begin
+      chain_watch = 0;
+      return;
+    end
+    taken_at = cycle;
+    repeat (PrpHoldCycles) @(posedge clk_i);
+
+    // The hint's entries are read while the requests are held, but for a last qword of a page,
+    // which only a request can tell from a chain pointer
+    foreach (hint[i]) begin
+      bit seen;
+      if (hint[i] % p == p - 8) continue;
+      seen = 0;
+      foreach (prp_reads[r])
+        if (hint[i] >= prp_reads[r].addr && hint[i] < (prp_reads[r].addr & ~64'h1f) + 32 * prp_reads[r].beats) seen = 1;
+      if (!seen)
+        fail($sformatf("%s: hinted entry at L1 + %h not read %0d cycles after be_cmd", what, hint[i] - l1,
+                       PrpHoldCycles));
+    end
+    foreach (prp_reads[r])
+      note($sformatf("%s: list read at L1 + %h of %0d beats %0d cycles after be_cmd", what, prp_reads[r].addr - l1,
+                     prp_reads[r].beats, longint'(prp_reads[r].cycle) - longint'(taken_at)));
+
+    // Requests of 16 KiB in offset order, one a cycle as far as the FTL's buffer allows
+    release_at = cycle;
+    requests = (c.total + ChainReqBytes - 1) / ChainReqBytes;
+    chain_open = 0;
+    for (int unsigned i = 0; i < requests; i++) begin
+      chain_open++;
+      fork
+        automatic int unsigned n = i;
+        automatic int unsigned len = (c.total - i * ChainReqBytes < ChainReqBytes) ? c.total - i * ChainReqBytes :
+            ChainReqBytes;
+        automatic int t = tag;
+        begin
+          bit ok;
+          repeat (n) @(posedge clk_i);
+          u_ftl.run_piece(u_ftl.held[t], n * ChainReqBytes, len, n, ok);
+          chain_open--;
+        end
+      join_none
+    end
+    while (chain_open != 0) @(posedge clk_i);
+    for (int i = 0; i < requests; i++) begin
+      int k;
+      k = (tag << 12) | (gen << 8) | i;
+      if (!prp_done.exists(k)) fail($sformatf("%s: no be_done for the request at offset %0d", what, i * ChainReqBytes));
+      else if (prp_done[k] != DoneOk)
+        fail($sformatf("%s: request at offset %0d ended with be_done status %0d", what, i * ChainReqBytes, prp_done[k]));
+    end
+    u_ftl.manual_complete(tag);
+    wait_cmd(c);
+    if (c.done && c.status != StOk) fail($sformatf("%s: completed with %s", what, st_str(c.status)));
+
+    // Every list read inside the list, each needed qword read
+    prp_count_reads(c, release_at, missing, twice, late, first_missing);
+    if (missing != 0) fail($sformatf("%s: %0d list qwords never read, first at %h", what, missing, first_missing));
+    if (twice != 0) note($sformatf("%s: %0d list qwords read more than once", what, twice));
+    prp_check_bounds(what);
+    chain_watch = 0;
+    prp_need.delete(c.key());
+  endtask
+
+  task automatic t_prp_list_ahead_chain();
+    int unsigned ahead[4] = '{1, 2, 3, 5};
+    int unsigned nlb[$];
+    int nsid;
+    power_on();
+    ctrl_enable(0, 6, 4, 8);
+    pair(1, 16);
+    nsid = 1;
+    if (PiEn) begin
+      // 4 KiB blocks without VALID, so the NSID resolves to no format
+      nsid = 9;
+      ns_format(nsid, fmt_word(4096, 0, 0, 0, 0, 0));
+      ns_format_check(nsid, "format entry without VALID");
+    end
+    // NLB 23, and the NLB whose hint ends on the chain pointer's slot (8 blocks a page)
+    foreach (ahead[i]) begin
+      nlb.delete();
+      nlb.push_back(23);
+      if (8 * (ahead[i] + 2) - 1 != 23) nlb.push_back(8 * (ahead[i] + 2) - 1);
+      foreach (nlb[j]) begin
+        prp_chain_case(0, nlb[j], ahead[i], nsid);
+        prp_chain_case(1, nlb[j], ahead[i], nsid);
+      end
+    end
+    wait_idle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // DISPATCH
   // ---------------------------------------------------------------------------
   task automatic run_test_prp(string name, output bit found);
@@ -491,6 +729,7 @@
       "prp_list_ahead": fork t_prp_list_ahead(); join
       "prp_list_ahead_many": fork t_prp_list_ahead_many(); join
       "prp_list_ahead_err": fork t_prp_list_ahead_err(); join
+      "prp_list_ahead_chain": fork t_prp_list_ahead_chain(); join
       default: found = 1'b0;
     endcase
   endtask

@@ -162,6 +162,7 @@ module tb_hn_prp;
   bit timed_next = 1'b0;
   bit strict_next = 1'b0;
   int lost_from = -1;  // first list entry a strict request cannot get, -1 for none
+  int list_offs[$];  // offsets of the first list pages a directed case asks for
   int cov_timed;
   longint unsigned next_page;
 
@@ -278,6 +279,7 @@ module tb_hn_prp;
     list_page = new_page();
     if ($urandom_range(0, 2) == 0) list_off = int'(page_size) - 8 * $urandom_range(1, ntot);
     else list_off = 8 * $urandom_range(0, int'(page_size / 8) - 1);
+    if (list_offs.size() > 0) list_off = list_offs[0];
     c.prp2 = list_page + longint'(list_off);
     if (c.kind == KindBadListPtr) c.prp2 += 64'($urandom_range(1, 7));
     if (c.kind inside {KindBadListPtr, KindBadChain, KindBadEntry})
@@ -305,6 +307,7 @@ module tb_hn_prp;
           1: next_off = 8 * $urandom_range(0, 7);
           default: next_off = 0;
         endcase
+        if (list_offs.size() > page_no + 1) next_off = list_offs[page_no+1];
         c.chain_at.push_back(list_page + longint'(list_off) + 64'(8 * (qwords - 1)));
         qmem[c.chain_at[page_no] >> 3] = next_list + longint'(next_off)
             + ((c.kind == KindBadChain && page_no == 0) ? 64'($urandom_range(1, 7)) : 64'(0));
@@ -1219,6 +1222,9 @@ module tb_hn_prp;
   bit slow_reads = 1'b0;  // list reads answer late, so a tag free finds them open
   longint unsigned freed_line[longint unsigned];  // cycle of the tag free of each list line
   bit ar_held = 1'b0;  // the AR offer seen last cycle was not taken
+  bit span_on = 1'b0;  // list reads must lie inside one of the spans below
+  longint unsigned span_lo[$];  // first and last list line of each list page
+  longint unsigned span_hi[$];
 
   function automatic void check_ar(hn_ax_t a);
     int id;
@@ -1270,6 +1276,13 @@ module tb_hn_prp;
           end
         end
       end
+    end
+    if (span_on) begin
+      bit on_page = 1'b0;
+      foreach (span_lo[p]) begin
+        if (line0 >= span_lo[p] && line0 + longint'(a.len) <= span_hi[p]) on_page = 1'b1;
+      end
+      if (!on_page) fail($sformatf("AR at %h len %0d leaves the list pages", a.addr, a.len));
     end
     for (int b = 0; b <= int'(a.len); b++) begin
       if (!needed_line.exists(line0 + b)) begin
@@ -1789,12 +1802,13 @@ module tb_hn_prp;
   int cov_hint;
   int cov_hint_err;
 
-  // The hint of a command's release: its whole transfer, offset 0, no buffer
-  task automatic send_hint(prp_cmd c);
+  // The hint of a command's release: its whole transfer, offset 0, no buffer.
+  // A total given here stands for a hint counted in other blocks than the FTL's.
+  task automatic send_hint(prp_cmd c, int total = 0);
     hint = '0;
     hint.req.tag = TagW'(c.tag);
     hint.req.gen = GenW'(c.gen);
-    hint.req.total = XferLenW'(c.pi ? c.data_total : c.total);
+    hint.req.total = XferLenW'((total > 0) ? total : c.pi ? c.data_total : c.total);
     hint.req.length = hint.req.total;
     hint.to_host = c.to_host;
     hint.psdt = PsdtPrp;
@@ -1833,20 +1847,69 @@ module tb_hn_prp;
     return n;
   endfunction
 
-  // Every line of the list was read, and each exactly once
-  function automatic void check_whole_list(prp_cmd c, string what);
+  // List entries a hint of the given host bytes reads, 0 without a list
+  function automatic int hint_entries(prp_cmd c, longint unsigned total);
+    longint unsigned pages = ((c.prp1 % page_size) + total + page_size - 1) / page_size;
+    return (pages > 2) ? int'(pages) - 1 : 0;
+  endfunction
+
+  // Qwords of the list, entries and page pointers in walk order, that a hint
+  // of count entries reads before any request. The hint chains where more
+  // entries remain than its page holds, so up to its last entry it walks the
+  // host's list. Where its count ends on the last qword of a list page, that
+  // qword waits for a request's total and is left out.
+  function automatic void hint_qwords(prp_cmd c, int count, ref longint unsigned qwords[$],
+                                      output bit held);
+    longint unsigned at = c.prp2;
+    int index = 0;
+    qwords.delete();
+    held = 1'b0;
+    if (count < 2) return;
+    while (index < count) begin
+      int left = int'((page_size - at % page_size) / 8);
+      if (count - index > left) begin
+        longint unsigned pointer = at + 64'(8 * (left - 1));
+        bit listed = 1'b0;
+        for (int q = 0; q < left; q++) qwords.push_back(at + 64'(8 * q));
+        foreach (c.chain_at[p]) if (c.chain_at[p] == pointer) listed = 1'b1;
+        if (!listed) begin
+          fail($sformatf("tag %0d: a hint of %0d entries chains at %h, no pointer of the list",
+                         c.tag, count, pointer));
+          return;
+        end
+        index += left - 1;
+        at = qmem[pointer>>3];
+      end else begin
+        for (int q = 0; q < count - index; q++) qwords.push_back(at + 64'(8 * q));
+        held  = (count - index == left);
+        index = count;
+      end
+    end
+    if (held) void'(qwords.pop_back());
+  endfunction
+
+  function automatic bit hint_held(prp_cmd c, int count);
+    longint unsigned qwords[$];
+    bit held;
+    hint_qwords(c, count, qwords, held);
+    return held;
+  endfunction
+
+  // Each line of the qwords a hint reads was read once, and no other line of
+  // the list was read
+  function automatic void check_hint_reads(prp_cmd c, int count, string what);
+    longint unsigned qwords[$];
+    bit held;
+    bit want[longint unsigned];
     bit lines[longint unsigned];
+    hint_qwords(c, count, qwords, held);
+    foreach (qwords[i]) want[qwords[i]>>5] = 1'b1;
     list_lines(c, lines);
     foreach (lines[l]) begin
-      if (!read_count.exists(l) || read_count[l] != 1) begin
-        fail($sformatf(
-             "%s: list line %h read %0d times, want once",
-             what,
-             l << 5,
-             read_count.exists(
-                 l
-             ) ? read_count[l] : 0
-             ));
+      int seen = read_count.exists(l) ? read_count[l] : 0;
+      if (seen != int'(want.exists(l))) begin
+        fail($sformatf("%s: list line %h read %0d times before any request, want %0d%s", what,
+                       l << 5, seen, want.exists(l), held ? " (hint ends on a page end)" : ""));
         break;
       end
     end
@@ -1875,17 +1938,18 @@ module tb_hn_prp;
     int reads_before;
 
     // A hint reads the whole list, chained pages included, before any request,
-    // and the requests that follow read nothing more
+    // and the requests that follow read nothing more. Where the list ends on
+    // the last qword of a list page, the first request reads that qword alone.
     controller_reset(0);
     read_count.delete();
     c = list_cmd(131072 + 4 * $urandom_range(1, 1023), 4 * $urandom_range(0, 1023));
     mark_command(c);
     send_hint(c);
     wait_idle();
-    check_whole_list(c, "hinted command");
+    check_hint_reads(c, c.pages - 1, "hinted command");
     reads_before = list_ars;
     send_in_order(c);
-    if (list_ars != reads_before)
+    if (list_ars - reads_before != int'(hint_held(c, c.pages - 1)))
       fail($sformatf("%0d list reads after a hint", list_ars - reads_before));
 
     // With metadata interleaved, the host bytes decide the entries read
@@ -1896,13 +1960,13 @@ module tb_hn_prp;
       mark_command(c);
       send_hint(c);
       wait_idle();
-      check_whole_list(c, "hinted command with metadata");
+      check_hint_reads(c, c.pages - 1, "hinted command with metadata");
       reads_before = list_ars;
       for (int blk = 0; blk < 248; blk += 31) begin
         send(c, blk * 512, 31 * 512);
         wait_drained();
       end
-      if (list_ars != reads_before)
+      if (list_ars - reads_before != int'(hint_held(c, c.pages - 1)))
         fail($sformatf("%0d list reads after a hint with metadata", list_ars - reads_before));
     end
 
@@ -1919,7 +1983,9 @@ module tb_hn_prp;
       repeat ($urandom_range(0, 3)) @(negedge clk_i);
     end
     wait_idle();
-    foreach (held[n]) check_whole_list(held[n], "one of as many hints as contexts");
+    foreach (held[n]) begin
+      check_hint_reads(held[n], held[n].pages - 1, "one of as many hints as contexts");
+    end
     c = list_cmd(65536, 0);
     send_hint(c);
     wait_idle();
@@ -1928,21 +1994,23 @@ module tb_hn_prp;
     if (reads_of(c) == 0) fail("the requests of a dropped hint read no list");
     if (list_ars == reads_before) fail("no list read after a dropped hint");
 
-    // The last hinted command runs to its end without a read, which leaves its
-    // context spent, and the next hint takes a spent context
+    // The last hinted command runs to its end without a read, but the one of a
+    // last qword held at a page end, which leaves its context spent, and the
+    // next hint takes a spent context
+    c = held[Contexts-1];
     reads_before = list_ars;
-    send_in_order(held[Contexts-1]);
-    if (list_ars != reads_before)
+    send_in_order(c);
+    if (list_ars - reads_before != int'(hint_held(c, c.pages - 1)))
       fail($sformatf("%0d list reads by the last hinted command", list_ars - reads_before));
     read_count.delete();
     c = list_cmd(98304, 0);
     mark_command(c);
     send_hint(c);
     wait_idle();
-    check_whole_list(c, "hint on a spent context");
+    check_hint_reads(c, c.pages - 1, "hint on a spent context");
     reads_before = list_ars;
     send_in_order(c);
-    if (list_ars != reads_before)
+    if (list_ars - reads_before != int'(hint_held(c, c.pages - 1)))
       fail($sformatf("%0d list reads after a hint on a spent context", list_ars - reads_before));
 
     // An AXI error on a hint's read: the requests whose entries arrived before
@@ -2273,6 +2341,268 @@ module tb_hn_prp;
   endtask
 
   // ---------------------------------------------------------------------------
+  // HINTS SHORTER THAN THE TRANSFER
+  // ---------------------------------------------------------------------------
+  // Without a format a hint counts blocks of 512 bytes. Where the FTL's blocks
+  // are larger, the hint's count can end on the last qword of a list page that
+  // is really the pointer to the next list page.
+  int cov_short_pointer;  // the held qword is a page pointer
+  int cov_short_entry;  // the held qword is the last entry of the request's list
+  int cov_short_later;  // the held qword is on the second list page or a later one
+  int cov_short_prp2;  // PRP2 is a page's last qword, and the hint chains from it
+  int cov_short_pages;  // the hint counts two pages and reads no list
+  int cov_short_mps[5];
+
+  // First and last list line of each list page
+  function automatic void set_span(prp_cmd c);
+    span_lo.delete();
+    span_hi.delete();
+    for (int p = 0; p <= c.chains; p++) begin
+      longint unsigned low = 64'hFFFF_FFFF_FFFF_FFFF;
+      longint unsigned high = 0;
+      foreach (c.entry_at[i]) begin
+        if (c.entry_page[i] == p && c.entry_at[i] < low) low = c.entry_at[i];
+        if (c.entry_page[i] == p && c.entry_at[i] > high) high = c.entry_at[i];
+      end
+      if (p < c.chains) begin
+        if (c.chain_at[p] < low) low = c.chain_at[p];
+        if (c.chain_at[p] > high) high = c.chain_at[p];
+      end
+      span_lo.push_back(low >> 5);
+      span_hi.push_back(high >> 5);
+    end
+    span_on = 1'b1;
+  endfunction
+
+  function automatic longint unsigned pages_of(int offset, longint unsigned bytes);
+    return (longint'(offset) + bytes + page_size - 1) / page_size;
+  endfunction
+
+  // A command whose hint of 512-byte blocks counts up to the last qword of
+  // list page `page` (0 is the page of PRP2), after `prior` entries on that
+  // page. Each earlier list page holds up to two entries and its pointer. The
+  // first holds its pointer alone for an even prior count but 0, and an entry
+  // or two for 0, so that the hint needs a list. With last set, that qword is
+  // also the last entry of the request's list, else the list goes on past it.
+  function automatic prp_cmd short_hint_cmd(int prior, int page, bit last, int blocks,
+                                            output int hint_total);
+    prp_cmd c;
+    int offset;
+    int count;
+    int total = 0;
+    int low;
+    int high;
+    bit built;
+    offset = ($urandom_range(0, 2) == 0) ? 4 * $urandom_range(1, 1023) : 0;
+    if (blocks > 0) offset = 0;
+    list_offs.delete();
+    count = prior + 1;
+    for (int k = 0; k < page; k++) begin
+      int qwords = $urandom_range(1, 3);
+      if (k == 0 && prior == 0) qwords = $urandom_range(2, 3);
+      else if (k == 0 && prior % 2 == 0) qwords = 1;
+      list_offs.push_back(int'(page_size) - 8 * qwords);
+      count += qwords - 1;
+    end
+    list_offs.push_back(int'(page_size) - 8 * (prior + 1));
+
+    // Blocks of the hint, whose host bytes need count entries
+    low  = int'((longint'(count) * page_size - longint'(offset)) / 512) + 1;
+    high = int'((longint'(count + 1) * page_size - longint'(offset)) / 512);
+    if (blocks == 0) blocks = $urandom_range(low, high);
+    hint_total = 512 * blocks;
+
+    // The request counts the same blocks in the FTL's size, the largest that
+    // fits 256 KiB, else any total that needs more entries
+    if (last) begin
+      high  = int'(longint'(count + 1) * page_size) - offset;
+      total = hint_total;
+      if ($urandom_range(0, 1) == 0) total += 4 * $urandom_range(0, (high - hint_total) / 4);
+    end else begin
+      for (int size = 4096; size >= 1024 && total == 0; size /= 2) begin
+        if (size * blocks <= 262144) total = size * blocks;
+      end
+      if (total == 0 || pages_of(offset, total) <= count + 1) begin
+        low   = int'((longint'(count + 1) * page_size - longint'(offset)) / 512) + 1;
+        total = 512 * $urandom_range(low, 512);
+      end
+    end
+    c = new_cmd(next_tag(), epoch_gen % 16, KindGood, total, offset);
+    list_offs.delete();
+
+    // The case is what it claims to be
+    built = (hint_entries(c, hint_total) == ((count < 2) ? 0 : count));
+    if (count >= 2 && !hint_held(c, count)) built = 1'b0;
+    if (last && (c.pages - 1 != count || c.entry_at[count-1] % page_size != page_size - 8)) begin
+      built = 1'b0;
+    end
+    if (!last && (c.pages - 1 <= count || c.chains <= page)) built = 1'b0;
+    if (!built) begin
+      fail($sformatf("short hint case of %0d entries before the end of list page %0d not built",
+                     prior, page));
+    end
+    return c;
+  endfunction
+
+  // After the first request and the reads it lets on, each line of the list
+  // was read once, and the line of the qword the hint held once more where the
+  // hint had read that line for an earlier qword
+  function automatic void check_list_reads(prp_cmd c, ref longint unsigned early[$], string what);
+    bit early_qword[longint unsigned];
+    bit early_line[longint unsigned];
+    bit late_line[longint unsigned];
+    bit lines[longint unsigned];
+    foreach (early[i]) begin
+      early_qword[early[i]]   = 1'b1;
+      early_line[early[i]>>5] = 1'b1;
+    end
+    foreach (c.entry_at[i]) begin
+      if (!early_qword.exists(c.entry_at[i])) late_line[c.entry_at[i]>>5] = 1'b1;
+    end
+    foreach (c.chain_at[i]) begin
+      if (!early_qword.exists(c.chain_at[i])) late_line[c.chain_at[i]>>5] = 1'b1;
+    end
+    list_lines(c, lines);
+    foreach (lines[l]) begin
+      int seen = read_count.exists(l) ? read_count[l] : 0;
+      int want = int'(early_line.exists(l)) + int'(late_line.exists(l));
+      if (seen != want) begin
+        fail($sformatf("%s: list line %h read %0d times, want %0d", what, l << 5, seen, want));
+        break;
+      end
+    end
+  endfunction
+
+  task automatic check_stays_idle(int cycles, string what);
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk_i);
+      if (!idle) begin
+        fail($sformatf("%s: busy %0d cycles after its hint was read, with no request", what, n));
+        break;
+      end
+    end
+  endtask
+
+  // The hint, then the requests as mode says:
+  //   0: the first request at offset 0 runs to its end and the reads it lets
+  //      on finish, then the rest in offset order, each run to its end
+  //   1: requests of four pages in offset order, one after the other
+  //   2: requests of random size and order, one after the other
+  //   3: the first request at offset 0 delay cycles after the hint, then as 1
+  task automatic short_hint_case(prp_cmd c, int hint_total, int mode, int delay);
+    int count = hint_entries(c, hint_total);
+    int step = 4 * int'(page_size);
+    int reads_before;
+    longint unsigned early[$];
+    bit held;
+    string what;
+    what = $sformatf("tag %0d, hint of %0d of %0d entries", c.tag, count, c.pages - 1);
+    read_count.delete();
+    mark_command(c);
+    set_span(c);
+    hint_qwords(c, count, early, held);
+    if (count < 2) cov_short_pages++;
+    else if (c.pages - 1 == count) cov_short_entry++;
+    else cov_short_pointer++;
+    if (count >= 2 && c.prp2 % page_size == page_size - 8) cov_short_prp2++;
+    if (held && c.chains > 0 && c.chain_at[0] inside {early}) cov_short_later++;
+    cov_short_mps[ctrl.mps]++;
+    send_hint(c, hint_total);
+
+    if (mode == 3) begin
+      repeat (delay) @(negedge clk_i);
+    end else begin
+      wait_idle();
+      check_hint_reads(c, count, what);
+      check_stays_idle(100, what);
+    end
+
+    if (mode == 0) begin
+      send(c, 0, (c.total < step) ? c.total : step);
+      wait_drained();
+      wait_idle();
+      if (count >= 2) check_list_reads(c, early, what);
+      reads_before = list_ars;
+      for (int off = step; off < c.total; off += step) begin
+        send(c, off, (c.total - off < step) ? c.total - off : step);
+        wait_drained();
+      end
+      if (count >= 2 && list_ars != reads_before) begin
+        fail($sformatf("%s: %0d list reads after the whole list", what, list_ars - reads_before));
+      end
+    end else if (mode == 2) begin
+      plan_requests(c);
+      foreach (c.req_off[r]) send(c, c.req_off[r], c.req_len[r]);
+    end else begin
+      for (int off = 0; off < c.total; off += step) begin
+        send(c, off, (c.total - off < step) ? c.total - off : step);
+      end
+    end
+    wait_drained();
+    wait_idle();
+    span_on = 1'b0;
+    send_free(c);
+  endtask
+
+  task automatic short_hint_cases();
+    int mps_list[4] = '{0, 1, 2, 4};
+    int priors[5] = '{0, 1, 2, 3, 5};
+    int runs = 0;
+    int hint_total;
+    prp_cmd c;
+
+    // 24 blocks of 4 KiB and a hint of 24 blocks of 512 bytes, PRP1 a page
+    // start and PRP2 at FF0h, so FF8h is the pointer to the second list page
+    controller_reset(0);
+    for (int dir = 0; dir < 2; dir++) begin
+      c = short_hint_cmd(1, 0, 1'b0, 24, hint_total);
+      c.to_host = 1'(dir);
+      short_hint_case(c, hint_total, 1, 0);
+    end
+
+    // Up to five entries before the held qword, on the first three list
+    // pages, as a pointer and as the last entry, both directions. Larger
+    // pages take a subset, because a request holds at most 256 KiB.
+    foreach (mps_list[m]) begin
+      controller_reset(mps_list[m]);
+      foreach (priors[b]) begin
+        for (int page = 0; page < 3; page++) begin
+          for (int last = 0; last < 2; last++) begin
+            for (int dir = 0; dir < 2; dir++) begin
+              if (priors[b] == 0 && page == 0 && last == 1) continue;
+              if (mps_list[m] == 1 && page == 2) continue;
+              if (mps_list[m] == 2 && (page == 2 || !(priors[b] inside {1, 5}))) continue;
+              if (mps_list[m] == 4 && (page != 0 || priors[b] != 1)) continue;
+              c = short_hint_cmd(priors[b], page, 1'(last), 0, hint_total);
+              c.to_host = 1'(dir);
+              short_hint_case(c, hint_total, runs % 3, 0);
+              runs++;
+            end
+          end
+        end
+      end
+    end
+
+    // The first request parks around the hint's read up to the held qword,
+    // which is the hint's first read when that qword is on PRP2's page
+    controller_reset(0);
+    for (int delay = 0; delay < 40; delay++) begin
+      c = short_hint_cmd($urandom_range(1, 5), 0, 1'(delay % 2), 0, hint_total);
+      short_hint_case(c, hint_total, 3, delay);
+    end
+    controller_reset(0);
+    $display("tb_hn_prp: short hints, %0d with a pointer held, %0d with an entry held, %0d %s",
+             cov_short_pointer, cov_short_entry, cov_short_later, "past the first list page");
+    if (cov_short_pointer == 0 || cov_short_entry == 0 || cov_short_later == 0
+        || cov_short_prp2 == 0 || cov_short_pages == 0) begin
+      fail("a kind of short hint never ran");
+    end
+    foreach (mps_list[m]) begin
+      if (cov_short_mps[mps_list[m]] == 0) fail($sformatf("no short hint at MPS %0d", mps_list[m]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   int mps_order[5] = '{0, 3, 1, 4, 2};
@@ -2304,12 +2634,17 @@ module tb_hn_prp;
     rst_ni = 1'b1;
     ctrl.ready = 1'b1;
 
-    // The tag free cases alone
+    // The tag free cases or the short hint cases alone
     if ($value$plusargs("TEST=%s", test_name)) begin
-      if (test_name != "tag_free") $fatal(1, "tb_hn_prp: unknown test %s", test_name);
-      tag_free_cases();
-      controller_reset(0);
-      if (cov_free == 0) fail("no tag free sent");
+      if (test_name == "tag_free") begin
+        tag_free_cases();
+        controller_reset(0);
+        if (cov_free == 0) fail("no tag free sent");
+      end else if (test_name == "short_hint") begin
+        short_hint_cases();
+      end else begin
+        $fatal(1, "tb_hn_prp: unknown test %s", test_name);
+      end
       if (errors == 0) $display("PASS");
       else $fatal(1, "tb_hn_prp: %0d errors", errors);
       $finish;
@@ -2345,6 +2680,7 @@ module tb_hn_prp;
         read_ahead();
         hint_cases();
         tag_free_cases();
+        short_hint_cases();
         if (PiEn) pi_directed();
       end
       if (SglEn && i == 2) rising_walks(30);
