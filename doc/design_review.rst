@@ -285,3 +285,13 @@ it, inside the 8 cycles the engine keeps.
      - low
      - Fixed. Reads are paced to the mean latency of reads whose first beat follows a cycle without R, which carry little wait behind other due reads, plus 128 beats. The same writes now reach 98.5% at 133 to 933 cycles and 99.2% at 283 to 783, and 97.2% at a fixed 533.
      - ``make test``: ``top_perf_seq_write_spread_16k_boot`` (133 to 933 cycles) and ``top_perf_seq_write_spread_16k_enterprise`` (283 to 783 cycles), both failing below 90%
+   * - 29
+     - Boot build, MPS 4 KiB. A Write with NLB 23 moves 24 blocks of 4 KiB, PRP1 at a page start and PRP2 at offset FF0h of list page L1, whose qword at FF8h points to list page L2. The hint counts 24 blocks of 512 bytes, two list entries, so its read takes FF0h and FF8h both as entries. The first DATA request's total needs 23 entries, and the fill goes on from L1 + 1000h, outside the list, and uses the pointer to L2 as the data page of entry 2. For a Read the block writes 4 KiB of data over L2. The same holds in the enterprise build for an NSID without a valid format, and with other counts of entries before the pointer.
+     - high
+     - Fixed. The context table marks a total as firm once a request parks. A read under a hint's total that would end the list on a page's last qword stops one qword short, and the context then waits for a request, whose total decides whether that qword is the last entry or the pointer.
+     - ``make test``: ``top_prp_list_ahead_chain_boot`` and ``top_prp_list_ahead_chain_enterprise`` (the case above with 1, 2, 3 and 5 entries before the pointer, a Write and a Read each), ``unit_prp_short_hint`` and ``unit_prp_short_hint_ent`` (hints that end on the last qword of a list page where it is a pointer and where it is an entry), all failing on the RTL before the fix, and mutants m88 to m99
+   * - 30
+     - The PRP rules bounded the reads of a command's list by three cycles after the tag free, an event no port shows. At the ports, a hinted list read that was not yet offered when its command completed came six cycles after the B handshake of the command's CQ entry.
+     - low
+     - Fixed in the specification. The bound is given at the ports: seven cycles after the B handshake of the CQ entry, plus the cycles of the waits the PRP rules list (six after the manager port takes the response of a CMB CQ). The sentences on the tag free say that it comes after the write response.
+     - not checked by a test: a probe over the top-level rows saw no list read after its command's B handshake, and a stress case outside the suite saw seven cycles at most

@@ -525,10 +525,10 @@ Tag generations
 ~~~~~~~~~~~~~~~
 
 Every tag has a 4-bit generation. It is 0 for every tag after ``rst_ni``,
-advances by one (modulo 16) when the tag is freed at the write response of its
-CQ entry, and advances by one for every tag when a controller reset of the
-boot build clears the tables. A function reset frees each tag of its function
-at its dropped post, so only the tags of that function advance. Every message that names a tag carries the generation. A DATA or
+advances by one (modulo 16) when the tag is freed, after the write response of
+its CQ entry has returned (see Completions), and advances by one for every tag
+when a controller reset of the boot build clears the tables. A function reset
+frees each tag of its function at its dropped post, so only the tags of that function advance. Every message that names a tag carries the generation. A DATA or
 COMPLETE whose generation differs from the current one is stale. It is dropped
 (a DATA gets ``DoneAborted``) and an ``EvtStaleGen`` event is queued. Tag
 numbers handed out are free for the design to choose. Admin SQ commands take
@@ -1614,9 +1614,9 @@ command without a context takes an empty or spent context, else the least
 recently used one that no request or read is using. A hinted list is read from
 the first entry up to the last entry that the transfer needs, with or without
 a request of the command in the engine. Where the hint's count ends on the
-last qword of a list page, that qword is read only once a request of the
+last qword of a list page, that qword is used only once a request of the
 command has parked, because the request's ``total`` decides whether it is an
-entry or the pointer to the next list page. Any other list is read from the first
+entry or the pointer to the next list page. The request then reads it again. Any other list is read from the first
 entry its request needs up to the last entry of the request's ``total``, and
 only while a request of the command is parked in the engine. A request's
 ``total`` replaces a hint's, so a list that the hint sized too short is read
@@ -1631,8 +1631,30 @@ When the tracker takes the free of a tag, the engine releases every context
 of that tag and drops each hint of it that waits at the input or has not yet
 been placed (up to four such frees are kept while hints are in flight, and
 past that every hint then in flight is dropped). No read of the command's
-list is offered more than three cycles after the free, and the beats of a
-read still open are discarded.
+list is first offered on ``m_axi`` more than seven cycles after the B handshake
+of its CQ entry on ``m_axi``, plus one cycle for every cycle of the waits
+below, and the beats of a read still open are discarded. Seven cycles is the
+bound when nothing waits, and the tag is then freed at its earliest (see
+Completions). The waits are these:
+
+- The write response waits behind earlier CQ entry write responses in the
+  completion engine. These leave in order, each once the tracker has taken its
+  tag free and its SQ's count update has been issued. In the enterprise build
+  a host response and a CMB response that wait together take turns.
+- At the tracker, when other operations wait in the same cycle, the record of
+  a command being dispatched, the count of each ``be_done`` that the FTL has
+  taken for a command in flight and the second step of an Abort command's
+  lookup go before the free. No free is taken while a ``be_done`` of a DATA
+  request that names no command in flight (such as a stale one) waits for the
+  FTL, nor in the cycle after the tracker takes a DATA request.
+- A read already offered by the engine waits while other reads of the manager
+  port go first (round robin with the port's other read requesters, and in the
+  enterprise build one SGL segment read of the engine) and while
+  ``m_axi_arready`` is low.
+
+For a CQ in the CMB, whose write response no port shows, the bound is six
+cycles after the cycle in which the manager port takes that response, plus the
+same waits.
 
 An AXI error on a list read fails the requests that need an entry of the
 failed beat or a later one, and no further entry of that command is read.
@@ -1979,7 +2001,10 @@ Ordering towards the host
 - An MSI-X message is offered only after the write response of the last CQ
   entry it covers.
 - The tag is freed, its generation advances and the SQ's count of outstanding
-  commands drops when the entry's write response returns.
+  commands drops after the entry's write response has returned, never in the
+  cycle in which it returns. The free comes three cycles after the B handshake
+  on ``m_axi`` at the earliest, or two cycles after the manager port takes the
+  response of a CMB CQ, and it can wait longer (see PRP rules).
 
 CQ slot reservation
 ~~~~~~~~~~~~~~~~~~~
