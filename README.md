@@ -24,7 +24,7 @@ Hula-NVMe is an NVMe 2.x host-interface controller for a PCIe Gen5 x4 datacenter
 
 The release is 1.1: release 1.0 with end-to-end data protection in the enterprise build. On its RTL, tests and scripts `.ci/run` passed (369 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make coverage`, `make synth` for the three builds, and every step of `make pnr` for the boot build and the enterprise build at 64 and at 512 queue pairs: all three layouts meet the pass criteria with a GDS, their routed netlists are proved equal to the RTL, and the smoke test, the reset check and, in the enterprise builds, the PI test `pi_checks` pass on them. No data corruption is known, and no hang other than the waits on a host or an FTL that stops answering.
 
-The RTL on the main line has moved on from release 1.1. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, shorter paths for timing, PRP lists read from the release of their command, data reads paced to the host's read latency, and mends of the data write address, the merging of entries into MSI-X messages (now by the cycle stamp of each write response), DATA requests in the fatal state and the vector limit of Create I/O CQ. On the present RTL `.ci/run` passed (455 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make synth` for the three builds (the first step of `make pnr` for each) and every step of `make pnr` for the three designs, whose layouts meet the pass criteria. `make coverage` was not run on it.
+The RTL on the main line has moved on from release 1.1. It adds the first part of SR-IOV virtual functions (not yet a feature, see the known issues), a to-buffer PI pass that runs while its request lands, shorter paths for timing, PRP lists read from the release of their command, data reads paced to the host's read latency, and mends of the data write address, the list page pointer after a hinted list read, the merging of entries into MSI-X messages (now by the cycle stamp of each write response), DATA requests in the fatal state and the vector limit of Create I/O CQ. On the present RTL `.ci/run` passed (455 passed, 0 failed), and so did `make test-release`, `make formal-release`, `make synth` for the three builds (the first step of `make pnr` for each) and every step of `make pnr` for the three designs, whose layouts meet the pass criteria. `make coverage` was not run on it.
 
 ## Features
 
@@ -110,16 +110,16 @@ The targets are the requirements' figures.
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.007 (0.787, 0.192, 0.021 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
 | CI wall time on two cores | half an hour | 2,957 s on two cores (`taskset -c 0,1`), 455 passed and 0 failed, 5,816 s of processor time (missed, see the CI run time below) | `.ci/run` |
-| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot +14 ps, enterprise at 64 queue pairs -183 ps, enterprise at 512 queue pairs -164 ps (missed) | `make synth` (run for each design as the first step of `make pnr`) |
+| Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -3 ps, enterprise at 64 queue pairs -148 ps, enterprise at 512 queue pairs -112 ps (missed) | `make synth` (run for each design as the first step of `make pnr`) |
 | Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
 
 `make synth` synthesizes on the memory macros, with the slow-corner regular-threshold cells and the macros' own Liberty timing. The macros count as cells, and their Liberty area is included.
 
 | Build | Cells | Registers | Area (um2) | Macros | Worst setup slack | Worst paths |
 |---|---|---|---|---|---|---|
-| Boot | 381,159 | 93,703 | 108,974 | 206 | +14 ps | SQ pipe forward position to the claim's available count (`u_qctx.u_sqpipe.b_fwd_pos_q` to `c_avail8_q`), then the tracker (+33 ps), the completion engine (+37 ps) and the data mover (+39 ps) |
-| Enterprise, 64 queue pairs | 542,776 | 130,621 | 238,368 | 599 | -183 ps | SQ pipe pointer RAM read to the claim's available count (`u_qctx.u_sqpipe.u_ptr_ram` to `c_avail8_q`), then the PI engine's from-buffer lane (-152 ps), the fetch unit (-61 ps), the PRP engine (-60 ps) and the data mover (-58 ps) |
-| Enterprise, 512 queue pairs | 653,268 | 144,672 | 287,243 | 740 | -164 ps | the interrupt engine's sweep vector into its sweep FIFO (`u_intr.sweep1_vec_q` to `u_sweep_fifo`), then the arbiter (-55 ps), the SQ pipe (-32 ps), the backend interface (-28 ps) and the completion engine (-12 ps) |
+| Boot | 381,260 | 93,769 | 108,971 | 206 | -3 ps | SQ pipe page count into its pointer RAM, built in flops (`u_qctx.u_sqpipe.c_to_page_q` to `u_ptr_ram`), then the fetch unit (+82 ps), the PRP engine (+82 ps) and the data mover (+92 ps) |
+| Enterprise, 64 queue pairs | 546,276 | 130,687 | 238,504 | 599 | -148 ps | register block function select into the admin queue registers (`u_regs.fn_q` to `acq_q`), then the PI engine (-111 ps), the SQ pipe (-100 ps), the fetch unit (-86 ps) and the tracker (-79 ps) |
+| Enterprise, 512 queue pairs | 652,360 | 144,738 | 287,333 | 740 | -112 ps | SQ pipe pointer RAM read to the claim's available count (`u_qctx.u_sqpipe.u_ptr_ram` to `c_avail8_q`), then the PRP engine's buffer mapping (-110 ps, `u_prp.g_map.u_map.md_phase_q` to `buf_q`), the interrupt engine (-42 ps) and the PI engine (-40 ps) |
 
 Slacks are before layout, with ideal clocks, wires estimated by fan-out and the buffer trees to macro pins estimated as `tools/README.rst` says.
 
@@ -146,9 +146,9 @@ What CI does not run is in `make release`, which every commit to be released pas
 - The completion engine's `prove_tags`, `prove_write` and `cover_deep` in both builds (the enterprise rows `ent_prove_tags`, `ent_prove_write` and `ent_cover`), each a few minutes, and the PRP-list CQ pipe's `list_prove_b_model` and `list_prove_c` (about 400 s and 270 s).
 - The 15 contiguous CQ pipe groups of the enterprise build (`ent_prove_*` but `ent_prove_progress`, with `ent_prove_s` of the sums stage), whose properties the PRP-list harness proves in CI on the same pipe.
 - The enterprise tracker's `ent_bmc` (18 cycles) and `ent_cover`, and the PI engine's lane covers and bounded progress proofs (`lane_tb_cover`, `lane_fb_cover`, `lane_tb_progress`, `lane_fb_progress`, each about 200 s to 300 s).
-- The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (81 s), `top_perf_rand_read_full_enterprise` (148 s) and `top_perf_rand_read_full_pi_enterprise` (128 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_fasthost_enterprise_macro` (24 s), in the run of `make test-release` given below.
+- The four tests of `dv/release_tests.list`: `top_qlist_wrap_enterprise` (99 s), `top_perf_rand_read_full_enterprise` (117 s) and `top_perf_rand_read_full_pi_enterprise` (90 s), which CI runs on 3,000 commands against the same limit, and `top_perf_seq_write_fasthost_enterprise_macro` (29 s), in the run of `make test-release` given below.
 
-On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL `make formal-release` passed every proof and simulation (117 passed, 0 failed: 101 proofs and 16 simulations, in 28 minutes with four jobs on six cores shared with the last steps of `make pnr`), and `make test-release` passed its four tests (4 passed, 0 failed, 234 s with two jobs: 129.0 cycles per command over 20,000 random reads, 130.2 with PI). `make coverage` was not run on it.
+On the RTL of release 1.1 `make formal-release`, `make test-release` and `make coverage` passed. On the present RTL `make formal-release` passed every proof and simulation (117 passed, 0 failed: 101 proofs and 16 simulations, in 17 minutes with up to eight jobs on six cores, beside `make test-release` on the other two), and `make test-release` passed its four tests (4 passed, 0 failed, 207 s with two jobs: 129.0 cycles per command over 20,000 random reads, 130.2 with PI). `make coverage` was not run on it.
 
 ## Layout
 
@@ -186,28 +186,28 @@ The module proofs start after four clocks of reset, and the memory macros are co
 
 ### Layout results
 
-The three layouts are of the present RTL and meet every pass criterion of `make pnr`. Each design ran as `make pnr` with `PNR_DESIGNS` naming it, side by side on six cores of a machine of eight whose other two ran `.ci/run`: the boot build with two cores and the enterprise builds with three each (`PNR_NUM_CORES`), and `PNR_EQUIV_JOBS` of 2. Every step of each passed (6 passed for the boot build, 7 for each enterprise build).
+The three layouts are of the present RTL and meet every pass criterion of `make pnr`. Each design ran as `make pnr` with `PNR_DESIGNS` naming it, side by side on a machine of eight cores that also ran simulations: the boot build with two cores and the enterprise builds with three each (`PNR_NUM_CORES`), and `PNR_EQUIV_JOBS` of 2. Every step of each passed (6 passed for the boot build, 7 for each enterprise build).
 
 | Figure | Target | Boot | Enterprise, 64 queue pairs | Enterprise, 512 queue pairs | Make target |
 |---|---|---|---|---|---|
-| Cells in the synthesis netlist | | 381,159 (93,703 registers), 206 macros | 542,776 (130,621 registers), 599 macros | 653,268 (144,672 registers), 740 macros | `make pnr-synth-NAME` |
-| Worst setup slack of the synthesis netlist, before layout | | +14 ps | -183 ps | -164 ps | `make pnr-synth-NAME` |
-| Die | | 495.4 x 495.4 um | 833.2 x 833.2 um | 914.6 x 914.6 um | `make pnr-layout-NAME` |
-| Clock tree latency and skew, as the clock tree step reports them | | 476.2 to 504.7 ps, 28.5 ps | 722.7 to 771.3 ps, 48.6 ps | 792.5 to 838.0 ps, 45.5 ps | `make pnr-layout-NAME` |
-| Hold buffers at the clock tree step and after global routing | | 2,567 and 1,947 | 6,384 and 5,149 | 5,930 and 3,761 | `make pnr-layout-NAME` |
-| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 300.6 / 27.7 ps, BC 820.5 / 10.2 ps | WC 63.2 / 19.5 ps, BC 577.1 / 5.3 ps | WC 38.8 / 25.6 ps, BC 583.9 / 2.1 ps | `make pnr-report-NAME` |
-| Worst setup / hold slack after global routing | 0 ps or more | WC 348.1 / 44.7 ps, BC 822.7 / 16.3 ps | WC 203.1 / 46.7 ps, BC 724.8 / 13.9 ps | WC 74.6 / 36.6 ps, BC 654.6 / 10.6 ps | `make pnr-report-NAME` |
-| Global routing overflow after repair | | 962 tracks on 948 edges, all with free tracks | 2,129 tracks on 2,082 edges, all with free tracks | 1,852 tracks on 1,821 edges, all with free tracks | `make pnr-layout-NAME` |
-| Router DRC violations | 0 | 30,072 after the first pass, 0 at the end | 42,076 after the first pass, 0 at the end | 56,264 after the first pass, 0 at the end | `make pnr-report-NAME` |
+| Cells in the synthesis netlist | | 381,260 (93,769 registers), 206 macros | 546,276 (130,687 registers), 599 macros | 652,360 (144,738 registers), 740 macros | `make pnr-synth-NAME` |
+| Worst setup slack of the synthesis netlist, before layout | | -3 ps | -148 ps | -112 ps | `make pnr-synth-NAME` |
+| Die | | 495.5 x 495.5 um | 833.4 x 833.4 um | 914.8 x 914.8 um | `make pnr-layout-NAME` |
+| Clock tree latency and skew, as the clock tree step reports them | | 444.2 to 478.5 ps, 34.3 ps | 692.3 to 747.7 ps, 55.4 ps | 840.5 to 884.4 ps, 43.9 ps | `make pnr-layout-NAME` |
+| Hold buffers at the clock tree step and after global routing | | 3,210 and 1,625 | 6,380 and 4,326 | 5,477 and 3,024 | `make pnr-layout-NAME` |
+| Worst setup / hold slack after the clock tree step | 0 ps or more | WC 338.7 / 28.4 ps, BC 824.4 / 10.1 ps | WC 145.4 / 43.3 ps, BC 709.8 / 3.1 ps | WC 94.7 / 32.4 ps, BC 664.9 / 0.1 ps | `make pnr-report-NAME` |
+| Worst setup / hold slack after global routing | 0 ps or more | WC 324.2 / 27.6 ps, BC 822.9 / 16.6 ps | WC 205.2 / 44.4 ps, BC 781.4 / 15.8 ps | WC 56.6 / 32.1 ps, BC 697.5 / 14.3 ps | `make pnr-report-NAME` |
+| Global routing overflow after repair | | 559 tracks on 549 edges, all with free tracks | 1,741 tracks on 1,734 edges, all with free tracks | 1,414 tracks on 1,394 edges, all with free tracks | `make pnr-layout-NAME` |
+| Router DRC violations | 0 | 28,280 after the first pass, 0 at the end | 41,155 after the first pass, 0 at the end | 56,216 after the first pass, 0 at the end | `make pnr-report-NAME` |
 | Unrouted nets | 0 | 0 | 0 | 0 | `make pnr-report-NAME` |
-| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 362.1 / 44.9 ps, BC 825.5 / 13.2 ps, no failing endpoint | WC 245.0 / 46.2 ps, BC 786.0 / 7.5 ps, no failing endpoint | WC 141.9 / 27.6 ps, BC 730.9 / 9.0 ps, no failing endpoint | `make pnr-report-NAME` |
-| Cells after routing, without fill and taps | | 417,258 and 206 macros | 661,260 and 599 macros | 805,752 and 740 macros | `make pnr-report-NAME` |
-| Cell and macro area after routing | | 112,370 um2, of which 54,320 um2 of macros | 250,114 um2, of which 160,823 um2 of macros | 302,164 um2, of which 195,576 um2 of macros | `make pnr-report-NAME` |
+| Worst setup / hold slack after routing, on extracted parasitics | 0 ps or more | WC 366.7 / 30.2 ps, BC 825.4 / 14.3 ps, no failing endpoint | WC 247.4 / 37.2 ps, BC 814.7 / 8.4 ps, no failing endpoint | WC 191.9 / 41.0 ps, BC 787.7 / 4.6 ps, no failing endpoint | `make pnr-report-NAME` |
+| Cells after routing, without fill and taps | | 416,668 and 206 macros | 664,928 and 599 macros | 802,641 and 740 macros | `make pnr-report-NAME` |
+| Cell and macro area after routing | | 112,231 um2, of which 54,320 um2 of macros | 250,279 um2, of which 160,823 um2 of macros | 301,990 um2, of which 195,576 um2 of macros | `make pnr-report-NAME` |
 | GDS | written | written | written | written | `make pnr-layout-NAME` |
-| Layout run time, cores and peak memory | | 821 s on two cores, 5.5 GB | 1,404 s on three cores, 8.0 GB | 1,713 s on three cores, 9.7 GB | `make pnr-layout-NAME` |
-| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 100 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 75 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 91 s each) | `make pnr-equiv_units-NAME` |
-| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 12 s | proved register by register in 19 s | proved register by register in 21 s | `make pnr-equiv_synth-NAME` |
-| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 18 s | proved register by register in 26 s | proved register by register in 34 s | `make pnr-equiv_layout-NAME` |
+| Layout run time, cores and peak memory | | 1,064 s on two cores, 5.3 GB | 1,377 s on three cores, 7.9 GB | 1,550 s on three cores, 9.8 GB | `make pnr-layout-NAME` |
+| Equivalence of the synthesis netlist with the RTL, module by module | proved | 16 modules and the top level proved (1 to 87 s each) | 18 modules, `hn_pi` among them, and the top level proved (2 to 60 s each) | 18 modules, `hn_pi` among them, and the top level proved (1 to 61 s each) | `make pnr-equiv_units-NAME` |
+| Equivalence of the flat synthesis netlist with the netlist of units | proved | proved register by register in 14 s | proved register by register in 15 s | proved register by register in 17 s | `make pnr-equiv_synth-NAME` |
+| Equivalence of the routed netlist with the netlist of units | proved | proved register by register in 26 s | proved register by register in 21 s | proved register by register in 26 s | `make pnr-equiv_layout-NAME` |
 | Top-level `smoke` test on the routed netlist | PASS | PASS | PASS | PASS | `make pnr-gate_smoke-NAME` |
 | Control outputs known after reset from X, routed netlist | all 21 | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | all 21 known for 2,000 cycles (18 of 21 unknown before reset) | `make pnr-gate_xcheck-NAME` |
 | Top-level `pi_checks` test on the routed netlist | PASS | no PI engine | PASS | PASS | `make pnr-gate_pi-NAME` |
@@ -227,9 +227,9 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 - A pass stopped by a controller reset still makes the PI writes of the lines it has read. The specification leaves the buffer bytes of an aborted request undefined.
 - The PI engine's random initial state is tested at the top level only, because the random start of the test rows (`SIM_RANDOM_INIT`) names `hn_top`.
 - With the PI fields carried per request, `hn_prp` of the enterprise build is about 21% larger (unit synthesis), and the PRP engine adds 3 cycles on the request side and 3 on the descriptor side for every request of the enterprise build.
-- The tracker hints each PRP Read or Write to the PRP engine as its record is written, sized as NLB + 1 blocks of the resolved LBA data size, or of 512 bytes in the boot build, which has no formats. A boot-build FTL with larger blocks gets only part of each list read ahead, and the first request reads the rest. A hint takes only an empty context or one whose last entry a request has taken. A context whose command ends early (aborted, failed, or moved fewer bytes by the FTL) stays until the command's tag is freed, and hints can be dropped meanwhile.
+- The tracker hints each PRP Read or Write to the PRP engine as its record is written, sized as NLB + 1 blocks of the resolved LBA data size, or of 512 bytes in the boot build, which has no formats. A boot-build FTL with larger blocks gets only part of each list read ahead, and the first request reads the rest. Where a hint's count ends on the last qword of a list page, that qword is used only after the first request parks, and that request reads its line again, because only the request's total tells an entry from a pointer to the next list page. A hint takes only an empty context or one whose last entry a request has taken. A context whose command ends early (aborted, failed, or moved fewer bytes by the FTL) stays until the command's tag is freed, and hints can be dropped meanwhile. The tag is freed three cycles or more after the B handshake of the command's CQ entry, so a list read of the command can still be offered up to seven cycles after that handshake, and longer while earlier write responses, tracker operations or other reads of the manager port wait (the PRP rules of `doc/interface.rst`). The host has seen the entry by then and may have reused the list page. The read's beats are discarded. No top-level test checks this bound, and the testbench's host model takes back a command's list pages when it reads the CQ entry, so a test of it would need that model changed.
 - The data mover paces its reads to the mean latency of the reads whose first beat follows a cycle without R, in groups of 16, and to the first such read alone until the first group ends. Such a read can still have waited behind other clients' beats or the host's interleaving, so the mean runs a little above the host's own latency. Latencies are counted modulo 8,192 cycles, so a host slower than that is paced as a fast one. The unit test's stream at 533-cycle reads follows traffic at short latencies and reaches 0.964 of the R channel in `unit_dma` and 0.934 in `unit_dma_ent`, against 1.000 and 0.937 without the pacing. The unit rows `unit_dma_pace*` check the limit against a model of the rule within 4 beats, so a fault of a beat or two in the margin or the times is not caught.
-- `make synth` misses 533 MHz on the present RTL by 183 ps (enterprise at 64 queue pairs) and 164 ps (enterprise at 512 queue pairs), and the boot build meets it with 14 ps, short of the 100 ps margin aimed at. The leading paths are the SQ pipe's claim count (boot and 64 queue pairs), on RTL that met timing in earlier runs, and at 512 queue pairs the interrupt engine's sweep FIFO input. Slack on such paths has moved by up to about 200 ps between runs of the same RTL. The layouts of the same netlists meet setup at the slow corner with 141.9 ps or more after routing (see the layout results).
+- `make synth` misses 533 MHz on the present RTL in all three builds: by 3 ps (boot), 148 ps (enterprise at 64 queue pairs) and 112 ps (enterprise at 512 queue pairs), against the 100 ps margin aimed at. The leading paths are the SQ pipe's page count into its pointer RAM (boot), the register block's function select into the admin queue registers (64 queue pairs) and the SQ pipe's claim count (512 queue pairs), on RTL that met timing in earlier runs. Slack on such paths has moved by up to about 200 ps between runs of the same RTL. The layouts of the same netlists meet setup at the slow corner with 191.9 ps or more after routing (see the layout results).
 - Synthesis spends the slack its own layout estimate shows on area, so near-critical paths come out of the `make synth` timing between about -190 ps and +60 ps and have moved by up to 170 ps between runs. Slack under 100 ps is not a safe margin.
 - The macros' Liberty views have a typical corner only, and `make synth` times them at typical beside slow-corner cells. Nets into macro pins are timed with an estimated 40 ps a buffer stage (`tools/README.rst`).
 - Because the fakeram7 views cover their pins and M4 power straps with one obstruction, the router does not check wires at those pins against the straps, although 47 of the 75 signal pins of fakeram7_256x32 lie 0.024 to 0.054 um from one. This cannot be checked without a layout of the macros.
