@@ -2420,7 +2420,7 @@ Results
      - m21 and m61 equivalent
 
 The table gives the rows of the units above. In the last run of ``make
-mutants`` all 81 rows of the table ran (74 passed, 0 failed): 66 are killed,
+mutants`` all 93 rows of the table ran (86 passed, 0 failed): 78 are killed,
 14 are equivalent and 1 is waived (m23). The reasons are in
 ``dv/mutants/known.tsv``.
 

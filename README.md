@@ -109,7 +109,7 @@ The targets are the requirements' figures.
 | Weighted round robin shares (HPW 3, MPW 1, LPW 0) | within 3% | 0.584, 0.279, 0.138 against 0.571, 0.286, 0.143 | `make test` (`top_wrr_enterprise`) |
 | Weighted round robin shares, three weight settings up to 255/63/7 and AB 0, 2, 7 | within 3% | largest difference 0.007 (0.787, 0.192, 0.021 against 0.780, 0.195, 0.024, weights 255/63/7 with AB 7) | `make test` (`top_wrr_classes_enterprise`) |
 | Line and branch coverage of `rtl/`, both builds, on the RTL of release 1.1 (not run since) | 90% each | 99.4% of lines (6,215 of 6,253), 98.1% of branch arms (2,698 of 2,749), with 11 lines and 11 arms waived (`dv/coverage_waivers.txt`), 191 of 191 covergroup bins hit (100 of them PI bins), 173 runs passed, in 4,121 s with four jobs (see `doc/verification.rst`) | `make coverage` |
-| CI wall time on two cores | half an hour | 2,957 s on two cores (`taskset -c 0,1`), 455 passed and 0 failed, 5,816 s of processor time (missed, see the CI run time below) | `.ci/run` |
+| CI wall time on two cores | half an hour | 3,213 s on two cores (`taskset -c 0,1`), 471 passed and 0 failed, 6,337 s of processor time (missed, see the CI run time below) | `.ci/run` |
 | Setup slack at 533 MHz, slow corner, before layout | 0 ps or more, with 100 ps aimed at | boot -3 ps, enterprise at 64 queue pairs -148 ps, enterprise at 512 queue pairs -112 ps (missed) | `make synth` (run for each design as the first step of `make pnr`) |
 | Layout of the boot build and the enterprise build at 64 and 512 queue pairs | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met by all three (see the layout results) | `make pnr` |
 
@@ -129,15 +129,15 @@ CI runs `.ci/run`: the lint and elaboration targets side by side, then `make tes
 
 ### CI run time
 
-CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL and tests, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of an otherwise idle machine of eight cores. It took 2,957 s and ended with 455 passed and 0 failed, within the hour and over the half hour aimed at. An earlier run of the same tests while the other six cores ran `make pnr` and `make formal-release` took 3,152 s.
+CI aims at half an hour and must end within an hour on two cores. The figures are of one run of `.ci/run` on the present RTL and tests, in a clean clone with an empty `HOME`, pinned to two cores (`taskset -c 0,1`) of a machine of eight cores whose other cores built and ran `make coverage` for the first half hour of the run. It took 3,213 s and ended with 471 passed and 0 failed, within the hour and over the half hour aimed at. The same tree less the four new PRP rows took 2,957 s on an idle machine.
 
 | Target | Entries | Processor time | Wall time, two cores |
 |---|---|---|---|
-| lint and elaboration | 9 | 51 s | 32 s |
-| `make test` | 303 tests, 17 of them `known` | 2,722 s | 1,362 s |
-| `make mutants` | 81 mutant rows, 74 tallied (killed rows and equivalence proofs) | 600 s | 336 s |
-| `make formal` | 70 proofs, 16 simulations | 2,443 s | 1,226 s |
-| `.ci/run` | 455 passed, 0 failed | 5,816 s | 2,957 s |
+| lint and elaboration | 9 | 49 s | 31 s |
+| `make test` | 307 tests, 17 of them `known` | 3,264 s | 1,641 s |
+| `make mutants` | 93 mutant rows, 86 tallied (killed rows and equivalence proofs) | 619 s | 333 s |
+| `make formal` | 70 proofs, 16 simulations | 2,405 s | 1,207 s |
+| `.ci/run` | 471 passed, 0 failed | 6,337 s | 3,213 s |
 
 What CI does not run is in `make release`, which every commit to be released passes:
 
@@ -250,5 +250,5 @@ Seventeen rows of `dv/tests.list` are marked `known`: six sequential write measu
 - The PRP-list CQ pipe proof stands a host model in for the page walker and leaves out the walker's AXI slots and FIFOs and the pick's progress bound. Neither CQ pipe harness checks the entry size, vector and interrupt fields of responses or the bad doorbell event, and the contiguous CQ pipe testbench runs in the boot build only.
 - Lines 118 to 123 and 129 to 131 of `rtl/mport/hn_mport.sv` and 79 to 80 of `rtl/fetch/hn_fetch_room.sv` are waived in `dv/coverage_waivers.txt`. They are function arms that end in `return`, and Verilator 5.052 places an arm's count after the jump that the return becomes, so it never counts them. A copy of the module built with the options of the coverage build counted the same arms once each arm assigned a result ahead of a single return. The functions were left as they are, so `make coverage` does not measure these arms.
 - Proof limits are wall-clock limits, so a heavily loaded machine can stop a proof that passes on an idle one.
-- `.ci/run` takes 2,957 s on two cores, over the half hour aimed at and 11 minutes inside the hour it must end in, so a machine a fifth slower would miss the hour. The ten sequential write rows without PI against 533-cycle or spread reads take about 240 s of processor time, and the twelve `known` performance rows about 420 s (in the run beside the layouts).
-- Of the 81 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m58, m67 and m69 left the table when their lines were rewritten.
+- `.ci/run` took 3,213 s on two cores in its last run, beside coverage builds on the other cores, and 2,957 s on an idle machine before the four new PRP rows (about 37 s of processor time), over the half hour aimed at and 6 to 11 minutes inside the hour it must end in, so a machine a tenth to a fifth slower would miss the hour. The ten sequential write rows without PI against 533-cycle or spread reads take about 240 s of processor time, and the twelve `known` performance rows about 420 s (in the run beside the layouts).
+- Of the 93 mutants, m23 survives and is waived (reason in `dv/mutants/known.tsv`), one below the limit of two. Rows m07, m16, m19, m56, m58, m67 and m69 left the table when their lines were rewritten.
